@@ -1,0 +1,320 @@
+// Sequencer test against a behavioural model of the units' status.
+module tb_acq;
+  import pdsp_pkg::*;
+
+  parameter bit ENABLE_CDC = 1'b1;
+
+  localparam int WATCHDOG_LIMIT = 4000;
+  localparam int MAX_CYCLES = 400000;
+  localparam int TRUE_DISP = 13370;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  acq_cfg_t cfg;
+  status_t status;
+  acq_ctrl_t ctrl;
+  acq_status_t acq_status;
+
+  always #1 clk = ~clk;
+
+  pdsp_acq #(
+      .ENABLE_CDC(ENABLE_CDC)
+  ) dut (
+      .i_clk   (clk),
+      .i_rst_n (rst_n),
+      .i_cfg   (cfg),
+      .i_status(status),
+      .o_ctrl  (ctrl),
+      .o_status(acq_status)
+  );
+
+  // UNIT MODELS
+  // Each unit answers after a fixed time, and the test can block an answer to
+  // drive a watchdog.
+  disp_t active_disp;
+  disp_t pending_disp;
+  int swap_timer;
+  int metric_timer;
+  int tr_timer;
+  int eq_timer;
+  int foe_timer;
+  int frame_timer;
+  bit block_eq;
+  bit block_frame;
+  int restarts_tr, restarts_eq, restarts_foe, restarts_frame;
+
+  function automatic logic [31:0] metric_of(input disp_t disp);
+    longint error;
+    error = longint'(disp) - TRUE_DISP;
+    if (error < 0) error = -error;
+    return (error > 60000) ? 32'd0 : 32'(60000 - error);
+  endfunction
+
+  always_ff @(posedge clk) begin
+    status.cdc.swap <= 1'b0;
+    status.tr.metric_valid <= 1'b0;
+
+    // cdc: a new dispersion swaps in after 12 clocks
+    if (ctrl.use_scan && ctrl.scan_disp != pending_disp) begin
+      pending_disp <= ctrl.scan_disp;
+      swap_timer   <= 12;
+    end else if (swap_timer > 0) begin
+      swap_timer <= swap_timer - 1;
+      if (swap_timer == 1) begin
+        active_disp <= pending_disp;
+        status.cdc.active_disp <= pending_disp;
+        status.cdc.swap <= 1'b1;
+      end
+    end
+
+    // tr: metric every 64 clocks, lock 200 clocks after the hold is released
+    metric_timer <= (metric_timer == 63) ? 0 : metric_timer + 1;
+    if (metric_timer == 63) begin
+      status.tr.metric_valid <= 1'b1;
+      status.tr.metric <= metric_of(active_disp);
+    end
+    if (ctrl.tr_restart) restarts_tr++;
+    if (ctrl.tr_hold || ctrl.tr_restart) begin
+      tr_timer <= 200;
+      status.tr.lock <= 1'b0;
+    end else if (tr_timer > 0) begin
+      tr_timer <= tr_timer - 1;
+    end else begin
+      status.tr.lock <= 1'b1;
+    end
+
+    // eq: converged 300 clocks after a restart, DD 50 clocks after it is allowed
+    if (ctrl.eq_restart || status.eq.diverged) begin
+      if (ctrl.eq_restart) restarts_eq++;
+      eq_timer <= 300;
+      status.eq.converged <= 1'b0;
+      status.eq.dd <= 1'b0;
+    end else if (ctrl.eq_freeze || block_eq) begin
+      status.eq.converged <= 1'b0;
+    end else if (eq_timer > 0) begin
+      eq_timer <= eq_timer - 1;
+    end else begin
+      status.eq.converged <= 1'b1;
+      status.eq.dd <= ctrl.eq_dd;
+    end
+
+    // foe: lock 150 clocks after a restart
+    if (ctrl.foe_restart) begin
+      restarts_foe++;
+      foe_timer <= 150;
+      status.foe.lock <= 1'b0;
+    end else if (foe_timer > 0) begin
+      foe_timer <= foe_timer - 1;
+    end else begin
+      status.foe.lock <= 1'b1;
+    end
+
+    // frame: lock 400 clocks after a restart
+    if (ctrl.frame_restart) begin
+      restarts_frame++;
+      frame_timer <= 400;
+      status.frame.lock <= 1'b0;
+    end else if (frame_timer > 0) begin
+      frame_timer <= frame_timer - 1;
+    end else if (!block_frame) begin
+      status.frame.lock <= 1'b1;
+    end
+  end
+
+  // HELPERS
+  int cycle = 0;
+  always @(posedge clk) begin
+    cycle++;
+    if (cycle > MAX_CYCLES) begin
+      $error("watchdog: no progress after %0d cycles", cycle);
+      $fatal(1);
+    end
+  end
+
+  int failures = 0;
+  bit saw_scan;
+
+  always @(posedge clk) if (acq_status.stage == STAGE_SCAN) saw_scan = 1'b1;
+
+  task automatic check(input bit condition, input string what);
+    if (!condition) begin
+      failures++;
+      $error("check failed: %s (stage %0d)", what, acq_status.stage);
+    end
+  endtask
+
+  task automatic wait_stage(input stage_e stage, input int limit);
+    int waited = 0;
+    while (acq_status.stage != stage && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(acq_status.stage == stage, $sformatf("reached stage %0d within %0d clocks", stage, limit
+          ));
+  endtask
+
+  // Event pulses are driven between clock edges to avoid racing the models
+  task automatic pulse_diverged();
+    @(negedge clk) status.eq.diverged = 1'b1;
+    @(negedge clk) status.eq.diverged = 1'b0;
+  endtask
+
+  task automatic pulse_foe_lost();
+    @(negedge clk) status.foe.lock_lost = 1'b1;
+    @(negedge clk) status.foe.lock_lost = 1'b0;
+  endtask
+
+  task automatic pulse_frame_lost();
+    @(negedge clk) status.frame.lock_lost = 1'b1;
+    @(negedge clk) status.frame.lock_lost = 1'b0;
+  endtask
+
+  task automatic reset_dut();
+    rst_n = 1'b0;
+    status = '0;
+    active_disp = '0;
+    pending_disp = '0;
+    swap_timer = 0;
+    metric_timer = 0;
+    block_eq = 1'b0;
+    block_frame = 1'b0;
+    repeat (4) @(posedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  // TEST
+  initial begin
+    cfg = '0;
+    cfg.scan_min = -disp_t'(20000);
+    cfg.scan_max = disp_t'(20000);
+    cfg.coarse_step = 16'd2000;
+    cfg.fine_step = 16'd200;
+    cfg.settle = 16'd20;
+    cfg.watchdog = 20'(WATCHDOG_LIMIT);
+    reset_dut();
+
+    // Full acquisition with a scan
+    check(ctrl.tr_hold && ctrl.eq_freeze, "timing held and equalizer frozen from reset");
+    wait_stage(STAGE_TRACK, 200000);
+    if (ENABLE_CDC) begin
+      check(ctrl.use_scan, "scan result in use");
+      check(acq_status.scan_result - TRUE_DISP <= 200 && TRUE_DISP - acq_status.scan_result <= 200,
+            $sformatf(
+            "scan result %0d within the fine step of %0d", acq_status.scan_result, TRUE_DISP));
+      check(ctrl.scan_disp == acq_status.scan_result, "scan result driven to cdc");
+    end else begin
+      check(!ctrl.use_scan, "scan skipped without cdc");
+    end
+    check(ctrl.eq_dd && !ctrl.eq_freeze && !ctrl.tr_hold, "tracking outputs");
+    check(acq_status.tracking, "tracking flag");
+
+    // Frequency-lock loss restarts only the estimator
+    begin
+      int eq_before, frame_before, foe_before;
+      eq_before = restarts_eq;
+      frame_before = restarts_frame;
+      foe_before = restarts_foe;
+      pulse_foe_lost();
+      repeat (4) @(posedge clk);
+      check(restarts_foe == foe_before + 1, "foe restarted once on lock loss");
+      check(restarts_eq == eq_before && restarts_frame == frame_before, "eq and frame untouched");
+      check(acq_status.stage == STAGE_TRACK, "still tracking after foe lock loss");
+    end
+
+    // Frame loss restarts only the frame search
+    begin
+      int foe_before, frame_before;
+      foe_before   = restarts_foe;
+      frame_before = restarts_frame;
+      pulse_frame_lost();
+      repeat (3) @(posedge clk);
+      check(acq_status.stage == STAGE_FRAME, "frame search after frame loss");
+      check(restarts_frame == frame_before + 1 && restarts_foe == foe_before,
+            "only frame restarted");
+      wait_stage(STAGE_TRACK, 2000);
+    end
+
+    // Divergence restarts CMA and what follows
+    begin
+      int foe_before, frame_before;
+      foe_before   = restarts_foe;
+      frame_before = restarts_frame;
+      pulse_diverged();
+      repeat (3) @(posedge clk);
+      check(acq_status.stage == STAGE_CMA && !ctrl.eq_dd, "CMA after divergence");
+      check(restarts_foe == foe_before + 1 && restarts_frame == frame_before + 1,
+            "foe and frame restarted after divergence");
+      wait_stage(STAGE_TRACK, 5000);
+    end
+
+    // Frame watchdog twice escalates to the frequency estimator
+    begin
+      int foe_before;
+      block_frame = 1'b1;
+      pulse_frame_lost();
+      wait_stage(STAGE_FRAME, 10);
+      foe_before = restarts_foe;
+      repeat (WATCHDOG_LIMIT + 10) @(posedge clk);
+      check(restarts_foe == foe_before, "no foe restart at the first frame expiry");
+      repeat (WATCHDOG_LIMIT + 10) @(posedge clk);
+      check(restarts_foe == foe_before + 1, "foe restarted at the second frame expiry");
+      block_frame = 1'b0;
+      wait_stage(STAGE_TRACK, 5000);
+    end
+
+    // CMA watchdog twice goes back to the scan
+    begin
+      block_eq = 1'b1;
+      pulse_diverged();
+      wait_stage(STAGE_CMA, 10);
+      saw_scan = 1'b0;
+      repeat (WATCHDOG_LIMIT + 10) @(posedge clk);
+      check(acq_status.stage == STAGE_CMA && !saw_scan, "still CMA after the first expiry");
+      repeat (WATCHDOG_LIMIT + 10) @(posedge clk);
+      check(saw_scan, "back to the scan after the second CMA expiry");
+      block_eq = 1'b0;
+      wait_stage(STAGE_TRACK, 200000);
+    end
+
+    // LOS holds everything and restarts from the scan once the signal returns
+    begin
+      int tr_before;
+      tr_before = restarts_tr;
+      @(negedge clk) status.ingress.los = 1'b1;
+      repeat (3) @(posedge clk);
+      check(ctrl.tr_hold && ctrl.eq_freeze && !ctrl.eq_dd, "held during LOS");
+      check(!acq_status.tracking, "not tracking during LOS");
+      repeat (100) @(posedge clk);
+      @(negedge clk) status.ingress.los = 1'b0;
+      repeat (3) @(posedge clk);
+      check(restarts_tr == tr_before + 1, "timing restarted when LOS clears");
+      check(acq_status.stage == STAGE_SCAN || !ENABLE_CDC, "scan after LOS");
+      wait_stage(STAGE_TRACK, 200000);
+    end
+
+    // A hold bit keeps the sequencer out of its stage
+    begin
+      cfg.hold[STAGE_DD] = 1'b1;
+      pulse_diverged();
+      wait_stage(STAGE_FREQ, 5000);
+      repeat (2000) @(posedge clk);
+      check(acq_status.stage == STAGE_FREQ && !ctrl.eq_dd, "held before DD");
+      cfg.hold = '0;
+      wait_stage(STAGE_TRACK, 5000);
+    end
+
+    // Skipping the scan hands the programmed dispersion back to cdc
+    begin
+      cfg.skip_scan = 1'b1;
+      reset_dut();
+      repeat (3) @(posedge clk);
+      check(!ctrl.use_scan, "programmed dispersion in use when the scan is skipped");
+      wait_stage(STAGE_TRACK, 20000);
+    end
+
+    if (failures == 0) $display("TEST PASSED");
+    else $fatal(1, "%0d checks failed", failures);
+    $finish;
+  end
+
+endmodule

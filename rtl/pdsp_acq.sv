@@ -1,0 +1,428 @@
+// Recovery sequencer: CD scan, then timing, CMA, frequency, DD and frame lock.
+module pdsp_acq
+  import pdsp_pkg::*;
+#(
+    parameter bit ENABLE_CDC = 1'b1
+) (
+    input  logic        i_clk,
+    input  logic        i_rst_n,
+    input  acq_cfg_t    i_cfg,
+    /* verilator lint_off UNUSEDSIGNAL */  // the sequencer reads a few fields of every unit
+    input  status_t     i_status,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output acq_ctrl_t   o_ctrl,
+    output acq_status_t o_status
+);
+
+  localparam int CAND_W = DISP_W + 2;
+
+  typedef enum logic [2:0] {
+    SCAN_IDLE,
+    SCAN_RETUNE,
+    SCAN_SETTLE,
+    SCAN_MEASURE,
+    SCAN_NEXT,
+    SCAN_DONE
+  } scan_e;
+
+  // STATE
+  stage_e stage_r, stage_nxt;
+  scan_e scan_r, scan_nxt;
+  logic fine_r, fine_nxt;
+  logic los_wait_r, los_wait_nxt;
+  logic [19:0] watchdog_r, watchdog_nxt;
+  logic [15:0] settle_r, settle_nxt;
+  logic [1:0] metric_seen_r, metric_seen_nxt;
+  logic signed [CAND_W-1:0] cand_r, cand_nxt;
+  logic signed [CAND_W-1:0] stop_r, stop_nxt;
+  logic signed [CAND_W-1:0] best_disp_r, best_disp_nxt;
+  logic [31:0] best_metric_r, best_metric_nxt;
+  logic best_valid_r, best_valid_nxt;
+  disp_t result_r, result_nxt;
+  logic [1:0] cma_expired_r, cma_expired_nxt;
+  logic [1:0] frame_expired_r, frame_expired_nxt;
+  acq_ctrl_t ctrl_r, ctrl_nxt;
+  logic armed_r, armed_nxt;
+  logic watchdog_event_r, watchdog_event_nxt;
+  logic restart_event_r, restart_event_nxt;
+
+  // DERIVED
+  logic skip_scan;
+  logic watchdog_expired;
+  logic stage_held;
+  logic signed [CAND_W-1:0] scan_min;
+  logic signed [CAND_W-1:0] scan_max;
+  logic signed [CAND_W-1:0] coarse_step;
+  logic signed [CAND_W-1:0] fine_step;
+  logic swap_seen;
+  logic exit_status;
+  logic stage_restarted;
+
+  assign skip_scan = i_cfg.skip_scan || !ENABLE_CDC;
+  assign watchdog_expired = (watchdog_r >= i_cfg.watchdog) && (i_cfg.watchdog != '0);
+  assign stage_held = i_cfg.hold[stage_nxt_index(stage_r)];
+  assign scan_min = CAND_W'(i_cfg.scan_min);
+  assign scan_max = CAND_W'(i_cfg.scan_max);
+  assign coarse_step = $signed({2'b00, i_cfg.coarse_step});
+  assign fine_step = $signed({2'b00, i_cfg.fine_step});
+  assign swap_seen = i_status.cdc.swap && (i_status.cdc.active_disp == disp_t'(cand_r));
+
+  // A stage is left on its unit's status only after that status has been seen low
+  // since the unit was restarted, because a restarted unit may still report the
+  // old lock for a few clocks.
+  always_comb begin
+    unique case (stage_r)
+      STAGE_TIMING: exit_status = i_status.tr.lock;
+      STAGE_CMA: exit_status = i_status.eq.converged;
+      STAGE_FREQ: exit_status = i_status.foe.lock;
+      STAGE_DD: exit_status = i_status.eq.dd;
+      STAGE_FRAME: exit_status = i_status.frame.lock;
+      default: exit_status = 1'b1;
+    endcase
+  end
+
+  function automatic int stage_nxt_index(input stage_e stage);
+    return (stage == STAGE_TRACK) ? int'(STAGE_TRACK) : int'(stage) + 1;
+  endfunction
+
+  function automatic logic signed [CAND_W-1:0] clamp_disp(input logic signed [CAND_W-1:0] value);
+    if (value > CAND_W'(i_cfg.scan_max)) return CAND_W'(i_cfg.scan_max);
+    if (value < CAND_W'(i_cfg.scan_min)) return CAND_W'(i_cfg.scan_min);
+    return value;
+  endfunction
+
+  // SEQUENCER
+  always_comb begin
+    stage_nxt = stage_r;
+    scan_nxt = scan_r;
+    fine_nxt = fine_r;
+    los_wait_nxt = los_wait_r;
+    watchdog_nxt = (watchdog_r == '1) ? watchdog_r : watchdog_r + 20'd1;
+    settle_nxt = settle_r;
+    metric_seen_nxt = metric_seen_r;
+    cand_nxt = cand_r;
+    stop_nxt = stop_r;
+    best_disp_nxt = best_disp_r;
+    best_metric_nxt = best_metric_r;
+    best_valid_nxt = best_valid_r;
+    result_nxt = result_r;
+    cma_expired_nxt = cma_expired_r;
+    frame_expired_nxt = frame_expired_r;
+    watchdog_event_nxt = 1'b0;
+    restart_event_nxt = 1'b0;
+
+    ctrl_nxt = ctrl_r;
+    ctrl_nxt.tr_restart = 1'b0;
+    ctrl_nxt.eq_restart = 1'b0;
+    ctrl_nxt.foe_restart = 1'b0;
+    ctrl_nxt.frame_restart = 1'b0;
+
+    if (los_wait_r) begin
+      // Hold everything until the signal returns, then start over from the scan
+      watchdog_nxt = '0;
+      if (!i_status.ingress.los) begin
+        los_wait_nxt = 1'b0;
+        stage_nxt = STAGE_SCAN;
+        scan_nxt = SCAN_IDLE;
+        ctrl_nxt.tr_restart = 1'b1;
+        ctrl_nxt.eq_restart = 1'b1;
+        ctrl_nxt.foe_restart = 1'b1;
+        ctrl_nxt.frame_restart = 1'b1;
+        restart_event_nxt = 1'b1;
+      end
+    end else if (i_status.ingress.los) begin
+      los_wait_nxt = 1'b1;
+      ctrl_nxt.tr_hold = 1'b1;
+      ctrl_nxt.eq_freeze = 1'b1;
+      ctrl_nxt.eq_dd = 1'b0;
+      cma_expired_nxt = '0;
+      frame_expired_nxt = '0;
+    end else begin
+      unique case (stage_r)
+        STAGE_SCAN: begin
+          ctrl_nxt.tr_hold = 1'b1;
+          ctrl_nxt.eq_freeze = 1'b1;
+          ctrl_nxt.eq_dd = 1'b0;
+          if (skip_scan) begin
+            ctrl_nxt.use_scan = 1'b0;
+            scan_nxt = SCAN_IDLE;
+            if (!stage_held) begin
+              stage_nxt = STAGE_TIMING;
+              watchdog_nxt = '0;
+            end
+          end else begin
+            ctrl_nxt.use_scan = 1'b1;
+            unique case (scan_r)
+              SCAN_IDLE: begin
+                fine_nxt = 1'b0;
+                cand_nxt = scan_min;
+                stop_nxt = scan_max;
+                best_valid_nxt = 1'b0;
+                best_metric_nxt = '0;
+                best_disp_nxt = scan_min;
+                scan_nxt = SCAN_RETUNE;
+                watchdog_nxt = '0;
+              end
+              SCAN_RETUNE: begin
+                ctrl_nxt.scan_disp = disp_t'(cand_r);
+                if (swap_seen || (i_status.cdc.active_disp == disp_t'(cand_r) && watchdog_r > 20'd1)) begin
+                  scan_nxt   = SCAN_SETTLE;
+                  settle_nxt = i_cfg.settle;
+                end else if (watchdog_expired) begin
+                  watchdog_event_nxt = 1'b1;
+                  scan_nxt = SCAN_IDLE;
+                end
+              end
+              SCAN_SETTLE: begin
+                if (settle_r == '0) begin
+                  scan_nxt = SCAN_MEASURE;
+                  metric_seen_nxt = '0;
+                end else begin
+                  settle_nxt = settle_r - 16'd1;
+                end
+              end
+              SCAN_MEASURE: begin
+                // The first window may straddle the settling time, so the second is scored
+                if (i_status.tr.metric_valid) begin
+                  metric_seen_nxt = metric_seen_r + 2'd1;
+                  if (metric_seen_r == 2'd1) begin
+                    scan_nxt = SCAN_NEXT;
+                    if (!best_valid_r || i_status.tr.metric > best_metric_r) begin
+                      best_valid_nxt  = 1'b1;
+                      best_metric_nxt = i_status.tr.metric;
+                      best_disp_nxt   = cand_r;
+                    end
+                  end
+                end else if (watchdog_expired) begin
+                  watchdog_event_nxt = 1'b1;
+                  scan_nxt = SCAN_IDLE;
+                end
+              end
+              SCAN_NEXT: begin
+                watchdog_nxt = '0;
+                if (cand_r + (fine_r ? fine_step : coarse_step) <= stop_r &&
+                    (fine_r ? fine_step : coarse_step) != '0) begin
+                  cand_nxt = cand_r + (fine_r ? fine_step : coarse_step);
+                  scan_nxt = SCAN_RETUNE;
+                end else if (!fine_r) begin
+                  fine_nxt = 1'b1;
+                  cand_nxt = clamp_disp(best_disp_r - coarse_step);
+                  stop_nxt = clamp_disp(best_disp_r + coarse_step);
+                  best_valid_nxt = 1'b0;
+                  scan_nxt = SCAN_RETUNE;
+                end else begin
+                  result_nxt = disp_t'(best_disp_r);
+                  cand_nxt   = best_disp_r;
+                  scan_nxt   = SCAN_DONE;
+                end
+              end
+              SCAN_DONE: begin
+                ctrl_nxt.scan_disp = result_r;
+                if (i_status.cdc.active_disp == result_r && !stage_held) begin
+                  stage_nxt = STAGE_TIMING;
+                  watchdog_nxt = '0;
+                end
+              end
+              default: scan_nxt = SCAN_IDLE;
+            endcase
+          end
+        end
+
+        STAGE_TIMING: begin
+          ctrl_nxt.tr_hold = 1'b0;
+          ctrl_nxt.eq_freeze = 1'b1;
+          ctrl_nxt.eq_dd = 1'b0;
+          if (armed_r && exit_status && !stage_held) begin
+            stage_nxt = STAGE_CMA;
+            ctrl_nxt.eq_restart = 1'b1;
+            ctrl_nxt.eq_freeze = 1'b0;
+            watchdog_nxt = '0;
+          end else if (watchdog_expired) begin
+            watchdog_event_nxt = 1'b1;
+            ctrl_nxt.tr_restart = 1'b1;
+            watchdog_nxt = '0;
+          end
+        end
+
+        STAGE_CMA: begin
+          ctrl_nxt.eq_freeze = 1'b0;
+          ctrl_nxt.eq_dd = 1'b0;
+          if (armed_r && exit_status && !stage_held) begin
+            stage_nxt = STAGE_FREQ;
+            ctrl_nxt.foe_restart = 1'b1;
+            watchdog_nxt = '0;
+          end else if (watchdog_expired) begin
+            watchdog_event_nxt = 1'b1;
+            watchdog_nxt = '0;
+            if (cma_expired_r == 2'd1) begin
+              // Second expiry: the dispersion guess is the likely cause
+              cma_expired_nxt = '0;
+              stage_nxt = STAGE_SCAN;
+              scan_nxt = SCAN_IDLE;
+              ctrl_nxt.eq_restart = 1'b1;
+              restart_event_nxt = 1'b1;
+            end else begin
+              cma_expired_nxt = cma_expired_r + 2'd1;
+              ctrl_nxt.eq_restart = 1'b1;
+            end
+          end
+        end
+
+        STAGE_FREQ: begin
+          if (armed_r && exit_status && !stage_held) begin
+            stage_nxt = STAGE_DD;
+            ctrl_nxt.eq_dd = 1'b1;
+            watchdog_nxt = '0;
+          end else if (watchdog_expired) begin
+            watchdog_event_nxt = 1'b1;
+            ctrl_nxt.foe_restart = 1'b1;
+            watchdog_nxt = '0;
+          end
+        end
+
+        STAGE_DD: begin
+          ctrl_nxt.eq_dd = 1'b1;
+          if (armed_r && exit_status && !stage_held) begin
+            stage_nxt = STAGE_FRAME;
+            ctrl_nxt.frame_restart = 1'b1;
+            watchdog_nxt = '0;
+          end else if (watchdog_expired) begin
+            watchdog_event_nxt = 1'b1;
+            ctrl_nxt.eq_dd = 1'b0;
+            stage_nxt = STAGE_CMA;
+            watchdog_nxt = '0;
+          end
+        end
+
+        STAGE_FRAME: begin
+          if (armed_r && exit_status && !stage_held) begin
+            stage_nxt = STAGE_TRACK;
+            cma_expired_nxt = '0;
+            frame_expired_nxt = '0;
+            watchdog_nxt = '0;
+          end else if (watchdog_expired) begin
+            watchdog_event_nxt = 1'b1;
+            watchdog_nxt = '0;
+            ctrl_nxt.frame_restart = 1'b1;
+            if (frame_expired_r == 2'd1) begin
+              frame_expired_nxt = '0;
+              ctrl_nxt.foe_restart = 1'b1;
+            end else begin
+              frame_expired_nxt = frame_expired_r + 2'd1;
+            end
+          end
+        end
+
+        STAGE_TRACK: begin
+          watchdog_nxt = '0;
+          if (i_status.eq.diverged) begin
+            stage_nxt = STAGE_CMA;
+            ctrl_nxt.eq_dd = 1'b0;
+            ctrl_nxt.foe_restart = 1'b1;
+            ctrl_nxt.frame_restart = 1'b1;
+            restart_event_nxt = 1'b1;
+          end else if (i_status.frame.lock_lost) begin
+            stage_nxt = STAGE_FRAME;
+            ctrl_nxt.frame_restart = 1'b1;
+            restart_event_nxt = 1'b1;
+          end else if (i_status.foe.lock_lost || i_status.foe.bound_restart) begin
+            // Only the estimator restarts, DD and frame lock ride through the transient
+            ctrl_nxt.foe_restart = 1'b1;
+            restart_event_nxt = 1'b1;
+          end
+        end
+
+        default: stage_nxt = STAGE_SCAN;
+      endcase
+
+      // Divergence restarts CMA and what follows from any stage past CMA
+      if (i_status.eq.diverged && stage_r inside {STAGE_FREQ, STAGE_DD, STAGE_FRAME}) begin
+        stage_nxt = STAGE_CMA;
+        ctrl_nxt.eq_dd = 1'b0;
+        ctrl_nxt.foe_restart = 1'b1;
+        ctrl_nxt.frame_restart = 1'b1;
+        restart_event_nxt = 1'b1;
+        watchdog_nxt = '0;
+      end
+    end
+
+    if (skip_scan) ctrl_nxt.use_scan = 1'b0;
+
+    stage_restarted = ctrl_nxt.tr_restart || ctrl_nxt.eq_restart || ctrl_nxt.foe_restart ||
+        ctrl_nxt.frame_restart || (i_status.eq.diverged && stage_nxt == STAGE_CMA);
+    if (stage_nxt != stage_r || stage_restarted) armed_nxt = !stage_restarted;
+    else armed_nxt = armed_r || !exit_status;
+  end
+
+  // REGISTERS
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stage_r <= STAGE_SCAN;
+      scan_r <= SCAN_IDLE;
+      fine_r <= 1'b0;
+      los_wait_r <= 1'b0;
+      watchdog_r <= '0;
+      settle_r <= '0;
+      metric_seen_r <= '0;
+      cand_r <= '0;
+      stop_r <= '0;
+      best_disp_r <= '0;
+      best_metric_r <= '0;
+      best_valid_r <= 1'b0;
+      result_r <= '0;
+      cma_expired_r <= '0;
+      frame_expired_r <= '0;
+      ctrl_r <= '{tr_hold: 1'b1, eq_freeze: 1'b1, default: '0};
+      armed_r <= 1'b0;
+      watchdog_event_r <= 1'b0;
+      restart_event_r <= 1'b0;
+    end else begin
+      stage_r <= stage_nxt;
+      scan_r <= scan_nxt;
+      fine_r <= fine_nxt;
+      los_wait_r <= los_wait_nxt;
+      watchdog_r <= watchdog_nxt;
+      settle_r <= settle_nxt;
+      metric_seen_r <= metric_seen_nxt;
+      cand_r <= cand_nxt;
+      stop_r <= stop_nxt;
+      best_disp_r <= best_disp_nxt;
+      best_metric_r <= best_metric_nxt;
+      best_valid_r <= best_valid_nxt;
+      result_r <= result_nxt;
+      cma_expired_r <= cma_expired_nxt;
+      frame_expired_r <= frame_expired_nxt;
+      ctrl_r <= ctrl_nxt;
+      armed_r <= armed_nxt;
+      watchdog_event_r <= watchdog_event_nxt;
+      restart_event_r <= restart_event_nxt;
+    end
+  end
+
+  // OUTPUTS
+  assign o_ctrl = ctrl_r;
+  assign o_status.stage = stage_r;
+  assign o_status.tracking = (stage_r == STAGE_TRACK) && !los_wait_r;
+  assign o_status.watchdog = watchdog_event_r;
+  assign o_status.restart = restart_event_r;
+  assign o_status.scan_result = result_r;
+
+  // ASSERTIONS
+  if (!ENABLE_CDC) begin : g_no_cdc_check
+    a_scan_skipped_without_cdc :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_ctrl.use_scan);
+  end
+
+  a_scan_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (stage_r == STAGE_SCAN && scan_r == SCAN_RETUNE && i_cfg.scan_min <= i_cfg.scan_max)
+      |-> (cand_r >= scan_min && cand_r <= scan_max));
+
+  a_single_restart_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ctrl.tr_restart |=> !o_ctrl.tr_restart);
+
+  a_dd_only_after_cma :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_ctrl.eq_dd |-> !los_wait_r && stage_r inside {STAGE_DD, STAGE_FRAME, STAGE_TRACK});
+
+endmodule
