@@ -1,0 +1,302 @@
+// Monitor test: EVM against a floating-point score, tap moments, counters, capture.
+module tb_mon;
+  import pdsp_pkg::*;
+
+  parameter int LANES = 16;
+  localparam int TAPS = 15;
+  localparam int SYMBOLS = 2 * LANES;
+  localparam int CAP_DEPTH = (4096 + LANES - 1) / LANES;
+  localparam int MAX_CYCLES = 200000;
+  localparam real PI = 3.14159265358979;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = ~clk;
+
+  mon_cfg_t cfg;
+  logic eq_valid;
+  eq_sample_t [LANES-1:0] eq_x, eq_y;
+  tap_t [3:0][TAPS-1:0] taps;
+  logic cpe_valid;
+  cpe_sym_t [LANES-1:0] cpe_x, cpe_y;
+  logic soft_valid;
+  soft_sym_t [LANES-1:0] soft_x, soft_y;
+  logic frame_valid;
+  frame_sym_t [LANES-1:0] frame_x, frame_y;
+  status_t status;
+  logic cap_arm, cap_read;
+  logic [12:0] cap_addr;
+  mon_status_t mon;
+
+  pdsp_mon #(
+      .LANES(LANES),
+      .TAPS (TAPS)
+  ) dut (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_cfg        (cfg),
+      .i_eq_valid   (eq_valid),
+      .i_eq_x       (eq_x),
+      .i_eq_y       (eq_y),
+      .i_taps       (taps),
+      .i_cpe_valid  (cpe_valid),
+      .i_cpe_x      (cpe_x),
+      .i_cpe_y      (cpe_y),
+      .i_soft_valid (soft_valid),
+      .i_soft_x     (soft_x),
+      .i_soft_y     (soft_y),
+      .i_frame_valid(frame_valid),
+      .i_frame_x    (frame_x),
+      .i_frame_y    (frame_y),
+      .i_status     (status),
+      .i_cap_arm    (cap_arm),
+      .i_cap_read   (cap_read),
+      .i_cap_addr   (cap_addr),
+      .o_status     (mon)
+  );
+
+  int cycle = 0;
+  int failures = 0;
+
+  always @(posedge clk) begin
+    cycle++;
+    if (cycle > MAX_CYCLES) $fatal(1, "watchdog: test stuck at cycle %0d", cycle);
+  end
+
+  task automatic check(input bit condition, input string what);
+    if (!condition) begin
+      failures++;
+      $error("check failed: %s", what);
+    end
+  endtask
+
+  // STIMULUS HELPERS
+  // One cpe symbol at a constellation point with an angle error in angle units
+  function automatic cpe_sym_t cpe_symbol(input int magnitude, input int error_units);
+    cpe_sym_t symbol;
+    int quadrant;
+    int phase;
+    quadrant = $urandom_range(3);
+    phase = $urandom_range(255);
+    symbol.phi = 8'(phase);
+    symbol.psi = 10'(phase + 128 + 256 * quadrant + error_units);
+    symbol.mag = 12'(magnitude);
+    return symbol;
+  endfunction
+
+  // EVM
+  task automatic run_evm(input int spread, output real measured, output real expected);
+    real err_float, sig_float;
+    int beats;
+    beats = 1 << cfg.accum_shift;
+    err_float = 0.0;
+    sig_float = 0.0;
+    // Settle the amplitude loop over a few windows, then score two windows
+    for (int window = 0; window < 14; window++) begin
+      for (int beat = 0; beat < beats; beat++) begin
+        @(negedge clk);
+        cpe_valid = 1'b1;
+        for (int lane = 0; lane < LANES; lane++) begin
+          cpe_x[lane] =
+              cpe_symbol(1000 + $urandom_range(40) - 20, $urandom_range(2 * spread) - spread);
+          cpe_y[lane] =
+              cpe_symbol(1000 + $urandom_range(40) - 20, $urandom_range(2 * spread) - spread);
+          if (window >= 12) begin
+            for (int pol = 0; pol < 2; pol++) begin
+              cpe_sym_t symbol;
+              real angle, in_phase, quadrature;
+              symbol = pol ? cpe_y[lane] : cpe_x[lane];
+              angle = 2.0 * PI * real'($signed(8'(symbol.psi[7:0] - symbol.phi - 8'd128))) / 1024.0;
+              in_phase = real'(symbol.mag) * $cos(angle);
+              quadrature = real'(symbol.mag) * $sin(angle);
+              sig_float += in_phase * in_phase + quadrature * quadrature;
+              err_float += (in_phase - 1000.0) ** 2 + quadrature * quadrature;
+            end
+          end
+        end
+        // a bubble every third beat
+        if (beat % 3 == 2) begin
+          @(negedge clk);
+          cpe_valid = 1'b0;
+        end
+      end
+    end
+    @(negedge clk);
+    cpe_valid = 1'b0;
+    repeat (20) @(posedge clk);
+    measured = real'(mon.sig_power) / real'(mon.err_power);
+    expected = sig_float / err_float;
+  endtask
+
+  // TAP MOMENTS
+  task automatic check_moments();
+    longint energy, first_x, first_y, second;
+    int offset;
+    longint power;
+    for (int filter = 0; filter < 4; filter++) begin
+      for (int n = 0; n < TAPS; n++) begin
+        taps[filter][n].re = 16'($urandom_range(20000) - 10000);
+        taps[filter][n].im = 16'($urandom_range(20000) - 10000);
+      end
+    end
+    energy  = 0;
+    first_x = 0;
+    first_y = 0;
+    second  = 0;
+    for (int filter = 0; filter < 4; filter++) begin
+      for (int n = 0; n < TAPS; n++) begin
+        power = longint'($signed(taps[filter][n].re)) * $signed(taps[filter][n].re) +
+            longint'($signed(taps[filter][n].im)) * $signed(taps[filter][n].im);
+        offset = n - (TAPS - 1) / 2;
+        energy += power;
+        if (filter < 2) first_x += offset * power;
+        else first_y += offset * power;
+        second += offset * offset * power;
+      end
+    end
+    repeat (3 * 4 * TAPS) @(posedge clk);
+    check(mon.cd_den == 32'(energy >>> 16), $sformatf(
+          "cd_den %0d, expected %0d", mon.cd_den, energy >>> 16));
+    check(mon.cd_num == 32'(second >>> 16), $sformatf(
+          "cd_num %0d, expected %0d", mon.cd_num, second >>> 16));
+    check($signed(mon.dgd_num) == 32'((first_x - first_y) >>> 16), $sformatf(
+          "dgd_num %0d, expected %0d", $signed(mon.dgd_num), (first_x - first_y) >>> 16));
+    check(mon.dgd_den == mon.cd_den, "dgd_den equals the tap energy");
+  endtask
+
+  // CAPTURE
+  eq_sample_t expected_x[CAP_DEPTH][LANES];
+  eq_sample_t expected_y[CAP_DEPTH][LANES];
+
+  task automatic check_capture();
+    cfg.tap_point = 2'd0;
+    cfg.trigger   = 2'd0;
+    @(negedge clk);
+    eq_valid = 1'b0;
+    cap_arm  = 1'b1;
+    @(negedge clk);
+    cap_arm = 1'b0;
+    repeat (3) @(negedge clk);
+    for (int beat = 0; beat < CAP_DEPTH + 5; beat++) begin
+      eq_valid = 1'b1;
+      for (int lane = 0; lane < LANES; lane++) begin
+        eq_x[lane] = eq_sample_t'($urandom);
+        eq_y[lane] = eq_sample_t'($urandom);
+        if (beat < CAP_DEPTH) begin
+          expected_x[beat][lane] = eq_x[lane];
+          expected_y[beat][lane] = eq_y[lane];
+        end
+      end
+      @(negedge clk);
+      if (beat % 5 == 4) begin
+        eq_valid = 1'b0;
+        @(negedge clk);
+      end
+    end
+    eq_valid = 1'b0;
+    repeat (3) @(negedge clk);
+    check(mon.cap_done, "capture done");
+    for (int index = 0; index < 4096; index++) begin
+      for (int pol = 0; pol < 2; pol++) begin
+        eq_sample_t sample;
+        logic [19:0] want;
+        sample = pol ? expected_y[index/LANES][index%LANES] : expected_x[index/LANES][index%LANES];
+        want = {sample.re[EQ_W-1-:10], sample.im[EQ_W-1-:10]};
+        cap_addr = {1'(pol), 12'(index)};
+        cap_read = 1'b1;
+        @(negedge clk);
+        cap_read = 1'b0;
+        check(mon.cap_data == {12'd0, want}, $sformatf(
+              "capture pol %0d index %0d: %h, expected %h", pol, index, mon.cap_data[19:0], want));
+      end
+    end
+  endtask
+
+  // COUNTERS
+  task automatic check_counters();
+    int erased_expected;
+    erased_expected = 0;
+    for (int beat = 0; beat < 50; beat++) begin
+      @(negedge clk);
+      frame_valid = 1'b1;
+      status.frame.slip = 2'($urandom_range(3));
+      for (int lane = 0; lane < LANES; lane++) begin
+        frame_x[lane] = frame_sym_t'($urandom);
+        frame_y[lane] = frame_sym_t'($urandom);
+        erased_expected += (frame_x[lane].erase && frame_x[lane].keep) +
+            (frame_y[lane].erase && frame_y[lane].keep);
+      end
+    end
+    @(negedge clk);
+    frame_valid = 1'b0;
+    status.frame.slip = '0;
+    repeat (10) @(negedge clk);
+    check(mon.erased == 32'(erased_expected), $sformatf(
+          "erased %0d, expected %0d", mon.erased, erased_expected));
+  endtask
+
+  int slips_seen[2];
+  always @(posedge clk) begin
+    if (rst_n) for (int pol = 0; pol < 2; pol++) slips_seen[pol] += int'(status.frame.slip[pol]);
+  end
+
+  // TEST
+  initial begin
+    real measured, expected;
+    cfg = '0;
+    cfg.accum_shift = 5'd4;
+    eq_valid = 1'b0;
+    cpe_valid = 1'b0;
+    soft_valid = 1'b0;
+    frame_valid = 1'b0;
+    eq_x = '0;
+    eq_y = '0;
+    cpe_x = '0;
+    cpe_y = '0;
+    soft_x = '0;
+    soft_y = '0;
+    frame_x = '0;
+    frame_y = '0;
+    taps = '0;
+    status = '0;
+    cap_arm = 1'b0;
+    cap_read = 1'b0;
+    cap_addr = '0;
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+
+    foreach (slips_seen[pol]) slips_seen[pol] = 0;
+    for (int spread = 8; spread <= 40; spread += 16) begin
+      run_evm(spread, measured, expected);
+      $display("EVM spread %0d: measured %f, float %f", spread, measured, expected);
+      check(measured > expected * 0.9 && measured < expected * 1.1, $sformatf(
+            "EVM ratio %f within 10%% of %f", measured, expected));
+    end
+
+    check_moments();
+    check_capture();
+    check_counters();
+    for (int pol = 0; pol < 2; pol++) begin
+      check(int'(mon.slips[pol]) == slips_seen[pol], $sformatf(
+            "slips pol %0d: %0d, expected %0d", pol, mon.slips[pol], slips_seen[pol]));
+    end
+
+    // Reset in mid-capture clears the counters and the capture state
+    cap_arm = 1'b1;
+    @(negedge clk);
+    cap_arm  = 1'b0;
+    eq_valid = 1'b1;
+    repeat (5) @(negedge clk);
+    rst_n = 1'b0;
+    @(negedge clk);
+    rst_n = 1'b1;
+    eq_valid = 1'b0;
+    @(negedge clk);
+    check(!mon.cap_done && mon.erased == 0 && mon.slips == '0, "state cleared by reset");
+
+    if (failures == 0) $display("TEST PASSED");
+    else $fatal(1, "%0d checks failed", failures);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,529 @@
+// Link monitor: EVM, tap moments, slip and erasure counts, capture RAM.
+module pdsp_mon
+  import pdsp_pkg::*;
+#(
+    parameter int LANES = 80,
+    parameter int TAPS  = 15
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input mon_cfg_t i_cfg,
+
+    input logic                             i_eq_valid,
+    input eq_sample_t [LANES-1:0]           i_eq_x,
+    input eq_sample_t [LANES-1:0]           i_eq_y,
+    input tap_t       [      3:0][TAPS-1:0] i_taps,
+
+    input logic                 i_cpe_valid,
+    input cpe_sym_t [LANES-1:0] i_cpe_x,
+    input cpe_sym_t [LANES-1:0] i_cpe_y,
+
+    input logic                  i_soft_valid,
+    input soft_sym_t [LANES-1:0] i_soft_x,
+    input soft_sym_t [LANES-1:0] i_soft_y,
+
+    input logic                   i_frame_valid,
+    input frame_sym_t [LANES-1:0] i_frame_x,
+    input frame_sym_t [LANES-1:0] i_frame_y,
+
+    /* verilator lint_off UNUSEDSIGNAL */  // only the frame events are counted
+    input status_t i_status,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    input logic        i_cap_arm,
+    input logic        i_cap_read,
+    input logic [12:0] i_cap_addr,
+
+    output mon_status_t o_status
+);
+
+  localparam int SYMBOLS = 2 * LANES;
+  localparam int CAP_SYMBOLS = 4096;
+  localparam int CAP_DEPTH = (CAP_SYMBOLS + LANES - 1) / LANES;
+  localparam int CAP_ADDR_W = (CAP_DEPTH > 1) ? $clog2(CAP_DEPTH) : 1;
+  localparam int FIELD_W = 10;
+  localparam int CAP_WORD_W = SYMBOLS * 2 * FIELD_W;
+  localparam int LANE_W = (LANES > 1) ? $clog2(LANES) : 1;
+  localparam int EVM_TERM_W = 24;
+  localparam int EVM_SUM_W = EVM_TERM_W + $clog2(SYMBOLS);
+  localparam int ACC_W = 48;
+  localparam int ACC_SHIFT = 16;
+  localparam int AMP_FRAC = 4;  // fraction bits of the running amplitude
+  localparam int AMP_W = MAG_W + AMP_FRAC;
+  localparam int DEV_W = AMP_W + 2;
+  localparam int DEV_SUM_W = DEV_W + $clog2(SYMBOLS);
+  localparam int AMP_SHIFT = $clog2(SYMBOLS) + 4;
+  localparam int ERASE_SUM_W = $clog2(SYMBOLS + 1) + 1;
+  localparam int TAP_COUNT = 4 * TAPS;
+  localparam int TAP_INDEX_W = $clog2(TAP_COUNT);
+  localparam int CENTRE = (TAPS - 1) / 2;
+  // Index to beat: beat = (index * RECIPROCAL) >> RECIPROCAL_SHIFT is exact for index < 4,096.
+  localparam int RECIPROCAL_SHIFT = 20;
+  localparam int RECIPROCAL = ((1 << RECIPROCAL_SHIFT) + LANES - 1) / LANES;
+
+  // EVM PER SYMBOL
+  // The angle of a symbol from its nearest constellation point is taken from the
+  // cpe output, psi - phi - pi/4 folded into [-pi/4, pi/4).
+  cpe_sym_t [SYMBOLS-1:0] evm_in;
+  logic [2:0] evm_valid_r;
+  logic [SYMBOLS-1:0][11:0] cos_r;
+  logic [SYMBOLS-1:0][11:0] sin_r;
+  logic [SYMBOLS-1:0] negative_r;
+  mag_t [SYMBOLS-1:0] mag_r;
+  logic signed [SYMBOLS-1:0][DEV_W-1:0] in_phase_r;
+  logic signed [SYMBOLS-1:0][DEV_W-1:0] quadrature_r;
+  logic [SYMBOLS-1:0][EVM_TERM_W-1:0] err_term_r;
+  logic [SYMBOLS-1:0][EVM_TERM_W-1:0] sig_term_r;
+  logic signed [SYMBOLS-1:0][DEV_W-1:0] dev_term_r;
+  logic [AMP_W-1:0] amplitude_r;
+
+  assign evm_in = {i_cpe_y, i_cpe_x};
+
+  for (genvar s = 0; s < SYMBOLS; s++) begin : g_evm
+    logic [7:0] offset;
+    logic signed [7:0] folded;
+    logic [7:0] magnitude;
+    logic [11:0] cos_value;
+    logic [11:0] sin_value;
+    logic signed [DEV_W-1:0] error_in_phase;
+
+    assign offset = evm_in[s].psi[7:0] - evm_in[s].phi - 8'(ANGLE_QUARTER_PI);
+    assign folded = $signed(offset);
+    assign magnitude = folded[7] ? 8'(-folded) : 8'(folded);
+
+    pdsp_mon_trig_table u_trig (
+        .i_angle(magnitude),
+        .o_cos  (cos_value),
+        .o_sin  (sin_value)
+    );
+
+    assign error_in_phase = $signed(in_phase_r[s]) - $signed(DEV_W'(amplitude_r));
+
+    logic [MAG_W+11:0] in_phase_product;
+    logic [MAG_W+11:0] quadrature_product;
+    logic signed [DEV_W-1:0] quadrature;
+    logic signed [2*DEV_W:0] error_power;
+    logic signed [2*DEV_W:0] signal_power;
+
+    assign in_phase_product = (MAG_W + 12)'(mag_r[s]) * (MAG_W + 12)'(cos_r[s]);
+    assign quadrature_product = (MAG_W + 12)'(mag_r[s]) * (MAG_W + 12)'(sin_r[s]);
+    assign quadrature = $signed(quadrature_r[s]);
+    assign error_power = (2 * DEV_W + 1)'(error_in_phase * error_in_phase) +
+        (2 * DEV_W + 1)'(quadrature * quadrature);
+    assign signal_power = (2 * DEV_W + 1)'($signed(
+        in_phase_r[s]
+    ) * $signed(
+        in_phase_r[s]
+    )) + (2 * DEV_W + 1)'(quadrature * quadrature);
+
+    always_ff @(posedge i_clk) begin
+      cos_r[s] <= cos_value;
+      sin_r[s] <= sin_value;
+      negative_r[s] <= folded[7];
+      mag_r[s] <= evm_in[s].mag;
+
+      // projection on the decided point, amplitude with AMP_FRAC fraction bits
+      in_phase_r[s] <= DEV_W'(in_phase_product >> (11 - AMP_FRAC));
+      quadrature_r[s] <= negative_r[s] ? -DEV_W'(quadrature_product >> (11 - AMP_FRAC)) :
+          DEV_W'(quadrature_product >> (11 - AMP_FRAC));
+
+      err_term_r[s] <= EVM_TERM_W'(error_power >>> (2 * AMP_FRAC));
+      sig_term_r[s] <= EVM_TERM_W'(signal_power >>> (2 * AMP_FRAC));
+      dev_term_r[s] <= error_in_phase;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) evm_valid_r <= '0;
+    else evm_valid_r <= {evm_valid_r[1:0], i_cpe_valid};
+  end
+
+  // EVM SUMS
+  logic err_sum_valid;
+  logic sig_sum_valid;
+  logic dev_sum_valid;
+  logic signed [EVM_SUM_W:0] err_sum;
+  logic signed [EVM_SUM_W:0] sig_sum;
+  logic signed [DEV_SUM_W-1:0] dev_sum;
+
+  pdsp_mon_sum #(
+      .N    (SYMBOLS),
+      .IN_W (EVM_TERM_W + 1),
+      .OUT_W(EVM_SUM_W + 1)
+  ) u_err_sum (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(evm_valid_r[2]),
+      .i_terms(zero_extend(err_term_r)),
+      .o_valid(err_sum_valid),
+      .o_sum  (err_sum)
+  );
+
+  pdsp_mon_sum #(
+      .N    (SYMBOLS),
+      .IN_W (EVM_TERM_W + 1),
+      .OUT_W(EVM_SUM_W + 1)
+  ) u_sig_sum (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(evm_valid_r[2]),
+      .i_terms(zero_extend(sig_term_r)),
+      .o_valid(sig_sum_valid),
+      .o_sum  (sig_sum)
+  );
+
+  pdsp_mon_sum #(
+      .N    (SYMBOLS),
+      .IN_W (DEV_W),
+      .OUT_W(DEV_SUM_W)
+  ) u_dev_sum (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(evm_valid_r[2]),
+      .i_terms(dev_term_r),
+      .o_valid(dev_sum_valid),
+      .o_sum  (dev_sum)
+  );
+
+  function automatic logic [SYMBOLS-1:0][EVM_TERM_W:0] zero_extend(
+      input logic [SYMBOLS-1:0][EVM_TERM_W-1:0] terms);
+    for (int s = 0; s < SYMBOLS; s++) zero_extend[s] = {1'b0, terms[s]};
+  endfunction
+
+  // RUNNING AMPLITUDE AND WINDOW
+  // The amplitude follows the mean in-phase projection by a first-order loop, so
+  // no divider is needed.
+  logic [ACC_W-1:0] err_acc_r;
+  logic [ACC_W-1:0] sig_acc_r;
+  logic [31:0] err_power_r;
+  logic [31:0] sig_power_r;
+  logic [31:0] window_count_r;
+  logic window_end;
+  logic signed [AMP_W+1:0] amplitude_next;
+
+  assign window_end = err_sum_valid && (window_count_r == (32'd1 << i_cfg.accum_shift) - 32'd1);
+  assign amplitude_next = $signed({2'b00, amplitude_r}) + (AMP_W + 2)'(dev_sum >>> AMP_SHIFT);
+
+  function automatic logic [31:0] saturate_report(input logic [ACC_W-1:0] value);
+    logic [ACC_W-1:0] shifted;
+    shifted = value >> ACC_SHIFT;
+    return (shifted > ACC_W'(32'hFFFF_FFFF)) ? 32'hFFFF_FFFF : shifted[31:0];
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      amplitude_r <= '0;
+      err_acc_r <= '0;
+      sig_acc_r <= '0;
+      err_power_r <= '0;
+      sig_power_r <= '0;
+      window_count_r <= '0;
+    end else begin
+      if (dev_sum_valid) begin
+        if (amplitude_next < 0) amplitude_r <= '0;
+        else if (amplitude_next > (AMP_W + 2)'({AMP_W{1'b1}})) amplitude_r <= '1;
+        else amplitude_r <= amplitude_next[AMP_W-1:0];
+      end
+      if (err_sum_valid && sig_sum_valid) begin
+        if (window_end) begin
+          err_power_r <= saturate_report(err_acc_r + ACC_W'(err_sum));
+          sig_power_r <= saturate_report(sig_acc_r + ACC_W'(sig_sum));
+          err_acc_r <= '0;
+          sig_acc_r <= '0;
+          window_count_r <= '0;
+        end else begin
+          err_acc_r <= err_acc_r + ACC_W'(err_sum);
+          sig_acc_r <= sig_acc_r + ACC_W'(sig_sum);
+          window_count_r <= window_count_r + 32'd1;
+        end
+      end
+    end
+  end
+
+  // TAP MOMENTS
+  // One tap per clock is visited, so the moments refresh every 4 * TAPS + 4 clocks.
+  logic [TAP_INDEX_W-1:0] tap_index_r;
+  logic [1:0] tap_filter_r;
+  logic [$clog2(TAPS)-1:0] tap_position_r;
+  logic [2:0] moment_valid_r;
+  tap_t tap_r;
+  logic [1:0] filter_r;
+  logic signed [4:0] offset_r;
+  logic [2*TAP_W:0] energy_r;
+  logic [1:0] filter_d_r;
+  logic signed [4:0] offset_d_r;
+  logic signed [ACC_W-1:0] energy_acc_r;
+  logic signed [ACC_W-1:0] first_x_acc_r;
+  logic signed [ACC_W-1:0] first_y_acc_r;
+  logic signed [ACC_W-1:0] second_acc_r;
+  logic signed [31:0] cd_num_r;
+  logic [31:0] cd_den_r;
+  logic signed [31:0] dgd_num_r;
+  logic [31:0] dgd_den_r;
+  logic sweep_end_r;
+  logic signed [ACC_W-1:0] weighted;
+  logic signed [ACC_W-1:0] weighted_twice;
+
+  localparam logic signed [ACC_W-1:0] NARROW_MAX = ACC_W'(64'sd2147483647);
+  localparam logic signed [ACC_W-1:0] NARROW_MIN = ACC_W'(-64'sd2147483648);
+
+  assign weighted = ACC_W'(offset_d_r) * $signed(ACC_W'({1'b0, energy_r}));
+  assign weighted_twice = ACC_W'(offset_d_r) * weighted;
+
+  function automatic logic signed [31:0] narrow(input logic signed [ACC_W-1:0] value);
+    logic signed [ACC_W-1:0] shifted;
+    shifted = value >>> ACC_SHIFT;
+    if (shifted > NARROW_MAX) return 32'sh7FFF_FFFF;
+    if (shifted < NARROW_MIN) return 32'sh8000_0000;
+    return shifted[31:0];
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tap_index_r <= '0;
+      tap_filter_r <= '0;
+      tap_position_r <= '0;
+      moment_valid_r <= '0;
+      sweep_end_r <= 1'b0;
+      energy_acc_r <= '0;
+      first_x_acc_r <= '0;
+      first_y_acc_r <= '0;
+      second_acc_r <= '0;
+      cd_num_r <= '0;
+      cd_den_r <= '0;
+      dgd_num_r <= '0;
+      dgd_den_r <= '0;
+    end else begin
+      tap_index_r <= (tap_index_r == TAP_INDEX_W'(TAP_COUNT - 1)) ? '0 : tap_index_r + 1'b1;
+      if (tap_position_r == $clog2(TAPS)'(TAPS - 1)) begin
+        tap_position_r <= '0;
+        tap_filter_r   <= tap_filter_r + 2'd1;
+      end else begin
+        tap_position_r <= tap_position_r + 1'b1;
+      end
+      moment_valid_r <= {moment_valid_r[1:0], tap_index_r == TAP_INDEX_W'(TAP_COUNT - 1)};
+      sweep_end_r <= moment_valid_r[2];
+
+      if (sweep_end_r) begin
+        cd_num_r <= narrow(second_acc_r);
+        cd_den_r <= 32'(narrow(energy_acc_r));
+        dgd_num_r <= narrow(first_x_acc_r - first_y_acc_r);
+        dgd_den_r <= 32'(narrow(energy_acc_r));
+        energy_acc_r <= ACC_W'(energy_r);
+        first_x_acc_r <= (filter_d_r inside {2'(FILTER_XX), 2'(FILTER_XY)}) ? weighted : '0;
+        first_y_acc_r <= (filter_d_r inside {2'(FILTER_YX), 2'(FILTER_YY)}) ? weighted : '0;
+        second_acc_r <= weighted_twice;
+      end else begin
+        energy_acc_r <= energy_acc_r + ACC_W'(energy_r);
+        if (filter_d_r inside {2'(FILTER_XX), 2'(FILTER_XY)})
+          first_x_acc_r <= first_x_acc_r + weighted;
+        else first_y_acc_r <= first_y_acc_r + weighted;
+        second_acc_r <= second_acc_r + weighted_twice;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    tap_r <= i_taps[tap_filter_r][tap_position_r];
+    filter_r <= tap_filter_r;
+    offset_r <= 5'($signed({1'b0, tap_position_r}) - CENTRE);
+    energy_r <= (2 * TAP_W + 1)'(tap_r.re * tap_r.re) + (2 * TAP_W + 1)'(tap_r.im * tap_r.im);
+    filter_d_r <= filter_r;
+    offset_d_r <= offset_r;
+  end
+
+  // COUNTERS
+  logic [1:0][15:0] slips_r;
+  logic [31:0] erased_r;
+  logic erase_sum_valid;
+  logic signed [ERASE_SUM_W-1:0] erase_sum;
+  logic [SYMBOLS-1:0][1:0] erase_terms;
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_erase
+    assign erase_terms[lane] = {1'b0, i_frame_x[lane].erase && i_frame_x[lane].keep};
+    assign erase_terms[LANES+lane] = {1'b0, i_frame_y[lane].erase && i_frame_y[lane].keep};
+  end
+
+  pdsp_mon_sum #(
+      .N    (SYMBOLS),
+      .IN_W (2),
+      .OUT_W(ERASE_SUM_W)
+  ) u_erase_sum (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_frame_valid),
+      .i_terms(erase_terms),
+      .o_valid(erase_sum_valid),
+      .o_sum  (erase_sum)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slips_r  <= '0;
+      erased_r <= '0;
+    end else begin
+      for (int pol = 0; pol < 2; pol++) begin
+        if (i_status.frame.slip[pol] && slips_r[pol] != '1) slips_r[pol] <= slips_r[pol] + 16'd1;
+      end
+      if (erase_sum_valid) begin
+        erased_r <= (33'(erased_r) + 33'(unsigned'(erase_sum)) > 33'h0_FFFF_FFFF) ? '1 :
+            erased_r + 32'(unsigned'(erase_sum));
+      end
+    end
+  end
+
+  // CAPTURE
+  typedef enum logic [1:0] {
+    CAP_IDLE,
+    CAP_ARMED,
+    CAP_RUN,
+    CAP_DONE
+  } capture_e;
+
+  capture_e cap_state_r;
+  logic [CAP_ADDR_W-1:0] cap_beat_r;
+  logic cap_tap_valid;
+  logic [CAP_WORD_W-1:0] cap_word;
+  logic cap_trigger;
+  logic cap_write;
+  logic ram_en;
+  logic [CAP_ADDR_W-1:0] ram_addr;
+  logic [CAP_WORD_W-1:0] ram_rd_data;
+  logic [11:0] read_index;
+  logic [31:0] read_product;
+  logic [CAP_ADDR_W-1:0] read_beat;
+  logic [LANE_W-1:0] read_lane;
+  logic [LANE_W-1:0] read_lane_r;
+  logic read_pol_r;
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_cap_word
+    logic [3:0][FIELD_W-1:0] fields;
+
+    always_comb begin
+      unique case (i_cfg.tap_point)
+        2'd0: begin
+          fields[0] = i_eq_x[lane].re[EQ_W-1-:FIELD_W];
+          fields[1] = i_eq_x[lane].im[EQ_W-1-:FIELD_W];
+          fields[2] = i_eq_y[lane].re[EQ_W-1-:FIELD_W];
+          fields[3] = i_eq_y[lane].im[EQ_W-1-:FIELD_W];
+        end
+        2'd1: begin
+          fields[0] = i_cpe_x[lane].psi;
+          fields[1] = {2'b00, i_cpe_x[lane].phi};
+          fields[2] = i_cpe_y[lane].psi;
+          fields[3] = {2'b00, i_cpe_y[lane].phi};
+        end
+        2'd2: begin
+          fields[0] = FIELD_W'(i_soft_x[lane].llr0);
+          fields[1] = FIELD_W'(i_soft_x[lane].llr1);
+          fields[2] = FIELD_W'(i_soft_y[lane].llr0);
+          fields[3] = FIELD_W'(i_soft_y[lane].llr1);
+        end
+        default: begin
+          fields[0] = {i_frame_x[lane].keep, i_frame_x[lane].erase, i_frame_x[lane].llr0};
+          fields[1] = {i_frame_x[lane].keep, i_frame_x[lane].erase, i_frame_x[lane].llr1};
+          fields[2] = {i_frame_y[lane].keep, i_frame_y[lane].erase, i_frame_y[lane].llr0};
+          fields[3] = {i_frame_y[lane].keep, i_frame_y[lane].erase, i_frame_y[lane].llr1};
+        end
+      endcase
+    end
+
+    // X pair in the lower half of the word, Y pair in the upper half
+    assign cap_word[lane*2*FIELD_W+:2*FIELD_W] = {fields[0], fields[1]};
+    assign cap_word[(LANES+lane)*2*FIELD_W+:2*FIELD_W] = {fields[2], fields[3]};
+  end
+
+  always_comb begin
+    unique case (i_cfg.tap_point)
+      2'd0: cap_tap_valid = i_eq_valid;
+      2'd1: cap_tap_valid = i_cpe_valid;
+      2'd2: cap_tap_valid = i_soft_valid;
+      default: cap_tap_valid = i_frame_valid;
+    endcase
+    unique case (i_cfg.trigger)
+      2'd0: cap_trigger = 1'b1;
+      2'd1: cap_trigger = |i_status.frame.slip;
+      2'd2: cap_trigger = |i_status.frame.erased;
+      default: cap_trigger = i_status.frame.lock_found;
+    endcase
+  end
+
+  assign cap_write = (cap_state_r == CAP_RUN) && cap_tap_valid;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cap_state_r <= CAP_IDLE;
+      cap_beat_r  <= '0;
+    end else if (i_cap_arm) begin
+      cap_state_r <= CAP_ARMED;
+      cap_beat_r  <= '0;
+    end else begin
+      unique case (cap_state_r)
+        CAP_ARMED: if (cap_trigger) cap_state_r <= CAP_RUN;
+        CAP_RUN: begin
+          if (cap_write) begin
+            cap_beat_r <= cap_beat_r + 1'b1;
+            if (cap_beat_r == CAP_ADDR_W'(CAP_DEPTH - 1)) cap_state_r <= CAP_DONE;
+          end
+        end
+        default:   ;
+      endcase
+    end
+  end
+
+  // CAPTURE READ
+  // The read address is a symbol index, split into beat and lane by a constant
+  // reciprocal, so the RAM is read in the clock after the address register is written.
+  assign read_index = i_cap_addr[11:0];
+  assign read_product = 32'(read_index) * 32'(RECIPROCAL);
+  assign read_beat = CAP_ADDR_W'(read_product >> RECIPROCAL_SHIFT);
+  assign read_lane = LANE_W'(32'(read_index) - 32'(read_beat) * 32'(LANES));
+  assign ram_en = cap_write || (i_cap_read && cap_state_r != CAP_RUN);
+  assign ram_addr = cap_write ? cap_beat_r : read_beat;
+
+  always_ff @(posedge i_clk) begin
+    if (i_cap_read && cap_state_r != CAP_RUN) begin
+      read_lane_r <= read_lane;
+      read_pol_r  <= i_cap_addr[12];
+    end
+  end
+
+  pdsp_ram_1p #(
+      .WIDTH(CAP_WORD_W),
+      .DEPTH(CAP_DEPTH)
+  ) u_capture (
+      .i_clk    (i_clk),
+      .i_en     (ram_en),
+      .i_wr     (cap_write),
+      .i_addr   (ram_addr),
+      .i_wr_data(cap_word),
+      .o_rd_data(ram_rd_data)
+  );
+
+  // OUTPUTS
+  assign o_status.err_power = err_power_r;
+  assign o_status.sig_power = sig_power_r;
+  assign o_status.cd_num = cd_num_r;
+  assign o_status.cd_den = cd_den_r;
+  assign o_status.dgd_num = dgd_num_r;
+  assign o_status.dgd_den = dgd_den_r;
+  assign o_status.slips = slips_r;
+  assign o_status.erased = erased_r;
+  assign o_status.cap_done = (cap_state_r == CAP_DONE);
+  assign o_status.cap_data = {
+    12'd0, ram_rd_data[(32'(read_pol_r)*LANES+32'(read_lane_r))*2*FIELD_W+:2*FIELD_W]
+  };
+
+  // ASSERTIONS
+  a_capture_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cap_write |-> 32'(cap_beat_r) < CAP_DEPTH);
+
+  a_no_read_during_capture :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ram_en && !cap_write |-> cap_state_r != CAP_RUN);
+
+  a_read_lane_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cap_read |-> 32'(read_lane) < LANES);
+
+endmodule
