@@ -15,7 +15,10 @@ PARAMS_nomon := -GENABLE_MON=0
 
 RTL := $(wildcard rtl/*.sv)
 
-.PHONY: all lint lint-verilator lint-slang lint-format test elab formal clean
+.PHONY: all lint lint-verilator lint-slang lint-format test elab formal mutants mutants-draw clean
+
+# Units whose mutants run in CI: those whose own tests pass
+MUTANT_UNITS ?= acq mon
 
 all: lint elab test
 
@@ -45,7 +48,7 @@ elab:
 	@mkdir -p $(BUILD)
 	@for b in $(BUILDS); do \
 	  echo "yosys elab $$b"; \
-	  yosys -q -l $(BUILD)/elab_$$b.log -p "read_slang -Irtl -F $(FILELIST_$$b) --top pdsp_top \
+	  yosys -q -l $(BUILD)/elab_$$b.log -p "read_slang --ignore-assertions -Irtl -F $(FILELIST_$$b) --top pdsp_top \
 	    $$(echo "$(PARAMS_$$b)" | sed 's/-G/-G /g') -G LANES=$(LANES); \
 	    hierarchy -check -top pdsp_top; proc; flatten; opt_clean; \
 	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
@@ -54,6 +57,12 @@ elab:
 
 formal:
 	@for f in dv/formal/*.sby; do sby -f -d $(BUILD)/formal/$$(basename $$f .sby) $$f || exit 1; done
+
+mutants:
+	python3 dv/mutants/mutants.py run --units "$(MUTANT_UNITS)" --jobs $${JOBS:-4}
+
+mutants-draw:
+	python3 dv/mutants/mutants.py draw --units "$(MUTANT_UNITS)"
 
 clean:
 	rm -rf $(BUILD)

@@ -34,6 +34,7 @@ module tb_acq;
   disp_t active_disp;
   disp_t pending_disp;
   int swap_timer;
+  int metric_shift;  // the signal power halves once the scan steps back for its fine pass
   int metric_timer;
   int tr_timer;
   int eq_timer;
@@ -56,6 +57,7 @@ module tb_acq;
 
     // cdc: a new dispersion swaps in after 12 clocks
     if (ctrl.use_scan && ctrl.scan_disp != pending_disp) begin
+      if ($signed(ctrl.scan_disp) < $signed(pending_disp) && swap_timer == 0) metric_shift <= 1;
       pending_disp <= ctrl.scan_disp;
       swap_timer   <= 12;
     end else if (swap_timer > 0) begin
@@ -71,7 +73,7 @@ module tb_acq;
     metric_timer <= (metric_timer == 63) ? 0 : metric_timer + 1;
     if (metric_timer == 63) begin
       status.tr.metric_valid <= 1'b1;
-      status.tr.metric <= metric_of(active_disp);
+      status.tr.metric <= metric_of(active_disp) >> metric_shift;
     end
     if (ctrl.tr_restart) restarts_tr++;
     if (ctrl.tr_hold || ctrl.tr_restart) begin
@@ -175,6 +177,7 @@ module tb_acq;
     active_disp = '0;
     pending_disp = '0;
     swap_timer = 0;
+    metric_shift = 0;
     metric_timer = 0;
     block_eq = 1'b0;
     block_frame = 1'b0;

@@ -1,0 +1,226 @@
+#!/usr/bin/env python3
+"""Draws and runs one-line RTL mutants.
+
+draw: picks new rows for units that have none yet and appends them to the table.
+run:  applies each row of the listed units to a copy of the tree and runs its test.
+The mutants are deliberate test bugs and never enter the product.
+"""
+import argparse
+import concurrent.futures
+import csv
+import pathlib
+import re
+import os
+import shutil
+import subprocess
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "waiver"]
+
+# Share of the 30 rows per unit, and the test that must kill its mutants
+SHARES = {
+    "csr": (3, "csr_unit"),
+    "egress": (3, "egress_unit"),
+    "ingress": (2, "ingress_unit"),
+    "cdc": (3, "cdc_unit"),
+    "tr": (3, "tr_unit"),
+    "eq": (3, "eq_unit"),
+    "foe": (2, "foe_unit"),
+    "cpe": (2, "cpe_unit"),
+    "unwrap": (2, "unwrap_unit"),
+    "frame": (3, "frame_unit"),
+    "acq": (2, "acq_sequence"),
+    "mon": (2, "mon_unit"),
+}
+
+# Fixed operator list: pattern, replacement
+OPERATORS = [
+    (r"==", "!="),
+    (r"!=", "=="),
+    (r"&&", "||"),
+    (r"\|\|", "&&"),
+    (r"(?<![<>=!])>(?![>=])", ">="),
+    (r"(?<![<>=!])<(?![<=])", "<="),
+    (r">=", ">"),
+    (r"(?<=\s)\+(?=\s)", "-"),
+    (r"(?<=\s)-(?=\s)", "+"),
+    (r"1'b1", "1'b0"),
+    (r"1'b0", "1'b1"),
+    (r"!(?=[A-Za-z_(])", ""),
+    (r">>>", ">>"),
+]
+
+CONTROL_WORDS = re.compile(
+    r"\b(if|case|state|valid|count|lock|done|full|empty|ready|restart|mode|stage)\w*|==|!=|&&|\|\|"
+)
+SKIP = re.compile(
+    r"^\s*(//|logic|localparam|parameter|input|output|typedef|function|endfunction|module|"
+    r"endmodule|import|assert|cover|a_\w+\s*:|`)"
+)
+
+
+def unit_files(unit):
+    files = sorted((ROOT / "rtl").glob(f"pdsp_{unit}.sv"))
+    files += sorted((ROOT / "rtl").glob(f"pdsp_{unit}_*.sv"))
+    return [f for f in files if not f.name.endswith("_table.sv")]
+
+
+def candidates(path):
+    lines = path.read_text().splitlines()
+    end = len(lines)
+    for index, text in enumerate(lines):
+        if "// ASSERTIONS" in text:
+            end = index
+            break
+    result = []
+    for index, text in enumerate(lines[:end]):
+        code = text.split("//")[0]
+        if not code.strip() or SKIP.match(code):
+            continue
+        ops = [(p, r) for p, r in OPERATORS if re.search(p, code)]
+        if ops:
+            kind = "control" if CONTROL_WORDS.search(code) else "data"
+            result.append((index + 1, code, kind, ops))
+    return result
+
+
+def shuffled(items, seed):
+    """Order items by shuf with a fixed random source, so a draw is repeatable."""
+    source = ROOT / "build" / "mutants" / f"seed_{seed}"
+    source.parent.mkdir(parents=True, exist_ok=True)
+    source.write_bytes((str(seed) * 4096).encode())
+    text = "\n".join(str(i) for i in range(len(items)))
+    order = subprocess.run(
+        ["shuf", f"--random-source={source}"], input=text, capture_output=True, text=True, check=True
+    ).stdout.split()
+    return [items[int(i)] for i in order]
+
+
+def read_table():
+    if not TABLE.exists():
+        return []
+    with TABLE.open() as handle:
+        rows = [r for r in csv.DictReader(handle, delimiter="\t") if not r["id"].startswith("#")]
+    return rows
+
+
+def write_table(rows):
+    with TABLE.open("w", newline="") as handle:
+        writer = csv.DictWriter(handle, FIELDS, delimiter="\t", lineterminator="\n")
+        writer.writeheader()
+        for row in rows:
+            writer.writerow(row)
+
+
+def draw(units, seed):
+    rows = read_table()
+    taken = {r["unit"] for r in rows}
+    next_id = max([int(r["id"]) for r in rows] + [0]) + 1
+    control_turn = sum(1 for r in rows if r["kind"] == "data") >= sum(
+        1 for r in rows if r["kind"] == "control"
+    )
+    for unit in units:
+        if unit in taken:
+            continue
+        share, test = SHARES[unit]
+        pool = []
+        for path in unit_files(unit):
+            for line, code, kind, ops in candidates(path):
+                pool.append((path, line, code, kind, ops))
+        if not pool:
+            sys.exit(f"no candidate lines for {unit}")
+        pool = shuffled(pool, seed + next_id)
+        for _ in range(share):
+            want = "control" if control_turn else "data"
+            pick = next((p for p in pool if p[3] == want), pool[0])
+            pool.remove(pick)
+            path, line, code, kind, ops = pick
+            pattern, replacement = shuffled(ops, seed + line)[0]
+            old = code.strip()
+            new = re.sub(pattern, replacement, old, count=1)
+            rows.append(
+                {
+                    "id": str(next_id),
+                    "unit": unit,
+                    "kind": kind,
+                    "file": str(path.relative_to(ROOT)),
+                    "line": str(line),
+                    "old": old,
+                    "new": new,
+                    "test": test,
+                    "waiver": "",
+                }
+            )
+            next_id += 1
+            control_turn = not control_turn
+    write_table(rows)
+
+
+def run_one(row, build):
+    work = build / f"mutant_{row['id']}"
+    shutil.rmtree(work, ignore_errors=True)
+    work.mkdir(parents=True)
+    for folder in ("rtl", "dv"):
+        shutil.copytree(ROOT / folder, work / folder, ignore=shutil.ignore_patterns("__pycache__"))
+    target = work / row["file"]
+    lines = target.read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if index >= len(lines) or row["old"] not in lines[index]:
+        return row, "line gone"
+    lines[index] = lines[index].replace(row["old"], row["new"], 1)
+    target.write_text("".join(lines))
+    result = subprocess.run(
+        ["bash", "dv/run_tests.sh"],
+        cwd=work,
+        env={"TESTS": row["test"], "BUILD": str(work / "build"), "JOBS": "1",
+             "PATH": os.environ["PATH"], "HOME": "/tmp", "TMPDIR": "/tmp"},
+        capture_output=True,
+        text=True,
+    )
+    status = (work / "build" / "tests" / row["test"] / "result")
+    text = status.read_text() if status.exists() else ""
+    if text.startswith("PASS"):
+        return row, "survived"
+    if "(build" in text or not text:
+        return row, "build error"
+    return row, "killed"
+
+
+def run(units, jobs):
+    rows = [r for r in read_table() if r["unit"] in units]
+    if not rows:
+        sys.exit("no mutants selected")
+    build = ROOT / "build" / "mutants"
+    failed = 0
+    killed = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        for row, outcome in pool.map(lambda r: run_one(r, build), rows):
+            waived = outcome == "survived" and row["waiver"]
+            print(f"mutant {row['id']:>3} {row['unit']:<8} {row['test']:<16} {outcome}"
+                  + (" (waived)" if waived else ""))
+            if outcome == "killed":
+                killed += 1
+            elif not waived:
+                failed += 1
+    print(f"{killed} killed, {failed} not killed of {len(rows)}")
+    return 1 if failed else 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("command", choices=["draw", "run"])
+    parser.add_argument("--units", default=" ".join(SHARES))
+    parser.add_argument("--seed", type=int, default=20261220)
+    parser.add_argument("--jobs", type=int, default=4)
+    args = parser.parse_args()
+    units = args.units.split()
+    if args.command == "draw":
+        draw(units, args.seed)
+        return 0
+    return run(units, args.jobs)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
