@@ -1,0 +1,415 @@
+Equalizer (pdsp_eq)
+-------------------
+
+The equalizer is a 2x2 butterfly of four complex FIRs (XX, XY, YX, YY) with
+``EQ_TAPS`` T/2-spaced taps each (15 by default). It takes two samples per
+symbol from the timing recovery and gives one symbol per lane, ``LANES`` symbols
+per beat and polarization. The taps adapt blind by CMA after a restart and by
+decision-directed LMS once the sequencer allows it, using the carrier phase and
+decisions that unwrap feeds back. Updates are block averaged and pair each error
+with the stored input window of the same beat by its beat tag, so bubbles and
+pipeline depths elsewhere do not matter.
+
+We write ``N`` for ``EQ_TAPS``, ``L`` for ``LANES`` and ``U`` for
+``EQ_UPDATE_LANES``. All shifts of signed values are arithmetic, and "round"
+means adding half of the last kept bit before the shift (round half up).
+
+Ports and parameters
+~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - direction
+     - type
+     - description
+   * - ``i_cfg``
+     - in
+     - ``eq_cfg_t``
+     - active configuration
+   * - ``i_restart``
+     - in
+     - 1
+     - centre-spike taps and CMA, in every clock it is high
+   * - ``i_dd``
+     - in
+     - 1
+     - decision-directed mode allowed
+   * - ``i_freeze``
+     - in
+     - 1
+     - no block tap writes and no divergence or singularity re-seeds, while
+       ``i_restart`` still acts
+   * - ``i_pol_same``
+     - in
+     - 1
+     - pulse from frame: both outputs carry one transmit polarization
+   * - ``i_valid``, ``i_x``, ``i_y``
+     - in
+     - 1, 2·L × ``sample_t``
+     - input beat from tr
+   * - ``o_valid``, ``o_tag``, ``o_x``, ``o_y``
+     - out
+     - 1, ``tag_t``, L × ``eq_sample_t``
+     - output beat and its tag
+   * - ``i_fb_valid``, ``i_fb_tag``, ``i_fb_x``, ``i_fb_y``
+     - in
+     - 1, ``tag_t``, L × ``fb_sym_t``
+     - feedback of one earlier output beat
+   * - ``o_taps``
+     - out
+     - [4][N] ``tap_t``
+     - taps in use, index ``FILTER_XX`` to ``FILTER_YY``
+   * - ``o_status``
+     - out
+     - ``eq_status_t``
+     - mode, convergence and the last block's figures
+
+The parameter ``EQ_UPDATE_LANES`` defaults to 8 when L is at least 8 and to L
+otherwise. It must not exceed 8 or L. The update lanes are lanes
+``j·⌊L/U⌋`` for ``j`` = 0 to U−1 (0, 10, ..., 70 at 80 lanes and 0, 2, ..., 14
+at 16 lanes).
+
+Filter
+~~~~~~
+
+Input samples are numbered by ``m`` over valid beats only, with ``m = 2·L·b + i``
+for sample ``i`` of the ``b``-th valid beat. Samples before the first valid beat
+after reset are zero. Symbol ``k`` is lane ``k mod L`` of output beat ``⌊k/L⌋``,
+and its output is
+
+   acc_x(k) = Σ\ :sub:`n=0..N−1` [ w_xx(n)·x(2k+1−n) + w_xy(n)·y(2k+1−n) ]
+
+   out_x(k) = sat\ :sub:`12`\ ( round(acc_x(k) / 2\ :sup:`12`) )
+
+and likewise ``out_y`` with ``w_yx`` and ``w_yy``. Complex products are exact,
+the sum is exact, and saturation clips each component to −2,048 to 2,047. Taps
+are ``tap_t`` in Q2.14 (16,384 is 1.0), so a single unit tap gives four times the
+input sample. A centre-spike filter (tap ⌊N/2⌋ at 1.0, index 7 by default) passes
+the even input sample ``2k−6``, so the output lags the input by three symbols
+and by the pipeline.
+
+Every beat is filtered with one set of taps. The window runs across beat
+boundaries and bubbles, which carry no samples. ``o_valid`` follows ``i_valid``
+by 6 clocks, and ``o_x``, ``o_y`` have no meaning while it is low. ``o_tag``
+counts valid beats modulo 64 from 0 after reset and is never changed by a
+restart.
+
+Constellation and errors
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The decided symbol of feedback decision ``dec = {b1, b0}`` is
+``A·((1−2·b0) + j(1−2·b1))`` with ``A`` = 256, so ``|d̂|²`` is 131,072. The
+CMA target is ``R2 = 16·cma_radius`` (8,192 for this constellation).
+
+For the update lanes only, each output symbol ``y`` gets a CMA error, formed
+when the beat leaves the filter and stored with it:
+
+   p = sat\ :sub:`16`\ ( (re² + im² − R2) >> 9 )
+
+   e\ :sub:`CMA` = sat\ :sub:`13`\ ( round(y·p / 2\ :sup:`9`) )
+
+and, when its feedback ``θ̂``, ``dec`` arrives, a DD error against the decided
+symbol rotated by ``θ̂``. The angle ``φ = θ̂ + 128 + 256·q`` (mod 1,024) with
+``q = {b1, b1 xor b0}`` is the angle of ``d̂·e^{jθ̂}``, and
+
+   r(φ) = ( round(R·cos 2πφ/1024), round(R·sin 2πφ/1024) ),  R = 256·√2
+
+   e\ :sub:`DD` = y − r(φ)  (13-bit, never saturates)
+
+``r`` comes from a constant table that ``syn/gen_eq_ref_table.py`` generates.
+The error of a beat is ``e_CMA`` in CMA mode and ``e_DD`` in DD mode, taking the
+mode in force when the feedback arrives.
+
+Gradient and block
+~~~~~~~~~~~~~~~~~~
+
+The feedback of a beat (``i_fb_valid`` with its tag) starts its gradient. The
+input window and output of each update lane were stored by tag, so the
+feedback must arrive at least 4 clocks after the beat left ``o_valid`` and
+before 56 more beats have entered the filter. Feedback of each beat is expected
+once, in beat order. For the update lane with output symbol ``k`` and errors
+``e_x``, ``e_y``, the gradient terms are
+
+   g_xx(n) = e_x·conj(x(2k+1−n)),  g_xy(n) = e_x·conj(y(2k+1−n))
+
+   g_yx(n) = e_y·conj(x(2k+1−n)),  g_yy(n) = e_y·conj(y(2k+1−n))
+
+summed exactly over the U update lanes of the beat. A block is ``2^b``
+consecutive gradient beats, with ``b = block_shift`` latched at the start of the
+block. The block sum ``G`` of every tap is exact (42 bits). The block's error
+power is
+
+   err_power = sat\ :sub:`16`\ ( Σ \|e\|² >> (b + ⌈log2 U⌉ + 1) )
+
+over both polarizations and every update lane of the block, which is the mean
+per symbol when U is a power of two.
+
+Tap update
+~~~~~~~~~~
+
+Internally every tap component is held as a 24-bit value ``W`` in Q2.22, and the
+filter uses ``w = W >> 8`` (truncation toward minus infinity). At the end of
+each block, unless ``i_freeze`` is high, every tap is written once:
+
+   s = max(0, b + μ − 8),  μ = ``mu_cma_shift`` in CMA mode, ``mu_dd_shift`` in DD mode
+
+   Δ = sat\ :sub:`24`\ ( round(G / 2^s) )
+
+   W ← sat\ :sub:`24`\ ( W − Δ − (W >> leak_shift) )
+
+where the leakage term is zero when ``leak_shift`` is 0. Because ``G`` is a sum
+over the block, the step per beat does not depend on ``block_shift``. The loop
+delay is about 32 beats, so the step is bounded by that delay rather than by the
+block length.
+
+Centre-spike taps are ``W`` = 2\ :sup:`22` at index ⌊N/2⌋ of XX and YY and zero
+elsewhere. They are loaded at reset, while ``i_restart`` is high and on a
+divergence restart.
+
+Re-seeds and discarded feedback
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A re-seed is a restart (``i_restart``), a divergence restart or a singularity
+re-seed. In the clock of a re-seed the block in progress and every gradient beat
+in the pipeline are dropped, and so is a tap write of that clock. Feedback
+beats are then ignored up to the feedback of the first beat that enters at
+``i_valid`` after the re-seed clock, because every earlier beat was filtered with
+the old taps. The block count restarts with that beat. Reset counts as a
+re-seed, so the first gradient beat after reset is tag 0.
+
+Latency
+~~~~~~~
+
+New taps are used for every input beat at ``i_valid`` from 7 clocks after the
+feedback that completes the block (the feedback in clock ``t`` is in use for the
+product stage in clock ``t+8``). We assume the feedback of output beat ``k``
+reaches ``i_fb_*`` at most 20 clocks after the next valid output beat. With no
+bubble after the last beat of a block, new taps are then in use 29 clocks after
+that beat left ``o_valid``, and 30 clocks with one bubble, inside the budget of
+32. A simulation-only assertion in pdsp_eq measures this interval for every
+block, from the output beat to the first clock in which its taps are used, and
+fails above 32.
+
+Mode, divergence and singularity
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The mode is CMA after a re-seed of any kind but a singularity re-seed, which
+keeps the mode. These rules are applied in order at the end of each block, on the
+block's ``err_power`` and the ``tap_energy`` of the taps just written:
+
+#. Divergence. A block is over its limit when ``tap_energy > tap_limit`` or
+   ``err_power > err_limit``. When ``div_blocks`` blocks in a row are over it
+   (``div_blocks`` of 0 disables the rule), a divergence restart is taken and
+   ``diverged`` pulses.
+#. Singularity, when the taps are singular at DC or an ``i_pol_same`` pulse is
+   pending (a pulse stays pending until the next re-seed of any kind). The Y
+   taps are re-seeded from X, ``w_yy(n) = conj(w_xx(N−1−n))`` and
+   ``w_yx(n) = −conj(w_xy(N−1−n))`` on the 24-bit values with saturation, and
+   ``singular`` pulses.
+#. Mode. The equalizer is in DD mode from the end of a block at which ``i_dd``
+   is high and at least ``cma_blocks`` blocks have ended since the last restart
+   (``i_restart`` or divergence), and falls back to CMA at a block end with
+   ``i_dd`` low.
+
+While ``i_freeze`` is high the first two rules take no action and their
+counters hold. A restart clears the count of blocks over the limit and the count
+of blocks for rule 3. A singularity re-seed clears neither, so a state that keeps
+re-seeding Y still ends in a divergence restart when it stays over a limit.
+
+``tap_energy`` is Σ\|w\|² over the four filters' 16-bit taps, shifted right by
+18 and saturated to 16 bits (2,048 for centre-spike taps). For singularity we
+form the DC gains ``h_f = (Σ_n w_f(n)) >> 4`` (16 bits, Q5.10),
+
+   D = sat\ :sub:`16`\ ( (h_xx·h_yy − h_xy·h_yx) >> 12 )  per component, in units of 2^−8
+
+   T = sat\ :sub:`16`\ ( (sing_thresh·tap_energy) >> 18 )
+
+and the taps are singular at DC when ``D_re² + D_im² < T²``. ``sing_thresh`` is
+a fraction of 2^16, and a value of 3,277 (0.05) means ``|det| < 0.05`` of the
+tap energy, which is 2 for centre-spike taps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - status field
+     - meaning
+     - reset
+   * - ``dd``
+     - DD mode
+     - 0
+   * - ``converged``
+     - at least ``cma_blocks`` blocks since the last restart and the last block
+       not over its limit
+     - 0
+   * - ``diverged``
+     - one-clock pulse at a divergence restart
+     - 0
+   * - ``singular``
+     - one-clock pulse at a singularity re-seed
+     - 0
+   * - ``tap_energy``
+     - at the last block end
+     - 0
+   * - ``err_power``
+     - of the last block
+     - 0
+
+A block ends 5 clocks after its last feedback. The rules act 13 clocks after the
+block end, and the status and any re-seeded taps show one clock later.
+
+Configuration
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - meaning
+     - typical
+   * - ``mu_cma_shift``, ``mu_dd_shift``
+     - step μ of the tap update
+     - 8, 9
+   * - ``block_shift``
+     - 2^b gradient beats per block
+     - 1
+   * - ``leak_shift``
+     - leakage 2^−L per block, 0 off
+     - 0 or 20
+   * - ``cma_radius``
+     - R2 / 16
+     - 8,192
+   * - ``tap_limit``
+     - on ``tap_energy``
+     - 16,384
+   * - ``err_limit``
+     - on ``err_power``
+     - 60,000
+   * - ``div_blocks``
+     - blocks over a limit before a restart, 0 off
+     - 8
+   * - ``sing_thresh``
+     - Q0.16 fraction of the tap energy
+     - 3,277
+   * - ``cma_blocks``
+     - CMA blocks before DD is taken
+     - 8
+
+Every field may change in any clock. ``block_shift`` is taken at a block start
+and the rest when it is used.
+
+Unit tests
+~~~~~~~~~~
+
+The testbench (``tb_eq``) plays a channel from ``dv/unit/eq/eq_model.py`` into the
+equalizer. The channel has root raised cosine pulses (roll-off 0.2) at two
+samples per symbol, 50 ps of DGD on axes at 45°, a Jones matrix that may rotate,
+white noise at Es/N0 = 16 dB, and 10-bit quantization at rms 64 per component.
+The same script runs a floating-point model of the algorithm above on the same
+samples, with the loop delay as a fixed 32 beats. The testbench returns feedback
+20 clocks after the next valid output beat, with ``θ̂ = 0`` and ``d̂`` the hard
+decision of the output, and inserts bubbles at random (one in eight, never two
+in a row). Every case checks:
+
+- every output sample bit for bit against the filter equation with the taps on
+  ``o_taps``, and the output latency and tag order,
+- the block rule, replayed from the feedback log: taps change only at a block
+  write or a re-seed, at the clock the rule gives, and every block's taps are in
+  use within 32 clocks of its last output beat,
+- reset values in and after every reset, centre-spike taps after a divergence
+  restart and the conjugate-reversed Y taps after a singularity re-seed,
+- the SNR of each output over the last 40% of the run against the known symbols,
+  which must be within 0.3 dB of the model's, and distinct transmit
+  polarizations on the two outputs in every 4,096-symbol segment from the lock
+  point on.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - what it adds
+   * - ``static``
+     - fixed polarization, CMA then DD
+   * - ``rotate``
+     - rotation at 100 krad/s over 8,000 beats, segments checked from 25% of
+       the run
+   * - ``singular``
+     - the Y transmitter starts after 1,500 beats, so both outputs first lock to
+       X and the DC determinant must re-seed Y, then a ``i_pol_same`` pulse must
+       re-seed it again
+   * - ``diverge``
+     - feedback with random ``θ̂`` for 200 beats, then ``tap_limit`` below the
+       tap energy for 100 beats, each must restart, and the testbench drops
+       ``i_dd`` for 600 beats after a restart as the sequencer does
+   * - ``ddswitch``
+     - ``i_dd`` rises late, falls and rises again, and the mode must follow
+       within 150 clocks
+   * - ``latency``
+     - one beat per block, a restart and a frozen stretch
+   * - ``reset``
+     - two resets and a restart under traffic, with an input beat in the first
+       clock after each reset
+   * - ``leak``
+     - ``leak_shift`` of 10 throughout, then for the last 100 beats a step of
+       2^−31 and ``leak_shift`` of 3, after which the tap energy must have
+       fallen below 1/64 (scored up to 95% of the run, with the divergence rule
+       off)
+   * - ``lanes80``
+     - 80 lanes, rotation at 100 krad/s
+   * - ``lanes4``
+     - 4 lanes, so the window history spans two beats, rotation at 100 krad/s
+
+Results of ``make test`` (the lines ``eq_adapt``, ``eq_lanes80`` and
+``eq_lanes4``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - SNR X, Y (RTL)
+     - SNR X, Y (model)
+     - latest update
+   * - ``static``
+     - 15.38, 15.38 dB
+     - 15.33, 15.35 dB
+     - 30 clocks
+   * - ``rotate``
+     - 15.58, 15.58 dB
+     - 15.55, 15.54 dB
+     - 30 clocks
+   * - ``singular``
+     - 15.56, 15.56 dB
+     - 15.52, 15.52 dB
+     - 30 clocks
+   * - ``diverge``
+     - 15.24, 15.22 dB
+     - 15.04, 15.08 dB
+     - 30 clocks
+   * - ``ddswitch``
+     - 15.46, 15.56 dB
+     - 15.42, 15.53 dB
+     - 30 clocks
+   * - ``latency``
+     - 14.96, 14.94 dB
+     - 14.88, 14.98 dB
+     - 30 clocks
+   * - ``reset``
+     - 15.38, 15.01 dB
+     - 15.33, 15.22 dB
+     - 30 clocks
+   * - ``leak``
+     - 15.56, 15.53 dB
+     - 15.53, 15.51 dB
+     - 30 clocks
+   * - ``lanes80``
+     - 15.02, 14.97 dB
+     - 14.98, 14.94 dB
+     - 30 clocks
+   * - ``lanes4``
+     - 15.33, 15.29 dB
+     - 15.32, 15.28 dB
+     - 30 clocks
+
+These runs measure the equalizer alone. The penalty under rotation with DGD
+against the receiver's float model (target 3) is measured at the top level.
