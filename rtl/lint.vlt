@@ -1,2 +1,13 @@
 `verilator_config
 // Every waiver below carries its reason.
+// APB4 protection attributes are accepted and have no effect on this slave.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/pdsp_csr.sv" -match "*'i_pprot'*"
+// The frame unit uses only the step flag of the beat side data, the tag and frequency
+// estimate are consumed upstream.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/pdsp_frame.sv" -match "*'i_side'*"
+// The NCO adds at full 32-bit fraction so that lane positions agree exactly with the
+// output count, and only the upper fraction bits leave as the interpolator phase.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/pdsp_tr_nco.sv" -match "*'position'*"
+// The phase estimator needs only the angle of its CORDIC, not the coarse angle or magnitude.
+lint_off -rule PINCONNECTEMPTY -file "*rtl/pdsp_cpe.sv" -match "*'o_coarse_angle'*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/pdsp_cpe.sv" -match "*'o_mag'*"

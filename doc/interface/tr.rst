@@ -1,0 +1,196 @@
+Timing recovery (pdsp_tr)
+=========================
+
+pdsp_tr resamples both polarizations from 61.44 GS/s to two samples per
+symbol. An NCO steps through the input at ``T`` input samples per output
+sample, a cubic Farrow interpolator computes each output, and a gearbox packs
+the outputs into full words. The timing error comes from the 2x2 clock-tone
+matrix of both polarizations, and a proportional-integral loop sets ``T``.
+
+We write ``N`` for ``2*LANES``. Fixed-point step values are in units of 2^-32
+input samples.
+
+Ports
+-----
+
+=================  ===  ========================================================
+port               dir  meaning
+=================  ===  ========================================================
+``i_cfg``          in   ``tr_cfg_t``, read every clock
+``i_restart``      in   level, clears the loop (below)
+``i_hold``         in   level, holds the step at ``T_NOM``
+``i_valid``        in   input word, ``N`` samples per polarization
+``i_x``, ``i_y``   in   ``sample_t``, element 0 oldest
+``o_valid``        out  output word, low for a bubble
+``o_x``, ``o_y``   out  ``N`` × ``sample_t``, element 0 oldest
+``o_status``       out  ``tr_status_t``: ``lock``, ``ratio_offset``, ``metric``,
+                        ``metric_valid``
+=================  ===  ========================================================
+
+Constants
+---------
+
+===============  =============  ================================================
+name             value          meaning
+===============  =============  ================================================
+``T_NOM``        4,325,947,388  ``round(2^32 · 61.44/61.0)``
+``T_LIMIT``      1,297,784      ``round(T_NOM · 300e-6)``, clamp on ``T - T_NOM``
+``D``            ``min(32, N)`` detector elements per output word
+``BLOCK``        16             output words per detector block
+``LATENCY``      9              clocks from input word to gearbox output
+===============  =============  ================================================
+
+NCO
+---
+
+Valid input words are numbered ``w = 0, 1, ...`` and input sample ``n = w·N + i``
+is element ``i`` of word ``w``. Output sample ``m`` lies at input position
+``τ(m) = τ(m-1) + T``, where ``T`` is the step in force when its word is
+processed. The NCO keeps the position of the next output within the current
+word as ``p``, 33 bits with 32 fraction bits, below the step that produced it.
+
+Word ``w`` is processed in the clock in which word ``w + 1`` arrives, because the
+interpolator needs two samples of the next word. In that clock
+
+* the word has ``K`` outputs, the number of ``j >= 0`` with ``p + j·T < N``,
+* output ``j < K`` has base ``b = floor(p + j·T)`` and fraction
+  ``μ = floor(frac(p + j·T) · 2^10)``, 10 bits,
+* ``p`` becomes ``p + K·T - N``.
+
+``T`` clamped to ``T_NOM ± T_LIMIT`` gives ``K`` of 158 or 159 at 80 lanes
+and 31 or 32 at 16 lanes, never more than ``N``. The arithmetic is exact, so the
+output count follows from the sequence of ``T`` alone. The first valid word
+after reset yields no output (it has no successor yet), ``p`` resets to zero,
+and a clock with ``i_valid`` low changes nothing. Input sample ``-1`` (before
+word 0) is taken as zero.
+
+``status.ratio_offset`` is ``T - T_NOM`` of the step used in the same clock. A
+transmitter that is fast by ``δ`` drives it towards ``-δ · T_NOM`` (in 2^-32
+units), so +100 ppm reads about -432,600.
+
+Interpolator
+------------
+
+Every output is a cubic Lagrange interpolation of the four samples
+``x(b-1) .. x(b+2)`` around its position, computed per component in Farrow
+form. With ``u = x(b-1)``, ``v = x(b)``, ``w = x(b+1)``, ``z = x(b+2)``:
+
+* ``c3 = -u + 3v - 3w + z``, ``c2 = 3u - 6v + 3w``, ``c1 = -2u - 3v + 6w - z``
+  (these are six times the polynomial coefficients),
+* ``h3 = round_10(c3 · μ)``, ``h2 = round_10((h3 + c2) · μ)``,
+  ``h1 = round_10((h2 + c1) · μ)``,
+* ``y = sat_10(v + round_16(h1 · 10923))``, where 10923 is ``round(2^16/6)``.
+
+``round_k(v)`` is ``(v + 2^(k-1)) >> k`` with an arithmetic shift and ``sat_10``
+clamps to ±511 and -512. The interpolation alone has an error against the
+band-limited signal that grows towards the band edge. Verification bounds
+include that error through a floating-point cubic interpolator.
+
+Gearbox
+-------
+
+The ``K`` outputs of a word enter the gearbox in time order behind the ``o``
+outputs it already holds. When ``o + K >= N`` the oldest ``N`` leave as one word
+with ``o_valid`` high and ``o`` becomes ``o + K - N``. Otherwise the clock is a
+bubble and ``o`` becomes ``o + K``. ``o`` resets to zero and never exceeds
+``N - 1``. The first output after reset is sample 0, and words hold exactly
+``N`` samples, so every word starts on an even output sample and the symbol
+phase within a word is fixed. The word made of outputs from input word ``w``
+leaves ``LATENCY`` clocks after word ``w + 1`` arrived.
+
+Timing detector
+---------------
+
+The detector reads the gearbox output. In every valid word it uses elements
+0 to ``D - 1`` and the last element of the previous valid word, which counts as
+element -1 (zero for the first word after reset). With ``s(m) = (-1)^m`` and ``x(m)``, ``y(m)`` the X and Y samples,
+it sums over ``BLOCK`` valid words
+
+* ``A_xx = Σ s(m)·2|x(m)|²`` and ``A_yy`` likewise, over ``m = 0 .. D-1``,
+* ``Z = Σ s(m)·2 x(m) y*(m)``, over ``m = 0 .. D-1``,
+* ``L_xx = Σ s(m)·2 Re{x(m) x*(m+1)}`` and ``L_yy`` likewise, over ``m = -1 .. D-2``,
+* ``L = Σ s(m)·(x(m) y*(m+1) + x(m+1) y*(m))``, over ``m = -1 .. D-2``,
+
+as exact integers. The clock-tone matrix of the block is
+
+===========  ===================================  ==================================
+entry        real part                            imaginary part
+===========  ===================================  ==================================
+``M_xx``     ``A_xx``                             ``-L_xx``
+``M_xy``     ``Re Z + Im L``                      ``Im Z - Re L``
+``M_yx``     ``Re Z - Im L``                      ``-Im Z - Re L``
+``M_yy``     ``A_yy``                             ``-L_yy``
+===========  ===================================  ==================================
+
+The eight parts are shifted right together by the smallest ``r >= 0`` that
+brings all of them into 16-bit signed range. The determinant
+``M_xx M_yy - M_xy M_yx`` of the shifted entries is taken exactly, and a
+vectoring CORDIC of 14 iterations gives its angle. The timing error ``e`` is
+that angle in units of 2^-12 turn, 12 bits signed. One turn of ``e`` is one
+output sample of timing error, and a positive ``e`` means the outputs are late.
+``e`` is zero with even output samples on symbol centres or on midpoints, and
+the equalizer absorbs which of the two it is.
+
+The determinant does not fade with DGD, which the trace of ``M`` (a Gardner
+detector summed over X and Y) would. Its phase is independent of the
+polarization state.
+
+Loop
+----
+
+The loop updates once per block. With ``E = e · 2^20``, ``I`` the 34-bit signed
+integrator and ``F`` the frequency term below:
+
+* ``I = clamp(I - (E >> ki_shift) - F, ±T_LIMIT)``,
+* ``T = T_NOM + clamp(I - (E >> kp_shift), ±T_LIMIT)``.
+
+While ``lock`` is low, ``F = ((e - e_prev) · 2^20) >> FLL_SHIFT``, where
+``e_prev`` is the error of the previous block, the difference is taken in 12
+bits (so it wraps to half a turn) and ``FLL_SHIFT = ceil(log2(N · BLOCK)) + 3``.
+Once ``lock`` is set, and for the first block after reset, restart or hold,
+``F`` is zero. The difference measures the frequency error even while the
+phase still slips. At 80 lanes the phase drifts by 0.26 samples per block at
+100 ppm, which the proportional path alone cannot hold within the loop delay.
+
+The unit tests run ``kp_shift`` 12 and ``ki_shift`` 18 at 16 lanes, and 14 and
+18 at 80 lanes. A smaller shift is a larger gain, and the proportional gain per
+block scales with ``N``.
+
+The error of a block is ready 19 clocks after its last word was on ``o_x``.
+``I`` and the proportional term take it at the end of that clock, and
+``status.ratio_offset`` shows the new ``T`` five clocks later, when the NCO
+starts to use it.
+
+While ``i_hold`` is high, ``I`` is held at zero and ``T`` at ``T_NOM``, and the
+detector and metric keep running. While ``i_restart`` is high, ``I`` is zero,
+``T`` is ``T_NOM``, the block sums, the lock window and the metric window are
+cleared and a block in flight is dropped. Neither input touches ``p``, the
+gearbox or the output stream.
+
+Lock
+----
+
+``|e|`` is summed over 16 loop updates. At the end of each 16, ``lock`` is
+set if the sum is below ``lock_thresh`` and cleared otherwise. A
+``lock_thresh`` of 3,277 is a mean ``|e|`` of 0.05 sample.
+
+Clock-tone metric
+-----------------
+
+For each block the metric takes every one of the eight real parts of ``M``,
+shifts it right by 10, saturates it to 16 bits signed, and adds the squares.
+This is the squared Frobenius norm of ``M`` at a fixed scale. The block values
+are summed over ``2^(W-4)`` blocks with ``W = max(metric_window, 4)``, which is
+``2^W`` valid words, in a 48-bit register that saturates. At the end of the
+window ``status.metric`` is the sum shifted right by ``W - 4`` (the mean per
+block), saturated to 32 bits, and ``metric_valid`` pulses for one clock. Windows
+run back to back. The norm is squared because the sequencer only compares
+metrics.
+
+Reset
+-----
+
+Reset clears ``p``, ``o``, ``I``, the detector sums, the lock and metric windows
+and all status, sets ``T`` to ``T_NOM`` and holds ``o_valid`` low. The sample
+pipeline is not reset. Input sample -1 and detector element -1 are zero after
+reset.

@@ -1,0 +1,364 @@
+// Timing recovery: NCO, Farrow interpolator, gearbox and clock-tone loop.
+module pdsp_tr
+  import pdsp_pkg::*;
+#(
+    parameter int LANES = 80
+) (
+    input  logic                     i_clk,
+    input  logic                     i_rst_n,
+    input  tr_cfg_t                  i_cfg,
+    input  logic                     i_restart,
+    input  logic                     i_hold,
+    input  logic                     i_valid,
+    input  sample_t    [2*LANES-1:0] i_x,
+    input  sample_t    [2*LANES-1:0] i_y,
+    output logic                     o_valid,
+    output sample_t    [2*LANES-1:0] o_x,
+    output sample_t    [2*LANES-1:0] o_y,
+    output tr_status_t               o_status
+);
+
+  localparam int N = 2 * LANES;
+  localparam int COUNT_W = $clog2(N + 1);
+  localparam int STEP_W = 34;
+  localparam longint T_NOM = 64'd4325947388;  // round(2^32 * 61.44 / 61.0)
+  localparam longint T_LIMIT = 64'd1297784;  // 300 ppm of T_NOM
+  localparam int SEL_W = 2;
+  localparam int MU_W = 10;
+  localparam int DETECT = N < 32 ? N : 32;
+  localparam int BLOCK = 16;
+  localparam int SUM_W = 32;
+  localparam int ERR_W = 12;
+  localparam int NORM_W = 34;
+  localparam int LOOP_W = 34;
+  localparam int WINDOW_ACC_W = 48;
+  localparam int LOCK_UPDATES = 16;
+  localparam int FLL_SHIFT = $clog2(N * BLOCK) + 3;
+
+  typedef sample_t [1:0] pair_t;
+
+  // NCO
+  logic [STEP_W-1:0] step_r;
+  logic fire;
+  logic [COUNT_W-1:0] count;
+  logic [N-1:0][SEL_W-1:0] sel;
+  logic [N-1:0][MU_W-1:0] mu;
+  logic signed [23:0] step_offset;
+
+  pdsp_tr_nco #(
+      .LANES  (LANES),
+      .STEP_W (STEP_W),
+      .T_NOM  (T_NOM),
+      .T_LIMIT(T_LIMIT),
+      .SEL_W  (SEL_W),
+      .MU_W   (MU_W)
+  ) u_nco (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_step       (step_r),
+      .i_valid      (i_valid),
+      .o_fire       (fire),
+      .o_count      (count),
+      .o_sel        (sel),
+      .o_mu         (mu),
+      .o_step_offset(step_offset)
+  );
+
+  // INPUT WINDOW
+  // Element 0 is x(-1), elements 1 .. N the word in process, then two of the next.
+  pair_t [N-1:0] current_r;
+  pair_t edge_r;
+  logic primed_r;
+  pair_t [N+2:0] window_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      edge_r   <= '0;
+      primed_r <= 1'b0;
+    end else if (i_valid) begin
+      edge_r   <= primed_r ? current_r[N-1] : '0;
+      primed_r <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_valid) begin
+      for (int i = 0; i < N; i++) current_r[i] <= {i_x[i], i_y[i]};
+      window_r[0] <= edge_r;
+      for (int i = 0; i < N; i++) window_r[i+1] <= current_r[i];
+      window_r[N+1] <= {i_x[0], i_y[0]};
+      window_r[N+2] <= (N > 1) ? {i_x[1], i_y[1]} : {i_x[0], i_y[0]};
+    end
+  end
+
+  // TAP SELECTION
+  logic [COUNT_W-1:0] count_d_r;
+  logic [N-1:0][MU_W-1:0] mu_d_r;
+  pair_t [N-1:0][3:0] taps_r;
+
+  always_ff @(posedge i_clk) begin
+    count_d_r <= count;
+    mu_d_r <= mu;
+  end
+
+  for (genvar j = 0; j < N; j++) begin : g_select
+    localparam int LO = int'((longint'(j) * (T_NOM - T_LIMIT)) >> 32) - j;
+
+    always_ff @(posedge i_clk) begin
+      for (int k = 0; k < 4; k++) begin
+        int index;
+        index = j + LO + int'(sel[j]) + k;
+        taps_r[j][k] <= window_r[(index>N+2)?N+2 : index];
+      end
+    end
+  end
+
+  // INTERPOLATORS
+  localparam int FARROW_DELAY = 6;
+
+  pair_t [N-1:0] interp;
+  logic [FARROW_DELAY-1:0][COUNT_W-1:0] count_pipe_r;
+
+  for (genvar j = 0; j < N; j++) begin : g_lane
+    for (genvar p = 0; p < 2; p++) begin : g_pol
+      logic signed [3:0][SAMPLE_W-1:0] re_taps;
+      logic signed [3:0][SAMPLE_W-1:0] im_taps;
+
+      always_comb begin
+        for (int k = 0; k < 4; k++) begin
+          re_taps[k] = taps_r[j][k][1-p].re;
+          im_taps[k] = taps_r[j][k][1-p].im;
+        end
+      end
+
+      pdsp_tr_farrow #(
+          .MU_W(MU_W)
+      ) u_re (
+          .i_clk   (i_clk),
+          .i_taps  (re_taps),
+          .i_mu    (mu_d_r[j]),
+          .o_sample(interp[j][1-p].re)
+      );
+
+      pdsp_tr_farrow #(
+          .MU_W(MU_W)
+      ) u_im (
+          .i_clk   (i_clk),
+          .i_taps  (im_taps),
+          .i_mu    (mu_d_r[j]),
+          .o_sample(interp[j][1-p].im)
+      );
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) count_pipe_r <= '0;
+    else count_pipe_r <= {count_pipe_r[FARROW_DELAY-2:0], count_d_r};
+  end
+
+  // GEARBOX
+  logic word_valid;
+  pair_t [N-1:0] word;
+
+  pdsp_tr_gearbox #(
+      .LANES(LANES)
+  ) u_gearbox (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_count(count_pipe_r[FARROW_DELAY-1]),
+      .i_data (interp),
+      .o_valid(word_valid),
+      .o_data (word)
+  );
+
+  assign o_valid = word_valid;
+
+  for (genvar i = 0; i < N; i++) begin : g_out
+    assign o_x[i] = word[i][1];
+    assign o_y[i] = word[i][0];
+  end
+
+  // TIMING DETECTOR
+  pair_t last_r;
+  pair_t [DETECT-1:0] detect_data;
+  logic block_valid;
+  logic signed [7:0][SUM_W-1:0] block_sums;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) last_r <= '0;
+    else if (word_valid) last_r <= word[N-1];
+  end
+
+  always_comb begin
+    for (int m = 0; m < DETECT; m++) detect_data[m] = {word[m][0], word[m][1]};
+  end
+
+  pdsp_tr_ted #(
+      .DETECT(DETECT),
+      .BLOCK (BLOCK),
+      .SUM_W (SUM_W)
+  ) u_ted (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_clear(i_restart),
+      .i_valid(word_valid),
+      .i_data (detect_data),
+      .i_edge ({last_r[0], last_r[1]}),
+      .o_valid(block_valid),
+      .o_sums (block_sums)
+  );
+
+  logic norm_valid;
+  logic [NORM_W-1:0] norm;
+  logic error_valid;
+  logic signed [ERR_W-1:0] error;
+
+  pdsp_tr_det #(
+      .SUM_W (SUM_W),
+      .ERR_W (ERR_W),
+      .NORM_W(NORM_W)
+  ) u_det (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_clear     (i_restart),
+      .i_valid     (block_valid),
+      .i_sums      (block_sums),
+      .o_norm_valid(norm_valid),
+      .o_norm      (norm),
+      .o_valid     (error_valid),
+      .o_error     (error)
+  );
+
+  // LOOP FILTER
+  // Two clocks per update: integrator first, then the clamped step offset.
+  function automatic logic signed [LOOP_W-1:0] clamp(input logic signed [LOOP_W-1:0] value);
+    if (value > LOOP_W'(T_LIMIT)) return LOOP_W'(T_LIMIT);
+    if (value < -LOOP_W'(T_LIMIT)) return -LOOP_W'(T_LIMIT);
+    return value;
+  endfunction
+
+  logic signed [LOOP_W-1:0] scaled_error;
+  logic signed [LOOP_W-1:0] integral_r;
+  logic signed [LOOP_W-1:0] proportional_r;
+  logic update_r;
+  logic signed [ERR_W-1:0] last_error_r;
+  logic last_valid_r;
+  logic signed [ERR_W-1:0] error_step;
+  logic signed [LOOP_W-1:0] frequency_term;
+  logic lock_r;
+
+  assign scaled_error = LOOP_W'(error) <<< 20;
+
+  // Until lock the step between consecutive errors, wrapped to half a turn, also
+  // drives the integrator. It measures the frequency error while the phase still
+  // slips, which the phase error alone cannot do at 80 lanes.
+  always_comb begin
+    error_step = error - last_error_r;
+    frequency_term = (LOOP_W'(error_step) <<< 20) >>> FLL_SHIFT;
+    if (!last_valid_r || lock_r) frequency_term = '0;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_restart || i_hold) begin
+      integral_r <= '0;
+      proportional_r <= '0;
+      update_r <= 1'b0;
+      last_valid_r <= 1'b0;
+      last_error_r <= '0;
+      step_r <= STEP_W'(T_NOM);
+    end else begin
+      update_r <= error_valid;
+      if (error_valid) begin
+        integral_r <= clamp(integral_r - (scaled_error >>> i_cfg.ki_shift) - frequency_term);
+        proportional_r <= scaled_error >>> i_cfg.kp_shift;
+        last_error_r <= error;
+        last_valid_r <= 1'b1;
+      end
+      if (update_r) step_r <= STEP_W'(T_NOM) + STEP_W'(clamp(integral_r - proportional_r));
+    end
+  end
+
+  // LOCK
+  function automatic logic [ERR_W-1:0] magnitude(input logic signed [ERR_W-1:0] value);
+    return value[ERR_W-1] ? ERR_W'(-value) : ERR_W'(value);
+  endfunction
+
+  logic [$clog2(LOCK_UPDATES)-1:0] lock_count_r;
+  logic [ERR_W+$clog2(LOCK_UPDATES)-1:0] lock_sum_r;
+  logic [ERR_W+$clog2(LOCK_UPDATES)-1:0] lock_total;
+
+  assign lock_total = lock_sum_r + (ERR_W + $clog2(LOCK_UPDATES))'(magnitude(error));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_restart) begin
+      lock_count_r <= '0;
+      lock_sum_r <= '0;
+      lock_r <= 1'b0;
+    end else if (error_valid) begin
+      lock_count_r <= lock_count_r + 1'b1;
+      if (lock_count_r == '1) begin
+        lock_sum_r <= '0;
+        lock_r <= 32'(lock_total) < 32'(i_cfg.lock_thresh);
+      end else begin
+        lock_sum_r <= lock_total;
+      end
+    end
+  end
+
+  // CLOCK-TONE METRIC
+  logic [4:0] window_log;
+  logic [26:0] window_blocks;
+  logic [26:0] metric_count_r;
+  logic [WINDOW_ACC_W-1:0] metric_acc_r;
+  logic [WINDOW_ACC_W:0] metric_sum;
+  logic [WINDOW_ACC_W-1:0] metric_total;
+  logic [31:0] metric_r;
+  logic metric_valid_r;
+
+  always_comb begin
+    window_log = (i_cfg.metric_window < 5'd4) ? 5'd0 : i_cfg.metric_window - 5'd4;
+    window_blocks = 27'(1) << window_log;
+    metric_sum = (WINDOW_ACC_W + 1)'(metric_acc_r) + (WINDOW_ACC_W + 1)'(norm);
+    metric_total = metric_sum[WINDOW_ACC_W] ? '1 : metric_sum[WINDOW_ACC_W-1:0];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_restart) begin
+      metric_count_r <= '0;
+      metric_acc_r   <= '0;
+      metric_valid_r <= 1'b0;
+      if (!i_rst_n) metric_r <= '0;
+    end else begin
+      metric_valid_r <= 1'b0;
+      if (norm_valid) begin
+        if (metric_count_r == window_blocks - 27'd1) begin
+          logic [WINDOW_ACC_W-1:0] mean;
+          mean = metric_total >> window_log;
+          metric_r <= (mean > WINDOW_ACC_W'(32'hffff_ffff)) ? 32'hffff_ffff : mean[31:0];
+          metric_valid_r <= 1'b1;
+          metric_count_r <= '0;
+          metric_acc_r <= '0;
+        end else begin
+          metric_count_r <= metric_count_r + 27'd1;
+          metric_acc_r   <= metric_total;
+        end
+      end
+    end
+  end
+
+  // STATUS
+  assign o_status.lock = lock_r;
+  assign o_status.ratio_offset = step_offset;
+  assign o_status.metric = metric_r;
+  assign o_status.metric_valid = metric_valid_r;
+
+`ifndef SYNTHESIS
+  a_metric_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) metric_valid_r |=> !metric_valid_r);
+  a_hold_nominal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_hold |=> step_r == STEP_W'(T_NOM));
+  a_idle_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !fire |-> count == '0);
+`endif
+
+endmodule

@@ -1,0 +1,167 @@
+// Clock-tone products of both polarizations, summed over a detector block.
+module pdsp_tr_ted
+  import pdsp_pkg::*;
+#(
+    parameter int DETECT = 16,  // elements per word
+    parameter int BLOCK  = 8,   // words per block
+    parameter int SUM_W  = 32
+) (
+    input  logic                                i_clk,
+    input  logic                                i_rst_n,
+    input  logic                                i_clear,
+    input  logic                                i_valid,
+    input  sample_t     [DETECT-1:0][      1:0] i_data,   // elements 0 .. DETECT-1
+    input  sample_t     [       1:0]            i_edge,   // last element of the previous word
+    output logic                                o_valid,
+    output logic signed [       7:0][SUM_W-1:0] o_sums
+);
+
+  localparam int PROD_W = 2 * SAMPLE_W + 2;
+  localparam int PARTS = 8;
+  localparam int GROUP = 4;
+  localparam int GROUPS = (DETECT + GROUP - 1) / GROUP;
+  localparam int CHUNKS = (GROUPS + GROUP - 1) / GROUP;
+  localparam int BLOCK_W = $clog2(BLOCK);
+
+  // Sum indices
+  localparam int A_XX = 0;
+  localparam int A_YY = 1;
+  localparam int L_XX = 2;
+  localparam int L_YY = 3;
+  localparam int Z_RE = 4;
+  localparam int Z_IM = 5;
+  localparam int L_RE = 6;
+  localparam int L_IM = 7;
+
+  typedef logic signed [PROD_W-1:0] prod_t;
+
+  function automatic prod_t mul(input logic signed [SAMPLE_W-1:0] a,
+                                input logic signed [SAMPLE_W-1:0] b);
+    return PROD_W'(a * b);
+  endfunction
+
+  // PRODUCTS
+  logic valid1_r;
+  prod_t [DETECT-1:0][PARTS-1:0] prod_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int m = 0; m < DETECT; m++) begin
+      sample_t x;
+      sample_t y;
+      sample_t ax;
+      sample_t ay;
+      x  = i_data[m][0];
+      y  = i_data[m][1];
+      ax = (m == 0) ? i_edge[0] : i_data[m-1][0];
+      ay = (m == 0) ? i_edge[1] : i_data[m-1][1];
+      prod_r[m][A_XX] <= (mul(x.re, x.re) + mul(x.im, x.im)) <<< 1;
+      prod_r[m][A_YY] <= (mul(y.re, y.re) + mul(y.im, y.im)) <<< 1;
+      prod_r[m][Z_RE] <= (mul(x.re, y.re) + mul(x.im, y.im)) <<< 1;
+      prod_r[m][Z_IM] <= (mul(x.im, y.re) - mul(x.re, y.im)) <<< 1;
+      // pair (m-1, m): a is the earlier sample, x the later
+      prod_r[m][L_XX] <= (mul(ax.re, x.re) + mul(ax.im, x.im)) <<< 1;
+      prod_r[m][L_YY] <= (mul(ay.re, y.re) + mul(ay.im, y.im)) <<< 1;
+      prod_r[m][L_RE] <= mul(ax.re, y.re) + mul(ax.im, y.im) + mul(x.re, ay.re) + mul(x.im, ay.im);
+      prod_r[m][L_IM] <= mul(ax.im, y.re) - mul(ax.re, y.im) + mul(x.im, ay.re) - mul(x.re, ay.im);
+    end
+  end
+
+  // ALTERNATING SUMS
+  // Zero-lag terms of element m carry (-1)^m. The lag term stored at m belongs to
+  // the pair starting at m-1, so it carries the opposite sign.
+  logic valid2_r;
+  logic signed [GROUPS-1:0][PARTS-1:0][SUM_W-1:0] group_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int g = 0; g < GROUPS; g++) begin
+      for (int s = 0; s < PARTS; s++) begin
+        logic signed [SUM_W-1:0] acc;
+        acc = '0;
+        for (int i = 0; i < GROUP; i++) begin
+          int   m;
+          logic negative;
+          m = g * GROUP + i;
+          if (m < DETECT) begin
+            negative = m[0] ^ (s == L_XX || s == L_YY || s == L_RE || s == L_IM);
+            if (negative) acc -= SUM_W'(prod_r[m][s]);
+            else acc += SUM_W'(prod_r[m][s]);
+          end
+        end
+        group_r[g][s] <= acc;
+      end
+    end
+  end
+
+  logic valid3_r;
+  logic signed [CHUNKS-1:0][PARTS-1:0][SUM_W-1:0] chunk_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int c = 0; c < CHUNKS; c++) begin
+      for (int s = 0; s < PARTS; s++) begin
+        logic signed [SUM_W-1:0] acc;
+        acc = '0;
+        for (int i = 0; i < GROUP; i++) begin
+          if (c * GROUP + i < GROUPS) acc += $signed(group_r[c*GROUP+i][s]);
+        end
+        chunk_r[c][s] <= acc;
+      end
+    end
+  end
+
+  logic valid4_r;
+  logic signed [PARTS-1:0][SUM_W-1:0] word_sum_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int s = 0; s < PARTS; s++) begin
+      logic signed [SUM_W-1:0] acc;
+      acc = '0;
+      for (int c = 0; c < CHUNKS; c++) acc += $signed(chunk_r[c][s]);
+      word_sum_r[s] <= acc;
+    end
+  end
+
+  // BLOCK ACCUMULATION
+  logic [BLOCK_W-1:0] words_r;
+  logic signed [PARTS-1:0][SUM_W-1:0] block_r;
+  logic signed [PARTS-1:0][SUM_W-1:0] sums_r;
+  logic sums_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      valid1_r <= 1'b0;
+      valid2_r <= 1'b0;
+      valid3_r <= 1'b0;
+      valid4_r <= 1'b0;
+      words_r <= '0;
+      block_r <= '0;
+      sums_valid_r <= 1'b0;
+    end else begin
+      valid1_r <= i_valid;
+      valid2_r <= valid1_r;
+      valid3_r <= valid2_r;
+      valid4_r <= valid3_r;
+      sums_valid_r <= 1'b0;
+      if (valid4_r) begin
+        if (words_r == BLOCK_W'(BLOCK - 1)) begin
+          words_r <= '0;
+          block_r <= '0;
+          sums_valid_r <= 1'b1;
+        end else begin
+          words_r <= words_r + 1'b1;
+          for (int s = 0; s < PARTS; s++)
+          block_r[s] <= $signed(block_r[s]) + $signed(word_sum_r[s]);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (valid4_r && words_r == BLOCK_W'(BLOCK - 1)) begin
+      for (int s = 0; s < PARTS; s++) sums_r[s] <= $signed(block_r[s]) + $signed(word_sum_r[s]);
+    end
+  end
+
+  assign o_valid = sums_valid_r;
+  assign o_sums  = sums_r;
+
+endmodule
