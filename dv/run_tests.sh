@@ -16,7 +16,7 @@ run_one() {
   local dir=$out/$name params=() plusargs=()
   for a in "$@"; do
     case $a in
-      -G*) params+=("$a") ;;
+      -G* | +define+*) params+=("$a") ;;
       +*) plusargs+=("$a") ;;
     esac
   done
