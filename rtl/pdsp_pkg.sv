@@ -176,7 +176,7 @@ package pdsp_pkg;
 
   typedef struct packed {
     logic [3:0] snr_shift;  // SNR loop step 2^-n
-    logic [LLR_W-1:0] llr_target;  // LLR for a symbol at the running mean amplitude
+    logic [LLR_W-1:0] llr_target;  // LLR gain against the running SNR estimate
   } unwrap_cfg_t;
 
   typedef struct packed {

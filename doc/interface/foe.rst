@@ -1,0 +1,216 @@
+Frequency estimator (pdsp_foe)
+------------------------------
+
+The frequency estimator sits between the equalizer and pdsp_cpe. It turns every
+equalized symbol into a 10-bit angle ψ and a magnitude, passes both downstream with the
+beat, and runs the recursive angle-difference estimator of the reference paper
+("Frequency and Phase Estimation for Coherent QPSK Transmission With Unlocked DFB
+Lasers", Section II) over both polarizations. Each beat leaves with the estimate ω̂T
+that pdsp_cpe and pdsp_unwrap apply to it, and with a step flag for pdsp_frame.
+
+Ports
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - type
+     - meaning
+   * - i_cfg
+     - in
+     - foe_cfg_t
+     - live configuration, fields below
+   * - i_restart
+     - in
+     - logic
+     - one-clock request to restart the estimator while the stream flows
+   * - i_valid, i_tag, i_x, i_y
+     - in
+     - logic, tag_t, eq_sample_t [LANES]
+     - equalizer beat, lane 0 oldest
+   * - i_fb_valid, i_fb_x, i_fb_y
+     - in
+     - logic, fb_sym_t [LANES]
+     - θ̂ per symbol from pdsp_unwrap, one feedback beat per beat of foe, in order
+   * - o_valid, o_side, o_x, o_y
+     - out
+     - logic, beat_side_t, polar_t [LANES]
+     - ψ and magnitude per symbol, tag, ω̂T and step flag per beat
+   * - o_status
+     - out
+     - foe_status_t
+     - estimate, lock and event pulses
+
+The configuration fields are used as follows. Angles are in units of 2π/1024.
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - use
+   * - m
+     - loop gain 2^−m
+   * - m_fast
+     - loop gain 2^−m_fast while the innovation is above fast_thresh
+   * - fast_thresh
+     - innovation threshold of the fast mode
+   * - bound_updates
+     - consecutive updates at the bound before a restart, 0 disables the restart
+   * - lock_on, lock_off
+     - mean \|δ\| below lock_on locks, above lock_off unlocks
+   * - step_thresh
+     - beat mean δ above this in magnitude raises the step flag
+   * - aposteriori
+     - take the measurement from the fed-back θ̂ instead of ψ
+
+Angles and magnitudes
+~~~~~~~~~~~~~~~~~~~~~
+
+Every symbol (re, im) goes through one vectoring CORDIC with 10 iterations. The
+working registers x and y are signed and 4 bits wider than the input, the input is
+scaled by 4, and the angle accumulator z has 14 bits per turn and wraps modulo 2^14.
+
+* Pre-rotation. If re < 0 then x0 = −4·re, y0 = −4·im, z0 = 8192, otherwise x0 = 4·re,
+  y0 = 4·im, z0 = 0.
+* Iteration i = 0..9. If y ≥ 0 then x += y >>> i, y −= x >>> i, z += a_i, otherwise
+  x −= y >>> i, y += x >>> i, z −= a_i. Both shifts use the values from before the
+  iteration and are arithmetic (floor).
+* a_i = 2048, 1209, 639, 324, 163, 81, 41, 20, 10, 5, which is atan(2^−i) in units of
+  2π/2^14, rounded.
+* ψ = ((z10 + 8) >> 4) mod 1024.
+* mag = x10 >> 3. The CORDIC gain of 1.6468 makes this 0.8234·\|Z\|, at most 2,385, so
+  it never saturates.
+
+The same module, with a 14-bit input, is used by pdsp_cpe.
+
+Stream and latency
+~~~~~~~~~~~~~~~~~~
+
+A beat at the input in clock t leaves in clock t+6 with its ψ and magnitude per symbol,
+its own tag, its ω̂T (o_side.freq) and its step flag. Bubbles pass through as bubbles,
+so the output is the input delayed by 6 clocks. The freq field is the estimate in force
+when the beat was accepted, and it is the value used for that beat's own δ.
+
+Angle differences
+~~~~~~~~~~~~~~~~~
+
+Symbol k of a beat has the predecessor k−1 in the stream of valid beats, so lane 0
+takes the last symbol of the previous valid beat on the same polarization, however
+many bubbles lie between. After reset there is no predecessor, and lane 0 of the first
+beat has δ = 0. A restart does not clear the predecessor. With w the freq of the
+beat (16 bits per turn), the difference about the estimate is, in units of 2π/65536,
+
+  δ(k) = ((64·(ψ(k) − ψ(k−1)) − w + 8192) mod 16384) − 8192
+
+which lies in [−8192, 8191] and equals the reference paper's angle difference for
+w = 0.
+
+Estimation blocks
+~~~~~~~~~~~~~~~~~
+
+Accepted beats are counted from reset and from every restart. Block j holds beats
+16j to 16j+15, and every beat of a block carries the same freq because the estimate
+changes only at block starts. For each block foe forms a measurement M_j in units of
+2^−24 turn per symbol.
+
+* A-priori mode. S_j is the sum of δ over both polarizations and the 16 beats
+  (32·LANES terms), and M_j = 256·w_j + mean(S_j), where w_j is the freq of block j.
+* A-posteriori mode. The difference is the wrapped step of the fed-back phase,
+  d(k) = 64·((θ̂(k) − θ̂(k−1) + 512) mod 1024 − 512), with lane 0 taking the last θ̂ of
+  the previous feedback beat, and d = 0 in lane 0 of the first feedback beat after
+  reset. S_j is the
+  sum of d over the feedback beats of block j, and M_j = mean(S_j). θ̂ is already
+  unwrapped with the bias, so its step needs no estimate to centre it.
+
+The mean uses a constant reciprocal and no divider:
+
+  mean(S) = (S·R + 2^(RS−9)) >>> (RS−8),  RS = 16 + ⌈log2(32·LANES)⌉,  R = round(2^RS / (32·LANES))
+
+R is 65,536 for 4 and 16 lanes and 104,858 for 80 lanes. S is held in
+17 + ⌈log2(32·LANES)⌉ bits, so no sum overflows.
+
+Update
+~~~~~~
+
+The estimate est is a signed register in units of 2^−24 turn per symbol, and
+freq = est >>> 8. It starts at zero. The update of block j takes effect at the first
+beat of block j+2 in a-priori mode and of block j+4 in a-posteriori mode, so blocks 0
+and 1 (0 to 3) after a restart run at est = 0. At that beat:
+
+* D = M_j − est.
+* The fast mode applies when \|D\| > fast_thresh·2^14, and then the shift is m_fast,
+  otherwise m.
+* est' = est + (D >>> shift), saturated to ±8191·256 (FREQ_LIMIT·256).
+* The update is at the bound when \|est'\| = 8191·256. A counter of consecutive updates
+  at the bound is cleared by any other update. When it reaches bound_updates (nonzero),
+  foe restarts instead of taking est' (bound restart below).
+
+The beat at which the update takes effect carries the new freq. The configuration
+is read one clock before that beat.
+
+Step flag
+~~~~~~~~~
+
+o_side.step is raised on a beat when the beat's own mean difference exceeds
+step_thresh in magnitude or when its freq is ±FREQ_LIMIT. To keep the flag on its own
+beat within the 6-clock latency, the difference is taken from the coarse angle after
+six CORDIC iterations, ψ8 = z6 >> 6 (256 steps per turn, truncated):
+
+  δ8(k) = ((ψ8(k) − ψ8(k−1) − w8 + 32) mod 64) − 32,  w8 = (w + 128) >>> 8
+
+with the same predecessor rule as δ. The flag is raised when
+4·\|Σ δ8\| > step_thresh·2·LANES, the sum running over both polarizations of the beat.
+
+Lock detector
+~~~~~~~~~~~~~
+
+A_j is the sum of \|δ\| (a-priori δ, in both modes) over block j. When A_j is complete,
+foe locks if it is unlocked and A_j < lock_on·2048·LANES, and unlocks if it is locked
+and A_j > lock_off·2048·LANES, with a one-clock lock_lost pulse. The new state shows 6
+clocks after the block's last beat leaves foe.
+
+Restarts and reset
+~~~~~~~~~~~~~~~~~~
+
+A restart sets est to zero, clears the bound counter, drops every measurement not yet
+applied, discards blocks in progress and clears the lock. It also latches
+cfg.aposteriori, which is read only at reset and at restarts. There are two kinds:
+
+* i_restart in clock t. Beats accepted in clock t or earlier belong to no block, and
+  the first beat accepted after clock t is beat 0 of block 0 with freq 0. No lock_lost
+  pulse is given.
+* Bound restart, decided at the first beat of a block. That beat carries freq 0 and
+  is beat 0 of block 0 of the new count. bound_restart pulses, and lock_lost pulses if
+  foe was locked.
+
+Feedback beats of beats accepted before a restart are skipped and start no
+a-posteriori block. foe counts accepted beats against feedback beats for this, which
+is why it expects exactly one feedback beat per beat, in order. In a-posteriori mode
+the feedback of a block's last beat must arrive at least 9 clocks before the first
+beat of the block that applies it, and an assertion checks this. At the top level the
+feedback returns 18 clocks after the beat LA beats later has entered foe (LA as defined
+for pdsp_cpe), which leaves at least one clock to spare for every lane count.
+
+i_rst_n clears everything above and the predecessors, and o_valid is low during reset.
+
+Status
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - meaning
+   * - freq
+     - est >>> 8, the estimate in force
+   * - lock
+     - lock detector state
+   * - lock_lost
+     - pulse, lock lost by the detector or by a bound restart
+   * - bound_restart
+     - pulse, bound restart taken
+
+The estimate never leaves ±FREQ_LIMIT, which an assertion in the unit checks every
+clock.

@@ -1,0 +1,11 @@
+rtl/pdsp_pkg.sv
+rtl/pdsp_cordic_vec.sv
+rtl/pdsp_carrier_sum.sv
+rtl/pdsp_cos_table.sv
+rtl/pdsp_sincos.sv
+rtl/pdsp_unwrap_prefix.sv
+rtl/pdsp_foe.sv
+rtl/pdsp_cpe.sv
+rtl/pdsp_unwrap.sv
+dv/unit/carrier/carrier_model.sv
+dv/unit/carrier/tb_carrier.sv

@@ -1,0 +1,641 @@
+// Carrier path foe, cpe and unwrap in a loop, checked against the serial reference.
+module tb_carrier;
+  import pdsp_pkg::*;
+  import carrier_model_pkg::*;
+
+  parameter int LANES = 16;
+
+  localparam int AHEAD = (5 + LANES - 1) / LANES;
+  localparam real TWO_PI = 6.28318530717958647692;
+
+  // CLOCK AND DUT
+  logic clk = 1'b0;
+  always #1 clk = ~clk;
+
+  logic rst_n;
+  logic restart;
+  foe_cfg_t foe_cfg;
+  unwrap_cfg_t unwrap_cfg;
+  logic in_valid;
+  tag_t in_tag;
+  eq_sample_t [LANES-1:0] in_x;
+  eq_sample_t [LANES-1:0] in_y;
+
+  logic foe_valid;
+  beat_side_t foe_side;
+  polar_t [LANES-1:0] foe_x;
+  polar_t [LANES-1:0] foe_y;
+  foe_status_t foe_status;
+  logic cpe_valid;
+  beat_side_t cpe_side;
+  cpe_sym_t [LANES-1:0] cpe_x;
+  cpe_sym_t [LANES-1:0] cpe_y;
+  logic unwrap_valid;
+  beat_side_t unwrap_side;
+  soft_sym_t [LANES-1:0] unwrap_x;
+  soft_sym_t [LANES-1:0] unwrap_y;
+  logic fb_valid;
+  tag_t fb_tag;
+  fb_sym_t [LANES-1:0] fb_x;
+  fb_sym_t [LANES-1:0] fb_y;
+  unwrap_status_t unwrap_status;
+
+  pdsp_foe #(
+      .LANES(LANES)
+  ) u_foe (
+      .i_clk     (clk),
+      .i_rst_n   (rst_n),
+      .i_cfg     (foe_cfg),
+      .i_restart (restart),
+      .i_valid   (in_valid),
+      .i_tag     (in_tag),
+      .i_x       (in_x),
+      .i_y       (in_y),
+      .i_fb_valid(fb_valid),
+      .i_fb_x    (fb_x),
+      .i_fb_y    (fb_y),
+      .o_valid   (foe_valid),
+      .o_side    (foe_side),
+      .o_x       (foe_x),
+      .o_y       (foe_y),
+      .o_status  (foe_status)
+  );
+
+  pdsp_cpe #(
+      .LANES(LANES)
+  ) u_cpe (
+      .i_clk  (clk),
+      .i_rst_n(rst_n),
+      .i_valid(foe_valid),
+      .i_side (foe_side),
+      .i_x    (foe_x),
+      .i_y    (foe_y),
+      .o_valid(cpe_valid),
+      .o_side (cpe_side),
+      .o_x    (cpe_x),
+      .o_y    (cpe_y)
+  );
+
+  pdsp_unwrap #(
+      .LANES(LANES)
+  ) u_unwrap (
+      .i_clk     (clk),
+      .i_rst_n   (rst_n),
+      .i_cfg     (unwrap_cfg),
+      .i_valid   (cpe_valid),
+      .i_side    (cpe_side),
+      .i_x       (cpe_x),
+      .i_y       (cpe_y),
+      .o_valid   (unwrap_valid),
+      .o_side    (unwrap_side),
+      .o_x       (unwrap_x),
+      .o_y       (unwrap_y),
+      .o_fb_valid(fb_valid),
+      .o_fb_tag  (fb_tag),
+      .o_fb_x    (fb_x),
+      .o_fb_y    (fb_y),
+      .o_status  (unwrap_status)
+  );
+
+  // SCENARIO
+  string scenario;
+  int beats;
+  real phase0;  // carrier phase, radians
+  real freq_a;  // IF before the step, cycles per symbol
+  real freq_b;  // IF after the step
+  int step_beat;
+  real noise;  // standard deviation per component
+  real amplitude;
+  int bubble_percent;
+  int resets;
+  int restarts;
+  int settle_beats;
+  int flag_settle;  // beats before the step flag is watched
+  int expected_rotation;  // -1 when any constant rotation is allowed
+
+  carrier_model model;
+  int errors;
+  int cycle;
+  int foe_in_cycle[$];
+  int cpe_in_cycle[$];
+  int unwrap_in_cycle[$];
+  int fb_in_cycle[$];
+  typedef logic [1:0][LANES-1:0][1:0] quads_t;
+
+  quads_t tx_quadrant[$];
+  int tx_index[$];
+  int beat_number;
+  int fb_expected[$];
+  int rotation[2];
+  int symbol_errors;
+  int symbols_checked;
+  int sign_errors;
+  int step_flags_before;
+  int step_flag_beat;
+  int max_freq;
+  int bound_pulses;
+  int checked_foe, checked_cpe, checked_unwrap, checked_fb;
+
+  function automatic void fail(input string message);
+    errors++;
+    $error("%s", message);
+    if (errors > 20) $fatal(1, "too many errors");
+  endfunction
+
+  // QPSK point index of bits (b1, b0): 00, 01, 11, 10 give quadrants 0 to 3
+  function automatic int quadrant_of(input int b1, input int b0);
+    return b1 ? (b0 ? 2 : 3) : (b0 ? 1 : 0);
+  endfunction
+
+  function automatic real gauss();
+    real u1, u2;
+    u1 = ($urandom % 1000000 + 1) / 1000001.0;
+    u2 = ($urandom % 1000000) / 1000000.0;
+    return $sqrt(-2.0 * $ln(u1)) * $cos(TWO_PI * u2);
+  endfunction
+
+  function automatic int clip(input real v);
+    int r;
+    r = $rtoi(v >= 0 ? v + 0.5 : v - 0.5);
+    if (r > 2047) r = 2047;
+    if (r < -2047) r = -2047;
+    return r;
+  endfunction
+
+  // STIMULUS BEAT
+  real carrier;
+  int  symbol_index;
+
+  task automatic make_beat(output int re[2][], output int im[2][], output quads_t quads);
+    real f;
+    for (int p = 0; p < 2; p++) begin
+      re[p] = new[LANES];
+      im[p] = new[LANES];
+    end
+    for (int l = 0; l < LANES; l++) begin
+      f = beat_number >= step_beat ? freq_b : freq_a;
+      carrier = carrier + TWO_PI * f;
+      if (carrier > 3.14159265358979) carrier -= TWO_PI;
+      if (carrier < -3.14159265358979) carrier += TWO_PI;
+      for (int p = 0; p < 2; p++) begin
+        int b0, b1;
+        real i_val, q_val, angle;
+        b0 = $urandom % 2;
+        b1 = $urandom % 2;
+        quads[p][l] = 2'(quadrant_of(b1, b0));
+        i_val = amplitude * (1 - 2 * b0);
+        q_val = amplitude * (1 - 2 * b1);
+        angle = carrier + phase0;
+        re[p][l] = clip(i_val * $cos(angle) - q_val * $sin(angle) + noise * gauss());
+        im[p][l] = clip(i_val * $sin(angle) + q_val * $cos(angle) + noise * gauss());
+      end
+    end
+  endtask
+
+  // OUTPUT CHECKS
+  function automatic void check_outputs();
+    if (foe_valid) begin
+      beat_t e;
+      int entered;
+      if (model.foe_out.size() == 0) fail("foe beat with none expected");
+      else begin
+        e = model.foe_out.pop_front();
+        entered = foe_in_cycle.pop_front();
+        if (cycle - entered != 6) fail($sformatf("foe latency %0d", cycle - entered));
+        if (foe_side.tag != tag_t'(e.tag) || foe_side.freq != freq_t'(e.freq)
+            || foe_side.step != e.step)
+        begin
+          int tag, freq, step;
+          tag  = int'(foe_side.tag);
+          freq = int'(foe_side.freq);
+          step = int'(foe_side.step);
+          fail($sformatf(
+               "foe side tag %0d freq %0d step %0d, expected %0d %0d %0d",
+               tag,
+               freq,
+               step,
+               e.tag,
+               e.freq,
+               e.step
+               ));
+        end
+        for (int l = 0; l < LANES; l++) begin
+          if (foe_x[l].psi != angle_t'(e.sym[0][l].psi) || foe_x[l].mag != mag_t'(e.sym[0][l].mag)
+              || foe_y[l].psi != angle_t'(e.sym[1][l].psi)
+              || foe_y[l].mag != mag_t'(e.sym[1][l].mag))
+            fail($sformatf(
+                 "foe lane %0d psi/mag %0d %0d %0d %0d expected %0d %0d %0d %0d",
+                 l,
+                 foe_x[l].psi,
+                 foe_x[l].mag,
+                 foe_y[l].psi,
+                 foe_y[l].mag,
+                 e.sym[0][l].psi,
+                 e.sym[0][l].mag,
+                 e.sym[1][l].psi,
+                 e.sym[1][l].mag
+                 ));
+        end
+        if (foe_side.freq > FREQ_LIMIT || foe_side.freq < -FREQ_LIMIT) fail("freq beyond limit");
+        if ((foe_side.freq < 0 ? -foe_side.freq : foe_side.freq) > max_freq)
+          max_freq = foe_side.freq < 0 ? -foe_side.freq : foe_side.freq;
+        checked_foe++;
+      end
+      cpe_in_cycle.push_back(cycle);
+    end
+
+    if (cpe_valid) begin
+      beat_t e;
+      if (model.cpe_out.size() == 0) fail("cpe beat with none expected");
+      else begin
+        e = model.cpe_out.pop_front();
+        if (cpe_in_cycle.size() <= AHEAD) fail("cpe released early");
+        else if (cycle - cpe_in_cycle[AHEAD] != 9)
+          fail($sformatf("cpe latency %0d", cycle - cpe_in_cycle[AHEAD]));
+        void'(cpe_in_cycle.pop_front());
+        if (cpe_side.tag != tag_t'(e.tag) || cpe_side.freq != freq_t'(e.freq)) fail("cpe side");
+        for (int l = 0; l < LANES; l++) begin
+          if (cpe_x[l].phi != qangle_t'(e.sym[0][l].phi) || cpe_y[l].phi != qangle_t'(e.sym[1][l].phi)
+              || cpe_x[l].psi != angle_t'(e.sym[0][l].psi) || cpe_y[l].mag != mag_t'(e.sym[1][l].mag))
+            fail($sformatf(
+                 "cpe lane %0d phi %0d %0d expected %0d %0d",
+                 l,
+                 cpe_x[l].phi,
+                 cpe_y[l].phi,
+                 e.sym[0][l].phi,
+                 e.sym[1][l].phi
+                 ));
+        end
+        checked_cpe++;
+      end
+      unwrap_in_cycle.push_back(cycle);
+      fb_in_cycle.push_back(cycle);
+    end
+
+    if (fb_valid) begin
+      soft_beat_t e;
+      if (model.unwrap_out.size() <= fb_expected.size()) fail("feedback with none expected");
+      else begin
+        int index;
+        index = fb_expected.size();
+        e = model.unwrap_out[index];
+        fb_expected.push_back(index);
+        if (cycle - fb_in_cycle.pop_front() != 3) fail("feedback latency");
+        if (fb_tag != tag_t'(e.tag)) fail("feedback tag");
+        for (int l = 0; l < LANES; l++) begin
+          if (fb_x[l].theta != angle_t'(e.theta[0][l]) || fb_y[l].theta != angle_t'(e.theta[1][l])
+              || fb_x[l].dec != 2'(e.dec[0][l]) || fb_y[l].dec != 2'(e.dec[1][l]))
+            fail($sformatf(
+                 "feedback lane %0d theta %0d %0d expected %0d %0d",
+                 l,
+                 fb_x[l].theta,
+                 fb_y[l].theta,
+                 e.theta[0][l],
+                 e.theta[1][l]
+                 ));
+        end
+        checked_fb++;
+      end
+    end
+
+    if (unwrap_valid) begin
+      soft_beat_t e;
+      if (model.unwrap_out.size() == 0) fail("unwrap beat with none expected");
+      else begin
+        quads_t quads;
+        int index;
+        e = model.unwrap_out.pop_front();
+        void'(fb_expected.pop_front());
+        quads = tx_quadrant.pop_front();
+        index = tx_index.pop_front();
+        if (cycle - unwrap_in_cycle.pop_front() != 5) fail("unwrap latency");
+        if (unwrap_side.tag != tag_t'(e.tag) || unwrap_side.step != e.step) fail("unwrap side");
+        for (int p = 0; p < 2; p++) begin
+          for (int l = 0; l < LANES; l++) begin
+            soft_sym_t s;
+            int decided, offset;
+            s = p == 0 ? unwrap_x[l] : unwrap_y[l];
+            if (s.dec != 2'(e.dec[p][l]) || s.llr0 != llr_t'(e.llr0[p][l])
+                || s.llr1 != llr_t'(e.llr1[p][l]) || s.rel != rel_t'(e.rel[p][l])
+                || s.jump != e.jump[p][l])
+              fail($sformatf(
+                   "unwrap pol %0d lane %0d dec %0d llr %0d %0d rel %0d jump %0d expected %0d %0d %0d %0d %0d",
+                   p,
+                   l,
+                   s.dec,
+                   s.llr0,
+                   s.llr1,
+                   s.rel,
+                   s.jump,
+                   e.dec[p][l],
+                   e.llr0[p][l],
+                   e.llr1[p][l],
+                   e.rel[p][l],
+                   e.jump[p][l]
+                   ));
+            // physical checks, independent of the reference
+            if ((s.llr0 > 0 && s.dec[0]) || (s.llr0 < 0 && !s.dec[0])
+                || (s.llr1 > 0 && s.dec[1]) || (s.llr1 < 0 && !s.dec[1]))
+              sign_errors++;
+            if (index >= settle_beats) begin
+              decided = quadrant_of(s.dec[1], s.dec[0]);
+              offset  = (decided - quads[p][l] + 4) % 4;
+              if (rotation[p] < 0) rotation[p] = offset;
+              symbols_checked++;
+              if (offset != rotation[p]) symbol_errors++;
+              if (noise == 0.0 && (s.llr0 == 0 || s.llr1 == 0)) sign_errors++;
+            end
+          end
+        end
+        checked_unwrap++;
+      end
+    end
+
+    if (foe_status.bound_restart) bound_pulses++;
+  endfunction
+
+  // STEP FLAG WATCH
+  function automatic void watch_step(input int index, input bit flag);
+    if (step_beat > 0 && index < step_beat && index >= flag_settle && flag) step_flags_before++;
+    if (step_beat > 0 && index >= step_beat && step_flag_beat < 0 && flag) step_flag_beat = index;
+  endfunction
+
+  int foe_beat_number[$];
+
+  task automatic tick();
+    @(posedge clk);
+    @(negedge clk);
+    in_valid = 1'b0;
+    restart  = 1'b0;
+  endtask
+
+  // Outputs are sampled at the clock edge, before the design updates them.
+  always @(posedge clk) begin
+    if (rst_n) begin
+      check_outputs();
+      if (foe_valid) watch_step(foe_beat_number.pop_front(), foe_side.step);
+    end
+    cycle++;
+  end
+
+  // MAIN
+  function automatic void configure(input string name, input real value);
+    phase0 = 0.0;
+    freq_a = 0.0;
+    freq_b = 0.0;
+    step_beat = 0;
+    noise = 0.0;
+    amplitude = 700.0;
+    bubble_percent = 12;
+    resets = 0;
+    restarts = 0;
+    settle_beats = 64;
+    flag_settle = 0;
+    expected_rotation = 0;
+    foe_cfg = '0;
+    foe_cfg.m = 4'd3;
+    foe_cfg.m_fast = 4'd1;
+    foe_cfg.fast_thresh = 10'd40;
+    foe_cfg.bound_updates = 8'd6;
+    foe_cfg.lock_on = 10'd20;
+    foe_cfg.lock_off = 10'd40;
+    foe_cfg.step_thresh = 10'd24;
+    unwrap_cfg.snr_shift = 4'd2;
+    unwrap_cfg.llr_target = 8'd32;
+    case (name)
+      "phase": phase0 = value * TWO_PI / 360.0;
+      "phase_any": begin
+        phase0 = value * TWO_PI / 360.0;
+        expected_rotation = -1;
+      end
+      "if": begin
+        freq_a = value;
+        freq_b = freq_a;
+        noise = 60.0;
+        settle_beats = 600;
+        expected_rotation = -1;
+      end
+      "step": begin
+        freq_a = 0.1;
+        freq_b = -0.1;
+        step_beat = 800;
+        flag_settle = 400;
+        settle_beats = 2000;
+        noise = 40.0;
+        expected_rotation = -1;
+      end
+      "fast": begin
+        freq_a = 0.08;
+        freq_b = 0.08;
+        foe_cfg.m = 4'd8;
+        foe_cfg.m_fast = 4'd1;
+        foe_cfg.fast_thresh = 10'd8;
+        noise = 40.0;
+        settle_beats = 1000000;
+        expected_rotation = -1;
+      end
+      "aposteriori": begin
+        freq_a = 0.06;
+        freq_b = 0.06;
+        foe_cfg.aposteriori = 1'b1;
+        restarts = 2;
+        noise = 40.0;
+        settle_beats = 2000;  // after the last restart, which slips while the estimate is zero
+        expected_rotation = -1;
+      end
+      "reset": begin
+        freq_a = 0.03;
+        freq_b = 0.03;
+        noise = 30.0;
+        resets = 3;
+        restarts = 3;
+        settle_beats = 1000000;
+        expected_rotation = -1;
+      end
+      default: $fatal(1, "unknown scenario %s", name);
+    endcase
+  endfunction
+
+  task automatic run_segment(input string name, input real value);
+    int reset_at  [$];
+    int restart_at[$];
+    configure(name, value);
+    for (int k = 0; k < resets; k++) reset_at.push_back(300 + k * (beats - 400) / (resets + 1));
+    for (int k = 0; k < restarts; k++)
+      restart_at.push_back(450 + k * (beats - 500) / (restarts + 1));
+
+    model.foe_cfg = foe_cfg;
+    model.unwrap_cfg = unwrap_cfg;
+    model.reset();
+    rotation = '{-1, -1};
+    step_flag_beat = -1;
+    carrier = 0.0;
+    symbol_errors = 0;
+    symbols_checked = 0;
+    sign_errors = 0;
+    step_flags_before = 0;
+    max_freq = 0;
+    bound_pulses = 0;
+    model.bound_restarts = 0;
+    checked_foe = 0;
+    checked_cpe = 0;
+    checked_unwrap = 0;
+    checked_fb = 0;
+    foe_in_cycle.delete();
+    cpe_in_cycle.delete();
+    unwrap_in_cycle.delete();
+    fb_in_cycle.delete();
+    fb_expected.delete();
+    tx_quadrant.delete();
+    tx_index.delete();
+    foe_beat_number.delete();
+
+    rst_n = 1'b0;
+    restart = 1'b0;
+    in_valid = 1'b0;
+    in_tag = '0;
+    in_x = '0;
+    in_y = '0;
+    repeat (4) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+
+    beat_number = 0;
+    while (beat_number < beats) begin
+      restart  = 1'b0;
+      in_valid = 1'b0;
+
+      if (reset_at.size() > 0 && beat_number == reset_at[0]) begin
+        void'(reset_at.pop_front());
+        rst_n = 1'b0;
+        model.reset();
+        foe_in_cycle.delete();
+        cpe_in_cycle.delete();
+        unwrap_in_cycle.delete();
+        fb_in_cycle.delete();
+        fb_expected.delete();
+        tx_quadrant.delete();
+        tx_index.delete();
+        foe_beat_number.delete();
+        repeat (1 + $urandom % 3) tick();
+        rst_n = 1'b1;
+      end
+
+      if ($urandom % 100 >= bubble_percent) begin
+        int re[2][], im[2][];
+        quads_t quads;
+        make_beat(re, im, quads);
+        in_valid = 1'b1;
+        for (int l = 0; l < LANES; l++) begin
+          in_x[l].re = EQ_W'(re[0][l]);
+          in_x[l].im = EQ_W'(im[0][l]);
+          in_y[l].re = EQ_W'(re[1][l]);
+          in_y[l].im = EQ_W'(im[1][l]);
+        end
+        tx_quadrant.push_back(quads);
+        tx_index.push_back(beat_number);
+        foe_beat_number.push_back(beat_number);
+        foe_in_cycle.push_back(cycle);
+        model.foe_beat(int'(in_tag), re, im);
+        beat_number++;
+        if (restart_at.size() > 0 && beat_number >= restart_at[0]) begin
+          void'(restart_at.pop_front());
+          restart = 1'b1;
+          model.restart();
+        end
+        tick();
+        in_tag = in_tag + 1'b1;
+      end else begin
+        tick();
+        // a run of bubbles now and then
+        if ($urandom % 8 == 0) repeat ($urandom % 6) tick();
+      end
+      if (cycle > 20 * beats + 1000) $fatal(1, "watchdog expired");
+    end
+
+    in_valid = 1'b0;
+    restart  = 1'b0;
+    repeat (40) tick();
+    // the last AHEAD beats stay in cpe until more arrive
+    if (model.foe_out.size() != 0 || model.cpe_out.size() != 0 || model.unwrap_out.size() != 0
+        || model.held.size() != AHEAD)
+      fail($sformatf(
+           "beats left over: foe %0d cpe %0d unwrap %0d held %0d",
+           model.foe_out.size(),
+           model.cpe_out.size(),
+           model.unwrap_out.size(),
+           model.held.size()
+           ));
+
+    // SCENARIO RESULTS
+    $display("segment %s %0.3f lanes %0d: foe %0d cpe %0d unwrap %0d feedback %0d beats checked",
+             name, value, LANES, checked_foe, checked_cpe, checked_unwrap, checked_fb);
+    $display("final estimate %0d (status %0d), target %0d, max |freq| %0d, bound restarts %0d",
+             int'(foe_side.freq), int'(foe_status.freq), $rtoi(freq_b * 65536.0), max_freq,
+             bound_pulses);
+    $display("rotation %0d %0d, symbol errors %0d of %0d, LLR sign errors %0d, lock %0d, scale %0d",
+             rotation[0], rotation[1], symbol_errors, symbols_checked, sign_errors,
+             foe_status.lock, unwrap_status.snr_scale);
+    if (checked_unwrap < beats / 2) fail("too few beats checked");
+    if (sign_errors != 0) fail("LLR signs disagree with decisions");
+    if (bound_pulses != model.bound_restarts) fail("bound restart count differs from reference");
+    if (foe_status.lock != model.lock) fail("lock state differs from reference");
+    case (name)
+      "phase", "phase_any": begin
+        if (symbol_errors != 0) fail("decision errors without noise");
+        if (expected_rotation >= 0 && (rotation[0] != expected_rotation || rotation[1] != expected_rotation))
+          fail("decisions rotated");
+      end
+      "if", "aposteriori", "step": begin
+        int target, error_units;
+        target = $rtoi(freq_b * 65536.0);
+        error_units = foe_status.freq - target;
+        if (error_units < 0) error_units = -error_units;
+        if (error_units > 120) fail("estimate not captured");
+        if (symbol_errors * 1000 > symbols_checked) fail("symbol error rate above 1e-3");
+        if (name == "step") begin
+          if (bound_pulses == 0) fail("no bound restart after the step");
+          if (step_flag_beat < step_beat || step_flag_beat > step_beat + 2)
+            fail($sformatf("step flag first at beat %0d, step at %0d", step_flag_beat, step_beat));
+          if (step_flags_before != 0) fail("step flag raised before the step");
+        end
+      end
+      "fast": begin
+        int target, error_units;
+        target = $rtoi(freq_b * 65536.0);
+        error_units = foe_status.freq - target;
+        if (error_units < 0) error_units = -error_units;
+        if (error_units > 8 * 64 + 64) fail("fast mode did not reach the threshold");
+      end
+      default: ;
+    endcase
+  endtask
+
+  initial begin
+    string names [$];
+    real   values[$];
+    if (!$value$plusargs("scenario=%s", scenario)) scenario = "phases";
+    if (!$value$plusargs("beats=%d", beats)) beats = 2000;
+    case (scenario)
+      "phases": begin
+        names  = '{"phase", "phase", "phase_any", "phase"};
+        values = '{0.0, 22.5, -22.5, 45.0};
+      end
+      "if": begin
+        names  = '{"if", "if"};
+        values = '{0.115, -0.115};
+      end
+      default: begin
+        names  = '{scenario};
+        values = '{0.0};
+      end
+    endcase
+    errors = 0;
+    model  = new(LANES);
+    foreach (names[k]) run_segment(names[k], values[k]);
+    if (errors == 0) $display("TEST PASSED");
+    else $fatal(1, "%0d errors", errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,2 @@
+rtl/pdsp_unwrap_prefix.sv
+dv/unit/carrier/tb_unwrap_prefix.sv

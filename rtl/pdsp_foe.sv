@@ -1,0 +1,576 @@
+// Angle-difference frequency estimator with per-symbol CORDIC angles and a step flag.
+module pdsp_foe
+  import pdsp_pkg::*;
+#(
+    parameter int LANES = 80
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input foe_cfg_t i_cfg,
+    input logic i_restart,
+
+    input logic                   i_valid,
+    input tag_t                   i_tag,
+    input eq_sample_t [LANES-1:0] i_x,
+    input eq_sample_t [LANES-1:0] i_y,
+
+    input logic                i_fb_valid,
+    input fb_sym_t [LANES-1:0] i_fb_x,
+    input fb_sym_t [LANES-1:0] i_fb_y,
+
+    output logic                    o_valid,
+    output beat_side_t              o_side,
+    output polar_t      [LANES-1:0] o_x,
+    output polar_t      [LANES-1:0] o_y,
+    output foe_status_t             o_status
+);
+
+  localparam int SYMBOLS = 2 * LANES;
+  localparam int LATENCY = 6;
+  localparam int COARSE_LATENCY = 3;
+  localparam int Z_W = 14;
+  localparam int CORDIC_W = EQ_W + 4;
+  localparam int BEATS_PER_BLOCK = 16;
+  localparam int BLOCK_TERMS = BEATS_PER_BLOCK * SYMBOLS;
+  localparam int RECIP_SHIFT = 16 + $clog2(BLOCK_TERMS);
+  localparam longint RECIP = ((64'd1 << (RECIP_SHIFT + 1)) / 64'(BLOCK_TERMS) + 1) / 2;
+  localparam int RECIP_W = 18;
+  localparam int DELTA_W = 16;  // delta in 2^-16 turn, a-posteriori range included
+  localparam int ABS_W = 15;
+  localparam int BEAT_SUM_W = DELTA_W + $clog2(SYMBOLS);
+  localparam int BEAT_ABS_W = ABS_W + $clog2(SYMBOLS);
+  localparam int SUM_W = DELTA_W + 1 + $clog2(BLOCK_TERMS);
+  localparam int ABS_SUM_W = ABS_W + 1 + $clog2(BLOCK_TERMS);
+  localparam int PROD_W = SUM_W + RECIP_W;
+  localparam int EST_W = 26;  // estimate in 2^-24 turn
+  localparam int EST_FRAC_W = 8;
+  localparam int COARSE_W = 8;
+  localparam int COARSE_DELTA_W = 7;
+  localparam int COARSE_SUM_W = COARSE_DELTA_W + $clog2(SYMBOLS);
+  localparam int TREE_STAGES = 3;
+  localparam int FIFO_DEPTH = 4;
+  localparam int COUNT_W = 8;
+  localparam logic signed [EST_W-1:0] EST_LIMIT = EST_W'(FREQ_LIMIT) <<< EST_FRAC_W;
+
+  // CONTROL STATE
+  logic aposteriori_r;
+  logic [3:0] beat_index_r;
+  logic [2:0] block_index_r;
+  logic signed [EST_W-1:0] est_r;
+  logic [7:0] bound_count_r;
+  logic lock_r;
+
+  // MEASUREMENT QUEUE
+  logic signed [FIFO_DEPTH-1:0][EST_W-1:0] fifo_r;
+  logic [1:0] fifo_rd_r;
+  logic [1:0] fifo_wr_r;
+  logic [2:0] fifo_count_r;
+  logic fifo_push;
+  logic signed [EST_W-1:0] fifo_push_value;
+
+  // UPDATE CANDIDATE
+  logic signed [EST_W-1:0] cand_est_r;
+  logic [7:0] cand_bound_r;
+  logic cand_restart_r;
+  logic cand_valid_r;
+  logic fifo_push_to_empty;
+
+  assign fifo_push_to_empty = fifo_push && fifo_count_r == 0;
+
+  // ACCEPT AND COMMIT
+  logic commit;
+  logic bound_restart;
+  logic any_restart;
+  logic signed [EST_W-1:0] est_applied;
+  freq_t freq_in;
+  logic [2:0] commit_blocks;
+
+  assign commit_blocks = aposteriori_r ? 3'd4 : 3'd2;
+  assign commit = i_valid && beat_index_r == 0 && block_index_r >= commit_blocks;
+  assign bound_restart = commit && cand_restart_r;
+  assign any_restart = i_restart || bound_restart;
+  assign est_applied = bound_restart ? '0 : (commit ? cand_est_r : est_r);
+  assign freq_in = freq_t'(est_applied >>> EST_FRAC_W);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      aposteriori_r <= i_cfg.aposteriori;
+      beat_index_r <= '0;
+      block_index_r <= '0;
+      est_r <= '0;
+      bound_count_r <= '0;
+    end else if (i_restart) begin
+      aposteriori_r <= i_cfg.aposteriori;
+      beat_index_r <= '0;
+      block_index_r <= '0;
+      est_r <= '0;
+      bound_count_r <= '0;
+    end else if (bound_restart) begin
+      aposteriori_r <= i_cfg.aposteriori;
+      beat_index_r <= 4'd1;
+      block_index_r <= '0;
+      est_r <= '0;
+      bound_count_r <= '0;
+    end else if (i_valid) begin
+      beat_index_r <= beat_index_r + 1'b1;
+      if (beat_index_r == 4'(BEATS_PER_BLOCK - 1) && block_index_r != 3'd7)
+        block_index_r <= block_index_r + 1'b1;
+      if (commit) begin
+        est_r <= cand_est_r;
+        bound_count_r <= cand_bound_r;
+      end
+    end
+  end
+
+  // CORDIC BANK
+  logic [SYMBOLS-1:0][Z_W-1:0] coarse_angle;
+  logic [SYMBOLS-1:0][Z_W-1:0] fine_angle;
+  logic [SYMBOLS-1:0][CORDIC_W-1:0] cordic_mag;
+
+  for (genvar s = 0; s < SYMBOLS; s++) begin : g_cordic
+    eq_sample_t sample;
+    assign sample = s < LANES ? i_x[s%LANES] : i_y[s%LANES];
+
+    pdsp_cordic_vec #(
+        .IN_W(EQ_W)
+    ) u_cordic (
+        .i_clk         (i_clk),
+        .i_re          (sample.re),
+        .i_im          (sample.im),
+        .o_coarse_angle(coarse_angle[s]),
+        .o_angle       (fine_angle[s]),
+        .o_mag         (cordic_mag[s])
+    );
+  end
+
+  // BEAT SIDE PIPELINE
+  localparam int PIPE = LATENCY - 1;
+
+  logic  [PIPE-1:0] valid_pipe;
+  logic  [PIPE-1:0] counted_pipe;
+  logic  [PIPE-1:0] first_pipe;
+  logic  [PIPE-1:0] last_pipe;
+  tag_t  [PIPE-1:0] tag_pipe;
+  freq_t [PIPE-1:0] freq_pipe;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_pipe   <= '0;
+      counted_pipe <= '0;
+    end else begin
+      valid_pipe   <= {valid_pipe[PIPE-2:0], i_valid};
+      counted_pipe <= {counted_pipe[PIPE-2:0], i_valid && !i_restart};
+      if (any_restart) counted_pipe[PIPE-1:1] <= '0;
+    end
+    first_pipe <= {first_pipe[PIPE-2:0], bound_restart || beat_index_r == 0};
+    last_pipe  <= {last_pipe[PIPE-2:0], !bound_restart && beat_index_r == 4'(BEATS_PER_BLOCK - 1)};
+    tag_pipe   <= {tag_pipe[PIPE-2:0], i_tag};
+    freq_pipe  <= {freq_pipe[PIPE-2:0], freq_in};
+  end
+
+  // COARSE DIFFERENCES FOR THE STEP FLAG
+  // The step flag works on the angle after six iterations so that it can ride on its own
+  // beat. The full angle arrives too late for the sum over the beat within the latency.
+  logic [1:0][COARSE_W-1:0] coarse_prev_r;
+  logic coarse_has_prev_r;
+  logic signed [SYMBOLS-1:0][COARSE_DELTA_W-1:0] coarse_delta;
+  logic signed [COARSE_SUM_W-1:0] coarse_sum;
+  logic signed [6:0] coarse_freq;
+  freq_t coarse_freq_full;
+
+  assign coarse_freq_full = freq_pipe[COARSE_LATENCY-1] + 16'sd128;
+  assign coarse_freq = 7'(coarse_freq_full >>> 8);
+
+  always_comb begin
+    for (int s = 0; s < SYMBOLS; s++) begin
+      logic [COARSE_W-1:0] current;
+      logic [COARSE_W-1:0] previous;
+      logic [5:0] wrapped;
+      current = coarse_angle[s][Z_W-1-:COARSE_W];
+      if (s % LANES == 0) previous = coarse_prev_r[s/LANES];
+      else previous = coarse_angle[s-1][Z_W-1-:COARSE_W];
+      wrapped = 6'(current - previous - COARSE_W'(coarse_freq) + 8'd32);
+      coarse_delta[s] = COARSE_DELTA_W'({1'b0, wrapped}) - 7'sd32;
+      if (s % LANES == 0 && !coarse_has_prev_r) coarse_delta[s] = '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      coarse_prev_r <= '0;
+      coarse_has_prev_r <= 1'b0;
+    end else if (valid_pipe[COARSE_LATENCY-1]) begin
+      coarse_prev_r[0]  <= coarse_angle[LANES-1][Z_W-1-:COARSE_W];
+      coarse_prev_r[1]  <= coarse_angle[SYMBOLS-1][Z_W-1-:COARSE_W];
+      coarse_has_prev_r <= 1'b1;
+    end
+  end
+
+  pdsp_carrier_sum #(
+      .N     (SYMBOLS),
+      .IN_W  (COARSE_DELTA_W),
+      .OUT_W (COARSE_SUM_W),
+      .GROUP (26),
+      .STAGES(2)
+  ) u_coarse_tree (
+      .i_clk  (i_clk),
+      .i_terms(coarse_delta),
+      .o_sum  (coarse_sum)
+  );
+
+  logic step;
+  logic [COARSE_SUM_W+1:0] coarse_magnitude;
+  logic [ANGLE_W+$clog2(SYMBOLS):0] step_limit;
+  logic at_bound;
+
+  assign coarse_magnitude = {coarse_sum[COARSE_SUM_W-1] ? -coarse_sum : coarse_sum, 2'b00};
+  assign step_limit = ($bits(step_limit))'(i_cfg.step_thresh) * ($bits(step_limit))'(SYMBOLS);
+  assign at_bound = freq_pipe[PIPE-1] == freq_t'(FREQ_LIMIT)
+      || freq_pipe[PIPE-1] == -freq_t'(FREQ_LIMIT);
+  assign step = (32'(coarse_magnitude) > 32'(step_limit)) || at_bound;
+
+  // OUTPUT STAGE
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) o_valid <= 1'b0;
+    else o_valid <= valid_pipe[PIPE-1];
+    o_side.tag  <= tag_pipe[PIPE-1];
+    o_side.freq <= freq_pipe[PIPE-1];
+    o_side.step <= step;
+    for (int s = 0; s < SYMBOLS; s++) begin
+      polar_t symbol;
+      symbol.psi = ANGLE_W'((fine_angle[s] + Z_W'(8)) >> 4);
+      symbol.mag = mag_t'(cordic_mag[s] >> 3);
+      if (s < LANES) o_x[s] <= symbol;
+      else o_y[s-LANES] <= symbol;
+    end
+  end
+
+  // A-PRIORI DIFFERENCES
+  logic out_counted_r;
+  logic out_first_r;
+  logic out_last_r;
+  logic [1:0][ANGLE_W-1:0] psi_prev_r;
+  logic psi_has_prev_r;
+  logic signed [SYMBOLS-1:0][DELTA_W-1:0] delta_r;
+  logic [SYMBOLS-1:0][ABS_W-1:0] delta_abs_r;
+  logic delta_valid_r;
+  logic delta_first_r;
+  logic delta_last_r;
+  freq_t delta_freq_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) out_counted_r <= 1'b0;
+    else out_counted_r <= valid_pipe[PIPE-1] && counted_pipe[PIPE-1] && !any_restart;
+    out_first_r <= first_pipe[PIPE-1];
+    out_last_r  <= last_pipe[PIPE-1];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      psi_prev_r <= '0;
+      psi_has_prev_r <= 1'b0;
+      delta_valid_r <= 1'b0;
+    end else begin
+      delta_valid_r <= out_counted_r && !any_restart;
+      if (o_valid) begin
+        psi_prev_r[0]  <= o_x[LANES-1].psi;
+        psi_prev_r[1]  <= o_y[LANES-1].psi;
+        psi_has_prev_r <= 1'b1;
+      end
+    end
+    delta_first_r <= out_first_r;
+    delta_last_r  <= out_last_r;
+    delta_freq_r  <= o_side.freq;
+    for (int s = 0; s < SYMBOLS; s++) begin
+      logic [ANGLE_W-1:0] current;
+      logic [ANGLE_W-1:0] previous;
+      logic [13:0] wrapped;
+      logic signed [DELTA_W-1:0] delta;
+      current = s < LANES ? o_x[s%LANES].psi : o_y[s%LANES].psi;
+      if (s % LANES == 0) previous = psi_prev_r[s/LANES];
+      else previous = s < LANES ? o_x[s%LANES-1].psi : o_y[s%LANES-1].psi;
+      wrapped = 14'({current - previous, 6'b0} - o_side.freq + 16'd8192);
+      delta   = DELTA_W'({2'b00, wrapped}) - 16'sd8192;
+      if (s % LANES == 0 && !psi_has_prev_r) delta = '0;
+      delta_r[s] <= delta;
+      delta_abs_r[s] <= ABS_W'(delta[DELTA_W-1] ? -delta : delta);
+    end
+  end
+
+  // A-POSTERIORI DIFFERENCES
+  // Feedback of beats accepted before a restart is skipped by counting, because the
+  // feedback carries no block position of its own.
+  logic [COUNT_W-1:0] outstanding_r;
+  logic [COUNT_W-1:0] skip_r;
+  logic [3:0] fb_index_r;
+  logic fb_counted_r;
+  logic fb_first_r;
+  logic fb_last_r;
+  logic [1:0][ANGLE_W-1:0] theta_prev_r;
+  logic theta_has_prev_r;
+  fb_sym_t [SYMBOLS-1:0] fb_r;
+  logic signed [SYMBOLS-1:0][DELTA_W-1:0] fb_delta_r;
+  logic fb_delta_valid_r;
+  logic fb_delta_first_r;
+  logic fb_delta_last_r;
+  logic fb_take;
+  logic fb_valid_r;
+  logic [COUNT_W-1:0] outstanding_next;
+
+  assign fb_take = i_fb_valid && skip_r == 0;
+  assign outstanding_next = outstanding_r + COUNT_W'(i_valid) - COUNT_W'(i_fb_valid);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      outstanding_r <= '0;
+      skip_r <= '0;
+      fb_index_r <= '0;
+      fb_valid_r <= 1'b0;
+      fb_counted_r <= 1'b0;
+      fb_delta_valid_r <= 1'b0;
+      theta_prev_r <= '0;
+      theta_has_prev_r <= 1'b0;
+    end else begin
+      outstanding_r <= outstanding_next;
+      fb_valid_r <= i_fb_valid;
+      fb_counted_r <= fb_take && !any_restart;
+      fb_delta_valid_r <= fb_counted_r && !any_restart;
+      if (i_restart) begin
+        skip_r <= outstanding_next;
+        fb_index_r <= '0;
+      end else if (bound_restart) begin
+        skip_r <= outstanding_next - 1'b1;
+        fb_index_r <= '0;
+      end else if (i_fb_valid) begin
+        if (skip_r != 0) skip_r <= skip_r - 1'b1;
+        else fb_index_r <= fb_index_r + 1'b1;
+      end
+      if (fb_valid_r) begin
+        theta_prev_r[0]  <= fb_r[LANES-1].theta;
+        theta_prev_r[1]  <= fb_r[SYMBOLS-1].theta;
+        theta_has_prev_r <= 1'b1;
+      end
+    end
+    fb_first_r <= fb_index_r == 0;
+    fb_last_r <= fb_index_r == 4'(BEATS_PER_BLOCK - 1);
+    fb_r <= {i_fb_y, i_fb_x};
+    fb_delta_first_r <= fb_first_r;
+    fb_delta_last_r <= fb_last_r;
+    for (int s = 0; s < SYMBOLS; s++) begin
+      logic [ANGLE_W-1:0] step_angle;
+      logic [ANGLE_W-1:0] previous;
+      previous   = s % LANES == 0 ? theta_prev_r[s/LANES] : fb_r[s-1].theta;
+      step_angle = fb_r[s].theta - previous;
+      if (s % LANES == 0 && !theta_has_prev_r) step_angle = '0;
+      fb_delta_r[s] <= {step_angle, 6'b0};
+    end
+  end
+
+  // BLOCK SUMS
+  logic signed [SYMBOLS-1:0][DELTA_W-1:0] tree_terms;
+  logic [TREE_STAGES-1:0] tree_valid_pipe;
+  logic [TREE_STAGES-1:0] tree_first_pipe;
+  logic [TREE_STAGES-1:0] tree_last_pipe;
+  freq_t [TREE_STAGES-1:0] tree_freq_pipe;
+  logic [TREE_STAGES-1:0] abs_valid_pipe;
+  logic [TREE_STAGES-1:0] abs_first_pipe;
+  logic [TREE_STAGES-1:0] abs_last_pipe;
+  logic signed [BEAT_SUM_W-1:0] beat_sum;
+  logic signed [BEAT_ABS_W:0] beat_abs;
+  logic signed [SYMBOLS-1:0][ABS_W:0] abs_terms;
+
+  assign tree_terms = aposteriori_r ? fb_delta_r : delta_r;
+
+  always_comb begin
+    for (int s = 0; s < SYMBOLS; s++) abs_terms[s] = {1'b0, delta_abs_r[s]};
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tree_valid_pipe <= '0;
+      abs_valid_pipe  <= '0;
+    end else begin
+      tree_valid_pipe <= {
+        tree_valid_pipe[TREE_STAGES-2:0], aposteriori_r ? fb_delta_valid_r : delta_valid_r
+      };
+      abs_valid_pipe <= {abs_valid_pipe[TREE_STAGES-2:0], delta_valid_r};
+      if (any_restart) begin
+        tree_valid_pipe <= '0;
+        abs_valid_pipe  <= '0;
+      end
+    end
+    tree_first_pipe <= {
+      tree_first_pipe[TREE_STAGES-2:0], aposteriori_r ? fb_delta_first_r : delta_first_r
+    };
+    tree_last_pipe <= {
+      tree_last_pipe[TREE_STAGES-2:0], aposteriori_r ? fb_delta_last_r : delta_last_r
+    };
+    tree_freq_pipe <= {tree_freq_pipe[TREE_STAGES-2:0], delta_freq_r};
+    abs_first_pipe <= {abs_first_pipe[TREE_STAGES-2:0], delta_first_r};
+    abs_last_pipe <= {abs_last_pipe[TREE_STAGES-2:0], delta_last_r};
+  end
+
+  pdsp_carrier_sum #(
+      .N     (SYMBOLS),
+      .IN_W  (DELTA_W),
+      .OUT_W (BEAT_SUM_W),
+      .GROUP (9),
+      .STAGES(TREE_STAGES)
+  ) u_delta_tree (
+      .i_clk  (i_clk),
+      .i_terms(tree_terms),
+      .o_sum  (beat_sum)
+  );
+
+  pdsp_carrier_sum #(
+      .N     (SYMBOLS),
+      .IN_W  (ABS_W + 1),
+      .OUT_W (BEAT_ABS_W + 1),
+      .GROUP (9),
+      .STAGES(TREE_STAGES)
+  ) u_abs_tree (
+      .i_clk  (i_clk),
+      .i_terms(abs_terms),
+      .o_sum  (beat_abs)
+  );
+
+  logic signed [SUM_W-1:0] block_sum_r;
+  logic [ABS_SUM_W-1:0] block_abs_r;
+  logic block_done_r;
+  logic abs_done_r;
+  freq_t block_freq_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      block_done_r <= 1'b0;
+      abs_done_r   <= 1'b0;
+    end else begin
+      block_done_r <= tree_valid_pipe[TREE_STAGES-1] && tree_last_pipe[TREE_STAGES-1] && !any_restart;
+      abs_done_r <= abs_valid_pipe[TREE_STAGES-1] && abs_last_pipe[TREE_STAGES-1] && !any_restart;
+    end
+    if (tree_valid_pipe[TREE_STAGES-1]) begin
+      if (tree_first_pipe[TREE_STAGES-1]) begin
+        block_sum_r  <= SUM_W'(beat_sum);
+        block_freq_r <= tree_freq_pipe[TREE_STAGES-1];
+      end else begin
+        block_sum_r <= block_sum_r + SUM_W'(beat_sum);
+      end
+    end
+    if (abs_valid_pipe[TREE_STAGES-1]) begin
+      if (abs_first_pipe[TREE_STAGES-1]) block_abs_r <= ABS_SUM_W'(beat_abs);
+      else block_abs_r <= block_abs_r + ABS_SUM_W'(beat_abs);
+    end
+  end
+
+  // MEAN BY RECIPROCAL
+  logic signed [PROD_W-1:0] product_r;
+  logic product_done_r;
+  freq_t product_freq_r;
+  logic signed [EST_W-1:0] rounded;
+  logic signed [EST_W-1:0] measurement;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) product_done_r <= 1'b0;
+    else product_done_r <= block_done_r && !any_restart;
+    product_r <= PROD_W'(block_sum_r) * PROD_W'(RECIP);
+    product_freq_r <= block_freq_r;
+  end
+
+  assign rounded = EST_W'((product_r + (PROD_W'(1) <<< (RECIP_SHIFT - 9))) >>> (RECIP_SHIFT - 8));
+  assign measurement = aposteriori_r ? rounded : rounded + (EST_W'(product_freq_r) <<< EST_FRAC_W);
+  assign fifo_push = product_done_r && !any_restart;
+  assign fifo_push_value = measurement;
+
+  // QUEUE OF MEASUREMENTS
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || any_restart) begin
+      fifo_rd_r <= '0;
+      fifo_wr_r <= '0;
+      fifo_count_r <= '0;
+    end else begin
+      if (fifo_push) begin
+        fifo_wr_r <= fifo_wr_r + 1'b1;
+      end
+      if (commit) fifo_rd_r <= fifo_rd_r + 1'b1;
+      fifo_count_r <= fifo_count_r + 3'(fifo_push) - 3'(commit);
+    end
+    if (fifo_push) fifo_r[fifo_wr_r] <= fifo_push_value;
+  end
+
+  // UPDATE CANDIDATE
+  // The next estimate is prepared every clock from the queue head, so a commit only selects
+  // a register. Commits are at least 16 beats apart, which leaves the candidate time to settle.
+  always_ff @(posedge i_clk) begin
+    logic signed [EST_W-1:0] innovation;
+    logic signed [EST_W-1:0] magnitude;
+    logic signed [EST_W-1:0] next;
+    logic [3:0] shift;
+    logic bound;
+    innovation = fifo_r[fifo_rd_r] - est_r;
+    magnitude = innovation[EST_W-1] ? -innovation : innovation;
+    shift = magnitude > (EST_W'(i_cfg.fast_thresh) <<< 14) ? i_cfg.m_fast : i_cfg.m;
+    next = est_r + (innovation >>> shift);
+    if (next > EST_LIMIT) next = EST_LIMIT;
+    if (next < -EST_LIMIT) next = -EST_LIMIT;
+    bound = next == EST_LIMIT || next == -EST_LIMIT;
+    cand_est_r <= next;
+    cand_bound_r <= bound ? (bound_count_r == 8'hFF ? bound_count_r : bound_count_r + 1'b1) : '0;
+    cand_restart_r <= bound && i_cfg.bound_updates != 0 && bound_count_r + 9'd1 >= 9'(i_cfg.bound_updates);
+    if (!i_rst_n) cand_valid_r <= 1'b0;
+    else cand_valid_r <= fifo_count_r != 0 && !commit && !any_restart && !fifo_push_to_empty;
+  end
+
+  // LOCK DETECTOR
+  logic [ABS_SUM_W+ANGLE_W-1:0] lock_on_limit;
+  logic [ABS_SUM_W+ANGLE_W-1:0] lock_off_limit;
+  logic lock_lost_r;
+  logic bound_restart_r;
+
+  assign lock_on_limit = (ABS_SUM_W + ANGLE_W)'(i_cfg.lock_on) * (ABS_SUM_W + ANGLE_W)'(2048 * LANES);
+  assign lock_off_limit = (ABS_SUM_W + ANGLE_W)'(i_cfg.lock_off) * (ABS_SUM_W + ANGLE_W)'(2048 * LANES);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lock_r <= 1'b0;
+      lock_lost_r <= 1'b0;
+      bound_restart_r <= 1'b0;
+    end else begin
+      lock_lost_r <= 1'b0;
+      bound_restart_r <= bound_restart;
+      if (i_restart) begin
+        lock_r <= 1'b0;
+      end else if (bound_restart) begin
+        lock_r <= 1'b0;
+        lock_lost_r <= lock_r;
+      end else if (abs_done_r) begin
+        if (!lock_r && (ABS_SUM_W + ANGLE_W)'(block_abs_r) < lock_on_limit) lock_r <= 1'b1;
+        if (lock_r && (ABS_SUM_W + ANGLE_W)'(block_abs_r) > lock_off_limit) begin
+          lock_r <= 1'b0;
+          lock_lost_r <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // STATUS
+  assign o_status.freq = freq_t'(est_r >>> EST_FRAC_W);
+  assign o_status.lock = lock_r;
+  assign o_status.lock_lost = lock_lost_r;
+  assign o_status.bound_restart = bound_restart_r;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_estimate_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) est_r <= EST_LIMIT && est_r >= -EST_LIMIT);
+  a_freq_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_valid |-> o_side.freq <= freq_t'(FREQ_LIMIT) && o_side.freq >= -freq_t'(FREQ_LIMIT));
+  a_update_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) commit |-> cand_valid_r);
+  a_queue_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fifo_push |-> fifo_count_r < 3'(FIFO_DEPTH));
+  a_feedback_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fb_valid |-> outstanding_r != 0);
+`endif
+
+endmodule
