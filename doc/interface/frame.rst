@@ -1,0 +1,396 @@
+Frame (pdsp_frame)
+------------------
+
+The frame unit finds the superframe in the two unwrapped symbol streams, undoes a
+polarization swap, aligns the two polarizations to one superframe index, corrects
+quadrant slips from known symbols and marks with erasure flags whatever it cannot
+correct. It hands egress one index per beat and, per symbol, two LLRs, an erasure
+flag and a keep flag. Egress removes header and pilots itself, so the frame unit
+delivers every symbol of a superframe, from ``s = 0`` to ``s = 65,535``.
+
+We name the equalizer outputs by their input port (output X on ``i_x``, output Y on
+``i_y``) and the transmitted polarizations tx X and tx Y. From the alignment stage
+on, and on ``o_x`` and ``o_y``, streams are named by transmit polarization.
+
+Ports
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - direction
+     - type
+     - description
+   * - ``i_clk``, ``i_rst_n``
+     - in
+     - logic
+     - clock, synchronous active-low reset
+   * - ``i_cfg``
+     - in
+     - ``frame_cfg_t``
+     - live configuration, read in every clock
+   * - ``i_restart``
+     - in
+     - logic
+     - restart the superframe search, the stream keeps flowing
+   * - ``i_valid``, ``i_side``, ``i_x``, ``i_y``
+     - in
+     - logic, ``beat_side_t``, LANES × ``soft_sym_t``
+     - unwrap output beat, only ``i_side.step`` is used
+   * - ``o_valid``
+     - out
+     - logic
+     - ``i_valid`` delayed by one clock
+   * - ``o_index``
+     - out
+     - ``sf_index_t``
+     - ``s`` of lane 0, lane i has ``s = (o_index + i) mod 65,536``
+   * - ``o_x``, ``o_y``
+     - out
+     - LANES × ``frame_sym_t``
+     - tx X and tx Y symbols
+   * - ``o_status``
+     - out
+     - ``frame_status_t``
+     - lock state and event pulses
+
+Configuration
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - width
+     - meaning
+   * - ``hdr_thresh``
+     - 8
+     - a header hit needs a correlation of at least this (unsigned, out of 128)
+   * - ``miss_limit``
+     - 4
+     - consecutive missed headers that end lock, 0 acts as 1
+   * - ``rel_thresh``
+     - 8
+     - a symbol is weak when its ``rel`` is below this
+   * - ``erase_half``
+     - 4
+     - symbols erased on each side of a localized slip
+
+The unit tests run with ``hdr_thresh`` 96, ``rel_thresh`` 40 and ``erase_half`` 4.
+
+Known symbols and quadrant error
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The header and pilot symbols follow the section "Line frame and LLR convention".
+We number LFSR symbols from 0 at the seed, so header symbol ``s`` is LFSR symbol
+``s`` and the pilot at ``s ≥ 128`` is LFSR symbol ``128 + (s − 128) / 64``.
+
+Slip tracking treats every ``s`` with ``s mod 64 = 63`` as a reference symbol,
+header symbols 63 and 127 included, so references are exactly 64 symbols apart
+across superframe boundaries too. Reference ``m`` sits at ``s = 64·m + 63``
+(``m`` from 0 to 1,023) and closes interval ``m``, the 64 symbols with
+``s / 64 = m`` (integer division).
+
+The quadrant of a decision ``{b1, b0}`` is ``{b1, b1 XOR b0}``, so the points
+1+j, −1+j, −1−j and 1−j have quadrants 0 to 3. The quadrant error of a received
+symbol against a known one is ``(quadrant(received) − quadrant(known)) mod 4``.
+An error ``e`` means the received symbol is the known one turned by ``e·90°``
+counterclockwise.
+
+A symbol with error ``e`` is corrected by turning it back. With ``neg(v)`` equal to
+``−v`` for ``v > −128`` and 127 for ``v = −128``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``e``
+     - corrected ``llr0``
+     - corrected ``llr1``
+   * - 0
+     - ``llr0``
+     - ``llr1``
+   * - 1
+     - ``llr1``
+     - ``neg(llr0)``
+   * - 2
+     - ``neg(llr0)``
+     - ``neg(llr1)``
+   * - 3
+     - ``neg(llr1)``
+     - ``llr0``
+
+Seeds
+~~~~~
+
+The header correlation ``C`` defined below reaches 128 for a header against itself
+at lag 0 and rotation 0. Over every lag from −127 to 127 (symbols outside the
+128-symbol overlap do not count) and every rotation, the seeds 0x6E01 and 0x5EED
+give at most 23 for any other lag or rotation of a header against itself, and for
+any lag or rotation of one header against the other. The test ``frame_seeds``
+(run by ``make test``) builds both headers from the LFSR definition, checks the package functions against
+them and fails when any of these values exceeds 32.
+
+Beat steps
+~~~~~~~~~~
+
+Every register on the data path moves only with an input beat, so bubbles pass
+through and the output is a function of the sequence of valid beats alone. Beats
+are numbered ``n = 0, 1, ...`` in order of arrival after reset, and the work done
+in the clock of beat ``n`` is called step ``n``. The raw position of a symbol is
+its count on its input port since reset, modulo 65,536, so lane i of beat ``n`` is
+at raw position ``(n·LANES + i) mod 65,536``.
+
+``o_valid`` follows ``i_valid`` by one clock. The output beat of step ``n`` carries
+aligned beat ``n − K`` with
+
+``K = floor((LANES + 190) / LANES) + 6``
+
+that is 17 beats (272 symbols) at 16 lanes, 9 beats (720 symbols) at 80 lanes and
+53 beats at 4 lanes. The delay covers two intervals, one more interval for the
+erasure of the interval before a change, and the pipeline. The table lists which
+beat each part of step ``n`` works on. A register written in step ``n`` is seen
+from step ``n + 1`` on.
+
+.. list-table::
+   :header-rows: 1
+
+   * - part
+     - works in step ``n`` on
+   * - header correlation, hits for the lock machine
+     - input beat ``n − 4``
+   * - alignment (deskew, swap, index)
+     - input beat ``n − 1`` and the tail of ``n − 2``, forming aligned beat ``n − 1``
+   * - slip decisions
+     - aligned beat ``n − 3``
+   * - output
+     - aligned beat ``n − K``
+
+The delay line is a 1R1W RAM of ``K`` beats. The first ``K`` output beats after
+reset carry ``keep = 0`` on every lane.
+
+Header correlation
+~~~~~~~~~~~~~~~~~~
+
+For every lane of every beat, output X and output Y are each correlated with the
+128 header symbols of both transmit polarizations. The window ending at raw
+position ``t`` holds the decisions at raw positions ``t − 127`` to ``t`` of that
+output. For transmit polarization ``q`` let ``n_r`` be the number of window symbols
+``j`` whose quadrant error against header symbol ``j`` of ``q`` is ``r``. The
+correlation at rotation ``r`` is
+
+``C(t, q, r) = n_r − n_{(r+2) mod 4}``
+
+which lies in −128 to 128. For each output and beat only the best candidate is
+kept: the largest ``C`` over the lanes, both ``q`` and the four ``r``, with ties
+going to the lowest lane, then the lower ``q`` (tx X), then the lower ``r``. The
+beat has a hit on that output when this ``C`` is at least ``hdr_thresh``. A hit
+carries its end position ``t`` and ``q``. The rotation only ranks candidates,
+because the slip state finds the rotation from the reference symbols. The lock
+machine ignores the hits of input beats 0 to ``ceil(127 / LANES) − 1`` after reset,
+whose windows reach back before it.
+
+Lock machine
+~~~~~~~~~~~~
+
+The lock machine has three states: hunt (0, after reset), confirm (1) and locked
+(2). In step ``n`` it takes the hits of beat ``n − 4``, whose lane 0 is at raw
+position ``p0``.
+
+In hunt, each output keeps its latest hit. A kept hit is dropped when
+``(p0 − t) mod 65,536 > 8`` before this beat's hits are taken, and a hit of this
+beat replaces the kept one. A pair is formed when both outputs then hold a hit, at
+least one of them from this beat, and the signed difference ``t_Y − t_X`` (16-bit,
+wrapping) lies in −8 to 8:
+
+* When ``q_X = q_Y`` the pair is dropped, both kept hits are cleared and
+  ``pol_same`` pulses. The equalizer uses it to re-seed its Y filters.
+* Otherwise the machine goes to confirm and records the expected end positions
+  ``T_X = t_X`` and ``T_Y = t_Y`` and the assignment ``q_X``. The later of the two
+  is ``T_L`` (``T_X`` when ``t_Y − t_X ≤ 0``, else ``T_Y``).
+
+In confirm and locked the machine checks the header of each superframe. In the beat
+that contains ``T_X`` (the beat with ``(T_X − p0) mod 65,536 < LANES``), output X
+passes when its hit has ``t = T_X`` and ``q = q_X``, and likewise output Y with
+``T_Y`` and ``q_Y = 1 − q_X``. In the beat that contains ``T_L`` the header is
+judged. It is found when both outputs passed, otherwise it is missed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - state
+     - header found
+     - header missed
+   * - confirm
+     - locked, miss count 0, ``lock_found`` pulse
+     - hunt
+   * - locked
+     - miss count 0
+     - miss count + 1, and hunt with a ``lock_lost`` pulse when it reaches
+       ``miss_limit``
+
+The register ``header_ok`` takes the result of every judgement (1 found, 0 missed).
+Entering hunt clears it, along with the kept hits. Hits elsewhere in confirm and
+locked are ignored, and expected positions never move while locked.
+
+``i_restart`` sends the machine to hunt at the end of its clock, whether or not
+``i_valid`` is high, and pulses ``lock_lost`` when it was locked. Nothing else is
+cleared by a restart, so the stream, the alignment and the slip state run on.
+
+Alignment
+~~~~~~~~~
+
+Entering confirm sets the alignment, which then stays until the next entry to
+confirm. Reset values are no swap, no delay and index 0.
+
+* ``swapped`` is ``q_X``, and tx X is taken from output Y when it is set.
+* The output with the later header end gets no delay, and the other is delayed by
+  ``T_L − T_early`` symbols (0 to 8). ``skew`` of tx X is its end position minus
+  that of tx Y (signed, −8 to 8), and ``skew`` of tx Y is the negative.
+* The aligned beat formed in the next step gets the index
+  ``(p0 + 4·LANES − T_L + 127) mod 65,536`` for lane 0, and each later aligned beat
+  gets ``LANES`` more.
+
+Lane i of aligned beat ``b`` for tx polarization ``k`` is then the symbol at raw
+position ``b·LANES + i − d_k`` of its output, with ``d_k`` the delay. A step flag
+marks every symbol of its input beat on both outputs, and the mark moves with the
+symbol through the deskew.
+
+Slip decisions
+~~~~~~~~~~~~~~
+
+Each tx polarization has its own slip state: the accepted rotation ``A`` (shown as
+``rotation``), the error ``e_last`` of the latest reference, the flag ``u``, its
+value at the decision before, and whether the interval decided before held a weak
+symbol. All of them reset to 0. They run whether or not the machine is locked, on
+the index of the aligned beats.
+
+For localization every symbol has the 9-bit key ``{rel, NOT jump}``. The smallest
+key of an interval marks its most likely slip position, ties going to the lowest
+``s``, and the offset ``k`` (0 to 63) of that symbol in its interval is kept with
+the key. A symbol is weak when ``rel < rel_thresh``.
+
+When reference ``m + 1`` arrives with error ``e`` (references of one beat are
+taken in lane order), interval ``m`` is decided:
+
+* ``dis = (e_last ≠ A)``, ``conf = dis AND (e = e_last)``, ``unc = dis AND NOT conf``.
+* With ``conf``, the slip is localized at ``k`` when all of these hold: the
+  smallest key of interval ``m`` has ``rel < rel_thresh``, the smallest keys of
+  intervals ``m − 1`` and ``m + 1`` do not, ``u`` is 0, and ``u`` was 0 at the
+  decision before. Symbols with offset below ``k`` are corrected with ``A`` and the
+  others with ``e_last``, and offsets ``k − erase_half`` to ``k + erase_half − 1``
+  within the interval are erased. A change that is not localized corrects every
+  symbol of interval ``m`` with ``e_last`` and erases it, and it also erases
+  interval ``m − 1`` whole, because a slip there can hide behind an error on
+  reference ``m − 1``. ``A`` becomes ``e_last`` and ``slip`` pulses.
+* Without ``conf`` every symbol of interval ``m`` is corrected with ``A``.
+* The whole interval is also erased when ``unc`` is set (a lone disagreeing
+  reference at its end), when ``u`` is set, when the interval holds two or more
+  weak symbols, or when a step mark falls in it on either polarization. A slip
+  and a slip back inside one interval leave both references agreeing, and the
+  rule for two weak symbols is what catches it. The rule for step marks covers
+  the symbols of the interval ahead of a flagged beat, which the step erasure
+  below does not reach.
+  ``erased`` pulses for each whole-interval erasure.
+* Then ``u`` becomes ``unc OR (conf AND NOT localized)`` and ``e_last`` becomes
+  ``e``. The next interval is erased whole after a lone disagreeing reference, and
+  also after a change that is not localized, because two consecutive reference
+  errors with the same quadrant error look like a slip and a slip back.
+
+Decisions of aligned beat ``b`` are made in step ``b + 3``, before the first symbol
+of interval ``m − 1`` leaves in step ``b_first + K``. When two references fall in
+one beat, the ``slip`` and ``erased`` pulses of the two decisions are ORed.
+
+Step erasure
+~~~~~~~~~~~~
+
+A beat flagged with ``i_side.step`` means the carrier estimate may be wrong in a way
+the references cannot see: a frequency alias turns the data by 90° per symbol, and a
+local-oscillator step at high dispersion shifts the symbols in time. From its first
+marked symbol we therefore erase every symbol until a header is found again at the
+locked position. The state ``E`` (reset 0) and the flag ``M`` are updated at the
+output in lane order, with ``s`` the lane's index:
+
+* at ``s = 0``, ``M`` becomes 0;
+* at ``s = 128``, ``E`` becomes 0 when ``header_ok`` is 1 and ``M`` is 0;
+* a mark on either polarization sets ``E``, and sets ``M`` when ``s < 128``.
+
+A symbol is erased while ``E`` is 1, the marked symbol included. A header that ends
+a step erasure has been found at exactly the expected positions, on both outputs,
+with every header symbol received after the last flagged beat.
+
+Delivery
+~~~~~~~~
+
+The delivery flag ``D`` (reset 0) is updated at the output in lane order. At
+``s = 0`` it becomes 1 when the lock machine is locked, else 0. Every symbol with
+``D = 1`` has ``keep = 1``, so a superframe is delivered whole or not at all. When
+the lock machine is not locked while ``D`` is 1, the rest of the superframe is
+still delivered with every symbol erased. Loss is judged in the beat of ``T_L``,
+which reaches the output before ``s = 0`` of that superframe, so the superframe
+whose header ends lock is never delivered.
+
+The output stage takes ``s`` of lane 0 from the delay line, except while ``D`` is 1
+at the start of a beat. It then counts on by ``LANES`` from the previous beat,
+because a new alignment can be set in hunt while the erased rest of a superframe
+is still leaving. The alignment reaches ``o_index`` once that superframe has
+ended. The slip decisions, step erasure and delivery all use this ``s``.
+
+Output symbols
+~~~~~~~~~~~~~~
+
+For a symbol with ``keep = 1`` the LLRs are corrected with the rotation of its slip
+decision, and ``erase`` is the OR of the slip decision, step erasure and lost lock.
+An erased symbol carries zero LLRs. A symbol with ``keep = 0`` has zero LLRs and
+``erase = 0``. ``o_index`` is defined only for beats with a kept symbol.
+
+Status
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - meaning
+   * - ``lock``
+     - the lock machine is locked
+   * - ``lock_found``, ``lock_lost``
+     - one-clock pulses on entering and leaving locked
+   * - ``swapped``
+     - tx X is taken from output Y
+   * - ``pol_same``
+     - one-clock pulse, both outputs hit on the same transmit polarization
+   * - ``slip[k]``, ``erased[k]``
+     - one-clock pulses per tx polarization (index 0 is tx X) from the slip
+       decisions
+   * - ``rotation[k]``
+     - accepted rotation ``A``
+   * - ``skew[k]``
+     - header end position of tx k relative to the other, signed symbols
+
+Every status field resets to 0.
+
+Reset
+~~~~~
+
+``i_rst_n`` returns every state named above to its reset value and restarts the
+beat count, so the raw position starts again at 0. The input, correlation history,
+deskew and delay-line registers hold data only and are not reset. Beats that
+arrive while ``i_rst_n`` is low are not counted. Their data can reach only the
+ignored hits, slip decisions taken long before any superframe is delivered, and
+the first ``K`` output beats, which carry no kept symbol.
+
+Limits
+~~~~~~
+
+The rules rely on every slip being at a weak symbol. These cases still leave
+payload wrongly corrected and unflagged, and the unit tests do not produce them.
+
+* A slip at a symbol that is not weak, when some other symbol of the interval is
+  weak. The slip is localized at the wrong symbol.
+* Two consecutive reference errors with the same quadrant error, when the first
+  interval holds exactly one weak symbol and its neighbours hold none. The pair is
+  taken for a localized slip and its return.
+* A slip and a slip back inside one interval where only one of the two jumps is
+  weak.
+

@@ -1,0 +1,2 @@
+rtl/pdsp_pkg.sv
+dv/unit/frame/tb_frame_seeds.sv

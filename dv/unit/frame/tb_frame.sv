@@ -1,0 +1,914 @@
+// Frame unit test against a transmitter and channel model and a reference of the slip rules.
+module tb_frame;
+  import pdsp_pkg::*;
+
+  parameter int LANES = 16;
+
+  localparam int SF = 65536;
+  localparam int DELAY = (LANES + 190) / LANES + 6;
+  localparam int REFS = SF / 64;
+
+  // TRANSMITTER AND CHANNEL
+  class channel;
+    int start0;  // tx count of the first s = 0
+    int skew[2];  // per output, symbols
+    bit swap;  // output p carries tx p ^ swap
+    bit same;  // both outputs carry tx X
+    int rel_thresh;
+    bit [1:0] known[2][HDR_LEN+PILOTS_PER_SF];
+
+    int slip_k[$];
+    int slip_c[$];
+    int slip_d[$];
+    int perr_k[$];
+    int perr_c[$];
+    int perr_d[$];
+    int weak_from;  // isolated weak_count symbols from this tx count on
+    int alias_c0;
+    int alias_c1;
+    int corrupt_sf[$];
+    int jump_t[$];
+    int jump_j[$];
+    int flag_t[$];
+
+    function new();
+      int seed[2];
+      seed[0] = 'h6E01;
+      seed[1] = 'h5EED;
+      alias_c0 = -1;
+      alias_c1 = -1;
+      rel_thresh = 40;
+      for (int k = 0; k < 2; k++) begin
+        bit [14:0] state;
+        state = seed[k][14:0];
+        for (int j = 0; j < HDR_LEN + PILOTS_PER_SF; j++) begin
+          bit b0, b1;
+          b0 = state[14];
+          state = {state[13:0], state[14] ^ state[13]};
+          b1 = state[14];
+          state = {state[13:0], state[14] ^ state[13]};
+          known[k][j] = {b1, b0};
+        end
+      end
+    endfunction
+
+    function int hash(int k, int c, int salt);
+      bit [31:0] h;
+      h = c * 32'h9E37_79B1 + k * 32'h85EB_CA77 + salt * 32'hC2B2_AE3D;
+      h = h ^ (h >> 15);
+      h = h * 32'h2C1B_3C6D;
+      h = h ^ (h >> 12);
+      h = h * 32'h297A_2D39;
+      h = h ^ (h >> 15);
+      return int'(h & 32'h7FFF_FFFF);
+    endfunction
+
+    function int sf_pos(int c);
+      int d;
+      d = c - start0;
+      return ((d % SF) + SF) % SF;
+    endfunction
+
+    function int sf_num(int c);
+      int d;
+      d = c - start0;
+      return (d >= 0) ? d / SF : -((-d + SF - 1) / SF);
+    endfunction
+
+    function int sf_start(int n);
+      return start0 + n * SF;
+    endfunction
+
+    function bit is_payload(int s);
+      return s >= HDR_LEN && s % 64 != 63;
+    endfunction
+
+    function bit [1:0] tx_bits(int k, int c);
+      int s;
+      s = sf_pos(c);
+      if (s < HDR_LEN) begin
+        foreach (corrupt_sf[j]) if (corrupt_sf[j] == sf_num(c)) return 2'(hash(k, c, 1));
+        return known[k][s];
+      end
+      if (s % 64 == 63) return known[k][HDR_LEN+(s-HDR_LEN)/64];
+      return 2'(hash(k, c, 1));
+    endfunction
+
+    function void tx_llr(int k, int c, output int llr0, output int llr1);
+      bit [1:0] bits;
+      bits = tx_bits(k, c);
+      llr0 = 20 + hash(k, c, 2) % 100;
+      llr1 = 20 + hash(k, c, 3) % 100;
+      if (bits[0]) llr0 = -llr0;
+      if (bits[1]) llr1 = -llr1;
+    endfunction
+
+    function int rotation(int k, int c);
+      int r;
+      r = 0;
+      foreach (slip_c[j]) if (slip_k[j] == k && c >= slip_c[j]) r += slip_d[j];
+      foreach (perr_c[j]) if (perr_k[j] == k && c == perr_c[j]) r += perr_d[j];
+      if (alias_c0 >= 0 && c >= alias_c0) r += ((c < alias_c1) ? c : alias_c1) - alias_c0;
+      return ((r % 4) + 4) % 4;
+    endfunction
+
+    function int shift(int t);
+      int j;
+      j = 0;
+      foreach (jump_t[n]) if (t >= jump_t[n]) j += jump_j[n];
+      return j;
+    endfunction
+
+    // Transmit coordinate of the symbol at global position t on output p
+    function int tx_count(int p, int t);
+      return t - skew[p] + shift(t);
+    endfunction
+
+    function void rel_jump(int k, int c, output int rel, output bit jump);
+      rel  = rel_thresh + 10 + hash(k, c, 4) % (246 - rel_thresh);
+      jump = 1'b0;
+      if (c >= weak_from && hash(k, c, 6) % 1000 == 0) rel = 5 + hash(k, c, 5) % 10;
+      foreach (slip_c[j]) begin
+        if (slip_k[j] == k && slip_c[j] == c) begin
+          rel  = 2;
+          jump = 1'b1;
+        end
+      end
+    endfunction
+
+    // Symbol seen on output p at global position t, LLRs turned by +90 degrees per quadrant
+    function soft_sym_t rx(int p, int t);
+      soft_sym_t sym;
+      int k, c, llr0, llr1, rel, r;
+      bit jump;
+      k = same ? 0 : p ^ int'(swap);
+      c = tx_count(p, t);
+      tx_llr(k, c, llr0, llr1);
+      r = rotation(k, c);
+      for (int n = 0; n < r; n++) begin
+        int held;
+        held = llr0;
+        llr0 = -llr1;
+        llr1 = held;
+      end
+      rel_jump(k, c, rel, jump);
+      sym.llr0 = llr_t'(llr0);
+      sym.llr1 = llr_t'(llr1);
+      sym.dec  = {llr1 < 0, llr0 < 0};
+      sym.rel  = rel_t'(rel);
+      sym.jump = jump;
+      return sym;
+    endfunction
+
+    function bit flagged(int t0, int t1);
+      foreach (flag_t[j]) if (flag_t[j] >= t0 && flag_t[j] < t1) return 1'b1;
+      return 1'b0;
+    endfunction
+
+    function int max_skew();
+      return (skew[0] > skew[1]) ? skew[0] : skew[1];
+    endfunction
+  endclass
+
+  // SLIP RULE REFERENCE
+  // Runs the interval decisions of the specification on the channel's own symbols, in
+  // transmit coordinates, and keeps the expected erasure and correction per symbol.
+  class slip_reference;
+    channel chan;
+    int first_c;
+    int count;
+    int erase_half;
+    bit exp_erase[2][];
+    byte exp_rot[2][];
+
+    function new(channel chan, int first_c, int count, int erase_half);
+      this.chan = chan;
+      this.first_c = first_c;
+      this.count = count;
+      this.erase_half = erase_half;
+      for (int k = 0; k < 2; k++) begin
+        exp_erase[k] = new[count];
+        exp_rot[k]   = new[count];
+      end
+    endfunction
+
+    function int quadrant(bit [1:0] bits);
+      return {bits[1], bits[1] ^ bits[0]};
+    endfunction
+
+    function void run();
+      for (int k = 0; k < 2; k++) begin
+        int p;
+        int accepted, last_err, erase_next;
+        int prev_key, prev_off, prev_weak, prev_start;
+        int before_start;
+        bit have_before;
+        bit before_weak;
+        bit erase_was;
+        p = k ^ int'(chan.swap);
+        accepted = -1;
+        have_before = 1'b0;
+        before_weak = 1'b0;
+        erase_was = 1'b0;
+        for (int start = first_c; start + 64 <= first_c + count; start += 64) begin
+          int key, off, weak_count, err;
+          soft_sym_t sym;
+          key = 1 << 30;
+          off = 0;
+          weak_count = 0;
+          for (int j = 0; j < 64; j++) begin
+            int this_key;
+            sym = chan.rx(p, start + j + chan.skew[p]);
+            this_key = int'(sym.rel) * 2 + (sym.jump ? 0 : 1);
+            if (this_key < key) begin
+              key = this_key;
+              off = j;
+            end
+            if (int'(sym.rel) < chan.rel_thresh) weak_count++;
+          end
+          err = (quadrant(sym.dec) - quadrant(chan.known[k][ref_symbol(start+63)]) + 4) % 4;
+          if (accepted < 0) begin
+            accepted   = err;
+            last_err   = err;
+            erase_next = 0;
+          end else begin
+            bit disagree, confirm, lone, localized, all;
+            int split, new_rot;
+            disagree = last_err != accepted;
+            confirm = disagree && err == last_err;
+            lone = disagree && !confirm;
+            localized = (prev_key / 2) < chan.rel_thresh && !before_weak &&
+                (key / 2) >= chan.rel_thresh && !erase_next && !erase_was;
+            split = !confirm ? 64 : localized ? prev_off : 0;
+            new_rot = confirm ? last_err : accepted;
+            all = (confirm && !localized) || lone || erase_next || prev_weak >= 2;
+            for (int j = 0; j < 64; j++) begin
+              int idx;
+              idx = prev_start + j - first_c;
+              exp_rot[k][idx] = byte'((j < split) ? accepted : new_rot);
+              exp_erase[k][idx] = all || (confirm && localized && j >= split - erase_half &&
+                  j < split + erase_half);
+            end
+            if (confirm && !localized && have_before) begin
+              for (int j = 0; j < 64; j++) exp_erase[k][before_start+j-first_c] = 1'b1;
+            end
+            if (confirm) accepted = last_err;
+            erase_was = erase_next;
+            erase_next = lone || (confirm && !localized);
+            before_weak = (prev_key / 2) < chan.rel_thresh;
+            before_start = prev_start;
+            have_before = 1'b1;
+            last_err = err;
+          end
+          prev_key   = key;
+          prev_off   = off;
+          prev_weak  = weak_count;
+          prev_start = start;
+        end
+      end
+    endfunction
+
+    function int ref_symbol(int c);
+      int s;
+      s = chan.sf_pos(c);
+      return (s < HDR_LEN) ? s : HDR_LEN + (s - HDR_LEN) / 64;
+    endfunction
+
+    function bit covers(int c);
+      return c >= first_c && c < first_c + count - 128;
+    endfunction
+  endclass
+
+  // DUT
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  frame_cfg_t cfg;
+  logic restart;
+  logic in_valid = 1'b0;
+  beat_side_t side;
+  soft_sym_t [LANES-1:0] in_x;
+  soft_sym_t [LANES-1:0] in_y;
+  logic out_valid;
+  sf_index_t out_index;
+  frame_sym_t [LANES-1:0] out_x;
+  frame_sym_t [LANES-1:0] out_y;
+  frame_status_t status;
+
+  pdsp_frame #(
+      .LANES(LANES)
+  ) dut (
+      .i_clk    (clk),
+      .i_rst_n  (rst_n),
+      .i_cfg    (cfg),
+      .i_restart(restart),
+      .i_valid  (in_valid),
+      .i_side   (side),
+      .i_x      (in_x),
+      .i_y      (in_y),
+      .o_valid  (out_valid),
+      .o_index  (out_index),
+      .o_x      (out_x),
+      .o_y      (out_y),
+      .o_status (status)
+  );
+
+  always #1 clk = ~clk;
+
+  // TEST STATE
+  channel chan;
+  slip_reference reference;
+  bit exact;
+  int bubble_percent;
+  int max_cycles;
+  int errors;
+  int cycle;
+  longint global_pos;  // next input symbol position
+  longint base_pos;  // global position of beat 0 after the latest reset
+  bit base_taken;
+  bit reset_request;
+  bit verbose;
+  int good;  // superframes delivered with under 10% of payload erased
+  int started;  // superframes with their first 8,192 symbols delivered mostly unerased
+  int beats_out;
+  int delivered;  // superframes delivered whole
+  int cur_sf;
+  int cur_c0;
+  int cur_kept;
+  int cur_erased_payload;
+  int cur_payload;
+  bit cur_valid;
+  bit cur_cut;  // cut by a reset, not counted
+  int sf_erased_payload[int];
+  int sf_payload[int];
+  bit lane_seen[LANES];
+  int cur_lane;
+  int lost_pulses;
+  int found_pulses;
+  int same_pulses;
+  int slip_pulses;
+  int erased_after_event;
+  int unerased_after_event;
+  bit event_armed;
+  bit watch_loss;
+  bit deliver_gap;  // keep fell to 0 after the event
+
+  task automatic fail(string msg);
+    errors++;
+    $error("%s", msg);
+    if (errors > 20) $fatal(1, "too many errors");
+  endtask
+
+  function automatic void correct(int llr0_in, int llr1_in, int e, output int llr0,
+                                  output int llr1);
+    llr0 = llr0_in;
+    llr1 = llr1_in;
+    for (int n = 0; n < (4 - e) % 4; n++) begin
+      int held;
+      held = llr0;
+      llr0 = -llr1;
+      llr1 = held;
+    end
+  endfunction
+
+  // DRIVER
+  always @(negedge clk) begin
+    cycle <= cycle + 1;
+    rst_n <= !reset_request;
+    if (reset_request) base_taken <= 1'b0;
+    if ($urandom_range(99) < bubble_percent) begin
+      in_valid <= 1'b0;
+      in_x <= 'x;
+      in_y <= 'x;
+    end else begin
+      soft_sym_t [LANES-1:0] x, y;
+      for (int i = 0; i < LANES; i++) begin
+        x[i] = chan.rx(0, int'(global_pos) + i);
+        y[i] = chan.rx(1, int'(global_pos) + i);
+      end
+      in_valid <= 1'b1;
+      in_x <= x;
+      in_y <= y;
+      side.tag <= '0;
+      side.freq <= '0;
+      side.step <= chan.flagged(int'(global_pos), int'(global_pos) + LANES);
+      if (!reset_request && !base_taken) begin
+        base_pos   <= global_pos;
+        base_taken <= 1'b1;
+      end
+      global_pos <= global_pos + LANES;
+    end
+  end
+
+  // SCOREBOARD
+  always @(negedge clk) begin
+    if (verbose && (status.lock_found || status.lock_lost || status.pol_same))
+      $display(
+          "cycle %0d: found %0d lost %0d same %0d, input at %0d",
+          cycle,
+          status.lock_found,
+          status.lock_lost,
+          status.pol_same,
+          global_pos
+      );
+    if (verbose && rst_n && (|dut.hit))
+      $display(
+          "cycle %0d: hits %b at %0d %0d pol %b, state %0d, raw %0d",
+          cycle,
+          dut.hit,
+          dut.hit_pos[0],
+          dut.hit_pos[1],
+          dut.hit_pol,
+          dut.u_lock.state_r,
+          dut.raw_pos_r
+      );
+    if (status.lock_lost) lost_pulses++;
+    if (status.lock_found) found_pulses++;
+    if (status.pol_same) same_pulses++;
+    if (|status.slip) slip_pulses++;
+    if (!rst_n) begin
+      beats_out = 0;
+      if (cur_valid) cur_cut = 1'b1;
+    end else if (out_valid) begin
+      for (int i = 0; i < LANES; i++) begin
+        for (int k = 0; k < 2; k++) begin
+          frame_sym_t sym;
+          int s;
+          sym = (k == 0) ? out_x[i] : out_y[i];
+          s   = (int'(out_index) + i) % SF;
+          if (k == 0) begin
+            if (sym.keep && s == 0) begin
+              longint t_est;
+              int c_est, n;
+              if (cur_valid && !cur_cut) fail($sformatf("superframe %0d ended early", cur_sf));
+              t_est = base_pos + longint'(beats_out - DELAY) * LANES + i;
+              c_est = chan.tx_count(chan.max_skew() == chan.skew[0] ? 0 : 1, int'(t_est));
+              n = chan.sf_num(c_est + SF / 2);
+              cur_sf = n;
+              cur_c0 = chan.sf_start(n);
+              cur_kept = 0;
+              cur_payload = 0;
+              cur_erased_payload = 0;
+              cur_valid = 1'b1;
+              cur_cut = 1'b0;
+              cur_lane = i;
+              if (verbose) $display("cycle %0d: superframe %0d starts at lane %0d", cycle, n, i);
+            end
+            if (sym.keep && !cur_valid) fail("keep outside a superframe");
+            if (!sym.keep && cur_valid && !cur_cut) fail($sformatf("keep fell at s = %0d", s));
+            if (!sym.keep && cur_valid) cur_valid = 1'b0;
+            if (event_armed && !sym.keep) deliver_gap = 1'b1;
+          end
+          if (out_x[i].keep != out_y[i].keep) fail("keep differs");
+          if (sym.keep && cur_valid) begin
+            int c, llr0, llr1;
+            c = cur_c0 + s;
+            chan.tx_llr(k, c, llr0, llr1);
+            if (k == 0) cur_kept++;
+            if (chan.is_payload(s)) begin
+              if (k == 0) cur_payload++;
+              if (sym.erase) cur_erased_payload++;
+              if (!sym.erase && (int'(sym.llr0) != llr0 || int'(sym.llr1) != llr1))
+                fail($sformatf(
+                     "tx %0d sf %0d s %0d left wrong and unflagged: %0d %0d, sent %0d %0d",
+                     k,
+                     cur_sf,
+                     s,
+                     int'(sym.llr0),
+                     int'(sym.llr1),
+                     llr0,
+                     llr1
+                     ));
+            end
+            if (sym.erase && (sym.llr0 != 0 || sym.llr1 != 0)) fail("erased symbol with LLRs");
+            if (event_armed && !deliver_gap) begin
+              if (sym.erase) erased_after_event++;
+              else unerased_after_event++;
+            end
+            if (exact && reference.covers(c)) begin
+              int exp0, exp1;
+              bit exp_erase;
+              soft_sym_t rx;
+              rx = chan.rx(k ^ int'(chan.swap), c + chan.skew[k^int'(chan.swap)]);
+              exp_erase = reference.exp_erase[k][c-reference.first_c];
+              correct(int'(rx.llr0), int'(rx.llr1), int'(reference.exp_rot[k][c-reference.first_c]),
+                      exp0, exp1);
+              if (exp_erase) begin
+                exp0 = 0;
+                exp1 = 0;
+              end
+              if (sym.erase != exp_erase || int'(sym.llr0) != exp0 || int'(sym.llr1) != exp1)
+                fail($sformatf(
+                     "tx %0d sf %0d s %0d: erase %0d llr %0d %0d, reference %0d %0d %0d",
+                     k,
+                     cur_sf,
+                     s,
+                     int'(sym.erase),
+                     int'(sym.llr0),
+                     int'(sym.llr1),
+                     exp_erase,
+                     exp0,
+                     exp1
+                     ));
+            end
+          end
+          if (k == 1 && sym.keep && cur_valid && cur_kept == 8192 &&
+              cur_erased_payload * 10 < 2 * cur_payload) begin
+            started++;
+            lane_seen[cur_lane] = 1'b1;
+          end
+          if (k == 1 && sym.keep && cur_valid && s == SF - 1) begin
+            if (cur_kept != SF) fail($sformatf("superframe %0d kept %0d", cur_sf, cur_kept));
+            if (cur_payload != PAYLOAD_PER_SF) fail("payload count");
+            sf_erased_payload[cur_sf] = cur_erased_payload;
+            sf_payload[cur_sf] = cur_payload;
+            delivered++;
+            cur_valid = 1'b0;
+            if (cur_erased_payload * 10 < 2 * cur_payload) begin
+              good++;
+            end
+            $display("superframe %0d delivered, %0d of %0d payload symbols erased (both pols)",
+                     cur_sf, cur_erased_payload, 2 * cur_payload);
+          end
+        end
+      end
+      beats_out++;
+    end
+    // The output seen here was formed before the loss or restart took effect.
+    if (watch_loss && (status.lock_lost || restart)) event_armed = 1'b1;
+  end
+
+  // WATCHDOG
+  always @(posedge clk) begin
+    if (cycle > max_cycles) $fatal(1, "watchdog at cycle %0d, %0d superframes", cycle, delivered);
+  end
+
+  // SCENARIOS
+  task automatic wait_good(int count);
+    while (good < count) @(negedge clk);
+  endtask
+
+  task automatic wait_delivered(int count);
+    while (delivered < count) @(negedge clk);
+  endtask
+
+  task automatic wait_input(int c);
+    while (global_pos < longint'(c)) @(negedge clk);
+  endtask
+
+  task automatic reset_dut(int clocks);
+    reset_request = 1'b1;
+    repeat (clocks) @(negedge clk);
+    reset_request = 1'b0;
+    @(negedge clk);
+  endtask
+
+  function automatic int beat_aligned(channel next, int c, int p);
+    int t;
+    t = c + next.skew[p];
+    return t - (t % LANES) - next.skew[p];
+  endfunction
+
+  task automatic run_scenario(string name, int start_lane);
+    channel next;
+    int want;
+    int limit;
+    int first_cycle;
+
+    // fresh DUT, channel and scoreboard
+    reset_request = 1'b1;
+    repeat (3) @(negedge clk);
+    next = new();
+    next.start0 = int'(global_pos) + 16 * LANES + start_lane;
+    next.weak_from = next.sf_start(1);
+    exact = 1'b1;
+    bubble_percent = 1;
+    want = 2;
+    limit = 4;
+    cfg.hdr_thresh = 8'd96;
+    cfg.miss_limit = 4'd2;
+    cfg.rel_thresh = rel_t'(next.rel_thresh);
+    cfg.erase_half = 4'd4;
+
+    case (name)
+      "slips": begin
+        int c2, c3;
+        c2 = next.sf_start(2);
+        c3 = next.sf_start(3);
+        next.swap = 1'b1;
+        bubble_percent = 10;
+        want = 4;
+        limit = 6;
+        // mid-interval, on a reference, on a beat boundary, slip and back in one interval,
+        // and the late slip whose next reference is header symbol 63
+        next.slip_k = {0, 0, 0, 0, 0, 1, 1, 1, 0, 1};
+        next.slip_c = {
+          c2 + 1000,
+          c2 + 64 * 40 + 63,
+          beat_aligned(next, c2 + 20000, 1),
+          c2 + 32005,
+          c2 + 32040,
+          c2 + 5000,
+          c2 + 40000,
+          c3 + 64 * 100 + 63,
+          c3 + 65480,
+          c3 + 65480
+        };
+        next.slip_d = {1, 1, 3, 1, 3, 2, 3, 1, 1, 3};
+        // two reference errors, unlike and alike
+        next.perr_k = {0, 0, 1, 1};
+        next.perr_c = {
+          c2 + 64 * 300 + 63, c2 + 64 * 301 + 63, c2 + 64 * 600 + 63, c2 + 64 * 601 + 63
+        };
+        next.perr_d = {1, 2, 1, 1};
+      end
+      "random", "random_dense": begin
+        int c;
+        int slip_gap, error_gap;
+        slip_gap = (name == "random") ? 3000 : 600;
+        error_gap = (name == "random") ? 200 : 20;
+        bubble_percent = 5;
+        want = 3;
+        next.skew[int'($urandom_range(1))] = int'($urandom_range(8));
+        next.swap = 1'($urandom_range(1));
+        // slips at least 200 symbols apart, isolated reference errors
+        for (int k = 0; k < 2; k++) begin
+          c = next.sf_start(2) + int'($urandom_range(500));
+          while (c < next.sf_start(
+              4
+          ) - 1000) begin
+            next.slip_k.push_back(k);
+            next.slip_c.push_back(c);
+            next.slip_d.push_back(int'($urandom_range(1, 3)));
+            c += 200 + int'($urandom_range(slip_gap));
+          end
+          c = next.sf_start(2) + 64 * int'($urandom_range(40)) + 63;
+          while (c < next.sf_start(
+              4
+          ) - 1000) begin
+            next.perr_k.push_back(k);
+            next.perr_c.push_back(c);
+            next.perr_d.push_back(int'($urandom_range(1, 3)));
+            c += 64 * (3 + int'($urandom_range(error_gap)));
+          end
+        end
+        if (verbose) begin
+          foreach (next.slip_c[j])
+          $display(
+              "slip tx %0d sf %0d s %0d by %0d",
+              next.slip_k[j],
+              next.sf_num(
+                  next.slip_c[j]
+              ),
+              next.sf_pos(
+                  next.slip_c[j]
+              ),
+              next.slip_d[j]
+          );
+          foreach (next.perr_c[j])
+          $display(
+              "reference error tx %0d sf %0d s %0d by %0d",
+              next.perr_k[j],
+              next.sf_num(
+                  next.perr_c[j]
+              ),
+              next.sf_pos(
+                  next.perr_c[j]
+              ),
+              next.perr_d[j]
+          );
+        end
+        $display("%0d slips and %0d reference errors, skew %0d %0d, swap %0d", next.slip_c.size(),
+                 next.perr_c.size(), next.skew[0], next.skew[1], next.swap);
+      end
+      "skew_plus": begin
+        next.skew[1] = 8;
+        want = 3;
+        next.slip_k = {0, 1};
+        next.slip_c = {
+          beat_aligned(next, next.sf_start(2) + 777, 0),
+          beat_aligned(next, next.sf_start(2) + 777, 1)
+        };
+        next.slip_d = {1, 1};
+      end
+      "skew_minus": begin
+        next.skew[0] = 8;
+        bubble_percent = 25;
+        want = 3;
+        next.slip_k = {0, 1};
+        next.slip_c = {next.sf_start(2) + 64 * 9 + 63, next.sf_start(2) + 64 * 9 + 64};
+        next.slip_d = {3, 3};
+      end
+      "lock_loss": begin
+        exact = 1'b0;
+        cfg.miss_limit = 4'd1;
+        next.corrupt_sf = {3};
+        want = 3;
+        limit = 7;
+      end
+      "restart", "reset": begin
+        exact = 1'b0;
+        bubble_percent = 10;
+        want = 3;
+        limit = 7;
+      end
+      "alias": begin
+        exact = 1'b0;
+        next.alias_c0 = next.sf_start(2) + 20000;
+        next.alias_c1 = next.alias_c0 + 3001;
+        next.flag_t = {next.alias_c0};
+        want = 3;
+      end
+      "lo_step": begin
+        exact = 1'b0;
+        cfg.miss_limit = 4'd1;
+        next.jump_t = {next.sf_start(2) + 20000};
+        next.jump_j = {2};
+        next.flag_t = {next.sf_start(2) + 20000};
+        want = 3;
+        limit = 7;
+      end
+      "start_lanes": begin
+        exact = 1'b0;
+        limit = 2 * LANES + 4;
+      end
+      "pol_same": begin
+        exact = 1'b0;
+        next.same = 1'b1;
+        next.skew[1] = 3;
+        limit = 3;
+      end
+      default: $fatal(1, "unknown scenario %s", name);
+    endcase
+
+    if (limit < want + 2) limit = want + 2;
+    chan = next;
+    if (exact) begin
+      reference = new(chan, chan.sf_start(0), 5 * SF, int'(cfg.erase_half));
+      reference.run();
+    end
+    delivered = 0;
+    good = 0;
+    started = 0;
+    lost_pulses = 0;
+    found_pulses = 0;
+    same_pulses = 0;
+    slip_pulses = 0;
+    event_armed = 1'b0;
+    watch_loss = 1'b0;
+    deliver_gap = 1'b0;
+    erased_after_event = 0;
+    unerased_after_event = 0;
+    sf_payload.delete();
+    sf_erased_payload.delete();
+    foreach (lane_seen[i]) lane_seen[i] = 1'b0;
+    first_cycle = cycle;
+    max_cycles = cycle + limit * SF / LANES * 100 / (100 - bubble_percent);
+    reset_request = 1'b0;
+    $display("scenario %s, superframes start at lane %0d", name, chan.start0 % LANES);
+
+    case (name)
+      "lock_loss": begin
+        wait_delivered(1);
+        watch_loss = 1'b1;
+        wait (deliver_gap);
+        watch_loss  = 1'b0;
+        event_armed = 1'b0;
+        if (unerased_after_event != 0) fail("symbols left unerased after the loss");
+        if (erased_after_event == 0) fail("no erased remainder after the loss");
+        $display("after loss: %0d erased, %0d unerased", erased_after_event, unerased_after_event);
+        wait_delivered(want);
+        if (sf_payload.exists(3)) fail("superframe with a missed header was delivered");
+        if (!sf_payload.exists(5)) fail("no relock on superframe 5");
+      end
+      "restart": begin
+        wait_delivered(1);
+        wait_input(chan.sf_start(2) + 30000);
+        watch_loss = 1'b1;
+        @(negedge clk);
+        restart <= 1'b1;
+        @(negedge clk);
+        restart <= 1'b0;
+        wait (deliver_gap);
+        watch_loss  = 1'b0;
+        event_armed = 1'b0;
+        if (unerased_after_event != 0) fail("symbols left unerased after the restart");
+        if (erased_after_event == 0) fail("no erased remainder after the restart");
+        $display("after restart: %0d erased, %0d unerased", erased_after_event,
+                 unerased_after_event);
+        wait_delivered(want);
+        if (!sf_payload.exists(2) || !sf_payload.exists(4)) fail("superframes 2 and 4 expected");
+      end
+      "reset": begin
+        wait_delivered(1);
+        wait_input(chan.sf_start(2) + 30000);
+        @(negedge clk);
+        reset_dut(5);
+        if (status != '0) fail("status not cleared by reset");
+        wait_delivered(want);
+        if (!sf_payload.exists(4)) fail("no relock after reset");
+      end
+      "alias": begin
+        wait_delivered(want);
+        if (sf_erased_payload[2] < 2 * (PAYLOAD_PER_SF - 20000))
+          fail("alias not erased to the end of its superframe");
+        if (sf_erased_payload[3] > 2 * 500) fail("erasure did not end after the next header");
+      end
+      "lo_step": begin
+        int chance;
+        int refs;
+        chance = 0;
+        refs   = 0;
+        for (int t = chan.sf_start(2) + 20000; t < chan.sf_start(3); t++) begin
+          if (chan.sf_pos(t) % 64 == 63) begin
+            soft_sym_t sym;
+            sym = chan.rx(0, t);
+            refs++;
+            if (sym.dec == chan.known[0][HDR_LEN+(chan.sf_pos(t)-HDR_LEN)/64]) chance++;
+          end
+        end
+        $display("references after the step matching by chance: %0d of %0d", chance, refs);
+        if (chance == 0) fail("stimulus has no reference matching by chance");
+        wait_delivered(want);
+        if (sf_payload.exists(3)) fail("superframe after the step delivered");
+        if (!sf_payload.exists(2) || sf_erased_payload[2] < 2 * (PAYLOAD_PER_SF - 20000))
+          fail("step not erased to the end of its superframe");
+      end
+      "start_lanes": begin
+        for (int lane = 1; lane < LANES; lane++) begin
+          int c_now, c_next, ahead;
+          while (started < lane) @(negedge clk);
+          // Jump the stream so that the next header starts one lane further on.
+          c_now  = chan.tx_count(0, int'(global_pos));
+          c_next = chan.sf_start(chan.sf_num(c_now) + 1);
+          ahead  = 16 * LANES + (chan.start0 + lane) % LANES;
+          restart <= 1'b1;
+          chan.jump_t.push_back(int'(global_pos));
+          chan.jump_j.push_back(c_next - c_now - ahead);
+          @(negedge clk);
+          restart <= 1'b0;
+        end
+        while (started < LANES) @(negedge clk);
+        foreach (lane_seen[i]) begin
+          if (!lane_seen[i]) fail($sformatf("no superframe started at lane %0d", i));
+        end
+      end
+      "pol_same": begin
+        while (cycle < first_cycle + 2 * SF / LANES + 4 * DELAY) @(negedge clk);
+        if (same_pulses < 2) fail("pol_same not reported for two headers");
+        if (found_pulses != 0 || delivered != 0) fail("locked onto one polarization twice");
+        if (status.lock) fail("lock with both outputs on tx X");
+        $display("pol_same pulses: %0d", same_pulses);
+      end
+      "random_dense": wait_delivered(want);
+      default: wait_good(want);
+    endcase
+
+    if (name != "pol_same" && found_pulses == 0) fail("no lock_found pulse");
+    if (name == "slips" && !status.swapped) fail("swap not reported");
+    if (name == "skew_plus" && (status.skew[0] != -5'sd8 || status.skew[1] != 5'sd8))
+      fail("skew status");
+    if (name == "skew_minus" && (status.skew[0] != 5'sd8 || status.skew[1] != -5'sd8))
+      fail("skew status");
+    if (exact && slip_pulses == 0) fail("no slip pulse");
+    $display("scenario %s: %0d superframes delivered in %0d cycles", name, delivered,
+             cycle - first_cycle);
+  endtask
+
+  initial begin
+    string list;
+    int start_lane;
+    int from;
+    chan = new();
+    errors = 0;
+    cycle = 0;
+    global_pos = 0;
+    base_pos = 0;
+    base_taken = 0;
+    beats_out = 0;
+    cur_valid = 0;
+    cur_cut = 0;
+    max_cycles = 1000;
+    in_valid = 0;
+    restart = 0;
+    rst_n = 0;
+    reset_request = 1;
+    side = '0;
+    if (!$value$plusargs("tests=%s", list)) list = "slips";
+    verbose = $test$plusargs("verbose");
+    if (!$value$plusargs("start_lane=%d", start_lane)) start_lane = 5;
+
+    from = 0;
+    for (int i = 0; i <= list.len(); i++) begin
+      if (i == list.len() || list[i] == ",") begin
+        run_scenario(list.substr(from, i - 1), start_lane);
+        start_lane = (start_lane + 7) % LANES;
+        from = i + 1;
+      end
+    end
+
+    if (errors != 0) $fatal(1, "%0d errors", errors);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

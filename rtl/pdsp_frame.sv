@@ -1,0 +1,409 @@
+// Superframe lock, polarization alignment, slip correction and erasure marking.
+module pdsp_frame
+  import pdsp_pkg::*;
+#(
+    parameter int LANES = 80
+) (
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    input  frame_cfg_t                i_cfg,
+    input  logic                      i_restart,
+    input  logic                      i_valid,
+    input  beat_side_t                i_side,
+    input  soft_sym_t     [LANES-1:0] i_x,
+    input  soft_sym_t     [LANES-1:0] i_y,
+    output logic                      o_valid,
+    output sf_index_t                 o_index,
+    output frame_sym_t    [LANES-1:0] o_x,
+    output frame_sym_t    [LANES-1:0] o_y,
+    output frame_status_t             o_status
+);
+
+  localparam int SKEW_MAX = 8;
+  localparam int DELAY = (LANES + HDR_LEN + PILOT_PERIOD - 2) / LANES + 6;  // alignment to output
+  localparam int DELAY_W = $clog2(DELAY);
+  localparam int RECORDS = 1 << $clog2(LANES * DELAY / PILOT_PERIOD + 3);
+  localparam int HOLD_W = 2 * LLR_W + 1;
+  localparam int LINE_W = SF_W + 2 * LANES * HOLD_W;
+
+  typedef struct packed {
+    soft_sym_t sym;
+    logic mark;  // its input beat was flagged
+  } marked_t;
+
+  typedef struct packed {
+    llr_t llr0;
+    llr_t llr1;
+    logic mark;
+  } held_t;
+
+  typedef struct packed {
+    sf_index_t index;
+    held_t [1:0][LANES-1:0] sym;
+  } line_t;
+
+  function automatic llr_t negate(input llr_t value);
+    return (value == llr_t'(-128)) ? llr_t'(127) : -value;
+  endfunction
+
+  // INPUT
+  soft_sym_t [1:0][LANES-1:0] raw_r;
+  logic raw_step_r;
+  sf_index_t raw_pos_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_valid) begin
+      raw_r[0]   <= i_x;
+      raw_r[1]   <= i_y;
+      raw_step_r <= i_side.step;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) raw_pos_r <= -sf_index_t'(LANES);
+    else if (i_valid) raw_pos_r <= raw_pos_r + sf_index_t'(LANES);
+  end
+
+  // HEADER CORRELATION
+  logic [1:0] hit;
+  sf_index_t [1:0] hit_pos;
+  logic [1:0] hit_pol;
+
+  for (genvar p = 0; p < 2; p++) begin : g_corr
+    logic [LANES-1:0][1:0] dec;
+
+    for (genvar i = 0; i < LANES; i++) begin : g_dec
+      assign dec[i] = raw_r[p][i].dec;
+    end
+
+    pdsp_frame_corr #(
+        .LANES(LANES)
+    ) u_corr (
+        .i_clk   (i_clk),
+        .i_rst_n (i_rst_n),
+        .i_step  (i_valid),
+        .i_dec   (dec),
+        .i_pos   (raw_pos_r),
+        .i_thresh(i_cfg.hdr_thresh),
+        .o_hit   (hit[p]),
+        .o_pos   (hit_pos[p]),
+        .o_pol   (hit_pol[p])
+    );
+  end
+
+  // LOCK
+  logic locked;
+  logic header_ok;
+  logic swapped;
+  logic [1:0][3:0] delay;
+  logic [1:0][4:0] skew;
+  sf_index_t align_index;
+  logic lock_found, lock_lost, pol_same;
+
+  pdsp_frame_lock #(
+      .LANES(LANES)
+  ) u_lock (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_miss_limit(i_cfg.miss_limit),
+      .i_restart   (i_restart),
+      .i_step      (i_valid),
+      .i_pos       (raw_pos_r - sf_index_t'(3 * LANES)),
+      .i_hit       (hit),
+      .i_hit_pos   (hit_pos),
+      .i_hit_pol   (hit_pol),
+      .o_locked    (locked),
+      .o_header_ok (header_ok),
+      .o_swapped   (swapped),
+      .o_delay     (delay),
+      .o_skew      (skew),
+      .o_index     (align_index),
+      .o_lock_found(lock_found),
+      .o_lock_lost (lock_lost),
+      .o_pol_same  (pol_same)
+  );
+
+  // ALIGNMENT
+  marked_t [1:0][SKEW_MAX-1:0] tail_r;
+  marked_t [1:0][LANES-1:0] aligned_nxt, aligned_r;
+  sf_index_t aligned_index_r;
+
+  always_comb begin
+    for (int k = 0; k < 2; k++) begin
+      marked_t [SKEW_MAX+LANES-1:0] line;
+      int source;
+      source = swapped ? 1 - k : k;
+      for (int i = 0; i < SKEW_MAX; i++) line[i] = tail_r[source][i];
+      for (int i = 0; i < LANES; i++)
+      line[SKEW_MAX+i] = '{sym: raw_r[source][i], mark: raw_step_r};
+      for (int i = 0; i < LANES; i++) aligned_nxt[k][i] = line[SKEW_MAX+i-int'(delay[k])];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_valid) begin
+      for (int p = 0; p < 2; p++) begin
+        marked_t [SKEW_MAX+LANES-1:0] line;
+        for (int i = 0; i < SKEW_MAX; i++) line[i] = tail_r[p][i];
+        for (int i = 0; i < LANES; i++) line[SKEW_MAX+i] = '{sym: raw_r[p][i], mark: raw_step_r};
+        for (int i = 0; i < SKEW_MAX; i++) tail_r[p][i] <= line[LANES+i];
+      end
+      aligned_r <= aligned_nxt;
+      aligned_index_r <= align_index;
+    end
+  end
+
+  // SLIP DECISIONS
+  line_t line_in, line_out;
+  sf_index_t out_index;  // s of lane 0 at the output stage
+  logic [1:0][LANES-1:0][1:0] rot;
+  logic [1:0][LANES-1:0] slip_erase;
+  logic [1:0][LANES-1:0] current;
+  logic [1:0][1:0] rotation;
+  logic [1:0] slip, erased;
+
+  for (genvar k = 0; k < 2; k++) begin : g_slip
+    logic [LANES-1:0][1:0] dec;
+    rel_t [LANES-1:0] rel;
+    logic [LANES-1:0] jump;
+    logic [LANES-1:0] mark;
+
+    for (genvar i = 0; i < LANES; i++) begin : g_lane
+      assign dec[i]  = aligned_r[k][i].sym.dec;
+      assign rel[i]  = aligned_r[k][i].sym.rel;
+      assign jump[i] = aligned_r[k][i].sym.jump;
+      assign mark[i] = aligned_r[0][i].mark || aligned_r[1][i].mark;
+    end
+
+    pdsp_frame_slip #(
+        .LANES  (LANES),
+        .SEED   ((k == 0) ? SEED_X : SEED_Y),
+        .RECORDS(RECORDS)
+    ) u_slip (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_rel_thresh(i_cfg.rel_thresh),
+        .i_erase_half(i_cfg.erase_half),
+        .i_step      (i_valid),
+        .i_index     (aligned_index_r),
+        .i_dec       (dec),
+        .i_rel       (rel),
+        .i_jump      (jump),
+        .i_mark      (mark),
+        .i_out_index (out_index),
+        .o_rot       (rot[k]),
+        .o_erase     (slip_erase[k]),
+        .o_current   (current[k]),
+        .o_rotation  (rotation[k]),
+        .o_slip      (slip[k]),
+        .o_erased    (erased[k])
+    );
+  end
+
+  // DELAY LINE
+  logic [DELAY_W-1:0] wr_addr_r;
+  logic [DELAY_W-1:0] rd_addr;
+  logic [  DELAY_W:0] fill_r;
+
+  always_comb begin
+    line_in.index = aligned_index_r;
+    for (int k = 0; k < 2; k++) begin
+      for (int i = 0; i < LANES; i++) begin
+        line_in.sym[k][i] = '{
+            llr0: aligned_r[k][i].sym.llr0,
+            llr1: aligned_r[k][i].sym.llr1,
+            mark: aligned_r[k][i].mark
+        };
+      end
+    end
+    rd_addr = (int'(wr_addr_r) + 3 >= DELAY) ? DELAY_W'(int'(wr_addr_r) + 3 - DELAY) :
+        DELAY_W'(int'(wr_addr_r) + 3);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_addr_r <= '0;
+      fill_r <= '0;
+    end else if (i_valid) begin
+      wr_addr_r <= (int'(wr_addr_r) == DELAY - 1) ? '0 : wr_addr_r + 1'b1;
+      if (int'(fill_r) < DELAY) fill_r <= fill_r + 1'b1;
+    end
+  end
+
+  pdsp_ram_1r1w #(
+      .WIDTH(LINE_W),
+      .DEPTH(DELAY)
+  ) u_delay (
+      .i_clk    (i_clk),
+      .i_wr_en  (i_valid && i_rst_n),
+      .i_wr_addr(wr_addr_r),
+      .i_wr_data(line_in),
+      .i_rd_en  (i_valid && i_rst_n),
+      .i_rd_addr(rd_addr),
+      .o_rd_data(line_out)
+  );
+
+  // OUTPUT
+  logic deliver_r, deliver_nxt;
+  sf_index_t out_count_r;
+  logic step_erase_r, step_erase_nxt;
+  logic header_mark_r, header_mark_nxt;
+  logic primed;
+  frame_sym_t [1:0][LANES-1:0] out_nxt;
+  logic [LANES-1:0] keep_nxt;
+  logic [LANES-1:0] hazard;
+
+  assign primed = int'(fill_r) >= DELAY;
+
+  // A new alignment can arrive while the erased rest of a superframe is still leaving, so
+  // the index counts on by itself until that superframe is complete.
+  assign out_index = deliver_r ? out_count_r : line_out.index;
+
+  always_comb begin
+    deliver_nxt = deliver_r;
+    step_erase_nxt = step_erase_r;
+    header_mark_nxt = header_mark_r;
+    for (int i = 0; i < LANES; i++) begin
+      sf_index_t s;
+      logic mark;
+      s = out_index + sf_index_t'(i);
+      mark = line_out.sym[0][i].mark || line_out.sym[1][i].mark;
+      if (s == '0) begin
+        deliver_nxt = locked;
+        header_mark_nxt = 1'b0;
+      end
+      if (s == sf_index_t'(HDR_LEN) && header_ok && !header_mark_nxt) step_erase_nxt = 1'b0;
+      if (mark) begin
+        step_erase_nxt = 1'b1;
+        if (s < sf_index_t'(HDR_LEN)) header_mark_nxt = 1'b1;
+      end
+      keep_nxt[i] = primed && deliver_nxt;
+      hazard[i]   = 1'b0;
+      for (int k = 0; k < 2; k++) begin
+        logic erase;
+        llr_t llr0;
+        llr_t llr1;
+        erase = slip_erase[k][i] || step_erase_nxt || !locked;
+        llr0  = line_out.sym[k][i].llr0;
+        llr1  = line_out.sym[k][i].llr1;
+        unique case (rot[k][i])
+          2'd0: out_nxt[k][i] = '{llr0: llr0, llr1: llr1, erase: 1'b0, keep: 1'b1};
+          2'd1: out_nxt[k][i] = '{llr0: llr1, llr1: negate(llr0), erase: 1'b0, keep: 1'b1};
+          2'd2:
+          out_nxt[k][i] = '{llr0: negate(llr0), llr1: negate(llr1), erase: 1'b0, keep: 1'b1};
+          default: out_nxt[k][i] = '{llr0: negate(llr1), llr1: llr0, erase: 1'b0, keep: 1'b1};
+        endcase
+        if (!keep_nxt[i]) out_nxt[k][i] = '0;
+        else if (erase) out_nxt[k][i] = '{llr0: '0, llr1: '0, erase: 1'b1, keep: 1'b1};
+        if (keep_nxt[i] && !erase && !current[k][i]) hazard[i] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      deliver_r <= 1'b0;
+      out_count_r <= '0;
+      step_erase_r <= 1'b0;
+      header_mark_r <= 1'b0;
+      o_valid <= 1'b0;
+    end else begin
+      o_valid <= i_valid;
+      if (i_valid && primed) begin
+        deliver_r <= deliver_nxt;
+        out_count_r <= out_index + sf_index_t'(LANES);
+        step_erase_r <= step_erase_nxt;
+        header_mark_r <= header_mark_nxt;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_index <= '0;
+      o_x <= '0;
+      o_y <= '0;
+    end else if (i_valid) begin
+      o_index <= out_index;
+      o_x <= out_nxt[0];
+      o_y <= out_nxt[1];
+    end
+  end
+
+  // STATUS
+  always_comb begin
+    o_status = '0;
+    o_status.lock = locked;
+    o_status.lock_found = lock_found;
+    o_status.lock_lost = lock_lost;
+    o_status.swapped = swapped;
+    o_status.pol_same = pol_same;
+    o_status.slip = slip;
+    o_status.erased = erased;
+    o_status.rotation = rotation;
+    o_status.skew = skew;
+  end
+
+  // ASSERTIONS
+  // Yosys reads no implication, so the checks are left to simulation.
+`ifndef SYNTHESIS
+  logic [SF_W:0] kept_count_r;
+  logic count_error_r;
+  logic last_keep_r;
+  sf_index_t last_index_r;
+  logic seen_r;
+  logic [LANES-1:0] keep_mismatch;
+  logic [LANES-1:0] erased_nonzero;
+
+  always_comb begin
+    for (int i = 0; i < LANES; i++) begin
+      keep_mismatch[i] = o_x[i].keep != o_y[i].keep;
+      erased_nonzero[i] = (o_x[i].erase && (o_x[i].llr0 != '0 || o_x[i].llr1 != '0)) ||
+          (o_y[i].erase && (o_y[i].llr0 != '0 || o_y[i].llr1 != '0));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      kept_count_r <= '0;
+      count_error_r <= 1'b0;
+      last_keep_r <= 1'b0;
+      last_index_r <= '0;
+      seen_r <= 1'b0;
+    end else if (o_valid) begin
+      logic [SF_W:0] count;
+      logic keep;
+      count = kept_count_r;
+      keep  = last_keep_r;
+      for (int i = 0; i < LANES; i++) begin
+        if (o_index + sf_index_t'(i) == '0) begin
+          if (keep && count != (SF_W + 1)'(SF_LEN)) count_error_r <= 1'b1;
+          count = '0;
+        end else if (o_x[i].keep != keep) begin
+          count_error_r <= 1'b1;
+        end
+        if (o_x[i].keep) count = count + 1'b1;
+        keep = o_x[i].keep;
+      end
+      kept_count_r <= count;
+      last_keep_r <= keep;
+      last_index_r <= o_index;
+      seen_r <= 1'b1;
+    end
+  end
+
+  a_superframe_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !count_error_r);
+  a_index_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_valid && seen_r && last_keep_r && o_x[0].keep |->
+      o_index == last_index_r + sf_index_t'(LANES));
+  a_keep_same :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> keep_mismatch == '0);
+  a_erased_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> erased_nonzero == '0);
+  a_no_hazard :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> hazard == '0);
+`endif
+
+endmodule

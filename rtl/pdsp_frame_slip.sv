@@ -1,0 +1,272 @@
+// Reference comparison, slip localization and per-interval decisions of one polarization.
+module pdsp_frame_slip
+  import pdsp_pkg::*;
+#(
+    parameter int LANES = 80,
+    parameter logic [LFSR_W-1:0] SEED = SEED_X,
+    parameter int RECORDS = 16
+) (
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
+    input  rel_t                       i_rel_thresh,
+    input  logic      [      3:0]      i_erase_half,
+    input  logic                       i_step,
+    input  sf_index_t                  i_index,       // aligned beat
+    input  logic      [LANES-1:0][1:0] i_dec,
+    input  rel_t      [LANES-1:0]      i_rel,
+    input  logic      [LANES-1:0]      i_jump,
+    input  logic      [LANES-1:0]      i_mark,
+    input  sf_index_t                  i_out_index,   // beat at the output stage
+    output logic      [LANES-1:0][1:0] o_rot,
+    output logic      [LANES-1:0]      o_erase,
+    output logic      [LANES-1:0]      o_current,     // the record belongs to the lane's interval
+    output logic      [      1:0]      o_rotation,
+    output logic                       o_slip,
+    output logic                       o_erased
+);
+
+  localparam int REFS = SF_LEN / PILOT_PERIOD;
+  localparam int REF_W = $clog2(REFS);
+  localparam int OFF_W = $clog2(PILOT_PERIOD);
+  localparam int SEGS = (LANES + PILOT_PERIOD - 2) / PILOT_PERIOD + 1;
+  localparam int KEY_W = REL_W + 1;
+  localparam int LANE_W = (LANES > 1) ? $clog2(LANES) : 1;
+  localparam int TREE = 1 << LANE_W;
+  localparam int REC_W = $clog2(RECORDS);
+
+  typedef logic [REFS-1:0][1:0] table_t;
+
+  // Quadrants of the reference symbols, header symbols 63 and 127 first.
+  function automatic table_t reference_quadrants(input logic [LFSR_W-1:0] seed);
+    table_t quadrants;
+    logic [LFSR_W-1:0] state;
+    logic [1:0] bits;
+    int m;
+    state = seed;
+    for (int j = 0; j < HDR_LEN + PILOTS_PER_SF; j++) begin
+      bits = lfsr_symbol(state);
+      m = -1;
+      if (j == 63) m = 0;
+      else if (j == HDR_LEN - 1) m = 1;
+      else if (j >= HDR_LEN) m = j - HDR_LEN + 2;
+      if (m >= 0) quadrants[m] = {bits[1], bits[1] ^ bits[0]};
+      state = lfsr_advance(state);
+    end
+    return quadrants;
+  endfunction
+
+  localparam table_t REFERENCE = reference_quadrants(SEED);
+
+  typedef struct packed {
+    logic [KEY_W-1:0] key;
+    logic [OFF_W-1:0] off;
+    logic [1:0] weak_count;  // weak symbols, saturating at 2
+    logic mark;  // a symbol of a flagged beat
+  } loc_t;
+
+  typedef struct packed {
+    logic [REF_W-1:0] ref_num;
+    logic [1:0] old_rot;
+    logic [1:0] new_rot;
+    logic [OFF_W:0] split;  // first offset with the new rotation, 64 for none
+    logic window;
+    logic all;
+  } record_t;
+
+  localparam loc_t LOC_EMPTY = '{key: '1, off: '1, weak_count: 2'd0, mark: 1'b0};
+
+  function automatic loc_t merge(input loc_t early, input loc_t late);
+    loc_t result;
+    result = (late.key < early.key) ? late : early;
+    result.weak_count = early.weak_count + late.weak_count;
+    if (early.weak_count[1] || late.weak_count[1]) result.weak_count = 2'd2;
+    result.mark = early.mark || late.mark;
+    return result;
+  endfunction
+
+  // SEGMENTS AND REFERENCES
+  loc_t [SEGS-1:0] seg_nxt, seg_r;
+  logic [SEGS-1:0] present_nxt, present_r;
+  logic [SEGS-1:0] closed_nxt, closed_r;
+  logic [SEGS-1:0][1:0] err_nxt, err_r;
+  logic [REF_W-1:0] first_ref_r;
+
+  always_comb begin
+    logic [OFF_W-1:0] off0;
+    off0 = i_index[OFF_W-1:0];
+    for (int g = 0; g < SEGS; g++) begin
+      loc_t tree[TREE];
+      int last;
+      int first;
+      logic [REF_W-1:0] ref_num;
+      logic [1:0] quadrant;
+      first = g * PILOT_PERIOD - int'(off0);
+      last = (g + 1) * PILOT_PERIOD - 1 - int'(off0);
+      present_nxt[g] = first <= LANES - 1;
+      closed_nxt[g] = last <= LANES - 1;
+
+      for (int i = 0; i < TREE; i++) begin
+        tree[i] = LOC_EMPTY;
+        if (i < LANES && i >= first && i <= last) begin
+          tree[i].key = {i_rel[i], ~i_jump[i]};
+          tree[i].off = OFF_W'(int'(off0) + i);
+          tree[i].weak_count = {1'b0, i_rel[i] < i_rel_thresh};
+          tree[i].mark = i_mark[i];
+        end
+      end
+      for (int width = TREE / 2; width >= 1; width = width / 2) begin
+        for (int i = 0; i < width; i++) tree[i] = merge(tree[2*i], tree[2*i+1]);
+      end
+      seg_nxt[g] = tree[0];
+
+      ref_num = i_index[SF_W-1:OFF_W] + REF_W'(g);
+      quadrant = 2'b00;
+      for (int i = 0; i < LANES; i++) begin
+        if (i == last) quadrant = {i_dec[i][1], i_dec[i][1] ^ i_dec[i][0]};
+      end
+      err_nxt[g] = quadrant - REFERENCE[ref_num];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_step) begin
+      seg_r <= seg_nxt;
+      err_r <= err_nxt;
+      first_ref_r <= i_index[SF_W-1:OFF_W];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      present_r <= '0;
+      closed_r  <= '0;
+    end else if (i_step) begin
+      present_r <= present_nxt;
+      closed_r  <= closed_nxt;
+    end
+  end
+
+  // DECISIONS
+  logic [1:0] accepted_r, accepted_nxt;
+  logic [1:0] last_err_r, last_err_nxt;
+  logic erase_next_r, erase_next_nxt;  // erase the next interval whole
+  logic erase_was_r, erase_was_nxt;  // erase_next at the decision before
+  logic weak_before_r, weak_before_nxt;  // the interval before the latest one has a weak symbol
+  loc_t open_r, open_nxt;
+  loc_t done_r, done_nxt;  // latest complete interval
+  record_t [RECORDS-1:0] record_r, record_nxt;
+  logic slip_nxt, erased_nxt;
+
+  always_comb begin
+    accepted_nxt = accepted_r;
+    last_err_nxt = last_err_r;
+    erase_next_nxt = erase_next_r;
+    erase_was_nxt = erase_was_r;
+    weak_before_nxt = weak_before_r;
+    open_nxt = open_r;
+    done_nxt = done_r;
+    record_nxt = record_r;
+    slip_nxt = 1'b0;
+    erased_nxt = 1'b0;
+
+    for (int g = 0; g < SEGS; g++) begin
+      loc_t whole;
+      logic disagree;
+      logic confirm;
+      logic lone;
+      logic localized;
+      record_t rec;
+      whole = merge(open_nxt, seg_r[g]);
+      disagree = last_err_nxt != accepted_nxt;
+      confirm = disagree && (err_r[g] == last_err_nxt);
+      lone = disagree && !confirm;
+      localized = done_nxt.key[KEY_W-1:1] < i_rel_thresh && !weak_before_nxt &&
+          whole.key[KEY_W-1:1] >= i_rel_thresh && !erase_next_nxt && !erase_was_nxt;
+      rec.ref_num = first_ref_r + REF_W'(g) - 1'b1;
+      rec.old_rot = accepted_nxt;
+      rec.new_rot = confirm ? last_err_nxt : accepted_nxt;
+      rec.split = !confirm ? (OFF_W + 1)'(PILOT_PERIOD) : localized ? {1'b0, done_nxt.off} : '0;
+      rec.window = confirm && localized;
+      rec.all = (confirm && !localized) || lone || erase_next_nxt || done_nxt.weak_count[1] ||
+          done_nxt.mark;
+      if (present_r[g] && closed_r[g]) begin
+        record_nxt[rec.ref_num[REC_W-1:0]] = rec;
+
+        // A change that no single weak symbol explains may come from a slip in the interval
+        // before, hidden by an error on its reference, so that interval is erased as well.
+        if (confirm && !localized) record_nxt[rec.ref_num[REC_W-1:0]-1'b1].all = 1'b1;
+
+        slip_nxt   = slip_nxt || confirm;
+        erased_nxt = erased_nxt || rec.all;
+        if (confirm) accepted_nxt = last_err_nxt;
+        erase_was_nxt = erase_next_nxt;
+        erase_next_nxt = lone || (confirm && !localized);
+        weak_before_nxt = done_nxt.key[KEY_W-1:1] < i_rel_thresh;
+        last_err_nxt = err_r[g];
+        done_nxt = whole;
+        open_nxt = LOC_EMPTY;
+      end else if (present_r[g]) begin
+        open_nxt = whole;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      accepted_r <= '0;
+      last_err_r <= '0;
+      erase_next_r <= 1'b0;
+      erase_was_r <= 1'b0;
+      weak_before_r <= 1'b0;
+      open_r <= LOC_EMPTY;
+      done_r <= LOC_EMPTY;
+      for (int r = 0; r < RECORDS; r++) begin
+        record_r[r] <= '{
+            ref_num: '0,
+            old_rot: '0,
+            new_rot: '0,
+            split: '0,
+            window: 1'b0,
+            all: 1'b1
+        };
+      end
+      o_slip   <= 1'b0;
+      o_erased <= 1'b0;
+    end else begin
+      if (i_step) begin
+        accepted_r <= accepted_nxt;
+        last_err_r <= last_err_nxt;
+        erase_next_r <= erase_next_nxt;
+        erase_was_r <= erase_was_nxt;
+        weak_before_r <= weak_before_nxt;
+        open_r <= open_nxt;
+        done_r <= done_nxt;
+        record_r <= record_nxt;
+      end
+      o_slip   <= i_step && slip_nxt;
+      o_erased <= i_step && erased_nxt;
+    end
+  end
+
+  assign o_rotation = accepted_r;
+
+  // RECORD LOOKUP
+  always_comb begin
+    for (int i = 0; i < LANES; i++) begin
+      sf_index_t s;
+      record_t rec;
+      logic [OFF_W:0] off;
+      logic [OFF_W+1:0] low;
+      logic [OFF_W+1:0] high;
+      s = i_out_index + sf_index_t'(i);
+      rec = record_r[s[OFF_W+REC_W-1:OFF_W]];
+      off = {1'b0, s[OFF_W-1:0]};
+      low = {1'b0, off} + (OFF_W + 2)'(i_erase_half);
+      high = {1'b0, rec.split} + (OFF_W + 2)'(i_erase_half);
+      o_rot[i] = (off < rec.split) ? rec.old_rot : rec.new_rot;
+      o_erase[i] = rec.all || (rec.window && low >= {1'b0, rec.split} && {1'b0, off} < high);
+      o_current[i] = rec.ref_num == s[SF_W-1:OFF_W];
+    end
+  end
+
+endmodule
