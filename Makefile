@@ -15,7 +15,7 @@ PARAMS_nomon := -GENABLE_MON=0
 
 RTL := $(wildcard rtl/*.sv)
 
-.PHONY: all lint lint-verilator lint-slang lint-format test elab formal mutants mutants-draw clean
+.PHONY: all lint lint-verilator lint-slang lint-format test elab formal mutants mutants-draw pnr synth target1 target2 target3 clean
 
 # Units whose mutants run in CI: those whose own tests pass
 MUTANT_UNITS ?= acq mon
@@ -27,14 +27,14 @@ lint: lint-verilator lint-slang lint-format
 lint-verilator:
 	@for b in $(BUILDS); do \
 	  echo "verilator lint $$b"; \
-	  verilator --lint-only -Wall -Irtl rtl/lint.vlt -f $(FILELIST_$$b) --top-module pdsp_top \
+	  verilator --lint-only -Wall rtl/lint.vlt -f $(FILELIST_$$b) --top-module pdsp_top \
 	    $(PARAMS_$$b) -GLANES=$(LANES) || exit 1; \
 	done
 
 lint-slang:
 	@for b in $(BUILDS); do \
 	  echo "slang $$b"; \
-	  slang -q -Irtl -f $(FILELIST_$$b) --top pdsp_top \
+	  slang -q -f $(FILELIST_$$b) --top pdsp_top \
 	    $$(echo "$(PARAMS_$$b)" | sed 's/-G/-G /g') -G LANES=$(LANES) || exit 1; \
 	done
 
@@ -48,15 +48,52 @@ elab:
 	@mkdir -p $(BUILD)
 	@for b in $(BUILDS); do \
 	  echo "yosys elab $$b"; \
-	  yosys -q -l $(BUILD)/elab_$$b.log -p "read_slang --ignore-assertions -Irtl -F $(FILELIST_$$b) --top pdsp_top \
+	  yosys -q -l $(BUILD)/elab_$$b.log -p "read_slang --ignore-assertions -F $(FILELIST_$$b) --top pdsp_top \
 	    $$(echo "$(PARAMS_$$b)" | sed 's/-G/-G /g') -G LANES=$(LANES); \
 	    hierarchy -check -top pdsp_top; proc; flatten; opt_clean; \
 	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
 	    check -assert" || exit 1; \
 	done
 
+# Targets of the requirements, long runs outside CI
+target1 target2 target3:
+	python3 dv/chan/targets.py $(subst target,,$@) --build $(abspath $(BUILD))/targets
+
 formal:
 	@for f in dv/formal/*.sby; do sby -f -d $(BUILD)/formal/$$(basename $$f .sby) $$f || exit 1; done
+
+# LAYOUT
+# pdsp_cdc and pdsp_eq go through the flow unit by unit at reduced sizes, and
+# synth takes every unit at full size through synthesis and timing only.
+FLOW_HOME ?= /opt/orfs/flow
+FLOW_WORK ?= $(TMPDIR)/pdsp-flow
+FLOW_CORES ?= 4
+PNR_UNITS := eq cdc
+UNIT_FILES = rtl/pdsp_pkg.sv rtl/pdsp_ram_1r1w.sv rtl/pdsp_ram_1p.sv $(filter-out rtl/pdsp_pkg.sv,$(wildcard rtl/pdsp_$(1).sv rtl/pdsp_$(1)_*.sv))
+PNR_PARAMS_eq := LANES 2 TAPS 3
+PNR_PARAMS_cdc := LANES 2 POINTS 64
+SYNTH_UNITS := ingress cdc tr eq foe cpe unwrap frame egress acq mon csr
+
+define flow_run
+	mkdir -p $(FLOW_WORK)/$(1)
+	cd $(FLOW_WORK)/$(1) && $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
+	  DESIGN_NAME=pdsp_$(2) PDSP_ROOT=$(abspath .) PDSP_FILES="$(abspath $(call UNIT_FILES,$(2)))" \
+	  PDSP_PARAMS="$(3)" WORK_HOME=$(FLOW_WORK)/$(1) NUM_CORES=$(FLOW_CORES) $(4)
+endef
+
+pnr: $(PNR_UNITS:%=pnr-%)
+
+pnr-%:
+	$(call flow_run,pnr_$*,$*,$(PNR_PARAMS_$*),)
+	python3 syn/check_layout.py $(FLOW_WORK)/pnr_$*/reports/asap7/pdsp_$*/base \
+	  $(FLOW_WORK)/pnr_$*/logs/asap7/pdsp_$*/base
+
+synth: $(SYNTH_UNITS:%=synth-%)
+
+# SYNTH_PARAMS (for example LANES 8) gives a unit a reduced size.
+synth-%:
+	$(call flow_run,synth_$*,$*,$(SYNTH_PARAMS),synth)
+	head -4 $(FLOW_WORK)/synth_$*/reports/asap7/pdsp_$*/base/1_synth_timing.rpt
 
 mutants:
 	python3 dv/mutants/mutants.py run --units "$(MUTANT_UNITS)" --jobs $${JOBS:-4}

@@ -1,0 +1,290 @@
+Verification
+============
+
+Top-level testbench
+-------------------
+
+The top-level testbench drives pdsp_top from converter sample files and scores
+the AXI4-Stream against the bits that were transmitted. A NumPy channel generator
+writes the files, and the testbench starts it through ``$system`` at the beginning
+of every test, so no sample file is ever committed. The testbench is built from
+plain SystemVerilog classes in ``dv/top``:
+
+- The scenario holds the channel settings as scalars (IF, LO offset, linewidth, CD,
+  DGD, rotation rate, SNR, ppm, roll-off, start symbol, LOS and slip counts). Random
+  tests randomize these on a fixed seed, and the event lists are filled in
+  ``post_randomize``. The scenario builds the generator's command line.
+- The converter driver plays one record per clock into the four lanes.
+- The APB agent reads the register addresses from ``sw/pdsp_regs.h`` at run time, so
+  the testbench never carries its own copy of the map.
+- The stream monitor also models the FEC. It holds ``i_tready`` low only as the
+  stall contract allows, except in the modes that are meant to break it.
+- The scoreboard checks every beat and every delivered superframe, as listed below.
+- Covergroups sample the scenario, the outcome of every injected event and the
+  stream and reset modes.
+
+Every test runs under a cycle watchdog of the generated clock count plus 2,000
+clocks. A test also fails when the samples run out before its superframes were
+scored.
+
+Channel generator
+-----------------
+
+The generator transmits whole superframes per polarization with the header and
+pilots of the line frame and a seeded random payload, shapes them with a
+root-raised-cosine pulse at four samples per symbol and applies, in this order:
+
+#. LOS (the transmitter goes dark for a stretch of symbols).
+#. Transmit laser phase: Wiener phase noise, frequency offset, frequency steps and
+   forced quadrant slips (a phase step of a multiple of π/2 before a chosen symbol).
+#. DGD about a random principal axis, then CD as ``exp(-j·π·λ²·D·f²/c)``, which
+   pdsp_cdc undoes with the same signed ``D``.
+#. Polarization rotation about a random Stokes axis, static or at a set rate.
+#. Local oscillator phase: its share of the linewidth, offset and steps.
+#. Hybrid IQ imbalance per polarization.
+#. Sampling of each converter lane at its own instants (ppm and skew) at 61.44 GS/s
+   by a 32-tap Kaiser-windowed sinc.
+#. White noise at the set Es/N0 per polarization over the converter band, DC and
+   8-bit quantization at a set RMS level (24 LSB by default).
+
+The linewidth is split equally between the two lasers by default. Note that the
+local oscillator's share passes the CD compensation and turns into
+equalization-enhanced phase noise, which at 20,000 ps/nm and a linewidth-to-symbol
+rate ratio of 0.001 limits the EVM to about −12 dB in the float model. The share
+can be changed with ``--lo-share``.
+
+The generator writes ``samples.bin`` (per clock XI, XQ, YI, YQ, 2·LANES bytes each,
+sample 0 first), ``payload.bin`` (per superframe, X then Y, one byte ``{b1, b0}``
+per payload symbol), ``meta.txt`` and the register list. A scenario of seven
+superframes at 16 lanes takes a few seconds.
+
+Float receiver model
+--------------------
+
+The float model runs the same algorithms as the RTL on the same converter codes:
+DC removal and orthogonalization, overlap-save CD compensation with the mask and
+taper of the cdc section, a cubic interpolator to two samples per symbol steered by
+the phase of the clock-tone determinant, a 15-tap 2x2 equalizer with block CMA
+then decision-directed LMS, and the carrier path of the reference paper
+("Frequency and Phase Estimation for Coherent QPSK Transmission With Unlocked DFB
+Lasers", Sections II and III) with the register defaults of pdsp_foe (16-beat
+blocks, gain 2^−8, fast gain 2^−4). Frame lock takes the first header that the
+next one confirms, and the slip decisions follow the frame section. The model is
+not bit-true. It gives the baseline BER of target 1.
+
+Scoreboard checks
+-----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - check
+     - rule
+   * - slots
+     - ``tkeep`` in pairs, X and Y contiguous from slot 0 with equal counts, bits
+       15:11 zero, erased symbols with zero LLRs
+   * - beats
+     - a partial beat only with ``tlast``, an empty beat only as the closing beat
+       of an overflow, ``tuser[1]`` only on a first beat
+   * - count
+     - exactly 64,386 payload symbols per polarization between ``tuser[0]`` and
+       ``tlast``
+   * - order
+     - each delivered superframe is matched to a transmitted one by its bits. It
+       must follow the previous one, unless a truncation flag, a reset or a frame
+       lock loss explains the gap, and it is never delivered twice
+   * - truncation
+     - after a datapath reset cut a superframe or an overflow closed one, the next
+       superframe has ``tuser[1]``
+   * - bit errors
+     - hard decisions from the LLR signs against the transmitted bits, erased
+       symbols skipped and counted
+   * - slips
+     - a pilot interval (64 symbols) in which most non-erased symbols of one
+       polarization are rotated counts as rotated. No more than two intervals in a
+       row may be rotated. Rotated intervals outside the interval of an injected
+       slip or step and the one after it are receiver slips and are printed
+   * - overflow and interrupt
+     - CNT_OVERFLOW, IRQ_STATUS.OVERFLOW and ``o_irq`` are zero within the stall
+       contract and set beyond it, and clearing the enabled sources drops ``o_irq``
+
+The CI tests bound the BER by that of ideal QPSK at the set SNR less 2 dB, and the
+erased fraction by 2% (50% in tests with LOS, laser steps or a late Y). These
+limits catch a broken path. The penalty figures are the targets below.
+
+Protocol assertions
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - assertion
+     - property
+   * - ``a_stream_hold``
+     - a beat with ``o_tvalid`` high and ``i_tready`` low is held, data and side
+       bands unchanged, into the next clock
+   * - ``a_tvalid_reset``
+     - ``o_tvalid`` is low from the clock after ``i_rst_n`` falls
+   * - ``a_pready_reset``
+     - ``o_pready`` is low while ``i_rst_n`` is low
+   * - ``a_pslverr_idle``
+     - ``o_pslverr`` is low outside an access phase
+   * - ``a_known``, ``a_known_beat``
+     - control outputs are never unknown out of reset, nor is a presented beat
+
+Top-level tests
+---------------
+
+Every test starts from random initial state. Unless the table says otherwise it
+runs at 16 lanes in the default build, with a calm channel (IF 200 MHz, linewidth
+3.05 MHz, CD 0, no DGD or rotation, Es/N0 14 dB, 0 ppm), the CD scan skipped with
+the channel's dispersion programmed, random backpressure within the stall contract,
+and scores two superframes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - build or change
+     - checks beyond the scoreboard
+   * - ``top_basic_nocdc``
+     - ``ENABLE_CDC`` 0
+     - first light of the whole chain
+   * - ``top_basic``
+     - default build, CD 0
+     -
+   * - ``top_ppm_pos``, ``top_ppm_neg``
+     - ±100 ppm
+     -
+   * - ``top_random_1`` to ``_3``
+     - every scenario field random, Es/N0 12 to 18 dB, LOS and up to three slips
+     - slips corrected or flagged
+   * - ``top_lanes80``
+     - 80 lanes
+     -
+   * - ``top_nocdc``, ``top_nomon``
+     - ``ENABLE_CDC`` 0 or ``ENABLE_MON`` 0, full acquisition
+     - an overflow is counted, raises the interrupt and flags the next superframe
+   * - ``top_overflow``
+     - one stall of 400 clocks
+     - as above
+   * - ``top_if_pos``, ``top_if_neg``
+     - IF ±0.115 Rs (±3,507 MHz)
+     -
+   * - ``top_freq_step``
+     - LO +300 MHz and transmit laser −300 MHz steps in mid-superframe, linewidth
+       30.5 MHz
+     - no rotated interval outside the step windows
+   * - ``top_slip_pilot``
+     - quadrant slips exactly on two pilots
+     - slips corrected or flagged
+   * - ``top_y_onto_x``
+     - transmitter Y dark for the first two superframes
+     - both polarizations delivered once Y appears
+   * - ``top_stall_wrap``
+     - +100 ppm, from a drained budget every stall the contract allows after each
+       superframe start
+     - no overflow
+   * - ``top_rst``, ``top_rst_stall``
+     - ``i_rst_n`` in mid-traffic, with and without a stalled beat
+     - ID read with its access phase in the first clock after the reset, relock
+   * - ``top_dprst``, ``top_dprst_stall``
+     - datapath reset in mid-traffic, with and without a stalled beat
+     - ID read set up in the first clock after the reset, CNT_CUT or
+       IRQ_STATUS.CUT, ``tuser[1]`` on the next superframe
+
+Run options
+-----------
+
+The testbench takes a few plusargs besides ``+test`` and ``+seed``. They serve
+bring-up and the target runs, and no CI test uses them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - plusarg
+     - effect
+   * - ``+reg=NAME:HEX,...``
+     - writes registers by their header names before the commit
+   * - ``+reset_at=N``
+     - in the reset tests, resets after N clocks instead of in the second
+       superframe
+   * - ``+need=N``
+     - superframes to score (2 by default)
+   * - ``+superframes=N``
+     - superframes the generator writes
+   * - ``+float``
+     - the generator also runs the float model and writes its BER to ``meta.txt``
+   * - ``+snr_centi``, ``+if_mhz``, ``+cd``, ``+dgd``, ``+rot``, ``+slips``,
+       ``+steps``, ``+lo_share`` (percent)
+     - scenario of the ``target`` test
+
+A progress line every 4,096 clocks shows the sequencer stage and the lock flags.
+
+Cover points
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - covergroup
+     - points and crosses
+   * - ``cg_channel``
+     - IF (five bands to ±0.115 Rs), CD (zero, negative, two positive bands), DGD,
+       rotation, SNR, ppm sign, lane count, IF × CD, rotation × DGD
+   * - ``cg_event``
+     - slip in an interval, slip on a pilot, laser step, each × corrected or
+       flagged
+   * - ``cg_stream``
+     - FEC mode, reset kind, reset under stall, reset kind × stall
+
+Verilator reports coverage only through its coverage data file, because
+``get_coverage()`` returns 0 there.
+
+Targets
+-------
+
+The targets run outside CI. Each prints one line with the figure and the limit and
+exits non-zero when the limit is missed or the measurement could not be made. All
+three run at the operating point of the requirements (linewidth-to-symbol rate
+ratio 0.001, IF random within ±3.5 GHz, CD 20,000 ps/nm) at 16 lanes, sweeping
+Es/N0 over 11, 13, 15 and 17 dB and interpolating log BER to find the SNR at BER
+1e-3.
+
+Note that with half of the linewidth in the local oscillator the float model does
+not reach BER 1e-3 at this operating point: ``python3 dv/chan/targets.py 1 --snrs
+12,16`` gave a float BER of 2.7e-2 at 12 dB and 1.4e-2 at 16 dB, because
+equalization-enhanced phase noise sets a floor. With ``--lo-share 0`` all phase
+noise is in the transmit laser, and the generator with ``--float-model`` gave
+2.8e-3 at 11 dB and 2.6e-4 at 13 dB. Which share the targets use is open, and the
+scripts take it as an option.
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - limit
+     - command
+   * - fixed-point penalty against the float model at BER 1e-3
+     - at most 0.3 dB
+     - ``python3 dv/chan/targets.py 1``
+   * - slips and frequency steps (±300 MHz) corrected by the second following
+       pilot, 40 slips and two steps, at the float model's SNR for BER 1e-3
+     - at least 99%, the rest flagged, misses printed
+     - ``python3 dv/chan/targets.py 2``
+   * - added penalty at 100 krad/s with 50 ps DGD
+     - at most 0.5 dB
+     - ``python3 dv/chan/targets.py 3``
+
+Status
+------
+
+Only ``top_basic_nocdc`` and ``top_basic`` have been run through the test runner so
+far, and both fail. In each, the sequencer stays in the CMA stage because
+``eq.converged`` never rises. Timing lock comes and goes, and ``ratio_offset``
+wanders by up to ±150,000 (about ±35 ppm) on a 0 ppm channel. Frame lock is reached
+after about 24,000 clocks. Those runs generated eight superframes (eleven now), and
+the one superframe delivered before the samples ran out has more than half of its
+symbols erased, and its BER is 1.4% (without pdsp_cdc)
+and 17% (default build). The other top-level tests, the 80-lane test and the three
+targets have not been run against the RTL yet, and no coverage has been collected.

@@ -1,0 +1,177 @@
+#!/usr/bin/env python3
+import argparse
+import concurrent.futures
+import math
+import os
+import re
+import subprocess
+import sys
+
+ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
+BER_POINT = 1e-3
+LIMITS = {1: 0.3, 2: 0.99, 3: 0.5}
+
+
+def build(folder, lanes):
+    sim = f"{folder}/obj/sim"
+    if os.path.exists(sim):
+        return sim
+    os.makedirs(folder, exist_ok=True)
+    command = ["verilator", "--binary", "--timing", "--assert", "-j", "2", "-O2", "-Wno-fatal", "-Wno-lint",
+               "-Wno-style", "--x-assign", "unique", "--x-initial", "unique", "-Irtl", "-f", "dv/top/tb.f",
+               "--top-module", "tb_top", f"-GLANES={lanes}", "--Mdir", f"{folder}/obj", "-o", "sim"]
+    with open(f"{folder}/build.log", "w") as log:
+        if subprocess.run(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT).returncode != 0:
+            sys.exit(f"targets: testbench build failed, see {folder}/build.log")
+    return sim
+
+
+def simulate(sim, folder, plusargs, timeout):
+    os.makedirs(folder, exist_ok=True)
+    command = [sim, "+verilator+rand+reset+2", "+verilator+seed+1", "+verilator+error+limit+10000", "+test=target"]
+    command += plusargs
+    env = dict(os.environ, root=ROOT)
+    try:
+        with open(f"{folder}/run.log", "w") as log:
+            code = subprocess.run(command, cwd=folder, stdout=log, stderr=subprocess.STDOUT, env=env,
+                                  timeout=timeout).returncode
+    except subprocess.TimeoutExpired:
+        code = -1
+    text = open(f"{folder}/run.log").read()
+    result = {"ok": code == 0 and "TEST PASSED" in text, "log": f"{folder}/run.log", "events": []}
+    match = re.search(r"RESULT errors (\d+) bits (\d+) erased (\d+) symbols (\d+) superframes (\d+)", text)
+    if match:
+        result.update(zip(("errors", "bits", "erased", "symbols", "superframes"), map(int, match.groups())))
+    for kind, symbol, outcome in re.findall(r"scoreboard: event (.+?) at symbol (\d+):\s+(\w[\w ]*)", text):
+        result["events"].append((kind, int(symbol), outcome.strip()))
+    meta = f"{folder}/chan/meta.txt"
+    if os.path.exists(meta):
+        for line in open(meta):
+            key, value = line.split()
+            if key.startswith("float_"):
+                result[key] = int(value)
+    return result
+
+
+def crossing(snrs, bers):
+    """SNR where the BER curve crosses 1e-3, interpolated in log BER."""
+    points = sorted((s, b) for s, b in zip(snrs, bers) if b is not None)
+    for (s0, b0), (s1, b1) in zip(points, points[1:]):
+        if b0 >= BER_POINT >= b1 and b0 > 0 and b1 > 0:
+            l0, l1, lt = math.log10(b0), math.log10(b1), math.log10(BER_POINT)
+            return s0 + (s1 - s0) * (l0 - lt) / (l0 - l1)
+        if b0 >= BER_POINT and b1 == 0:
+            return s1
+    return None
+
+
+def sweep(args, sim, name, snrs, extra, float_model):
+    plus = [f"+seed={args.seed}", "+need=2", f"+lo_share={args.lo_share}"] + extra + (["+float"] if float_model else [])
+    jobs = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for snr in snrs:
+            folder = f"{args.build}/{name}_{int(snr * 100)}"
+            jobs[snr] = pool.submit(simulate, sim, folder, plus + [f"+snr_centi={int(round(snr * 100))}"],
+                                    args.timeout)
+    results = {snr: job.result() for snr, job in jobs.items()}
+    for snr, r in results.items():
+        rtl = r["errors"] / r["bits"] if r.get("bits") else None
+        flt = r["float_errors"] / r["float_bits"] if r.get("float_bits") else None
+        print(f"  {name} SNR {snr:5.2f} dB: RTL BER {fmt(rtl)} ({'ok' if r['ok'] else 'run failed, ' + r['log']})"
+              + (f", float BER {fmt(flt)}" if float_model else ""))
+    return results
+
+
+def fmt(value):
+    return "none" if value is None else f"{value:.2e}"
+
+
+def rtl_curve(results):
+    return crossing(list(results), [r["errors"] / r["bits"] if r.get("bits") and r["ok"] else None
+                                    for r in results.values()])
+
+
+def float_curve(results):
+    return crossing(list(results), [r["float_errors"] / r["float_bits"] if r.get("float_bits") else None
+                                    for r in results.values()])
+
+
+def target1(args, sim):
+    results = sweep(args, sim, "target1", args.snrs, [], True)
+    rtl = rtl_curve(results)
+    flt = float_curve(results)
+    if rtl is None or flt is None:
+        print(f"target 1: fixed-point penalty not measured, BER 1e-3 not bracketed (RTL {rtl}, float {flt}), "
+              f"target at most {LIMITS[1]} dB: FAIL")
+        return False
+    penalty = rtl - flt
+    ok = penalty <= LIMITS[1]
+    print(f"target 1: fixed-point penalty {penalty:.2f} dB at BER 1e-3 (float {flt:.2f} dB, RTL {rtl:.2f} dB), "
+          f"target at most {LIMITS[1]} dB: {'PASS' if ok else 'FAIL'}")
+    return ok
+
+
+def target2(args, sim):
+    snr = args.snr
+    if snr is None:
+        results = sweep(args, sim, "target2_float", args.snrs, [], True)
+        snr = float_curve(results)
+        if snr is None:
+            print("target 2: operating point not found, float BER 1e-3 not bracketed: FAIL")
+            return False
+    r = simulate(sim, f"{args.build}/target2", [f"+seed={args.seed}", f"+lo_share={args.lo_share}",
+                                                 f"+snr_centi={int(round(snr * 100))}",
+                                                 f"+slips={args.slips}", f"+steps={args.steps}",
+                                                 f"+superframes={8 + args.steps + 2}"], args.timeout)
+    delivered = [e for e in r["events"] if e[2] != "not delivered"]
+    corrected = sum(1 for e in delivered if e[2] == "corrected")
+    missed = [e for e in delivered if e[2] == "missed"]
+    for kind, symbol, outcome in missed:
+        print(f"  miss: {kind} at symbol {symbol}")
+    if not delivered:
+        print(f"target 2: no injected event was delivered ({r['log']}): FAIL")
+        return False
+    fraction = corrected / len(delivered)
+    ok = fraction >= LIMITS[2] and not missed and r["ok"]
+    print(f"target 2: {corrected} of {len(delivered)} slips and steps corrected by the second pilot "
+          f"({100 * fraction:.1f}%), {len(delivered) - corrected - len(missed)} flagged, {len(missed)} missed, "
+          f"at {snr:.2f} dB, target at least 99% and no miss: {'PASS' if ok else 'FAIL'}")
+    return ok
+
+
+def target3(args, sim):
+    base = rtl_curve(sweep(args, sim, "target3_static", args.snrs, ["+rot=0", "+dgd=0"], False))
+    moving = rtl_curve(sweep(args, sim, "target3_moving", args.snrs, ["+rot=100", "+dgd=50"], False))
+    if base is None or moving is None:
+        print(f"target 3: penalty not measured, BER 1e-3 not bracketed (static {base}, moving {moving}), "
+              f"target at most {LIMITS[3]} dB: FAIL")
+        return False
+    penalty = moving - base
+    ok = penalty <= LIMITS[3]
+    print(f"target 3: {penalty:.2f} dB added at 100 krad/s and 50 ps DGD (static {base:.2f} dB, moving "
+          f"{moving:.2f} dB), target at most {LIMITS[3]} dB: {'PASS' if ok else 'FAIL'}")
+    return ok
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("target", type=int, choices=(1, 2, 3))
+    parser.add_argument("--build", default=os.path.join(ROOT, "build", "targets"))
+    parser.add_argument("--lanes", type=int, default=16)
+    parser.add_argument("--seed", type=int, default=7)
+    parser.add_argument("--snrs", type=lambda t: [float(v) for v in t.split(",")], default=[11.0, 13.0, 15.0, 17.0])
+    parser.add_argument("--snr", type=float, default=None, help="operating point of target 2")
+    parser.add_argument("--slips", type=int, default=40)
+    parser.add_argument("--steps", type=int, default=2)
+    parser.add_argument("--lo-share", type=int, default=50, help="percent of the linewidth in the LO")
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--timeout", type=int, default=3600)
+    args = parser.parse_args()
+    args.build = os.path.abspath(args.build)
+    sim = build(f"{args.build}/lanes{args.lanes}", args.lanes)
+    ok = (target1, target2, target3)[args.target - 1](args, sim)
+    return 0 if ok else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

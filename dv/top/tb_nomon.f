@@ -1,0 +1,4 @@
+-f rtl/pdsp_nomon.f
+dv/top/pdsp_tb_if.sv
+dv/top/pdsp_tb_pkg.sv
+dv/top/tb_top.sv

@@ -1,0 +1,507 @@
+// Top-level testbench: channel files in, LLR stream scored against the transmitted bits.
+`timescale 1ps / 1ps
+module tb_top #(
+    parameter int LANES = 16,
+    parameter bit ENABLE_CDC = 1'b1,
+    parameter bit ENABLE_MON = 1'b1
+);
+  import pdsp_pkg::*;
+  import pdsp_tb_pkg::*;
+
+  localparam int HALF_PERIOD = 1302;  // ps, 384 MHz
+
+  logic clk;
+  initial clk = 1'b0;
+  always #(HALF_PERIOD) clk = ~clk;
+
+  pdsp_tb_if #(.LANES(LANES)) bus (.clk(clk));
+
+  pdsp_top #(
+      .LANES     (LANES),
+      .ENABLE_CDC(ENABLE_CDC),
+      .ENABLE_MON(ENABLE_MON)
+  ) dut (
+      .i_clk    (clk),
+      .i_rst_n  (bus.rst_n),
+      .i_adc_xi (bus.adc_xi),
+      .i_adc_xq (bus.adc_xq),
+      .i_adc_yi (bus.adc_yi),
+      .i_adc_yq (bus.adc_yq),
+      .i_psel   (bus.psel),
+      .i_penable(bus.penable),
+      .i_pwrite (bus.pwrite),
+      .i_paddr  (bus.paddr),
+      .i_pwdata (bus.pwdata),
+      .i_pstrb  (bus.pstrb),
+      .i_pprot  (bus.pprot),
+      .o_prdata (bus.prdata),
+      .o_pready (bus.pready),
+      .o_pslverr(bus.pslverr),
+      .o_irq    (bus.irq),
+      .o_tvalid (bus.tvalid),
+      .i_tready (bus.tready),
+      .o_tdata  (bus.tdata),
+      .o_tkeep  (bus.tkeep),
+      .o_tlast  (bus.tlast),
+      .o_tuser  (bus.tuser)
+  );
+
+  // TESTBENCH OBJECTS
+  pdsp_scenario sc;
+  pdsp_adc_driver #(LANES) adc;
+  pdsp_apb_agent #(LANES) apb;
+  pdsp_scoreboard #(LANES) sb;
+  pdsp_axis_monitor #(LANES) mon;
+  pdsp_coverage cov;
+
+  string test_name;
+  int seed;
+  int need_superframes;
+  real ber_limit;
+  int errors_seen;
+  bit expect_overflow;
+  bit expect_cut;
+  int reset_kind;
+  bit reset_under_stall;
+
+  // WATCHDOG
+  longint cycle;
+  longint watchdog_limit;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (watchdog_limit != 0 && cycle > watchdog_limit)
+      $fatal(1, "watchdog: test %s still running after %0d clocks", test_name, cycle);
+  end
+
+  // CHANNEL
+  function automatic void set_scenario();
+    case (test_name)
+      "basic": ;
+      "ppm_pos": sc.ppm = 100;
+      "ppm_neg": sc.ppm = -100;
+      "random": begin
+        sc.srandom(seed);
+        if (!sc.randomize()) $fatal(1, "scenario randomization failed");
+        if (!ENABLE_CDC) sc.cd_ps_nm = 0;
+        sc.rot_angle_milli = -1;
+      end
+      "lanes80": sc.superframes = 8;
+      "if_pos": sc.if_mhz = 3507;
+      "if_neg": sc.if_mhz = -3507;
+      "freq_step": begin
+        sc.linewidth_khz = 30500;
+        sc.superframes   = 12;
+        sc.lo_step_symbol.push_back(7 * SF_LEN + 30000);
+        sc.lo_step_mhz.push_back(300);
+        sc.tx_step_symbol.push_back(8 * SF_LEN + 20000);
+        sc.tx_step_mhz.push_back(-300);
+      end
+      "slip_pilot": begin
+        sc.superframes = 11;
+        sc.slip_symbol.push_back(7 * SF_LEN + 64 * 200 + 63);
+        sc.slip_quadrants.push_back(1);
+        sc.slip_symbol.push_back(8 * SF_LEN + 64 * 500 + 63);
+        sc.slip_quadrants.push_back(-1);
+      end
+      "y_onto_x": begin
+        sc.y_off_until = 2 * SF_LEN;
+        sc.rot_angle_milli = 700;
+        sc.superframes = 11;
+      end
+      "stall_wrap": sc.ppm = 100;
+      "overflow", "nocdc", "nomon": ;
+      "rst", "rst_stall", "dprst", "dprst_stall": sc.superframes = 13;
+      "target": set_target_scenario();
+      default: $fatal(1, "unknown test %s", test_name);
+    endcase
+    void'($value$plusargs("superframes=%d", sc.superframes));
+  endfunction
+
+  // Operating point of the targets, with the figures the measurement script sweeps.
+  function automatic void set_target_scenario();
+    int value;
+    int events;
+    sc.srandom(seed);
+    sc.linewidth_khz = 30500;
+    sc.cd_ps_nm = 20000;
+    sc.if_mhz = $urandom_range(0, 7000) - 3500;
+    sc.lo_mhz = $urandom_range(0, 1000) - 500;
+    sc.start_symbol = $urandom_range(600, 65000);
+    sc.rot_angle_milli = -1;
+    sc.superframes = 12;
+    if ($value$plusargs("snr_centi=%d", value)) sc.snr_centi_db = value;
+    if ($value$plusargs("if_mhz=%d", value)) sc.if_mhz = value;
+    if ($value$plusargs("cd=%d", value)) sc.cd_ps_nm = value;
+    if ($value$plusargs("dgd=%d", value)) sc.dgd_ps = value;
+    if ($value$plusargs("rot=%d", value)) sc.rot_krad = value;
+    if ($value$plusargs("superframes=%d", value)) sc.superframes = value;
+    if ($value$plusargs("lo_share=%d", value)) sc.lo_share_percent = value;
+
+    // slips every 3,000 symbols or so and one laser step per superframe from superframe 7
+    if ($value$plusargs("slips=%d", events)) begin
+      for (int i = 0; i < events; i++) begin
+        sc.slip_symbol.push_back(7 * SF_LEN + i * 3001 + $urandom_range(0, 1000));
+        sc.slip_quadrants.push_back($urandom_range(0, 1) ? 1 : -1);
+      end
+    end
+    if ($value$plusargs("steps=%d", events)) begin
+      for (int i = 0; i < events; i++) begin
+        if (i % 2 == 0) begin
+          sc.lo_step_symbol.push_back((7 + i) * SF_LEN + $urandom_range(1000, 60000));
+          sc.lo_step_mhz.push_back($urandom_range(0, 1) ? 300 : -300);
+        end else begin
+          sc.tx_step_symbol.push_back((7 + i) * SF_LEN + $urandom_range(1000, 60000));
+          sc.tx_step_mhz.push_back($urandom_range(0, 1) ? 300 : -300);
+        end
+      end
+    end
+  endfunction
+
+  // Progress line every 4,096 clocks.
+  always @(posedge clk) begin
+    if (bus.rst_n && cycle % 4096 == 0 && sb != null)
+      $display(
+          "progress %0d: stage %0d, tr lock %0d ratio %0d, eq conv %0d dd %0d, foe lock %0d freq %0d, frame lock %0d, superframes %0d",
+          cycle,
+          dut.status.acq.stage,
+          dut.status.tr.lock,
+          int'(dut.status.tr.ratio_offset),
+          dut.status.eq.converged,
+          dut.status.eq.dd,
+          dut.status.foe.lock,
+          int'(dut.status.foe.freq),
+          dut.status.frame.lock,
+          sb.superframes
+      );
+  end
+
+  // Lock losses explain superframes that were never delivered.
+  always @(posedge clk) begin
+    if (bus.rst_n && dut.status.frame.lock_lost && sb != null) sb.lock_lost = 1;
+  end
+
+  // The run ends once every event has a delivered superframe after it.
+  function automatic int last_event_superframe();
+    int last = -1;
+    foreach (sc.slip_symbol[i])
+    last = (sc.slip_symbol[i] / SF_LEN > last) ? sc.slip_symbol[i] / SF_LEN : last;
+    foreach (sc.tx_step_symbol[i])
+    last = (sc.tx_step_symbol[i] / SF_LEN > last) ? sc.tx_step_symbol[i] / SF_LEN : last;
+    foreach (sc.lo_step_symbol[i])
+    last = (sc.lo_step_symbol[i] / SF_LEN > last) ? sc.lo_step_symbol[i] / SF_LEN : last;
+    foreach (sc.los_symbol[i])
+    last = ((sc.los_symbol[i] + sc.los_length[i]) / SF_LEN + 2 > last) ?
+          (sc.los_symbol[i] + sc.los_length[i]) / SF_LEN + 2 : last;
+    return last;
+  endfunction
+
+  // CONFIGURATION
+  task automatic check_identity();
+    bit [31:0] value;
+    apb.read("PDSP_ID", value);
+    if (value != BLOCK_ID) $error("ID reads 0x%08x", value);
+    apb.read("PDSP_BUILD", value);
+    if (value[1:0] != {ENABLE_MON, ENABLE_CDC}) $error("BUILD reads 0x%08x", value);
+  endtask
+
+  task automatic configure();
+    apb.write("PDSP_ACQ_CTRL", 32'(1) << apb.addr("PDSP_ACQ_CTRL_SKIP_SCAN_SHIFT"));
+    apb.write("PDSP_CDC", 32'(unsigned'(16'(sc.cd_ps_nm))));
+    apb.write("PDSP_IRQ_ENABLE", apb.addr("PDSP_IRQ_STATUS_OVERFLOW_MASK") | apb.addr(
+              "PDSP_IRQ_STATUS_CUT_MASK"));
+    apply_register_overrides();
+    apb.write("PDSP_CTRL", apb.addr("PDSP_CTRL_COMMIT_MASK"));
+  endtask
+
+  // +reg=NAME:VALUE,NAME:VALUE writes registers before the commit, for bring-up runs.
+  task automatic apply_register_overrides();
+    string text;
+    string item;
+    string name;
+    int value;
+    int start;
+    if (!$value$plusargs("reg=%s", text)) return;
+    text  = {text, ","};
+    start = 0;
+    for (int i = 0; i < text.len(); i++) begin
+      if (text[i] == ",") begin
+        item  = text.substr(start, i - 1);
+        start = i + 1;
+        for (int j = 0; j < item.len(); j++) begin
+          if (item[j] == ":") begin
+            name  = item.substr(0, j - 1);
+            value = item.substr(j + 1, item.len() - 1).atohex();
+          end
+        end
+        $display("register override: %s = 0x%08x", name, value);
+        apb.write(name, value);
+      end
+    end
+  endtask
+
+  // RESETS
+  task automatic chip_reset(int clocks);
+    @(negedge clk);
+    bus.rst_n = 1'b0;
+    for (int i = 0; i < clocks; i++) @(negedge clk);
+  endtask
+
+  // Releases i_rst_n with the access phase of an ID read in the first clock after it.
+  task automatic release_with_access();
+    bit [31:0] value;
+    bit slverr;
+    bit done;
+    done = 0;
+    fork
+      begin
+        apb.access(0, PADDR_W'(apb.addr("PDSP_ID")), 32'h0, 4'h0, value, slverr);
+        done = 1;
+      end
+    join_none
+    #1;
+    @(negedge clk);
+    @(negedge clk);
+    bus.rst_n = 1'b1;
+    wait (done);
+    if (value != BLOCK_ID || slverr)
+      $error("ID read in the first clock after reset gave 0x%08x, PSLVERR %0d", value, slverr);
+  endtask
+
+  task automatic wait_superframes(int count);
+    while (sb.superframes < count) begin
+      @(negedge clk);
+      if (adc.exhausted) begin
+        $error("samples ran out with %0d of %0d superframes scored", sb.superframes, count);
+        return;
+      end
+    end
+  endtask
+
+  // The reset comes a random time into the second superframe, or at +reset_at clocks.
+  task automatic wait_reset_point();
+    longint at;
+    if ($value$plusargs("reset_at=%d", at)) begin
+      while (cycle < at) @(negedge clk);
+      return;
+    end
+    wait_superframes(1);
+    repeat ($urandom_range(200, 1500)) @(negedge clk);
+  endtask
+
+  task automatic mid_traffic_chip_reset(bit stall);
+    wait_reset_point();
+    if (stall) begin
+      mon.mode = READY_HOLD;
+      repeat (40) @(negedge clk);
+    end
+    chip_reset(16);
+    sb.reset_cut(0);
+    mon.mode = READY_RANDOM;
+    release_with_access();
+    configure();
+    cov.sample_stream(int'(mon.mode), 1, stall);
+  endtask
+
+  task automatic mid_traffic_datapath_reset(bit stall);
+    bit [31:0] value;
+    bit slverr;
+    wait_reset_point();
+    if (stall) begin
+      mon.mode = READY_HOLD;
+      repeat (20) @(negedge clk);
+    end
+    apb.write("PDSP_CTRL", apb.addr("PDSP_CTRL_DP_RESET_MASK"));
+    if (stall) begin
+      repeat (15) @(negedge clk);
+      if (!bus.tvalid) $display("note: no beat was presented when the stall ended");
+      mon.mode = READY_RANDOM;
+    end
+    while (!dut.egress_rst_done) @(negedge clk);
+    expect_cut = sb.in_superframe;
+    sb.reset_cut(1);
+    repeat (8) @(negedge clk);
+
+    // The hold ends with this write because egress is already in its reset, so the
+    // read's setup phase falls in the first clock after the datapath reset.
+    apb.write_then_read(PADDR_W'(apb.addr("PDSP_CTRL")), 32'h0, PADDR_W'(apb.addr("PDSP_ID")),
+                        value, slverr);
+    if (!dut.unit_rst_n) $error("datapath reset still held after DP_RESET was cleared");
+    if (value != BLOCK_ID || slverr)
+      $error("ID read after the datapath reset gave 0x%08x, PSLVERR %0d", value, slverr);
+    cov.sample_stream(int'(mon.mode), 2, stall);
+  endtask
+
+  // END OF TEST CHECKS
+  task automatic check_counters();
+    bit [31:0] overflow;
+    bit [31:0] cut;
+    bit [31:0] irq_status;
+    bit [31:0] overflow_mask;
+    bit [31:0] cut_mask;
+    overflow_mask = apb.addr("PDSP_IRQ_STATUS_OVERFLOW_MASK");
+    cut_mask = apb.addr("PDSP_IRQ_STATUS_CUT_MASK");
+    apb.write("PDSP_CTRL", apb.addr("PDSP_CTRL_SNAPSHOT_MASK"));
+    apb.read("PDSP_CNT_OVERFLOW", overflow);
+    apb.read("PDSP_CNT_CUT", cut);
+    apb.read("PDSP_IRQ_STATUS", irq_status);
+    $display("counters: overflow %0d, cut %0d, IRQ_STATUS 0x%04x, o_irq %0d, truncation flags %0d",
+             overflow, cut, irq_status, bus.irq, sb.truncated_seen);
+    if (expect_overflow) begin
+      if (overflow == 0) $error("overflow expected, CNT_OVERFLOW is 0");
+      if ((irq_status & overflow_mask) == 0) $error("overflow expected, IRQ_STATUS.OVERFLOW clear");
+      if (!bus.irq) $error("overflow pending and enabled, o_irq low");
+      if (sb.truncated_seen == 0) $error("overflow expected, no superframe carried tuser[1]");
+    end else begin
+      if (overflow != 0) $error("CNT_OVERFLOW is %0d within the FEC contract", overflow);
+      if ((irq_status & overflow_mask) != 0)
+        $error("IRQ_STATUS.OVERFLOW set within the FEC contract");
+    end
+    if (expect_cut && cut == 0 && (irq_status & cut_mask) == 0)
+      $error("datapath reset cut a superframe, neither CNT_CUT nor IRQ_STATUS.CUT shows it");
+    if (!expect_cut && reset_kind != 1 && cut != 0)
+      $error("CNT_CUT is %0d with no datapath reset", cut);
+
+    // clear and see o_irq fall
+    apb.write("PDSP_IRQ_STATUS", irq_status & (overflow_mask | cut_mask));
+    repeat (2) @(negedge clk);
+    apb.read("PDSP_IRQ_STATUS", irq_status);
+    if ((irq_status & (overflow_mask | cut_mask)) == 0 && bus.irq)
+      $error("o_irq high with no enabled source pending");
+  endtask
+
+  // PROTOCOL ASSERTIONS
+  property p_stream_hold;
+    @(posedge clk) disable iff (!bus.rst_n) bus.tvalid && !bus.tready |=> bus.tvalid && $stable(
+        {bus.tdata, bus.tkeep, bus.tlast, bus.tuser}
+    );
+  endproperty
+  a_stream_hold :
+  assert property (p_stream_hold)
+  else $error("stream beat changed or withdrawn under backpressure");
+
+  a_tvalid_reset :
+  assert property (@(posedge clk) !bus.rst_n |=> !bus.tvalid)
+  else $error("o_tvalid high during i_rst_n");
+
+  a_pready_reset :
+  assert property (@(posedge clk) !bus.rst_n |-> !bus.pready)
+  else $error("o_pready high during i_rst_n");
+
+  a_pslverr_idle :
+  assert property (@(posedge clk) disable iff (!bus.rst_n) !(bus.psel && bus.penable) |-> !bus.pslverr)
+  else $error("o_pslverr outside an access phase");
+
+  a_known :
+  assert property (@(posedge clk) disable iff (!bus.rst_n) !$isunknown(
+      {bus.tvalid, bus.irq, bus.pready}
+  ))
+  else $error("control output unknown");
+
+  a_known_beat :
+  assert property (@(posedge clk) disable iff (!bus.rst_n) bus.tvalid |-> !$isunknown(
+      {bus.tdata, bus.tkeep, bus.tlast, bus.tuser}
+  ))
+  else $error("stream beat carries unknown bits");
+
+  // MAIN
+  initial begin
+    bit [31:0] value;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "basic";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    process::self().srandom(seed);
+    if (!$value$plusargs("need=%d", need_superframes)) need_superframes = 2;
+
+    bus.rst_n = 1'b0;
+    sc = new(LANES, seed);
+    adc = new(bus);
+    apb = new(bus);
+    sb = new();
+    mon = new(bus, sb);
+    cov = new();
+    apb.idle();
+    adc.drive_next();
+
+    set_scenario();
+    if ($test$plusargs("float")) sc.extra = "--float-model";
+    sc.describe();
+    sc.generate_channel();
+    apb.load_map({sc.folder, "/regs.txt"});
+    sb.load({sc.folder, "/payload.bin"}, sc.superframes);
+    foreach (sc.slip_symbol[i]) sb.add_event(sc.slip_symbol[i], "slip");
+    foreach (sc.tx_step_symbol[i]) sb.add_event(sc.tx_step_symbol[i], "tx step");
+    foreach (sc.lo_step_symbol[i]) sb.add_event(sc.lo_step_symbol[i], "lo step");
+    cov.sample_scenario(sc);
+    ber_limit = (test_name == "target") ? 1.0 : sc.ber_bound;
+    watchdog_limit = sc.clocks + 2000;
+    if (sc.los_symbol.size() != 0 || sc.tx_step_symbol.size() != 0 || sc.lo_step_symbol.size() != 0)
+      sb.erase_limit = 0.5;
+    if (test_name == "y_onto_x") sb.erase_limit = 0.5;
+    adc.open({sc.folder, "/samples.bin"});
+
+    fork
+      adc.run();
+      mon.run();
+    join_none
+
+    chip_reset(10);
+    adc.running = 1;
+    release_with_access();
+    check_identity();
+    configure();
+
+    case (test_name)
+      "rst": begin
+        reset_kind = 1;
+        mid_traffic_chip_reset(0);
+      end
+      "rst_stall": begin
+        reset_kind = 1;
+        mid_traffic_chip_reset(1);
+      end
+      "dprst": begin
+        reset_kind = 2;
+        mid_traffic_datapath_reset(0);
+      end
+      "dprst_stall": begin
+        reset_kind = 2;
+        mid_traffic_datapath_reset(1);
+      end
+      "stall_wrap": mon.mode = READY_LIMIT;
+      "overflow", "nocdc", "nomon": begin
+        mon.mode = READY_RANDOM;
+        wait_superframes(1);
+        repeat (3000) @(negedge clk);
+        mon.beyond_left = 400;
+        mon.mode = READY_BEYOND;
+        expect_overflow = 1;
+      end
+      default: mon.mode = READY_RANDOM;
+    endcase
+    cov.sample_stream(int'(mon.mode), reset_kind, 0);
+
+    wait_superframes(sb.superframes + need_superframes);
+    while (sb.last_tx <= last_event_superframe()) begin
+      @(negedge clk);
+      if (adc.exhausted) begin
+        $error("samples ran out before superframe %0d was delivered", last_event_superframe() + 1);
+        break;
+      end
+    end
+    mon.mode = READY_ALWAYS;
+    check_counters();
+    foreach (sb.event_outcome[i])
+    cov.sample_event(sb.event_kind[i] == "slip" ? ((sb.event_symbol[i] % 64 == 63) ? 1 : 0) : 2,
+                     sb.event_outcome[i]);
+    sb.check(need_superframes, ber_limit);
+    $display("stream: %0d beats, %0d stalled of %0d clocks, highest stall level %0d/65000",
+             mon.beats, mon.stalled, mon.clocks, mon.max_bucket);
+    $display("RESULT errors %0d bits %0d erased %0d symbols %0d superframes %0d", sb.errors,
+             sb.bits, sb.erased, sb.symbols, sb.superframes);
+    errors_seen = sb.failures;
+    if (errors_seen != 0) $fatal(1, "%0d scoreboard failures", errors_seen);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
