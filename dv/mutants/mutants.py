@@ -19,19 +19,19 @@ ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "waiver"]
 
-# Share of the 30 rows per unit, and the test that must kill its mutants
+# Share of the 30 rows per unit, and the unit's tests, any of which kills a mutant
 SHARES = {
-    "csr": (3, "csr_unit"),
-    "egress": (3, "egress_unit"),
-    "ingress": (2, "ingress_unit"),
-    "cdc": (3, "cdc_unit"),
-    "tr": (3, "tr_unit"),
-    "eq": (3, "eq_unit"),
-    "foe": (2, "foe_unit"),
-    "cpe": (2, "cpe_unit"),
-    "unwrap": (2, "unwrap_unit"),
-    "frame": (3, "frame_unit"),
-    "acq": (2, "acq_sequence"),
+    "csr": (3, "csr_regs"),
+    "egress": (3, "egress_lanes_16,egress_stall_limit,egress_overflow,egress_resets"),
+    "ingress": (2, "ingress_impair"),
+    "cdc": (3, "cdc_transform_16,cdc_coef_16,cdc_unit_16"),
+    "tr": (3, "tr_ppm_pos,tr_ppm_neg,tr_dgd,tr_reset"),
+    "eq": (3, "eq_adapt"),
+    "foe": (2, "carrier_phases,carrier_if,carrier_step,carrier_fast,carrier_aposteriori,carrier_reset"),
+    "cpe": (2, "carrier_phases,carrier_if,carrier_step,carrier_fast,carrier_aposteriori,carrier_reset"),
+    "unwrap": (2, "carrier_phases,carrier_if,carrier_step,carrier_fast,carrier_aposteriori,carrier_reset"),
+    "frame": (3, "frame_slips,frame_events,frame_start_lanes"),
+    "acq": (2, "acq_sequence,acq_sequence_nocdc"),
     "mon": (2, "mon_unit"),
 }
 
@@ -171,21 +171,24 @@ def run_one(row, build):
         return row, "line gone"
     lines[index] = lines[index].replace(row["old"], row["new"], 1)
     target.write_text("".join(lines))
-    result = subprocess.run(
+    tests = row["test"].split(",")
+    subprocess.run(
         ["bash", "dv/run_tests.sh"],
         cwd=work,
-        env={"TESTS": row["test"], "BUILD": str(work / "build"), "JOBS": "1",
+        env={"TESTS": " ".join(tests), "BUILD": str(work / "build"), "JOBS": "2",
              "PATH": os.environ["PATH"], "HOME": "/tmp", "TMPDIR": "/tmp"},
         capture_output=True,
         text=True,
     )
-    status = (work / "build" / "tests" / row["test"] / "result")
-    text = status.read_text() if status.exists() else ""
-    if text.startswith("PASS"):
+    outcomes = []
+    for test in tests:
+        status = work / "build" / "tests" / test / "result"
+        outcomes.append(status.read_text() if status.exists() else "")
+    if any(text.startswith("FAIL") and "(exit" in text for text in outcomes):
+        return row, "killed"
+    if all(text.startswith("PASS") for text in outcomes):
         return row, "survived"
-    if "(build" in text or not text:
-        return row, "build error"
-    return row, "killed"
+    return row, "build error"
 
 
 def run(units, jobs):
@@ -198,7 +201,7 @@ def run(units, jobs):
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         for row, outcome in pool.map(lambda r: run_one(r, build), rows):
             waived = outcome == "survived" and row["waiver"]
-            print(f"mutant {row['id']:>3} {row['unit']:<8} {row['test']:<16} {outcome}"
+            print(f"mutant {row['id']:>3} {row['unit']:<8} {outcome}"
                   + (" (waived)" if waived else ""))
             if outcome == "killed":
                 killed += 1
