@@ -1,0 +1,321 @@
+Chromatic dispersion compensation (pdsp_cdc)
+=============================================
+
+pdsp_cdc removes chromatic dispersion from both polarizations with an
+overlap-save filter in the frequency domain. Every block of ``POINTS``
+samples holds the last ``OVERLAP`` samples of the previous block and
+``NEW`` fresh ones, goes through a fixed-point FFT, is multiplied bin by
+bin with a dispersion response, and comes back through an IFFT. The last
+``NEW`` samples of each block are kept. Both polarizations share one set of
+coefficients, which the unit generates itself from the dispersion value.
+
+Sizes
+-----
+
+=============  ==============================  ===================
+name           value                           at 80 lanes, 1,024
+=============  ==============================  ===================
+``S``          samples per beat, ``2*LANES``   160
+``OVERLAP``    ``3*POINTS/8``                  384
+``NEW``        ``5*POINTS/8``                  640
+``C``          beats per block, ``NEW/S``      4
+``FFT_PAR``    smallest power of two with      256
+               ``FFT_PAR*C >= POINTS``
+``T``          clocks per transform,           4
+               ``POINTS/FFT_PAR``
+=============  ==============================  ===================
+
+``POINTS`` must be 64, 256 or 1,024, and ``NEW`` must be a whole number of
+beats. At 16 lanes ``FFT_PAR`` is 64, so a transform is busy 16 of every 20
+clocks. The reduced layout build uses ``POINTS`` 64 (overlap 24, new 40)
+with ``LANES`` 1, 2 or 4.
+
+Ports
+-----
+
+================  ===  ===============================================
+port              dir  meaning
+================  ===  ===============================================
+``i_cfg.disp``    in   programmed dispersion, signed ps/nm
+``i_cfg.bypass``  in   forces a dispersion of zero (see Bypass)
+``i_use_scan``    in   take ``i_scan_disp`` in place of ``i_cfg.disp``
+``i_scan_disp``   in   scan result from the sequencer, signed ps/nm
+``i_valid``       in   input beat, ``S`` samples per polarization
+``i_x, i_y``      in   ``sample_t``, lane 0 oldest
+``o_valid``       out  output beat
+``o_x, o_y``      out  ``sample_t``, lane 0 oldest
+``o_status``      out  ``swap`` pulse and ``active_disp`` (below)
+================  ===  ===============================================
+
+The dispersion the unit works towards is
+
+* 0 while ``i_cfg.bypass`` is set,
+* otherwise ``i_scan_disp`` while ``i_use_scan`` is high,
+* otherwise ``i_cfg.disp``.
+
+cdc only reads these inputs. The scan result is owned by the sequencer, and
+a configuration commit does not touch it.
+
+Filter
+------
+
+We number the input samples of one polarization ``x[m]`` from the first
+valid beat after reset (lane ``l`` of beat ``j`` is ``m = S*j + l``). Block
+``b`` covers ``x[NEW*b - OVERLAP]`` to ``x[NEW*b + NEW - 1]`` in time order,
+positions ``n = 0 .. POINTS-1``. Its output positions ``OVERLAP`` to
+``POINTS-1`` are kept and leave as ``y[NEW*b]`` to ``y[NEW*b + NEW - 1]``.
+
+The response ``H[k]`` for signed bin ``k`` (``-POINTS/2 .. POINTS/2-1``,
+bin ``k`` of the FFT is ``k mod POINTS``) is
+
+.. math::
+
+   H[k] = a(k)\,\exp\big(j(K D k^2 - 2\pi d k / \mathrm{POINTS})\big)
+
+with ``D`` the dispersion in ps/nm, ``d = OVERLAP/2`` (192) and
+
+.. math::
+
+   K = \frac{\pi \lambda^2 \Delta f^2}{c} \cdot 10^{-3}, \quad
+   \lambda = 1550\ \mathrm{nm}, \quad \Delta f = 61.44\ \mathrm{GHz}/\mathrm{POINTS}
+
+(``c`` = 299,792,458 m/s, 1 ps/nm is 10⁻³ s/m). At 1,024 points
+``K`` = 9.0635·10⁻⁸ rad per ps/nm. The phase compensates a channel whose
+baseband response is ``exp(-j K D k^2)``, so a positive ``D`` undoes a
+positive accumulated dispersion.
+
+The dispersion part spreads over ``-d .. d`` samples and the linear term
+delays it by ``d``, so the whole response sits in positions ``0`` to
+``OVERLAP`` of the block. An output position ``n`` needs inputs ``n -
+OVERLAP`` to ``n``, which is why exactly the last ``NEW`` positions are
+kept. Keeping positions ``d`` to ``d + NEW - 1`` would be correct only
+without the linear term. Relative to the input, ``y[m]`` is the compensated
+signal of ``x[m - d]``.
+
+The float reference for tests is the linear convolution of the whole
+stream with ``h = IDFT(H)`` taken as a ``POINTS``-tap filter,
+``y[m] = sum(h[i] x[m-i], i = 0 .. POINTS-1)``, with ``H`` built from the
+phase above and the mask below.
+
+Mask and taper
+--------------
+
+A bin whose group delay reaches past the overlap would wrap, so its
+coefficient is reduced and then zeroed. The rule works on integers so that
+the hardware and every model pick the same bins:
+
+* ``KD = (D * K_Q * (1024/POINTS)^2 + 2^23) >> 24`` (arithmetic shift,
+  32-bit signed result) with ``K_Q`` = 1,039,429,302. ``KD`` is ``K*D`` in
+  units of 2⁻³² turn.
+* ``M(k) = |KD| * |k|``, which is proportional to the group delay of bin
+  ``k``. ``M`` equals ``3*2^27`` where the delay reaches ``d``.
+* ``z(k)`` counts the thresholds ``3*2^21*(48 + i)``, ``i = 0 .. 15``,
+  that ``M(k)`` exceeds (strictly).
+* ``a(k) = (1 + cos(pi*z/16))/2``, so bins up to 3/4 of the half width keep
+  full amplitude, the next quarter falls in 16 raised-cosine steps, and
+  ``z = 16`` gives zero.
+
+At 20,000 ps/nm and 1,024 points the response keeps full amplitude to
+±14.58 GHz (bin 243) and is zero from ±19.2 GHz (bin 320). We chose the
+taper length for the wrap of the float overlap-save itself, which is about
+-39 dB of the signal power for a full-band input at ±20,000 ps/nm and
+1,024 points.
+
+Coefficient generation
+----------------------
+
+Coefficients come from a quadratic phase recursion on 32-bit accumulators
+(units of 2⁻³² turn, wrapping). With ``L = d * 2^32 / POINTS`` (3·2²⁸ for
+every size) the phase of bin ``k`` is ``theta(k) = KD*k^2 - L*k``. Eight
+recursion lanes run side by side, 128 clocks at 1,024 points:
+
+==========  ==============  ========================  ===================
+lane        bins            start ``theta``           start ``delta``
+==========  ==============  ========================  ===================
+up ``g``    ``4*j + g``     ``KD*g^2 - L*g``          ``KD*(8g+16) - 4L``
+down ``g``  ``-(4*j+g+1)``  ``KD*(g+1)^2 + L*(g+1)``  ``KD*(8g+24) + 4L``
+==========  ==============  ========================  ===================
+
+for ``g = 0 .. 3`` and ``j = 0 .. POINTS/8 - 1``. Every step adds
+``delta`` to ``theta`` and ``32*KD`` to ``delta``. The linear term sits only
+in the start values. ``M`` runs beside each lane, starting at ``|KD|`` times
+the first ``|k|`` and stepping by ``4*|KD|``.
+
+A CORDIC rotation turns the top 16 bits of ``theta`` and the amplitude
+``a(k)`` into a 12-bit complex coefficient. The full scale is 2,047, and
+every coefficient lies within 4 LSB (complex magnitude) of
+``2047 * a(k) * exp(j*(K*D*k^2 - 2*pi*d*k/POINTS))`` computed in floating
+point.
+
+Banks and retuning
+------------------
+
+Two coefficient banks are kept in flip-flops. One is in use and the other
+is idle. Bin ``k`` is stored in word ``bitrev(k mod T)``, lane
+``(k mod POINTS) div T``, which is the order in which the FFT delivers it.
+
+* Whenever the target dispersion differs from that of the idle bank (filled
+  or being filled) and from that of the bank in use, the generator starts
+  filling the idle bank. A change during a fill restarts it.
+* A fill takes at most ``POINTS/8 + 32`` clocks.
+* A filled idle bank whose dispersion differs from the bank in use is
+  swapped in after the last FFT slot of a block, so every block is
+  multiplied with one bank only. ``o_status.swap`` is high for the one
+  clock after the swap, and ``o_status.active_disp`` shows the new value
+  from that clock on. Without input traffic there is no block boundary and
+  a filled bank waits.
+* A change of the target back to the value in use while a fill runs drops
+  that fill, and nothing swaps.
+* Retuning is hitless. Each output block of ``NEW`` samples comes entirely
+  from the old or entirely from the new coefficients.
+
+After reset no bank is valid. The first fill starts at once, and its bank is
+swapped in as soon as it is full, without waiting for a block boundary. A
+block whose first slot reaches the multiplier while no bank is valid is
+dropped whole.
+
+Number formats
+--------------
+
+* Inputs are placed in 16-bit signed components with 4 fraction bits.
+* The FFT is radix 2 in ``log2(POINTS)`` stages. Every second stage (the
+  second, fourth, and so on) divides by 2 with round-half-up, and every
+  stage saturates to 16 bits. The forward and inverse transforms are
+  therefore both scaled by ``1/sqrt(POINTS)`` and the unit has a gain of
+  2047/2048.
+* Twiddles are 16-bit with 1.0 as 2¹⁴, products rounded half up.
+* The bin product with the 12-bit coefficient is rounded half up by 2¹¹
+  and saturated to 16 bits.
+* The output is the IFFT result divided by 16, rounded half up and
+  saturated to ``-512 .. 511``.
+
+The internal headroom is 2 bits above a full-scale 10-bit input, enough
+for a Gaussian-like input of up to about 250 LSB rms per component.
+
+Accuracy
+--------
+
+The 0.3 dB implementation penalty at 9.8 dB SNR allows about -21 dB of
+added noise for the whole receiver. cdc takes a small share of it:
+
+* Each transform alone (forward or inverse, against ``scipy.fft`` with
+  ``norm="ortho"``) is within -45 dB rms of the reference in every block.
+* Against the block-wise float overlap-save of the same response, the rms
+  error of all kept samples is at most -35 dB of the reference rms.
+* Against the linear convolution of the stream, the rms error is at most
+  -30 dB of the reference rms, for all kept samples together and separately
+  for the first 16 and the last 16 positions of every block. At 64 and 256
+  points a dispersion that fills the window wraps more than that in float,
+  so there the bound is the float overlap-save's own error plus 1 dB when
+  that is larger. The tests at 64 points scale the dispersion values by
+  ``POINTS/1024`` so that the response fills the window as it does at
+  1,024 points.
+* At zero dispersion (and in bypass) every output component is within one
+  LSB of ``x[m - d]``.
+
+These bounds hold for inputs of up to about 100 LSB rms per component with a
+white spectrum, which is the test signal.
+
+Latency
+-------
+
+Output ``y[m]`` leaves in lane ``m mod S`` of the beat that comes ``LAT``
+clocks after the input beat carrying ``x[m]``, with
+
+.. math::
+
+   \mathrm{LAT} = C + 3T + 6 + 6\log_2(\mathrm{POINTS})
+
+(82 clocks at 80 lanes, 134 at 16 lanes, both at 1,024 points). This is
+block assembly (``C``), the feed (``T``), two transforms (``T + 1 + 3
+log2(POINTS)`` each), the bin product (3) and the output buffer (``T +
+1``). The filter's own delay ``d`` comes on top, as stated under Filter.
+
+Bubbles and reset
+-----------------
+
+The input is expected valid on every clock after reset. A clock with
+``i_valid`` low holds block assembly, so the block that contains it and all
+later ones come one clock later and the output shows one clock with
+``o_valid`` low between two blocks. No sample is lost or repeated.
+
+Reset (``i_rst_n`` low for at least one clock) clears ``o_valid``,
+``o_status.swap`` and ``o_status.active_disp`` (0), marks both banks
+invalid and empties the pipeline. Input beats during reset are dropped.
+Sample numbering restarts at the first valid beat after reset. Block 0
+after reset has no full window and is never output, so the first output
+sample is ``y[NEW]`` or a later block start, depending on when the first
+fill ends. From then on ``o_valid`` is high on every clock while the input
+is.
+
+Bypass
+------
+
+``i_cfg.bypass`` makes the target dispersion zero. The bank then holds
+the pure delay ``d`` without a mask, so the output is the input delayed by
+``LAT`` clocks plus ``d`` samples, within one LSB per component from the
+rounding of the transforms. Bypass and its release are retunes, so they
+are hitless and pulse ``swap``. We chose this over a bit-exact delay line,
+which would need ``LAT * 2 * S * 20`` bits of storage.
+
+Frequency steps
+---------------
+
+A local-oscillator step moves the whole spectrum against the fixed
+response, and the quadratic phase then acts as a linear phase, that is a
+delay. When the carrier in the baseband moves by ``Δf`` at dispersion ``D``
+(s/m), the compensated output moves by
+
+.. math::
+
+   \Delta n = -\frac{f_s \lambda^2 D\,\Delta f}{c}\ \text{samples}
+
+which is -2.95 samples (earlier) for +300 MHz at 20,000 ps/nm. The
+sequencer and frame lock must tolerate this step in timing. cdc does
+nothing about it.
+
+Verification
+------------
+
+The unit tests are run by ``make test``. ``cdc_ref.py`` writes the
+stimulus, computes the references with ``scipy.fft`` and a linear
+convolution of the whole stream, and compares what the testbench recorded.
+The input is white Gaussian noise of 100 LSB rms per component.
+
+=======================  ==================================================
+test                     what it checks
+=======================  ==================================================
+``cdc_transform_16``     forward and inverse transform alone, 12 blocks
+                         with and without idle clocks between them
+``cdc_coef_16``          every coefficient of nine fills against the float
+                         formula, bank order, one write per entry, swap and
+                         ``active_disp``, a restarted and a dropped fill
+``cdc_unit_16``          the whole unit at 0, ±5,000 and ±20,000 ps/nm, the
+                         scan value, bypass, retunes during traffic (every
+                         block old or new, each retune within the fill
+                         time), and three resets under traffic
+``cdc_unit_80``          the whole unit at 80 lanes, 0, 20,000 and
+                         -5,000 ps/nm
+``*_p64`` (five tests)   the reduced build (64 points at 4, 2 and 1 lanes)
+                         with the same checks and the dispersion scaled by
+                         ``POINTS/1024``
+=======================  ==================================================
+
+Results of ``make test`` at 1,024 points (worst dispersion value of each
+row, errors relative to the reference rms):
+
+=================================  ==========  ==========  =====
+quantity                           16 lanes    80 lanes    bound
+=================================  ==========  ==========  =====
+transform alone, worst block       -63.0 dB    not run     -45
+against float overlap-save         -47.6 dB    -47.6 dB    -35
+against linear, all kept           -38.6 dB    -38.6 dB    -30
+against linear, first 16           -36.3 dB    -36.5 dB    -30
+against linear, last 16            -42.7 dB    -42.7 dB    -30
+zero dispersion, largest error     1 LSB       1 LSB       1
+coefficient error                  2.22 LSB    not run     4
+=================================  ==========  ==========  =====
+
+The float overlap-save itself is -39.2 dB from the linear convolution at
+20,000 ps/nm, so most of the error against the linear convolution comes
+from the truncated response and not from the arithmetic.

@@ -1,0 +1,14 @@
+rtl/pdsp_pkg.sv
+rtl/pdsp_cdc_pkg.sv
+rtl/pdsp_cdc_sdf.sv
+rtl/pdsp_cdc_spatial.sv
+rtl/pdsp_cdc_fft.sv
+rtl/pdsp_cdc_ifft.sv
+rtl/pdsp_cdc_sincos.sv
+rtl/pdsp_cdc_coef.sv
+rtl/pdsp_cdc_bank_lane.sv
+rtl/pdsp_cdc_bank.sv
+rtl/pdsp_cdc_block.sv
+rtl/pdsp_cdc_outbuf.sv
+rtl/pdsp_cdc.sv
+dv/unit/cdc/tb_cdc.sv

@@ -1,0 +1,434 @@
+#!/usr/bin/env python3
+import argparse
+import sys
+
+import numpy as np
+import scipy.fft
+import scipy.signal
+
+FS = 61.44e9
+WAVELENGTH = 1550e-9
+LIGHT = 299792458.0
+K_Q = 1039429302
+K_FRAC = 24
+FFT_FRAC = 16  # 4 fraction bits inside the transforms
+COEF_FULL = 2047
+
+
+def sizes(lanes, points):
+    new = 5 * points // 8
+    beats = new // (2 * lanes)
+    par = 1
+    while par * beats < points:
+        par *= 2
+    return dict(overlap=3 * points // 8, new=new, beats=beats, par=par,
+                slots=points // par, s=2 * lanes)
+
+
+def bitrev(value, width):
+    return int(format(value, f"0{width}b")[::-1], 2) if width else 0
+
+
+def bin_order(points, par):
+    """Bin held by slot s, lane l of a transform beat."""
+    slots = points // par
+    width = slots.bit_length() - 1
+    order = np.zeros((slots, par), dtype=int)
+    for s in range(slots):
+        for lane in range(par):
+            order[s, lane] = bitrev(s, width) + slots * lane
+    return order
+
+
+def latency(lanes, points):
+    z = sizes(lanes, points)
+    return z["beats"] + 3 * z["slots"] + 6 + 6 * (points.bit_length() - 1)
+
+
+# RESPONSE
+def kd_int(disp, points):
+    k_n = K_Q * (1024 // points) ** 2
+    value = (disp * k_n + (1 << (K_FRAC - 1))) >> K_FRAC
+    return ((value + (1 << 31)) % (1 << 32)) - (1 << 31)
+
+
+def taper(disp, points):
+    """Amplitude a(k) for signed bins in FFT order, from the integer rule."""
+    kd = abs(kd_int(disp, points))
+    k = np.arange(points)
+    ks = np.where(k < points // 2, k, k - points)
+    m = kd * np.abs(ks).astype(object)
+    z = np.zeros(points, dtype=int)
+    for i in range(16):
+        z += np.array([int(v > 3 * 2**21 * (48 + i)) for v in m])
+    return np.where(z >= 16, 0.0, 0.5 * (1 + np.cos(np.pi * z / 16)))
+
+
+def response(disp, points):
+    """Float H[k] in FFT order."""
+    kf = np.pi * WAVELENGTH**2 * (FS / points) ** 2 / LIGHT * 1e-3
+    d = 3 * points // 16
+    k = np.arange(points)
+    ks = np.where(k < points // 2, k, k - points)
+    phase = kf * disp * ks.astype(float) ** 2 - 2 * np.pi * d * ks / points
+    return taper(disp, points) * np.exp(1j * phase)
+
+
+def overlap_save(x, disp, points):
+    """Block-wise float overlap-save, output index equals input index."""
+    z = sizes(1, points)
+    h = response(disp, points)
+    y = np.zeros(len(x), dtype=complex)
+    xp = np.concatenate([np.zeros(z["overlap"], dtype=complex), x])
+    for b in range(len(x) // z["new"]):
+        block = xp[z["new"] * b: z["new"] * b + points]
+        if len(block) < points:
+            break
+        out = scipy.fft.ifft(scipy.fft.fft(block) * h)
+        y[z["new"] * b: z["new"] * b + z["new"]] = out[z["overlap"]:]
+    return y
+
+
+def linear(x, disp, points):
+    h = scipy.fft.ifft(response(disp, points))
+    return scipy.signal.oaconvolve(x, h)[:len(x)]
+
+
+# FILES
+def read_beats(path):
+    """Lines: clock valid-tag then integer pairs; returns list of (clock, values)."""
+    beats = []
+    with open(path) as f:
+        for line in f:
+            parts = line.split()
+            if not parts:
+                continue
+            clock = int(parts[0])
+            vals = np.array([int(v) for v in parts[1:]], dtype=float)
+            beats.append((clock, vals[0::2] + 1j * vals[1::2]))
+    return beats
+
+
+def write_ints(path, rows):
+    with open(path, "w") as f:
+        for row in rows:
+            f.write(" ".join(str(int(v)) for v in row) + "\n")
+
+
+def db(err, ref):
+    return 10 * np.log10(np.sum(np.abs(err) ** 2) / np.sum(np.abs(ref) ** 2))
+
+
+# TRANSFORM TESTS
+def gen_transform(args):
+    rng = np.random.default_rng(args.seed)
+    z = sizes(args.lanes, args.points)
+    n = args.blocks * args.points
+    data = np.clip(np.round(rng.normal(0, args.rms, (n, 2))), -32768, 32767)
+    rows = []
+    for b in range(args.blocks):
+        blk = data[b * args.points:(b + 1) * args.points]
+        for s in range(z["slots"]):
+            lanes = blk[s * z["par"]:(s + 1) * z["par"]]
+            rows.append(lanes.reshape(-1))
+    write_ints(args.out, rows)
+    return 0
+
+
+def check_transform(args):
+    z = sizes(args.lanes, args.points)
+    stim = np.loadtxt(args.stim, dtype=float, ndmin=2)
+    stim = stim[:, 0::2] + 1j * stim[:, 1::2]
+    got = read_beats(args.got)
+    slots, par, points = z["slots"], z["par"], args.points
+    order = bin_order(points, par)
+    blocks = len(stim) // slots
+    if len(got) != blocks * slots:
+        print(f"FAIL: {len(got)} output beats, expected {blocks * slots}")
+        return 1
+    worst = -999.0
+    for b in range(blocks):
+        beat_in = stim[b * slots:(b + 1) * slots]
+        beat_out = np.array([v for _, v in got[b * slots:(b + 1) * slots]])
+        if args.inverse:
+            spectrum = np.zeros(points, dtype=complex)
+            spectrum[order.reshape(-1)] = beat_in.reshape(-1)
+            expect = scipy.fft.ifft(spectrum, norm="ortho").reshape(slots, par)
+        else:
+            spectrum = scipy.fft.fft(beat_in.reshape(-1), norm="ortho")
+            expect = spectrum[order]
+        err = db(beat_out - expect, expect)
+        worst = max(worst, err)
+    print(f"transform error, worst block: {worst:.1f} dB (bound {args.bound} dB)")
+    return 0 if worst <= args.bound else 1
+
+
+# FILTER TESTS
+# Segments start at a clock and set (disp, bypass, use_scan, scan_disp).
+SCENARIOS = {
+    "filter": [(0, 0, 0, 0, 0), (1, 5000, 0, 0, 0), (2, -5000, 0, 0, 0), (3, 20000, 0, 0, 0),
+               (4, 20000, 0, 1, -20000), (5, 20000, 1, 0, 0)],
+    "short": [(0, 0, 0, 0, 0), (1, 20000, 0, 0, 0), (2, -5000, 0, 0, 0)],
+    "retune": [(0, 5000, 0, 0, 0), (1.0, 20000, 0, 0, 0), (1.08, -20000, 0, 0, 0),
+               (2.0, -5000, 0, 0, 0), (2.1, -20000, 0, 0, 0), (3.0, 0, 0, 0, 0),
+               (3.02, 0, 0, 1, 0), (3.5, 0, 0, 1, -20000), (4.5, 20000, 0, 1, -20000)],
+    "reset": [(0, 20000, 0, 0, 0), (1.3, -5000, 0, 0, 0), (2.6, 5000, 0, 0, 0)],
+}
+SCENARIOS["all"] = (SCENARIOS["filter"]
+                    + [(6 + seg[0], *seg[1:]) for seg in SCENARIOS["retune"]]
+                    + [(11 + seg[0], *seg[1:]) for seg in SCENARIOS["reset"]])
+# Resets as (segment position, clocks low)
+RESETS = {"reset": [(0.55, 1), (1.42, 5), (2.9, 3)]}
+RESETS["all"] = [(11 + pos, length) for pos, length in RESETS["reset"]]
+
+
+def segment_clocks(lanes, points):
+    z = sizes(lanes, points)
+    fill = points // 8 + 32
+    return fill + latency(lanes, points) + 24 * z["beats"]
+
+
+def effective(seg):
+    _, disp, bypass, use_scan, scan = seg
+    return 0 if bypass else (scan if use_scan else disp)
+
+
+def scale_disp(value, points):
+    # Smaller transforms hold proportionally less dispersion in the same overlap.
+    return int(round(value * points / 1024))
+
+
+def gen_filter(args):
+    z = sizes(args.lanes, args.points)
+    rng = np.random.default_rng(args.seed)
+    seg_len = segment_clocks(args.lanes, args.points)
+    segs = SCENARIOS[args.scenario]
+    clocks = int(seg_len * (segs[-1][0] + 1))
+    data = np.clip(np.round(rng.normal(0, args.rms, (clocks, 2, z["s"], 2))), -512, 511)
+    write_ints(args.out, data.reshape(clocks, -1))
+    with open(args.sched, "w") as f:
+        f.write(f"beats {clocks}\n")
+        for seg in segs:
+            start = int(round(seg[0] * seg_len))
+            disp, scan = scale_disp(seg[1], args.points), scale_disp(seg[4], args.points)
+            f.write(f"{start} {disp} {seg[2]} {seg[3]} {scan}\n")
+        for pos, length in RESETS.get(args.scenario, []):
+            f.write(f"{int(round(pos * seg_len))} reset {length}\n")
+    return 0
+
+
+def read_schedule(path):
+    segs, resets = [], []
+    with open(path) as f:
+        for line in f:
+            p = line.split()
+            if p[0] == "beats":
+                continue
+            if p[1] == "reset":
+                resets.append((int(p[0]), int(p[2])))
+            else:
+                segs.append((int(p[0]), int(p[1]), int(p[2]), int(p[3]), int(p[4])))
+    return segs, resets
+
+
+def target_at(segs, clock):
+    value = effective(segs[0])
+    for seg in segs:
+        if seg[0] <= clock:
+            value = effective(seg)
+    return value
+
+
+def check_filter(args):
+    z = sizes(args.lanes, args.points)
+    s, new, beats = z["s"], z["new"], z["beats"]
+    lat = latency(args.lanes, args.points)
+    fill = args.points // 8 + 32
+    fft_delay = z["beats"] + z["slots"] + 1 + 3 * (args.points.bit_length() - 1)
+    stim = np.loadtxt(args.stim, dtype=float, ndmin=2)
+    stim = stim[:, 0::2] + 1j * stim[:, 1::2]
+    stim = stim.reshape(len(stim), 2, s)
+    segs, resets = read_schedule(args.sched)
+    epochs = {}
+    swaps = []
+    with open(args.got) as f:
+        for line in f:
+            p = line.split()
+            if p[0] == "E":
+                epochs[int(p[1])] = dict(start=int(p[2]), out={})
+            elif p[0] == "S":
+                swaps.append((int(p[1]), int(p[2]), int(p[3])))
+            elif p[0] == "O":
+                v = np.array([int(t) for t in p[3:]], dtype=float)
+                epochs[int(p[1])]["out"][int(p[2])] = (v[0::2] + 1j * v[1::2]).reshape(2, s)
+    failures = []
+    stats = {}
+    checked_blocks = 0
+    for e, ep in sorted(epochs.items()):
+        start = ep["start"]
+        end = min([r[0] for r in resets if r[0] > start] + [len(stim)])
+        x = np.concatenate([stim[start:end, pol, :].reshape(-1, 1) for pol in range(2)], axis=1)
+        rels = sorted(ep["out"])
+        if not rels:
+            failures.append(f"epoch {e}: no output")
+            continue
+        if rels != list(range(rels[0], rels[0] + len(rels))):
+            failures.append(f"epoch {e}: o_valid not continuous once started")
+        first_m = s * (rels[0] - lat)
+        if first_m % new != 0 or first_m < new:
+            failures.append(f"epoch {e}: first output sample y[{first_m}] is not a block start")
+            continue
+        y = np.zeros((s * len(rels), 2), dtype=complex)
+        for i, r in enumerate(rels):
+            y[i * s:(i + 1) * s, :] = ep["out"][r].T
+        m0 = first_m
+        nblocks = len(y) // new
+        if m0 + nblocks * new > len(x):
+            nblocks = (len(x) - m0) // new
+        refs = {}
+        cands = sorted({effective(seg) for seg in segs})
+        for d in cands:
+            refs[d] = (np.stack([linear(x[:, pol], d, args.points) for pol in range(2)], 1),
+                       np.stack([overlap_save(x[:, pol], d, args.points) for pol in range(2)], 1))
+        for b in range(nblocks):
+            m = m0 + b * new
+            got = y[b * new:(b + 1) * new]
+            errs = {d: db(got - refs[d][0][m:m + new], refs[d][0][m:m + new]) for d in cands}
+            best = min(errs, key=errs.get)
+            blk = m // new
+            t_mul = blk * beats + fft_delay
+            settled = all(target_at(segs, start + t) == target_at(segs, start + t_mul)
+                          for t in range(t_mul - fill - 2 * beats, t_mul + 1))
+            in_force = {target_at(segs, t) for t in range(0, start + t_mul + beats + 1)}
+            if best not in in_force:
+                failures.append(f"epoch {e} block {blk}: uses D={best} before it was set")
+            if settled and best != target_at(segs, start + t_mul):
+                failures.append(f"epoch {e} block {blk}: uses D={best}, expected "
+                                f"{target_at(segs, start + t_mul)} (retune too slow)")
+            st = stats.setdefault(best, dict(lin=[], ref=[], os=[], osref=[], first=[], firstref=[],
+                                             last=[], lastref=[], maxerr=0.0))
+            lin = refs[best][0][m:m + new]
+            osr = refs[best][1][m:m + new]
+            st["lin"].append(got - lin)
+            st["ref"].append(lin)
+            st["os"].append(got - osr)
+            st["osref"].append(osr)
+            st["first"].append(got[:16] - lin[:16])
+            st["firstref"].append(lin[:16])
+            st["last"].append(got[-16:] - lin[-16:])
+            st["lastref"].append(lin[-16:])
+            if best == 0:
+                d = got - lin
+                st["maxerr"] = max(st["maxerr"], np.abs(d.real).max(), np.abs(d.imag).max())
+            if errs[best] > -10:
+                failures.append(f"epoch {e} block {blk}: error {errs[best]:.1f} dB against "
+                                f"every candidate (mixed coefficients or wrong output)")
+            checked_blocks += 1
+    for d, st in sorted(stats.items()):
+        cat = lambda key: np.concatenate(st[key])
+        e_os = db(cat("os"), cat("osref"))
+        e_lin = db(cat("lin"), cat("ref"))
+        e_first = db(cat("first"), cat("firstref"))
+        e_last = db(cat("last"), cat("lastref"))
+        own = {"all": db(cat("osref") - cat("ref"), cat("ref"))}
+        first_os = np.concatenate([o[:16] for o in st["osref"]])
+        last_os = np.concatenate([o[-16:] for o in st["osref"]])
+        own["first 16"] = db(first_os - cat("firstref"), cat("firstref"))
+        own["last 16"] = db(last_os - cat("lastref"), cat("lastref"))
+        bounds = {}
+        for name, val in own.items():
+            small = args.points < 1024
+            bounds[name] = max(args.bound_linear, val + 1.0) if small else args.bound_linear
+        print(f"D={d:6d}: blocks {len(st['lin'])}, against float overlap-save {e_os:.1f} dB, "
+              f"against linear {e_lin:.1f} dB (first 16 {e_first:.1f}, last 16 {e_last:.1f}), "
+              f"float overlap-save itself {own['all']:.1f} dB")
+        if e_os > args.bound_os:
+            failures.append(f"D={d}: {e_os:.1f} dB against float overlap-save, bound {args.bound_os}")
+        for name, val in (("all", e_lin), ("first 16", e_first), ("last 16", e_last)):
+            if val > bounds[name]:
+                failures.append(f"D={d}: {name} {val:.1f} dB against linear, bound {bounds[name]:.1f}")
+        if d == 0:
+            print(f"D=0: largest component error {st['maxerr']:.0f} LSB")
+            if st["maxerr"] > 1 + 1e-6:
+                failures.append(f"D=0: component error {st['maxerr']:.0f} LSB, bound 1")
+    expected = {effective(seg) for seg in segs}
+    missing = expected - set(stats)
+    if missing:
+        failures.append(f"no output block checked at D in {sorted(missing)}")
+    swap_values = [v for _, _, v in swaps]
+    for d in stats:
+        if d not in swap_values:
+            failures.append(f"D={d} used but never shown by active_disp at a swap")
+    print(f"{checked_blocks} blocks checked, {len(swaps)} swaps, {len(epochs)} epochs")
+    for f_ in failures[:20]:
+        print("FAIL:", f_)
+    return 1 if failures or checked_blocks == 0 else 0
+
+
+# COEFFICIENT TEST
+def check_coef(args):
+    z = sizes(args.lanes, args.points)
+    order = bin_order(args.points, z["par"])
+    fills = []
+    with open(args.got) as f:
+        for line in f:
+            p = line.split()
+            if p[0] == "D":
+                fills.append((int(p[1]), np.zeros(args.points, dtype=complex)))
+            else:
+                s_, lane, re, im = (int(t) for t in p)
+                fills[-1][1][order[s_, lane]] = re + 1j * im
+    worst = 0.0
+    for disp, got in fills:
+        expect = COEF_FULL * response(disp, args.points)
+        err = np.abs(got - expect)
+        k = int(np.argmax(err))
+        print(f"D={disp:6d}: largest coefficient error {err.max():.2f} LSB at bin {k}, "
+              f"{int(np.sum(np.abs(got) == 0))} bins zero")
+        worst = max(worst, err.max())
+    print(f"{len(fills)} fills, largest error {worst:.2f} LSB (bound {args.bound})")
+    return 0 if fills and worst <= args.bound else 1
+
+
+def main():
+    ap = argparse.ArgumentParser()
+    sub = ap.add_subparsers(dest="cmd", required=True)
+    for name in ("gen-transform", "check-transform"):
+        p = sub.add_parser(name)
+        p.add_argument("--lanes", type=int, required=True)
+        p.add_argument("--points", type=int, required=True)
+        p.add_argument("--inverse", type=int, default=0)
+        p.add_argument("--blocks", type=int, default=8)
+        p.add_argument("--seed", type=int, default=1)
+        p.add_argument("--rms", type=float, default=1600.0)
+        p.add_argument("--bound", type=float, default=-45.0)
+        p.add_argument("--out")
+        p.add_argument("--stim")
+        p.add_argument("--got")
+    for name in ("gen-filter", "check-filter"):
+        p = sub.add_parser(name)
+        p.add_argument("--lanes", type=int, required=True)
+        p.add_argument("--points", type=int, required=True)
+        p.add_argument("--scenario", default="filter")
+        p.add_argument("--seed", type=int, default=1)
+        p.add_argument("--rms", type=float, default=100.0)
+        p.add_argument("--bound-linear", type=float, default=-30.0)
+        p.add_argument("--bound-os", type=float, default=-35.0)
+        p.add_argument("--out")
+        p.add_argument("--sched")
+        p.add_argument("--stim")
+        p.add_argument("--got")
+    p = sub.add_parser("check-coef")
+    p.add_argument("--lanes", type=int, required=True)
+    p.add_argument("--points", type=int, required=True)
+    p.add_argument("--bound", type=float, default=4.0)
+    p.add_argument("--got")
+    args = ap.parse_args()
+    handlers = {"gen-transform": gen_transform, "check-transform": check_transform,
+                "gen-filter": gen_filter, "check-filter": check_filter,
+                "check-coef": check_coef}
+    return handlers[args.cmd](args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())

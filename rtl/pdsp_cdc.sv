@@ -1,0 +1,241 @@
+// Overlap-save chromatic dispersion compensation for both polarizations.
+module pdsp_cdc
+  import pdsp_pkg::*;
+  import pdsp_cdc_pkg::*;
+#(
+    parameter int LANES  = 80,
+    parameter int POINTS = 1024
+) (
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    input  cdc_cfg_t                  i_cfg,
+    input  logic                      i_use_scan,
+    input  disp_t                     i_scan_disp,
+    input  logic                      i_valid,
+    input  sample_t     [2*LANES-1:0] i_x,
+    input  sample_t     [2*LANES-1:0] i_y,
+    output logic                      o_valid,
+    output sample_t     [2*LANES-1:0] o_x,
+    output sample_t     [2*LANES-1:0] o_y,
+    output cdc_status_t               o_status
+);
+
+  localparam int S = 2 * LANES;
+  localparam int NEW = 5 * POINTS / 8;
+  localparam int BEATS = NEW / S;
+  localparam int BEAT_W = $clog2(BEATS + 1);
+  localparam int PAR = fft_par(LANES, POINTS);
+  localparam int SLOTS = POINTS / PAR;
+  localparam int SLOT_BITS = $clog2(SLOTS);
+  localparam int LANE_W = $clog2(PAR);
+  localparam int WRITERS = 2 * COEF_LANES;
+
+  // BLOCK ASSEMBLY
+  logic [BEAT_W-1:0] beat_r;
+  logic primed_r;
+  logic feeding_r;
+  logic feed_good_r;
+  logic [SLOT_BITS-1:0] feed_slot_r;
+  logic load;
+
+  assign load = i_valid && beat_r == BEAT_W'(BEATS - 1);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      beat_r <= '0;
+      primed_r <= 1'b0;
+      feeding_r <= 1'b0;
+      feed_good_r <= 1'b0;
+      feed_slot_r <= '0;
+    end else begin
+      if (i_valid) beat_r <= load ? '0 : beat_r + 1'b1;
+      if (load) begin
+        primed_r <= 1'b1;
+        feeding_r <= 1'b1;
+        feed_good_r <= primed_r;
+        feed_slot_r <= '0;
+      end else if (feeding_r) begin
+        feed_slot_r <= feed_slot_r + 1'b1;
+        if (feed_slot_r == SLOT_BITS'(SLOTS - 1)) feeding_r <= 1'b0;
+      end
+    end
+  end
+
+  // COEFFICIENTS
+  disp_t target;
+  logic boundary;
+  logic [WRITERS-1:0] wr_valid;
+  logic wr_bank;
+  logic [WRITERS-1:0][SLOT_BITS-1:0] wr_word;
+  logic [WRITERS-1:0][LANE_W-1:0] wr_lane;
+  coef_t [WRITERS-1:0] wr_data;
+  logic bank;
+  logic bank_valid;
+  coef_t [PAR-1:0] coef;
+
+  assign target = i_cfg.bypass ? '0 : i_use_scan ? i_scan_disp : i_cfg.disp;
+
+  pdsp_cdc_coef #(
+      .PAR   (PAR),
+      .POINTS(POINTS)
+  ) u_coef (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_target     (target),
+      .i_boundary   (boundary),
+      .o_wr_valid   (wr_valid),
+      .o_wr_bank    (wr_bank),
+      .o_wr_word    (wr_word),
+      .o_wr_lane    (wr_lane),
+      .o_wr_data    (wr_data),
+      .o_bank       (bank),
+      .o_bank_valid (bank_valid),
+      .o_swap       (o_status.swap),
+      .o_active_disp(o_status.active_disp)
+  );
+
+  // TRANSFORMS PER POLARIZATION
+  sample_t [1:0][S-1:0] pol_in;
+  sample_t [1:0][S-1:0] pol_out;
+  logic [1:0] fft_valid;
+  logic [1:0][SLOT_BITS-1:0] fft_slot;
+  cpx_t [1:0][PAR-1:0] fft_data;
+  logic [1:0] out_valid;
+  logic bin_valid_r;
+  logic block_good_r;
+  logic [SLOT_BITS-1:0] bin_slot_r;
+  logic [1:0] mul_valid_r;
+  logic [1:0][SLOT_BITS-1:0] mul_slot_r;
+
+  assign pol_in[0] = i_x;
+  assign pol_in[1] = i_y;
+
+  for (genvar pol = 0; pol < 2; pol++) begin : g_pol
+    cpx_t [PAR-1:0] feed_data;
+    cpx_t [PAR-1:0] bin_data_r;
+    cpx_t [PAR-1:0] product;
+    logic ifft_valid;
+    logic [SLOT_BITS-1:0] ifft_slot;
+    cpx_t [PAR-1:0] ifft_data;
+
+    pdsp_cdc_block #(
+        .LANES (LANES),
+        .POINTS(POINTS),
+        .PAR   (PAR)
+    ) u_block (
+        .i_clk  (i_clk),
+        .i_shift(i_valid),
+        .i_load (load),
+        .i_feed (feeding_r),
+        .i_x    (pol_in[pol]),
+        .o_data (feed_data)
+    );
+
+    pdsp_cdc_fft #(
+        .PAR   (PAR),
+        .POINTS(POINTS)
+    ) u_fft (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_valid(feeding_r && feed_good_r),
+        .i_slot (feed_slot_r),
+        .i_data (feed_data),
+        .o_valid(fft_valid[pol]),
+        .o_slot (fft_slot[pol]),
+        .o_data (fft_data[pol])
+    );
+
+    // BIN PRODUCT
+    product_t bin_product_r[PAR];
+    cpx_t product_r[PAR];
+
+    always_ff @(posedge i_clk) begin
+      bin_data_r <= fft_data[pol];
+      for (int p = 0; p < PAR; p++) begin
+        bin_product_r[p] <= multiply(bin_data_r[p], FFT_W'(coef[p].re), FFT_W'(coef[p].im));
+        product_r[p] <= accumulate(bin_product_r[p], COEF_SHIFT);
+      end
+    end
+
+    for (genvar p = 0; p < PAR; p++) begin : g_bin
+      assign product[p] = product_r[p];
+    end
+
+    pdsp_cdc_ifft #(
+        .PAR   (PAR),
+        .POINTS(POINTS)
+    ) u_ifft (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_valid(mul_valid_r[1]),
+        .i_slot (mul_slot_r[1]),
+        .i_data (product),
+        .o_valid(ifft_valid),
+        .o_slot (ifft_slot),
+        .o_data (ifft_data)
+    );
+
+    pdsp_cdc_outbuf #(
+        .LANES (LANES),
+        .POINTS(POINTS),
+        .PAR   (PAR)
+    ) u_outbuf (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_valid(ifft_valid),
+        .i_slot (ifft_slot),
+        .i_data (ifft_data),
+        .o_valid(out_valid[pol]),
+        .o_data (pol_out[pol])
+    );
+  end
+
+  // BANK READ
+  // A block takes the bank valid at its first slot, so it is dropped or kept whole.
+  assign boundary = fft_valid[0] && fft_slot[0] == SLOT_BITS'(SLOTS - 1);
+
+  pdsp_cdc_bank #(
+      .PAR    (PAR),
+      .SLOTS  (SLOTS),
+      .WRITERS(WRITERS)
+  ) u_bank (
+      .i_clk     (i_clk),
+      .i_wr_valid(wr_valid),
+      .i_wr_bank (wr_bank),
+      .i_wr_word (wr_word),
+      .i_wr_lane (wr_lane),
+      .i_wr_data (wr_data),
+      .i_rd_bank (bank),
+      .i_rd_word (fft_slot[0]),
+      .o_rd_data (coef)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bin_valid_r  <= 1'b0;
+      block_good_r <= 1'b0;
+      mul_valid_r  <= '0;
+    end else begin
+      if (fft_valid[0] && fft_slot[0] == '0) block_good_r <= bank_valid;
+      bin_valid_r <= fft_valid[0] && (fft_slot[0] == '0 ? bank_valid : block_good_r);
+      mul_valid_r <= {mul_valid_r[0], bin_valid_r};
+    end
+    bin_slot_r <= fft_slot[0];
+    mul_slot_r <= {mul_slot_r[0], bin_slot_r};
+  end
+
+  // OUTPUT
+  assign o_valid = out_valid[0];
+  assign o_x = pol_out[0];
+  assign o_y = pol_out[1];
+
+  // ASSERTIONS
+  initial assert (NEW % S == 0 && PAR * BEATS >= POINTS);
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) out_valid[0] == out_valid[1]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fft_valid[0] == fft_valid[1]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !fft_valid[0] || fft_slot[0] == fft_slot[1]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !load || !feeding_r ||
+      feed_slot_r == SLOT_BITS'(SLOTS - 1));
+
+endmodule

@@ -1,0 +1,221 @@
+// Coefficient generator and bank swap control.
+module pdsp_cdc_coef
+  import pdsp_pkg::*;
+  import pdsp_cdc_pkg::*;
+#(
+    parameter int PAR    = 64,
+    parameter int POINTS = 1024
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input disp_t i_target,
+    input logic i_boundary,  // last slot of a block at the bin product
+    output logic [2*COEF_LANES-1:0] o_wr_valid,
+    output logic o_wr_bank,
+    output logic [2*COEF_LANES-1:0][$clog2(POINTS/PAR)-1:0] o_wr_word,
+    output logic [2*COEF_LANES-1:0][$clog2(PAR)-1:0] o_wr_lane,
+    output coef_t [2*COEF_LANES-1:0] o_wr_data,
+    output logic o_bank,
+    output logic o_bank_valid,
+    output logic o_swap,
+    output disp_t o_active_disp
+);
+
+  localparam int SLOTS = POINTS / PAR;
+  localparam int SLOT_BITS = $clog2(SLOTS);
+  localparam int LANE_W = $clog2(PAR);
+  localparam int POINT_W = $clog2(POINTS);
+  localparam int WRITERS = 2 * COEF_LANES;
+  localparam int STEPS = POINTS / (2 * COEF_LANES);
+  localparam int STEP_W = $clog2(STEPS + 32);
+  localparam int ISSUE_FIRST = 4;
+  localparam int ISSUE_LAST = ISSUE_FIRST + STEPS - 1;
+  localparam int WRITE_DEPTH = 1 + SINCOS_DEPTH;
+  localparam int FILL_LAST = ISSUE_LAST + WRITE_DEPTH;
+
+  // Dispersion constant for this size, split so that each product fits one stage
+  localparam longint RATIO = 64'(1024 / POINTS);
+  localparam longint K_N = K_Q * RATIO * RATIO;
+  localparam int K_SPLIT = 20;
+  localparam logic signed [K_SPLIT:0] K_LO = {1'b0, K_N[K_SPLIT-1:0]};
+  localparam logic signed [K_SPLIT:0] K_HI = {1'b0, K_N[2*K_SPLIT-1:K_SPLIT]};
+  localparam int PROD_W = DISP_W + K_SPLIT + 1;
+  localparam int KSUM_W = DISP_W + 2 * K_SPLIT + 1;
+  localparam logic [PHASE_W-1:0] LINEAR = PHASE_W'(64'd3 << 28);  // d * 2^32 / POINTS
+
+  typedef enum logic [1:0] {
+    IDLE_EMPTY,
+    IDLE_FILLING,
+    IDLE_READY
+  } idle_e;
+
+  // BANK CONTROL
+  idle_e idle_r;
+  disp_t fill_disp_r;
+  disp_t active_disp_r;
+  logic active_valid_r;
+  logic bank_r;
+  logic swap_r;
+  logic [STEP_W-1:0] step_r;
+  logic start_fill;
+  logic drop_fill;
+  logic swap_now;
+
+  always_comb begin
+    start_fill = 1'b0;
+    drop_fill  = 1'b0;
+    if (idle_r == IDLE_EMPTY) begin
+      start_fill = !active_valid_r || i_target != active_disp_r;
+    end else if (i_target != fill_disp_r) begin
+      drop_fill  = active_valid_r && i_target == active_disp_r;
+      start_fill = !drop_fill;
+    end
+  end
+
+  assign swap_now = idle_r == IDLE_READY && !start_fill && !drop_fill &&
+      (i_boundary || !active_valid_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      idle_r <= IDLE_EMPTY;
+      fill_disp_r <= '0;
+      active_disp_r <= '0;
+      active_valid_r <= 1'b0;
+      bank_r <= 1'b0;
+      swap_r <= 1'b0;
+      step_r <= '0;
+    end else begin
+      swap_r <= swap_now;
+      if (start_fill) begin
+        idle_r <= IDLE_FILLING;
+        fill_disp_r <= i_target;
+        step_r <= '0;
+      end else if (drop_fill) begin
+        idle_r <= IDLE_EMPTY;
+      end else if (swap_now) begin
+        idle_r <= IDLE_EMPTY;
+        bank_r <= !bank_r;
+        active_disp_r <= fill_disp_r;
+        active_valid_r <= 1'b1;
+      end else if (idle_r == IDLE_FILLING) begin
+        step_r <= step_r + 1'b1;
+        if (step_r == STEP_W'(FILL_LAST)) idle_r <= IDLE_READY;
+      end
+    end
+  end
+
+  // K*D
+  logic signed [PROD_W-1:0] prod_lo_r;
+  logic signed [PROD_W-1:0] prod_hi_r;
+  logic signed [KSUM_W-1:0] kd_sum_r;
+  logic signed [PHASE_W-1:0] kd_r;
+  logic [PHASE_W-1:0] kd_abs_r;
+  logic signed [KSUM_W-1:0] kd_shifted;
+
+  assign kd_shifted = kd_sum_r >>> K_FRAC;
+
+  always_ff @(posedge i_clk) begin
+    prod_lo_r <= fill_disp_r * K_LO;
+    prod_hi_r <= fill_disp_r * K_HI;
+    kd_sum_r <= (KSUM_W'(prod_hi_r) <<< K_SPLIT) + KSUM_W'(prod_lo_r) + KSUM_W'(1 << (K_FRAC - 1));
+    kd_r <= kd_shifted[PHASE_W-1:0];
+    kd_abs_r <= kd_shifted[PHASE_W-1] ? -kd_shifted[PHASE_W-1:0] : kd_shifted[PHASE_W-1:0];
+  end
+
+  // PHASE RECURSION
+  // Lanes 0 to 3 run up from bin 0, lanes 4 to 7 down from bin -1.
+  logic [WRITERS-1:0][PHASE_W-1:0] theta_r;
+  logic [WRITERS-1:0][PHASE_W-1:0] delta_r;
+  logic [WRITERS-1:0][DELAY_W-1:0] group_r;
+  logic issue;
+  logic [POINT_W-1:0] base;
+
+  assign issue = idle_r == IDLE_FILLING && !start_fill && !drop_fill &&
+      step_r >= STEP_W'(ISSUE_FIRST) && step_r <= STEP_W'(ISSUE_LAST);
+  assign base = POINT_W'(step_r - STEP_W'(ISSUE_FIRST)) << $clog2(COEF_LANES);
+
+  always_ff @(posedge i_clk) begin
+    if (step_r == STEP_W'(ISSUE_FIRST - 1)) begin
+      for (int g = 0; g < COEF_LANES; g++) begin
+        theta_r[g] <= kd_r * PHASE_W'(g * g) - LINEAR * PHASE_W'(g);
+        delta_r[g] <= kd_r * PHASE_W'(8 * g + 16) - LINEAR * PHASE_W'(4);
+        group_r[g] <= DELAY_W'(kd_abs_r) * DELAY_W'(g);
+        theta_r[COEF_LANES+g] <= kd_r * PHASE_W'((g + 1) * (g + 1)) + LINEAR * PHASE_W'(g + 1);
+        delta_r[COEF_LANES+g] <= kd_r * PHASE_W'(8 * g + 24) + LINEAR * PHASE_W'(4);
+        group_r[COEF_LANES+g] <= DELAY_W'(kd_abs_r) * DELAY_W'(g + 1);
+      end
+    end else if (issue) begin
+      for (int w = 0; w < WRITERS; w++) begin
+        theta_r[w] <= theta_r[w] + delta_r[w];
+        delta_r[w] <= delta_r[w] + (kd_r <<< 5);
+        group_r[w] <= group_r[w] + (DELAY_W'(kd_abs_r) << 2);
+      end
+    end
+  end
+
+  // TAPER AND ADDRESS
+  logic [WRITERS-1:0][ANGLE_IN_W-1:0] angle_r;
+  logic [WRITERS-1:0][CORDIC_W-2:0] start_r;
+  logic [WRITE_DEPTH-1:0] wr_valid_r;
+  logic [WRITE_DEPTH-1:0][WRITERS-1:0][SLOT_BITS-1:0] wr_word_r;
+  logic [WRITE_DEPTH-1:0][WRITERS-1:0][LANE_W-1:0] wr_lane_r;
+
+  logic [CORDIC_W-2:0] taper_table[TAPER_STEPS+1];
+
+  for (genvar z = 0; z <= TAPER_STEPS; z++) begin : g_taper
+    localparam logic [CORDIC_W-2:0] START = (CORDIC_W - 1)'(taper_start(z));
+    assign taper_table[z] = START;
+  end
+
+  function automatic int taper_step(input logic [DELAY_W-1:0] group);
+    int step;
+    step = 0;
+    for (int i = 0; i < TAPER_STEPS; i++) begin
+      if (group > DELAY_W'(64'd3 << 21) * DELAY_W'(48 + i)) step++;
+    end
+    return step;
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    for (int w = 0; w < WRITERS; w++) begin
+      logic [POINT_W-1:0] bin;
+      bin = (w < COEF_LANES) ? base + POINT_W'(w) : -(base + POINT_W'(w - COEF_LANES + 1));
+      angle_r[w] <= theta_r[w][PHASE_W-1-:ANGLE_IN_W];
+      start_r[w] <= taper_table[taper_step(group_r[w])];
+      wr_word_r[0][w] <= SLOT_BITS'(bitrev(int'(bin[SLOT_BITS-1:0]), SLOT_BITS));
+      wr_lane_r[0][w] <= bin[POINT_W-1:SLOT_BITS];
+    end
+    wr_word_r[WRITE_DEPTH-1:1] <= wr_word_r[WRITE_DEPTH-2:0];
+    wr_lane_r[WRITE_DEPTH-1:1] <= wr_lane_r[WRITE_DEPTH-2:0];
+    if (!i_rst_n || start_fill || drop_fill) wr_valid_r <= '0;
+    else wr_valid_r <= {wr_valid_r[WRITE_DEPTH-2:0], issue};
+  end
+
+  // SIN AND COS
+  for (genvar w = 0; w < WRITERS; w++) begin : g_sincos
+    pdsp_cdc_sincos u_sincos (
+        .i_clk  (i_clk),
+        .i_angle(angle_r[w]),
+        .i_start(start_r[w]),
+        .o_coef (o_wr_data[w])
+    );
+  end
+
+  // OUTPUTS
+  assign o_wr_valid    = {WRITERS{wr_valid_r[WRITE_DEPTH-1]}};
+  assign o_wr_bank     = !bank_r;
+  assign o_wr_word     = wr_word_r[WRITE_DEPTH-1];
+  assign o_wr_lane     = wr_lane_r[WRITE_DEPTH-1];
+  assign o_bank        = bank_r;
+  assign o_bank_valid  = active_valid_r;
+  assign o_swap        = swap_r;
+  assign o_active_disp = active_disp_r;
+
+  // ASSERTIONS
+  initial assert (SLOTS >= COEF_LANES && POINTS >= 64 && POINTS <= 1024);
+
+  // The idle bank is never written while it is in use.
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !swap_now || wr_valid_r == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_swap || o_bank_valid);
+
+endmodule

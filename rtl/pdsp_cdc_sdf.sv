@@ -1,0 +1,147 @@
+// Radix-2 single-path delay feedback stage across all transform lanes.
+module pdsp_cdc_sdf
+  import pdsp_cdc_pkg::*;
+#(
+    parameter int PAR       = 64,
+    parameter int DELAY     = 8,
+    parameter int SLOT_BITS = 4,
+    parameter bit DIT       = 1'b0,  // twiddle before the butterfly
+    parameter bit INVERSE   = 1'b0,
+    parameter bit SHIFT     = 1'b0
+) (
+    input  logic                 i_clk,
+    input  logic                 i_rst_n,
+    input  logic                 i_valid,
+    input  logic [SLOT_BITS-1:0] i_slot,
+    input  cpx_t [      PAR-1:0] i_data,
+    output logic                 o_valid,
+    output logic [SLOT_BITS-1:0] o_slot,
+    output cpx_t [      PAR-1:0] o_data
+);
+
+  localparam int INDEX_W = DELAY > 1 ? $clog2(DELAY) : 1;
+  localparam int MUL_DEPTH = 2;
+
+  // TWIDDLE TABLE
+  // Position DELAY + m of a group of 2*DELAY takes exp(-j*pi*m/DELAY), the first half takes 1.
+  twiddle_t table_w[DELAY];
+
+  for (genvar m = 0; m < DELAY; m++) begin : g_table
+    localparam twiddle_t W = twiddle(m, 2 * DELAY, INVERSE);
+    assign table_w[m] = W;
+  end
+
+  function automatic logic [INDEX_W-1:0] twiddle_index(input logic [SLOT_BITS-1:0] slot);
+    if (DELAY == 1 || (int'(slot) & DELAY) == 0) return '0;
+    return INDEX_W'(int'(slot) & (DELAY - 1));
+  endfunction
+
+  // MULTIPLY STAGE
+  // The same two-clock multiply sits before the butterfly (DIT) or after it (DIF).
+  logic mul_valid;
+  logic [SLOT_BITS-1:0] mul_slot;
+  cpx_t mul_data[PAR];
+  twiddle_t mul_w;
+  product_t product_r[PAR];
+  cpx_t mul_out_r[PAR];
+  logic [MUL_DEPTH-1:0] mul_valid_r;
+  logic [MUL_DEPTH-1:0][SLOT_BITS-1:0] mul_slot_r;
+
+  assign mul_w = table_w[twiddle_index(mul_slot)];
+
+  always_ff @(posedge i_clk) begin
+    for (int p = 0; p < PAR; p++) begin
+      product_r[p] <= multiply(mul_data[p], mul_w.re, mul_w.im);
+      mul_out_r[p] <= accumulate(product_r[p], TW_SHIFT);
+    end
+    if (!i_rst_n) mul_valid_r <= '0;
+    else mul_valid_r <= {mul_valid_r[MUL_DEPTH-2:0], mul_valid};
+    mul_slot_r <= {mul_slot_r[MUL_DEPTH-2:0], mul_slot};
+  end
+
+  // DELAY LINE AND BUTTERFLY
+  // The line runs every clock, so a block's last differences leave in the clocks after it.
+  logic bf_valid;
+  logic [SLOT_BITS-1:0] bf_slot;
+  cpx_t bf_data[PAR];
+  cpx_t line_r[DELAY][PAR];
+  logic [DELAY-1:0] line_valid_r;
+  logic [DELAY-1:0][SLOT_BITS-1:0] line_slot_r;
+  logic second;
+  logic out_valid_r;
+  logic [SLOT_BITS-1:0] out_slot_r;
+  cpx_t out_r[PAR];
+
+  assign second = bf_valid && ((int'(bf_slot) & DELAY) != 0);
+
+  always_ff @(posedge i_clk) begin
+    for (int p = 0; p < PAR; p++) begin
+      if (second) begin
+        line_r[0][p] <= butterfly(line_r[DELAY-1][p], bf_data[p], 1'b1, SHIFT);
+        out_r[p] <= butterfly(line_r[DELAY-1][p], bf_data[p], 1'b0, SHIFT);
+      end else begin
+        line_r[0][p] <= bf_data[p];
+        out_r[p] <= line_r[DELAY-1][p];
+      end
+    end
+    for (int n = PAR; n < DELAY * PAR; n++) begin
+      line_r[n>>$clog2(PAR)][n&(PAR-1)] <= line_r[(n>>$clog2(PAR))-1][n&(PAR-1)];
+    end
+  end
+
+  if (DELAY == 1) begin : g_line_one
+    always_ff @(posedge i_clk) begin
+      line_slot_r[0] <= bf_slot;
+      if (!i_rst_n) line_valid_r <= '0;
+      else line_valid_r[0] <= bf_valid;
+    end
+  end else begin : g_line
+    always_ff @(posedge i_clk) begin
+      line_slot_r <= {line_slot_r[DELAY-2:0], bf_slot};
+      if (!i_rst_n) line_valid_r <= '0;
+      else line_valid_r <= {line_valid_r[DELAY-2:0], bf_valid};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    out_slot_r <= line_slot_r[DELAY-1];
+    if (!i_rst_n) out_valid_r <= 1'b0;
+    else out_valid_r <= line_valid_r[DELAY-1];
+  end
+
+  // ORDER
+  if (DIT) begin : g_dit
+    assign mul_valid = i_valid;
+    assign mul_slot  = i_slot;
+    assign bf_valid  = mul_valid_r[MUL_DEPTH-1];
+    assign bf_slot   = mul_slot_r[MUL_DEPTH-1];
+    assign o_valid   = out_valid_r;
+    assign o_slot    = out_slot_r;
+
+    for (genvar p = 0; p < PAR; p++) begin : g_lane
+      assign mul_data[p] = i_data[p];
+      assign bf_data[p]  = mul_out_r[p];
+      assign o_data[p]   = out_r[p];
+    end
+  end else begin : g_dif
+    assign bf_valid  = i_valid;
+    assign bf_slot   = i_slot;
+    assign mul_valid = out_valid_r;
+    assign mul_slot  = out_slot_r;
+    assign o_valid   = mul_valid_r[MUL_DEPTH-1];
+    assign o_slot    = mul_slot_r[MUL_DEPTH-1];
+
+    for (genvar p = 0; p < PAR; p++) begin : g_lane
+      assign bf_data[p]  = i_data[p];
+      assign mul_data[p] = out_r[p];
+      assign o_data[p]   = mul_out_r[p];
+    end
+  end
+
+  // ASSERTIONS
+  initial assert (DELAY >= 1 && (DELAY & (DELAY - 1)) == 0);
+
+  // A block is a whole number of butterfly groups, so a second-half sample always has its partner.
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !second || line_valid_r[DELAY-1]);
+
+endmodule
