@@ -191,8 +191,8 @@ def run_one(row, build):
     return row, "build error"
 
 
-def run(units, jobs):
-    rows = [r for r in read_table() if r["unit"] in units]
+def run(units, jobs, ids):
+    rows = [r for r in read_table() if r["unit"] in units and (not ids or r["id"] in ids)]
     if not rows:
         sys.exit("no mutants selected")
     build = ROOT / "build" / "mutants"
@@ -217,12 +217,13 @@ def main():
     parser.add_argument("--units", default=" ".join(SHARES))
     parser.add_argument("--seed", type=int, default=20261220)
     parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--ids", default="")
     args = parser.parse_args()
     units = args.units.split()
     if args.command == "draw":
         draw(units, args.seed)
         return 0
-    return run(units, args.jobs)
+    return run(units, args.jobs, args.ids.split())
 
 
 if __name__ == "__main__":

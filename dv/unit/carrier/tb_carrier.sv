@@ -443,6 +443,15 @@ module tb_carrier;
         settle_beats = 2000;  // after the last restart, which slips while the estimate is zero
         expected_rotation = -1;
       end
+      "aposteriori_reset": begin
+        freq_a = 0.06;
+        freq_b = 0.06;
+        foe_cfg.aposteriori = 1'b1;
+        noise = 40.0;
+        resets = 2;
+        settle_beats = 1000000;
+        expected_rotation = -1;
+      end
       "reset": begin
         freq_a = 0.03;
         freq_b = 0.03;
