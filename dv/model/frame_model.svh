@@ -1,0 +1,512 @@
+class frame_model #(
+    int LANES = 16
+);
+  typedef unwrap_model#(LANES)::beat_t in_t;
+
+  typedef struct packed {
+    sf_index_t index;
+    frame_sym_t [LANES-1:0] x;
+    frame_sym_t [LANES-1:0] y;
+  } beat_t;
+
+  typedef struct packed {
+    logic  valid;
+    beat_t beat;
+  } item_t;
+
+  localparam int K = (LANES + 126) / LANES + 6;
+  localparam int HIT_DELAY = 4;
+  localparam int KNOWN_LEN = HDR_LEN + PILOTS_PER_SF;
+
+  typedef enum int {
+    HUNT,
+    CONFIRM,
+    LOCKED
+  } state_e;
+
+  typedef struct {
+    bit valid;
+    int unsigned t;
+    int q;
+    int r;
+    int c;
+  } hit_t;
+
+  typedef struct {hit_t port[2];} hit_pair_t;
+
+  typedef struct {
+    soft_sym_t sym;
+    bit mark;
+  } raw_t;
+
+  typedef struct {
+    soft_sym_t sym;
+    bit mark;
+    longint seq;
+    bit valid;  // taken from a raw position after reset
+  } aligned_t;
+
+  typedef struct {
+    aligned_t sym[2][LANES];
+    int unsigned index;
+  } aligned_beat_t;
+
+  typedef struct {
+    longint seq[$];
+    int unsigned offset[$];
+    int min_key;
+    int min_offset;
+    int min_rel;
+    int weak_count;
+  } interval_t;
+
+  frame_cfg_t cfg;
+
+  // KNOWN SYMBOLS
+  logic [1:0] known[2][KNOWN_LEN];
+  logic [127:0] header_lo[2];
+  logic [127:0] header_hi[2];
+
+  // INPUT AND CORRELATION
+  longint steps;  // valid beats since reset
+  raw_t raw[2][$];  // recent raw symbols per output port
+  longint raw_base;  // raw count of raw[*][0]
+  logic [127:0] window_lo[2];
+  logic [127:0] window_hi[2];
+  hit_pair_t hits[$];  // per input beat
+
+  // LOCK MACHINE
+  state_e state;
+  hit_t kept[2];
+  int unsigned expect_t[2];
+  int unsigned expect_late;
+  int assign_q;
+  bit pass[2];
+  bit header_ok;
+  int unsigned misses;
+
+  // ALIGNMENT
+  bit swapped;
+  int unsigned delay[2];  // per output port
+  int unsigned next_index;
+  int skew[2];
+  aligned_beat_t aligned[$];
+  longint aligned_count;
+
+  // SLIP STATE PER TX POLARIZATION
+  int accepted[2];
+  int e_last[2];
+  bit lone[2];
+  interval_t current[2];
+  interval_t previous[2];
+  logic [2:0] decision[2][longint];  // rotation and erase per aligned symbol
+
+  // OUTPUT STATE
+  bit erase_step;
+  bit marked_header;
+  bit deliver;
+  int unsigned out_index;  // s of lane 0 of the latest output beat
+
+  // EVENTS
+  int unsigned lock_found_events, lock_lost_events, pol_same_events;
+  int unsigned slip_events[2];
+  int unsigned erased_events[2];
+  int unsigned undecided;
+
+  beat_t out_q[$];
+  item_t next_q[$];
+
+  function new(frame_cfg_t frame_cfg);
+    logic [LFSR_W-1:0] lfsr;
+    cfg = frame_cfg;
+    for (int pol = 0; pol < 2; pol++) begin
+      lfsr = pol == 0 ? SEED_X : SEED_Y;
+      for (int i = 0; i < KNOWN_LEN; i++) begin
+        known[pol][i] = lfsr_symbol(lfsr);
+        lfsr = lfsr_advance(lfsr);
+      end
+      for (int j = 0; j < HDR_LEN; j++) begin
+        header_hi[pol][j] = known[pol][j][1];
+        header_lo[pol][j] = known[pol][j][1] ^ known[pol][j][0];
+      end
+    end
+    reset();
+  endfunction
+
+  function void clear_interval(ref interval_t interval);
+    interval.seq.delete();
+    interval.offset.delete();
+    interval.min_key = 1 << 9;
+    interval.min_offset = 0;
+    interval.min_rel = 0;
+    interval.weak_count = 0;
+  endfunction
+
+  function void reset();
+    steps = 0;
+    raw_base = 0;
+    for (int port = 0; port < 2; port++) begin
+      raw[port].delete();
+      window_lo[port] = '0;
+      window_hi[port] = '0;
+      kept[port].valid = 1'b0;
+      pass[port] = 1'b0;
+      delay[port] = 0;
+      skew[port] = 0;
+      accepted[port] = 0;
+      e_last[port] = 0;
+      lone[port] = 1'b0;
+      clear_interval(current[port]);
+      clear_interval(previous[port]);
+      decision[port].delete();
+      slip_events[port]   = 0;
+      erased_events[port] = 0;
+    end
+    hits.delete();
+    state = HUNT;
+    header_ok = 1'b0;
+    misses = 0;
+    swapped = 1'b0;
+    next_index = 0;
+    aligned.delete();
+    aligned_count = 0;
+    erase_step = 1'b0;
+    marked_header = 1'b0;
+    deliver = 1'b0;
+    out_index = 0;
+    lock_found_events = 0;
+    lock_lost_events = 0;
+    pol_same_events = 0;
+    undecided = 0;
+    out_q.delete();
+    next_q.delete();
+  endfunction
+
+  function automatic int quadrant(logic [1:0] dec);
+    return int'({dec[1], dec[1] ^ dec[0]});
+  endfunction
+
+  function automatic int known_index(int unsigned s);
+    return s < HDR_LEN ? int'(s) : HDR_LEN + int'((s - HDR_LEN) / PILOT_PERIOD);
+  endfunction
+
+  function automatic longint neg(longint v);
+    return v > -128 ? -v : 127;
+  endfunction
+
+  // HEADER CORRELATION
+  function void correlate(int port, soft_sym_t sym, longint t_count, ref hit_t best,
+                          input int lane);
+    int q_rx_hi, q_rx_lo, c;
+    logic [127:0] d_lo, d_hi, borrow;
+    int n[4];
+    q_rx_hi = quadrant(sym.dec) >> 1;
+    q_rx_lo = quadrant(sym.dec) & 1;
+    window_lo[port] = (window_lo[port] >> 1) | ({127'b0, 1'(q_rx_lo)} << 127);
+    window_hi[port] = (window_hi[port] >> 1) | ({127'b0, 1'(q_rx_hi)} << 127);
+    if (t_count < HDR_LEN - 1) return;
+    for (int q = 0; q < 2; q++) begin
+      d_lo   = window_lo[port] ^ header_lo[q];
+      borrow = ~window_lo[port] & header_lo[q];
+      d_hi   = window_hi[port] ^ header_hi[q] ^ borrow;
+      n[0]   = $countones(~d_hi & ~d_lo);
+      n[1]   = $countones(~d_hi & d_lo);
+      n[2]   = $countones(d_hi & ~d_lo);
+      n[3]   = $countones(d_hi & d_lo);
+      for (int r = 0; r < 4; r++) begin
+        c = n[r] - n[(r+2)%4];
+        if (!best.valid || c > best.c) begin
+          best.valid = 1'b1;
+          best.c = c;
+          best.t = unsigned'(int'(t_count % SF_LEN));
+          best.q = q;
+          best.r = r;
+        end
+      end
+    end
+  endfunction
+
+  // LOCK MACHINE
+  function void enter_hunt();
+    state = HUNT;
+    header_ok = 1'b0;
+    kept[0].valid = 1'b0;
+    kept[1].valid = 1'b0;
+  endfunction
+
+  function void lock_step(hit_pair_t pair, int unsigned p0);
+    hit_t hit[2];
+    bit fresh;
+    int difference;
+    bit in_x, in_y, in_late, found;
+    hit = pair.port;
+    if (state == HUNT) begin
+      fresh = 1'b0;
+      for (int port = 0; port < 2; port++) begin
+        if (kept[port].valid && modulo(longint'(p0) - kept[port].t, SF_LEN) > 8)
+          kept[port].valid = 1'b0;
+        if (hit[port].valid) begin
+          kept[port] = hit[port];
+          fresh = 1'b1;
+        end
+      end
+      if (kept[0].valid && kept[1].valid && fresh) begin
+        difference = int'(wrap_signed(longint'(kept[1].t) - longint'(kept[0].t), 16));
+        if (difference >= -8 && difference <= 8) begin
+          if (kept[0].q == kept[1].q) begin
+            kept[0].valid = 1'b0;
+            kept[1].valid = 1'b0;
+            pol_same_events++;
+          end else begin
+            state = CONFIRM;
+            expect_t[0] = kept[0].t;
+            expect_t[1] = kept[1].t;
+            assign_q = kept[0].q;
+            expect_late = difference <= 0 ? expect_t[0] : expect_t[1];
+            swapped = assign_q != 0;
+            delay[0] = difference <= 0 ? 0 : difference;
+            delay[1] = difference <= 0 ? -difference : 0;
+            skew[0] = swapped ? difference : -difference;
+            skew[1] = -skew[0];
+            next_index = unsigned
+                '(int'(modulo(longint'(p0) + 4 * LANES - expect_late + HDR_LEN - 1, SF_LEN)));
+          end
+        end
+      end
+      return;
+    end
+
+    in_x = modulo(longint'(expect_t[0]) - p0, SF_LEN) < LANES;
+    in_y = modulo(longint'(expect_t[1]) - p0, SF_LEN) < LANES;
+    in_late = modulo(longint'(expect_late) - p0, SF_LEN) < LANES;
+    if (in_x) pass[0] = hit[0].valid && hit[0].t == expect_t[0] && hit[0].q == assign_q;
+    if (in_y) pass[1] = hit[1].valid && hit[1].t == expect_t[1] && hit[1].q == 1 - assign_q;
+    if (!in_late) return;
+    found = pass[0] && pass[1];
+    header_ok = found;
+    if (state == CONFIRM) begin
+      if (found) begin
+        state  = LOCKED;
+        misses = 0;
+        lock_found_events++;
+      end else begin
+        enter_hunt();
+      end
+    end else if (found) begin
+      misses = 0;
+    end else begin
+      misses++;
+      if (misses >= (cfg.miss_limit == 0 ? 1 : cfg.miss_limit)) begin
+        enter_hunt();
+        lock_lost_events++;
+      end
+    end
+  endfunction
+
+  // i_restart in the clock of the last beat pushed
+  function void restart();
+    if (state == LOCKED) lock_lost_events++;
+    enter_hunt();
+  endfunction
+
+  // SLIP DECISIONS
+  function void decide(int pol, int e);
+    bit dis, conf, unc, whole;
+    int k, low, high, rotation;
+    bit erase;
+    interval_t interval;
+    interval = previous[pol];
+    dis = e_last[pol] != accepted[pol];
+    conf = dis && e == e_last[pol];
+    unc = dis && !conf;
+    whole = unc || lone[pol] || interval.weak_count >= 2;
+    k = interval.min_offset;
+    low = k - int'(cfg.erase_half);
+    high = k + int'(cfg.erase_half) - 1;
+    foreach (interval.seq[i]) begin
+      rotation = accepted[pol];
+      erase = 1'b0;
+      if (conf) begin
+        if (interval.min_rel < int'(cfg.rel_thresh)) begin
+          rotation = int'(interval.offset[i]) < k ? accepted[pol] : e_last[pol];
+          erase = int'(interval.offset[i]) >= low && int'(interval.offset[i]) <= high;
+        end else begin
+          rotation = e_last[pol];
+          erase = 1'b1;
+        end
+      end
+      if (whole) erase = 1'b1;
+      decision[pol][interval.seq[i]] = {erase, 2'(rotation)};
+    end
+    if (conf) begin
+      accepted[pol] = e_last[pol];
+      slip_events[pol]++;
+    end
+    if (whole) erased_events[pol]++;
+    lone[pol]   = unc || (conf && !(interval.min_rel < int'(cfg.rel_thresh)));
+    e_last[pol] = e;
+  endfunction
+
+  function void slip_symbol(int pol, aligned_t sym, int unsigned s);
+    int key;
+    key = {sym.sym.rel, !sym.sym.jump};
+    current[pol].seq.push_back(sym.seq);
+    current[pol].offset.push_back(s % PILOT_PERIOD);
+    if (key < current[pol].min_key) begin
+      current[pol].min_key = key;
+      current[pol].min_offset = s % PILOT_PERIOD;
+      current[pol].min_rel = sym.sym.rel;
+    end
+    if (sym.sym.rel < cfg.rel_thresh) current[pol].weak_count++;
+    if (s % PILOT_PERIOD != PILOT_PERIOD - 1) return;
+    decide(pol, int'(modulo(quadrant(sym.sym.dec) - quadrant(known[pol][known_index(s)]), 4)));
+    previous[pol] = current[pol];
+    clear_interval(current[pol]);
+  endfunction
+
+  // ALIGNMENT
+  function aligned_t raw_symbol(int port, longint position);
+    aligned_t out;
+    out.valid = position >= 0 && position >= raw_base && position - raw_base < raw[port].size();
+    out.sym   = out.valid ? raw[port][position-raw_base].sym : '0;
+    out.mark  = out.valid ? raw[port][position-raw_base].mark : 1'b0;
+    return out;
+  endfunction
+
+  function void align(longint beat);
+    aligned_beat_t out;
+    int port;
+    out.index = next_index;
+    for (int pol = 0; pol < 2; pol++) begin
+      port = swapped ? 1 - pol : pol;
+      for (int lane = 0; lane < LANES; lane++) begin
+        out.sym[pol][lane] = raw_symbol(port, beat * LANES + lane - delay[port]);
+        out.sym[pol][lane].seq = aligned_count + lane;
+        slip_symbol(pol, out.sym[pol][lane], (next_index + lane) % SF_LEN);
+      end
+    end
+    aligned_count += LANES;
+    next_index = (next_index + LANES) % SF_LEN;
+    aligned.push_back(out);
+  endfunction
+
+  // OUTPUT
+  function frame_sym_t output_symbol(int pol, aligned_t sym, bit erase_all);
+    frame_sym_t out;
+    logic [2:0] applied;
+    longint llr0, llr1, c0, c1;
+    out = '0;
+    out.keep = 1'b1;
+    if (decision[pol].exists(sym.seq)) begin
+      applied = decision[pol][sym.seq];
+      decision[pol].delete(sym.seq);
+    end else begin
+      applied = {1'b0, 2'(accepted[pol])};
+      undecided++;
+    end
+    llr0 = longint'(sym.sym.llr0);
+    llr1 = longint'(sym.sym.llr1);
+    case (applied[1:0])
+      2'd0: begin
+        c0 = llr0;
+        c1 = llr1;
+      end
+      2'd1: begin
+        c0 = llr1;
+        c1 = neg(llr0);
+      end
+      2'd2: begin
+        c0 = neg(llr0);
+        c1 = neg(llr1);
+      end
+      default: begin
+        c0 = neg(llr1);
+        c1 = llr0;
+      end
+    endcase
+    out.erase = applied[2] || erase_all;
+    out.llr0  = out.erase ? '0 : llr_t'(c0);
+    out.llr1  = out.erase ? '0 : llr_t'(c1);
+    return out;
+  endfunction
+
+  function beat_t emit(aligned_beat_t beat);
+    beat_t out;
+    int unsigned s;
+    out = '0;
+    // a delivered superframe keeps counting through a new alignment
+    if (deliver) beat.index = (out_index + LANES) % SF_LEN;
+    out_index = beat.index;
+    out.index = sf_index_t'(beat.index);
+    for (int lane = 0; lane < LANES; lane++) begin
+      s = (beat.index + lane) % SF_LEN;
+      if (s == 0) begin
+        marked_header = 1'b0;
+        deliver = state == LOCKED;
+      end
+      if (s == HDR_LEN && header_ok && !marked_header) erase_step = 1'b0;
+      if (beat.sym[0][lane].mark || beat.sym[1][lane].mark) begin
+        erase_step = 1'b1;
+        if (s < HDR_LEN) marked_header = 1'b1;
+      end
+      if (deliver) begin
+        out.x[lane] = output_symbol(0, beat.sym[0][lane], erase_step || state != LOCKED);
+        out.y[lane] = output_symbol(1, beat.sym[1][lane], erase_step || state != LOCKED);
+      end else begin
+        for (int pol = 0; pol < 2; pol++)
+        if (decision[pol].exists(beat.sym[pol][lane].seq))
+          decision[pol].delete(beat.sym[pol][lane].seq);
+      end
+    end
+    return out;
+  endfunction
+
+  // BEAT
+  function void push_beat(in_t beat);
+    hit_pair_t best;
+    beat_t out;
+    longint n;
+    n = steps;
+
+    // output of aligned beat n - K
+    if (n >= K) out = emit(aligned.pop_front());
+    else out = '0;
+
+    // alignment of input beat n - 1
+    if (n >= 1) align(n - 1);
+
+    // raw symbols and correlation of input beat n
+    for (int port = 0; port < 2; port++) begin
+      best.port[port].valid = 1'b0;
+      best.port[port].c = 0;
+      for (int lane = 0; lane < LANES; lane++) begin
+        raw_t sym;
+        sym.sym  = port == 0 ? beat.x[lane] : beat.y[lane];
+        sym.mark = beat.side.step;
+        raw[port].push_back(sym);
+        correlate(port, sym.sym, n * LANES + lane, best.port[port], lane);
+      end
+      if (best.port[port].valid && best.port[port].c < int'(cfg.hdr_thresh))
+        best.port[port].valid = 1'b0;
+    end
+    hits.push_back(best);
+    while (raw[0].size() > 4 * LANES + 64) begin
+      void'(raw[0].pop_front());
+      void'(raw[1].pop_front());
+      raw_base++;
+    end
+
+    // lock machine on the hits of input beat n - 4
+    if (n >= HIT_DELAY)
+      lock_step(hits.pop_front(), unsigned'(int'(((n - HIT_DELAY) * LANES) % SF_LEN)));
+
+    steps++;
+    out_q.push_back(out);
+    next_q.push_back('{1'b1, out});
+  endfunction
+
+  function void push_bubble();
+    next_q.push_back('{1'b0, '0});
+  endfunction
+
+endclass

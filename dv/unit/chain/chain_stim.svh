@@ -1,0 +1,134 @@
+// Equalizer-like beats: framed QPSK with carrier offset, phase noise, noise and slips.
+class chain_stim #(
+    int LANES = 16
+);
+  typedef eq_sample_t [LANES-1:0] lane_t;
+
+  // SCENARIO KNOBS
+  real if_rs;  // carrier offset, cycles per symbol
+  real linewidth_rs;  // laser linewidth times symbol period
+  real snr_db;
+  real amplitude;  // per component of a noiseless symbol
+  real bubble_rate;  // chance of a bubble before a beat
+  int unsigned sf_start;  // superframe index of the first symbol
+  real y_phase;  // static phase of Y against X, radians
+  longint unsigned step_at;  // symbol where the offset changes
+  real step_if_rs;
+  longint unsigned slip_at[$];  // symbols where the carrier jumps by slip_quadrants
+  int slip_quadrants[$];
+
+  // STATE
+  longint unsigned count;  // symbols sent per polarization
+  bit record;
+  logic [1:0] sent_x[longint unsigned];  // bits of X by symbol count, when recording
+  real phase;  // carrier phase at the next symbol, radians
+  bit [63:0] rng;
+  logic [LFSR_W-1:0] lfsr_x;
+  logic [LFSR_W-1:0] lfsr_y;
+  int unsigned sf_count;
+
+  function new(longint unsigned seed);
+    if_rs = 0.0;
+    linewidth_rs = 0.0;
+    snr_db = 30.0;
+    amplitude = 600.0;
+    bubble_rate = 0.0;
+    sf_start = 0;
+    y_phase = 0.3;
+    step_at = '1;
+    step_if_rs = 0.0;
+    count = 0;
+    record = 1'b0;
+    phase = 0.0;
+    rng = seed * 64'h9E37_79B9_7F4A_7C15 + 64'h1234_5678;
+    if (rng == 0) rng = 1;
+    sf_count = 0;
+  endfunction
+
+  // RANDOM NUMBERS
+  function bit [63:0] next_u64();
+    rng ^= rng << 13;
+    rng ^= rng >> 7;
+    rng ^= rng << 17;
+    return rng;
+  endfunction
+
+  function real uniform();
+    bit [63:0] r;
+    r = next_u64();
+    return (real'(r[63:11]) + 0.5) / 9007199254740992.0;
+  endfunction
+
+  function real gauss();
+    return $sqrt(-2.0 * $ln(uniform())) * $cos(2.0 * 3.14159265358979 * uniform());
+  endfunction
+
+  function bit coin(real p);
+    return uniform() < p;
+  endfunction
+
+  // FRAME
+  function automatic logic [1:0] next_bits(int unsigned s, bit pol_y);
+    logic [1:0] bits;
+    if (s == 0) begin
+      if (pol_y) lfsr_y = SEED_Y;
+      else lfsr_x = SEED_X;
+    end
+    if (sym_class(sf_index_t'(s)) == SYM_PAYLOAD) begin
+      bits = 2'(next_u64());
+    end else if (pol_y) begin
+      bits   = lfsr_symbol(lfsr_y);
+      lfsr_y = lfsr_advance(lfsr_y);
+    end else begin
+      bits   = lfsr_symbol(lfsr_x);
+      lfsr_x = lfsr_advance(lfsr_x);
+    end
+    return bits;
+  endfunction
+
+  function automatic logic signed [EQ_W-1:0] quantize(real v);
+    real r;
+    int  q;
+    r = v < 0.0 ? v - 0.5 : v + 0.5;
+    q = int'($rtoi(r));
+    if (q > (1 << (EQ_W - 1)) - 1) q = (1 << (EQ_W - 1)) - 1;
+    if (q < -(1 << (EQ_W - 1))) q = -(1 << (EQ_W - 1));
+    return EQ_W'(q);
+  endfunction
+
+  function automatic eq_sample_t symbol(logic [1:0] bits, real carrier, real sigma);
+    real i, q, c, s;
+    eq_sample_t out;
+    i = bits[0] ? -amplitude : amplitude;
+    q = bits[1] ? -amplitude : amplitude;
+    c = $cos(carrier);
+    s = $sin(carrier);
+    out.re = quantize(i * c - q * s + sigma * gauss());
+    out.im = quantize(i * s + q * c + sigma * gauss());
+    return out;
+  endfunction
+
+  // BEAT
+  function void next_beat(output lane_t x, output lane_t y);
+    real sigma, offset, tau;
+    int unsigned s;
+    logic [1:0] bits;
+    tau   = 2.0 * 3.14159265358979;
+    sigma = amplitude * $pow(10.0, -snr_db / 20.0);
+    for (int lane = 0; lane < LANES; lane++) begin
+      s = (sf_start + count) % SF_LEN;
+      foreach (slip_at[i]) if (slip_at[i] == count) phase += slip_quadrants[i] * tau / 4.0;
+      bits = next_bits(s, 1'b0);
+      if (record) sent_x[count] = bits;
+      x[lane] = symbol(bits, phase, sigma);
+      y[lane] = symbol(next_bits(s, 1'b1), phase + y_phase, sigma);
+      offset  = count >= step_at ? step_if_rs : if_rs;
+      phase += tau * offset;
+      if (linewidth_rs > 0.0) phase += $sqrt(tau * linewidth_rs) * gauss();
+      if (phase > tau) phase -= tau;
+      if (phase < 0.0) phase += tau;
+      count++;
+    end
+  endfunction
+
+endclass

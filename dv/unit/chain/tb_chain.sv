@@ -1,0 +1,767 @@
+module tb_chain #(
+    parameter int LANES = 16,
+    parameter int DEPTH = 72
+);
+  import pdsp_pkg::*;
+  import pdsp_model_pkg::*;
+
+  `include "chain_stim.svh"
+
+  localparam int WATCHDOG_CLOCKS = 400_000;
+  localparam int DRAIN_CLOCKS = 600;
+  localparam real STALL_BURST = 65.0;  // FEC stall contract
+  localparam real STALL_LEAK = 0.024;
+  localparam int FOE_LATENCY = 6;
+  localparam int CPE_LATENCY = 9;
+  localparam int CPE_LOOKAHEAD = (5 + LANES - 1) / LANES;
+  localparam int UNWRAP_LATENCY = 5;
+  localparam int FB_LATENCY = 3;
+  localparam int FRAME_LATENCY = 1;
+  localparam int FRAME_INPUT_DELAY = FOE_LATENCY + CPE_LATENCY + UNWRAP_LATENCY;
+  localparam int EGRESS_INPUT_DELAY = FRAME_INPUT_DELAY + FRAME_LATENCY;
+  localparam int EGRESS_READ_DELAY = 2;  // written beat to its first clock on the stream
+  localparam int HISTORY = 64;
+
+  typedef chain_model#(LANES) model_t;
+
+  // CLOCK AND RESET
+  logic clk = 1'b0;
+  logic rst_n;
+  always #1302 clk = ~clk;
+
+  // DRIVEN INPUTS
+  cfg_t cfg;
+  logic foe_restart;
+  logic frame_restart;
+  logic eq_valid;
+  tag_t eq_tag;
+  eq_sample_t [LANES-1:0] eq_x;
+  eq_sample_t [LANES-1:0] eq_y;
+  logic tready;
+  logic dp_rst_req;
+  logic trunc_pending;
+
+  // CHAIN
+  logic fb_valid;
+  tag_t fb_tag;
+  fb_sym_t [LANES-1:0] fb_x;
+  fb_sym_t [LANES-1:0] fb_y;
+  foe_status_t foe_status;
+  unwrap_status_t unwrap_status;
+  frame_status_t frame_status;
+  egress_status_t egress_status;
+  logic egress_rst_done;
+  logic trunc_taken;
+
+  logic foe_valid;
+  beat_side_t foe_side;
+  polar_t [LANES-1:0] foe_x;
+  polar_t [LANES-1:0] foe_y;
+
+  pdsp_foe #(
+      .LANES(LANES)
+  ) u_foe (
+      .i_clk     (clk),
+      .i_rst_n   (rst_n),
+      .i_cfg     (cfg.foe),
+      .i_restart (foe_restart),
+      .i_valid   (eq_valid),
+      .i_tag     (eq_tag),
+      .i_x       (eq_x),
+      .i_y       (eq_y),
+      .i_fb_valid(fb_valid),
+      .i_fb_x    (fb_x),
+      .i_fb_y    (fb_y),
+      .o_valid   (foe_valid),
+      .o_side    (foe_side),
+      .o_x       (foe_x),
+      .o_y       (foe_y),
+      .o_status  (foe_status)
+  );
+
+  logic cpe_valid;
+  beat_side_t cpe_side;
+  cpe_sym_t [LANES-1:0] cpe_x;
+  cpe_sym_t [LANES-1:0] cpe_y;
+
+  pdsp_cpe #(
+      .LANES(LANES)
+  ) u_cpe (
+      .i_clk  (clk),
+      .i_rst_n(rst_n),
+      .i_valid(foe_valid),
+      .i_side (foe_side),
+      .i_x    (foe_x),
+      .i_y    (foe_y),
+      .o_valid(cpe_valid),
+      .o_side (cpe_side),
+      .o_x    (cpe_x),
+      .o_y    (cpe_y)
+  );
+
+  logic unwrap_valid;
+  beat_side_t unwrap_side;
+  soft_sym_t [LANES-1:0] unwrap_x;
+  soft_sym_t [LANES-1:0] unwrap_y;
+
+  pdsp_unwrap #(
+      .LANES(LANES)
+  ) u_unwrap (
+      .i_clk     (clk),
+      .i_rst_n   (rst_n),
+      .i_cfg     (cfg.unwrap),
+      .i_valid   (cpe_valid),
+      .i_side    (cpe_side),
+      .i_x       (cpe_x),
+      .i_y       (cpe_y),
+      .o_valid   (unwrap_valid),
+      .o_side    (unwrap_side),
+      .o_x       (unwrap_x),
+      .o_y       (unwrap_y),
+      .o_fb_valid(fb_valid),
+      .o_fb_tag  (fb_tag),
+      .o_fb_x    (fb_x),
+      .o_fb_y    (fb_y),
+      .o_status  (unwrap_status)
+  );
+
+  logic frame_valid;
+  sf_index_t frame_index;
+  frame_sym_t [LANES-1:0] frame_x;
+  frame_sym_t [LANES-1:0] frame_y;
+
+  pdsp_frame #(
+      .LANES(LANES)
+  ) u_frame (
+      .i_clk    (clk),
+      .i_rst_n  (rst_n),
+      .i_cfg    (cfg.frame),
+      .i_restart(frame_restart),
+      .i_valid  (unwrap_valid),
+      .i_side   (unwrap_side),
+      .i_x      (unwrap_x),
+      .i_y      (unwrap_y),
+      .o_valid  (frame_valid),
+      .o_index  (frame_index),
+      .o_x      (frame_x),
+      .o_y      (frame_y),
+      .o_status (frame_status)
+  );
+
+  logic tvalid;
+  logic [2*LANES*SLOT_W-1:0] tdata;
+  logic [2*LANES*SLOT_W/8-1:0] tkeep;
+  logic tlast;
+  logic [1:0] tuser;
+
+  pdsp_egress #(
+      .LANES(LANES),
+      .DEPTH(DEPTH)
+  ) u_egress (
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_dp_rst_req   (dp_rst_req),
+      .o_dp_rst_done  (egress_rst_done),
+      .i_cfg          (cfg.egress),
+      .i_valid        (frame_valid),
+      .i_index        (frame_index),
+      .i_x            (frame_x),
+      .i_y            (frame_y),
+      .i_trunc_pending(trunc_pending),
+      .o_trunc_taken  (trunc_taken),
+      .o_tvalid       (tvalid),
+      .i_tready       (tready),
+      .o_tdata        (tdata),
+      .o_tkeep        (tkeep),
+      .o_tlast        (tlast),
+      .o_tuser        (tuser),
+      .o_status       (egress_status)
+  );
+
+  // MODEL AND STIMULUS
+  model_t model;
+  chain_stim #(LANES) stim;
+  string scenario;
+  int unsigned seed;
+  int unsigned beats_to_send;
+  longint unsigned cycle;
+  int unsigned sent;
+  int unsigned failures;
+  real stall_level;
+  real stall_rate;
+
+  model_t::foe_beat_t foe_seen;
+  model_t::cpe_beat_t cpe_seen;
+  model_t::unwrap_beat_t unwrap_seen;
+  model_t::fb_beat_t fb_seen;
+  model_t::frame_beat_t frame_seen;
+  model_t::stream_beat_t stream_seen;
+  int unsigned count_foe, count_cpe, count_unwrap, count_fb, count_frame, count_stream;
+
+  // REPORTING
+  function automatic bit is_skipped(string unit);
+    string name;
+    name = "";
+    for (int i = 0; i <= skip_units.len(); i++) begin
+      if (i == skip_units.len() || skip_units[i] == ",") begin
+        if (name == unit) return 1'b1;
+        name = "";
+      end else begin
+        name = {name, skip_units[i]};
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic void mismatch(string unit, int unsigned beat, int lane, string field,
+                                   string expected, string seen);
+    $error("%s beat %0d lane %0d %s: expected %s, seen %s (cycle %0d)", unit, beat, lane, field,
+           expected, seen, cycle);
+    $fatal(1, "chain mismatch in %s", unit);
+  endfunction
+
+  // Units named in +skip=unit,unit are compared but never fail the test.
+  string skip_units;
+  int unsigned skipped;
+
+  function automatic void check_field(string unit, int unsigned beat, int lane, string field,
+                                      longint expected, longint seen);
+    if (expected !== seen && is_skipped(unit)) begin
+      if (skipped++ < 4)
+        $display(
+            "skipped %s beat %0d lane %0d %s: expected %0d, seen %0d",
+            unit,
+            beat,
+            lane,
+            field,
+            expected,
+            seen
+        );
+      return;
+    end
+    if (expected !== seen)
+      mismatch(unit, beat, lane, field, $sformatf("%0d", expected), $sformatf("%0d", seen));
+  endfunction
+
+  function automatic void check_side(string unit, int unsigned beat, beat_side_t expected,
+                                     beat_side_t seen);
+    check_field(unit, beat, -1, "tag", longint'(expected.tag), longint'(seen.tag));
+    check_field(unit, beat, -1, "freq", longint'(expected.freq), longint'(seen.freq));
+    check_field(unit, beat, -1, "step", longint'(expected.step), longint'(seen.step));
+  endfunction
+
+  // UNIT COMPARISONS
+  function automatic void compare_foe();
+    model_t::foe_beat_t expected;
+    if (model.foe.out_q.size() == 0) mismatch("foe", count_foe, -1, "valid", "no beat", "a beat");
+    expected = model.foe.out_q.pop_front();
+    check_side("foe", count_foe, expected.side, foe_side);
+    for (int lane = 0; lane < LANES; lane++) begin
+      check_field("foe", count_foe, lane, "x.psi", longint'(expected.x[lane].psi),
+                  longint'(foe_x[lane].psi));
+      check_field("foe", count_foe, lane, "x.mag", longint'(expected.x[lane].mag),
+                  longint'(foe_x[lane].mag));
+      check_field("foe", count_foe, lane, "y.psi", longint'(expected.y[lane].psi),
+                  longint'(foe_y[lane].psi));
+      check_field("foe", count_foe, lane, "y.mag", longint'(expected.y[lane].mag),
+                  longint'(foe_y[lane].mag));
+    end
+    count_foe++;
+  endfunction
+
+  function automatic void compare_cpe_lane(int unsigned beat, int lane, string pol,
+                                           cpe_sym_t expected, cpe_sym_t seen);
+    check_field("cpe", beat, lane, {pol, ".psi"}, longint'(expected.psi), longint'(seen.psi));
+    check_field("cpe", beat, lane, {pol, ".mag"}, longint'(expected.mag), longint'(seen.mag));
+    check_field("cpe", beat, lane, {pol, ".phi"}, longint'(expected.phi), longint'(seen.phi));
+  endfunction
+
+  function automatic void compare_cpe();
+    model_t::cpe_beat_t expected;
+    if (model.cpe.out_q.size() == 0) mismatch("cpe", count_cpe, -1, "valid", "no beat", "a beat");
+    expected = model.cpe.out_q.pop_front();
+    check_side("cpe", count_cpe, expected.side, cpe_side);
+    for (int lane = 0; lane < LANES; lane++) begin
+      compare_cpe_lane(count_cpe, lane, "x", expected.x[lane], cpe_x[lane]);
+      compare_cpe_lane(count_cpe, lane, "y", expected.y[lane], cpe_y[lane]);
+    end
+    count_cpe++;
+  endfunction
+
+  function automatic void compare_soft_lane(int unsigned beat, int lane, string pol,
+                                            soft_sym_t expected, soft_sym_t seen);
+    check_field("unwrap", beat, lane, {pol, ".dec"}, longint'(expected.dec), longint'(seen.dec));
+    check_field("unwrap", beat, lane, {pol, ".llr0"}, longint'(expected.llr0), longint'(seen.llr0));
+    check_field("unwrap", beat, lane, {pol, ".llr1"}, longint'(expected.llr1), longint'(seen.llr1));
+    check_field("unwrap", beat, lane, {pol, ".rel"}, longint'(expected.rel), longint'(seen.rel));
+    check_field("unwrap", beat, lane, {pol, ".jump"}, longint'(expected.jump), longint'(seen.jump));
+  endfunction
+
+  function automatic void compare_unwrap();
+    model_t::unwrap_beat_t expected;
+    if (model.unwrap.out_q.size() == 0)
+      mismatch("unwrap", count_unwrap, -1, "valid", "no beat", "a beat");
+    expected = model.unwrap.out_q.pop_front();
+    check_side("unwrap", count_unwrap, expected.side, unwrap_side);
+    for (int lane = 0; lane < LANES; lane++) begin
+      compare_soft_lane(count_unwrap, lane, "x", expected.x[lane], unwrap_x[lane]);
+      compare_soft_lane(count_unwrap, lane, "y", expected.y[lane], unwrap_y[lane]);
+    end
+    count_unwrap++;
+  endfunction
+
+  function automatic void compare_fb();
+    model_t::fb_beat_t expected;
+    if (model.unwrap.fb_q.size() == 0)
+      mismatch("unwrap fb", count_fb, -1, "valid", "no beat", "a beat");
+    expected = model.unwrap.fb_q.pop_front();
+    check_field("unwrap fb", count_fb, -1, "tag", longint'(expected.tag), longint'(fb_tag));
+    for (int lane = 0; lane < LANES; lane++) begin
+      check_field("unwrap fb", count_fb, lane, "x.theta", longint'(expected.x[lane].theta),
+                  longint'(fb_x[lane].theta));
+      check_field("unwrap fb", count_fb, lane, "x.dec", longint'(expected.x[lane].dec),
+                  longint'(fb_x[lane].dec));
+      check_field("unwrap fb", count_fb, lane, "y.theta", longint'(expected.y[lane].theta),
+                  longint'(fb_y[lane].theta));
+      check_field("unwrap fb", count_fb, lane, "y.dec", longint'(expected.y[lane].dec),
+                  longint'(fb_y[lane].dec));
+    end
+    count_fb++;
+  endfunction
+
+  function automatic void compare_frame_lane(int unsigned beat, int lane, string pol,
+                                             frame_sym_t expected, frame_sym_t seen);
+    check_field("frame", beat, lane, {pol, ".keep"}, longint'(expected.keep), longint'(seen.keep));
+    check_field("frame", beat, lane, {pol, ".erase"}, longint'(expected.erase),
+                longint'(seen.erase));
+    check_field("frame", beat, lane, {pol, ".llr0"}, longint'(expected.llr0), longint'(seen.llr0));
+    check_field("frame", beat, lane, {pol, ".llr1"}, longint'(expected.llr1), longint'(seen.llr1));
+  endfunction
+
+  function automatic void compare_frame();
+    model_t::frame_beat_t expected;
+    if (model.frame.out_q.size() == 0)
+      mismatch("frame", count_frame, -1, "valid", "no beat", "a beat");
+    expected = model.frame.out_q.pop_front();
+    // o_index has a meaning only on beats with a kept symbol
+    for (int lane = 0; lane < LANES; lane++)
+    if (expected.x[lane].keep || expected.y[lane].keep) begin
+      check_field("frame", count_frame, -1, "index", longint'(expected.index),
+                  longint'(frame_index));
+      break;
+    end
+    for (int lane = 0; lane < LANES; lane++) begin
+      compare_frame_lane(count_frame, lane, "x", expected.x[lane], frame_x[lane]);
+      compare_frame_lane(count_frame, lane, "y", expected.y[lane], frame_y[lane]);
+    end
+    count_frame++;
+  endfunction
+
+  function automatic void compare_stream();
+    model_t::stream_beat_t expected;
+    if (model.egress.out_q.size() == 0)
+      mismatch("egress", count_stream, -1, "tvalid", "no beat", "a beat");
+    expected = model.egress.out_q.pop_front();
+    void'(model.egress.write_q.pop_front());
+    check_field("egress", count_stream, -1, "tlast", longint'(expected.last), longint'(tlast));
+    check_field("egress", count_stream, -1, "tuser", longint'(expected.user), longint'(tuser));
+    for (int slot = 0; slot < 2 * LANES; slot++) begin
+      check_field("egress", count_stream, slot, "tkeep", longint'(expected.keep[2*slot+:2]),
+                  longint'(tkeep[2*slot+:2]));
+      if (expected.keep[2*slot])
+        check_field("egress", count_stream, slot, "tdata",
+                    longint'(expected.data[SLOT_W*slot+:SLOT_W]),
+                    longint'(tdata[SLOT_W*slot+:SLOT_W]));
+    end
+    count_stream++;
+  endfunction
+
+  // SCENARIOS
+  localparam int LEAD_IN = 3000;  // symbols before the first header
+
+  // Symbol count at index s of superframe n, the first full one being 1
+  function automatic longint unsigned symbol_at(int n, int s);
+    return longint'(LEAD_IN) + longint'(n - 1) * SF_LEN + s;
+  endfunction
+
+  function automatic void setup(string name);
+    int permille;
+    stim = new(seed);
+    stim.if_rs = 0.03;
+    stim.linewidth_rs = 0.001;
+    stim.snr_db = 14.0;
+    stim.bubble_rate = 1.0 / 140.0;
+    stim.sf_start = SF_LEN - LEAD_IN;
+    beats_to_send = int'(symbol_at(5, 1000) / LANES);
+    stall_rate = 0.3;
+    event_at = '1;
+    event_done = 1'b0;
+    if ($value$plusargs("bubble_permille=%d", permille)) stim.bubble_rate = permille / 1000.0;
+    case (name)
+      "basic":  ;
+      "if_pos": stim.if_rs = 0.115;
+      "if_neg": stim.if_rs = -0.115;
+      "step": begin
+        stim.step_at = symbol_at(3, 2000);
+        stim.step_if_rs = -0.10;
+      end
+      "slip_pilot": begin
+        stim.slip_at.push_back(symbol_at(3, HDR_LEN + 30 * PILOT_PERIOD + PILOT_PERIOD - 1));
+        stim.slip_quadrants.push_back(1);
+      end
+      "slip_end": begin
+        stim.slip_at.push_back(symbol_at(3, 65_480));
+        stim.slip_quadrants.push_back(-1);
+      end
+      "lock_loss", "reset": begin
+        event_at = symbol_at(3, 30_000);
+        beats_to_send = int'(symbol_at(6, 1000) / LANES);
+      end
+      default:  $fatal(1, "unknown scenario %s", name);
+    endcase
+  endfunction
+
+  // STREAM BACKPRESSURE
+  // A leaky bucket keeps the stall pattern inside the FEC contract.
+  function automatic logic next_tready();
+    logic stall;
+    stall_level = stall_level > STALL_LEAK ? stall_level - STALL_LEAK : 0.0;
+    stall = stim.coin(stall_rate) && stall_level + 1.0 <= STALL_BURST;
+    if (stall) stall_level += 1.0;
+    return !stall;
+  endfunction
+
+  // DRIVER AND MONITORS
+  task automatic drive_idle();
+    eq_seen[slot(cycle, 0)] = 1'b0;
+    eq_valid <= 1'b0;
+    eq_tag   <= '0;
+    eq_x     <= '0;
+    eq_y     <= '0;
+  endtask
+
+  // LATENCY
+  // Valid history at each unit input, by clock, and the count of foe output beats.
+  bit eq_seen[HISTORY];
+  bit foe_seen_valid[HISTORY];
+  bit cpe_seen_valid[HISTORY];
+  bit unwrap_seen_valid[HISTORY];
+  int unsigned foe_beats[HISTORY];
+
+  function automatic int slot(longint unsigned clock, int back);
+    return int'((clock + HISTORY - back) % HISTORY);
+  endfunction
+
+  function automatic void clear_history();
+    eq_seen = '{default: 0};
+    foe_seen_valid = '{default: 0};
+    cpe_seen_valid = '{default: 0};
+    unwrap_seen_valid = '{default: 0};
+    foe_beats = '{default: 0};
+  endfunction
+
+  function automatic void check_valid(string unit, logic expected, logic seen);
+    if (expected !== seen)
+      mismatch(unit, 0, -1, "valid timing", $sformatf("%b", expected), $sformatf("%b", seen));
+  endfunction
+
+  function automatic void check_latency();
+    int now;
+    now = slot(cycle, 0);
+    foe_seen_valid[now] = foe_valid;
+    cpe_seen_valid[now] = cpe_valid;
+    unwrap_seen_valid[now] = unwrap_valid;
+    foe_beats[now] = foe_beats[slot(cycle, 1)] + int'(foe_valid);
+    check_valid("foe", eq_seen[slot(cycle, FOE_LATENCY)], foe_valid);
+    check_valid("cpe", foe_seen_valid[slot(cycle, CPE_LATENCY)] && foe_beats[slot(cycle, CPE_LATENCY
+                )] > CPE_LOOKAHEAD, cpe_valid);
+    check_valid("unwrap", cpe_seen_valid[slot(cycle, UNWRAP_LATENCY)], unwrap_valid);
+    check_valid("unwrap fb", cpe_seen_valid[slot(cycle, FB_LATENCY)], fb_valid);
+    check_valid("frame", unwrap_seen_valid[slot(cycle, FRAME_LATENCY)], frame_valid);
+  endfunction
+
+  task automatic sample_outputs();
+    check_latency();
+    if (foe_valid) compare_foe();
+    if (cpe_valid) compare_cpe();
+    if (unwrap_valid) compare_unwrap();
+    if (fb_valid) compare_fb();
+    if (frame_valid) compare_frame();
+  endtask
+
+  task automatic drive_beat();
+    eq_sample_t [LANES-1:0] x;
+    eq_sample_t [LANES-1:0] y;
+    if (stim.coin(stim.bubble_rate)) begin
+      drive_idle();
+      model.push_bubble();
+      return;
+    end
+    stim.next_beat(x, y);
+    eq_seen[slot(cycle, 0)] = 1'b1;
+    eq_valid <= 1'b1;
+    eq_tag   <= tag_t'(sent);
+    eq_x     <= x;
+    eq_y     <= y;
+    model.push_beat(tag_t'(sent), x, y);
+    sent++;
+  endtask
+
+  task automatic reset_chain(int clocks);
+    rst_n <= 1'b0;
+    drive_idle();
+    foe_restart <= 1'b0;
+    frame_restart <= 1'b0;
+    dp_rst_req <= 1'b0;
+    trunc_pending <= 1'b0;
+    tready <= 1'b0;
+    repeat (clocks) begin
+      @(negedge clk);
+      cycle++;
+      if (foe_valid || cpe_valid || unwrap_valid || fb_valid || frame_valid || tvalid)
+        mismatch("chain", 0, -1, "valid in reset", "0", "1");
+    end
+    model.reset();
+    rst_n <= 1'b1;
+    epoch = cycle + 1;
+    last_accept = 0;
+    stalled = 1'b0;
+  endtask
+
+  // EVENTS
+  // The frame restart reaches the unit with the beats of its own clock, so the model
+  // takes it now and the pin is pulsed when those beats arrive at pdsp_frame.
+  longint unsigned frame_restart_at[$];
+  longint unsigned event_at;
+  bit event_done;
+  longint unsigned reset_count;
+
+  task automatic scenario_events();
+    foe_restart   <= 1'b0;
+    frame_restart <= 1'b0;
+    if (frame_restart_at.size() != 0 && frame_restart_at[0] == cycle) begin
+      frame_restart <= 1'b1;
+      if (isolate) model.frame.restart();
+      void'(frame_restart_at.pop_front());
+    end
+    if (event_done || stim.count < event_at) return;
+    event_done = 1'b1;
+    case (scenario)
+      "lock_loss": begin
+        foe_restart <= 1'b1;
+        frame_restart_at.push_back(cycle + FRAME_INPUT_DELAY);
+        restart_pending = 1'b1;
+      end
+      "reset": reset_pending = 1'b1;
+      default: ;
+    endcase
+  endtask
+
+  bit restart_pending;
+  bit reset_pending;
+
+  // Restarts act after the beat of their own clock.
+  function automatic void model_events();
+    if (!restart_pending) return;
+    restart_pending = 1'b0;
+    model.foe.restart();
+    if (!isolate) model.frame.restart();
+  endfunction
+
+  // END OF TEST
+  function automatic void final_checks();
+    if (model.foe.out_q.size() != 0 || model.cpe.out_q.size() != 0 ||
+        model.unwrap.out_q.size() != 0 || model.unwrap.fb_q.size() != 0 ||
+        model.frame.out_q.size() != 0)
+      mismatch("chain", 0, -1, "beats left in the model", "0", $sformatf(
+               "%0d %0d %0d %0d %0d",
+               model.foe.out_q.size(),
+               model.cpe.out_q.size(),
+               model.unwrap.out_q.size(),
+               model.unwrap.fb_q.size(),
+               model.frame.out_q.size()
+               ));
+    check_field("foe", count_foe, -1, "status.freq", longint'(freq_t'(model.foe.est >>> 8)),
+                longint'(foe_status.freq));
+    check_field("foe", count_foe, -1, "status.lock", longint'(model.foe.lock),
+                longint'(foe_status.lock));
+    check_field("unwrap", count_unwrap, -1, "status.snr_scale", longint'(model.unwrap.gain),
+                longint'(unwrap_status.snr_scale));
+    check_field("frame", count_frame, -1, "status.lock", longint'(model.frame.state == 2),
+                longint'(frame_status.lock));
+    check_field("frame", count_frame, -1, "status.swapped", longint'(model.frame.swapped),
+                longint'(frame_status.swapped));
+    for (int pol = 0; pol < 2; pol++) begin
+      check_field("frame", count_frame, pol, "status.rotation", longint'(model.frame.accepted[pol]),
+                  longint'(frame_status.rotation[pol]));
+      check_field("frame", count_frame, pol, "status.skew", {59'b0, 5'(model.frame.skew[pol])},
+                  longint'(frame_status.skew[pol]));
+    end
+
+    $display("beats compared: foe %0d, cpe %0d, unwrap %0d, feedback %0d, frame %0d, stream %0d",
+             count_foe, count_cpe, count_unwrap, count_fb, count_frame, count_stream);
+    $display("model events: foe est %0d lock %0b bound restarts %0d, frame lock found %0d lost %0d",
+             model.foe.est, model.foe.lock, model.foe.bound_restarts,
+             model.frame.lock_found_events, model.frame.lock_lost_events);
+    $display("model events: slips %0d/%0d, erased intervals %0d/%0d, undecided %0d",
+             model.frame.slip_events[0], model.frame.slip_events[1], model.frame.erased_events[0],
+             model.frame.erased_events[1], model.frame.undecided);
+    check_scenario();
+  endfunction
+
+  // The scenario must have reached the state it was written for.
+  function automatic void require(bit condition, string what);
+    if (!condition) begin
+      $error("scenario %s did not reach: %s", scenario, what);
+      $fatal(1, "scenario not exercised");
+    end
+  endfunction
+
+  function automatic void check_scenario();
+    require(model.frame.lock_found_events >= 1, "frame lock");
+    require(model.frame.undecided == 0, "every kept symbol covered by a slip decision");
+    case (scenario)
+      "step": require(model.foe.bound_restarts >= 1, "a bound restart");
+      "slip_pilot", "slip_end":
+      require(model.frame.slip_events[0] + model.frame.slip_events[1] >= 1, "a corrected slip");
+      "lock_loss": require(model.frame.lock_found_events >= 2, "relock after the restart");
+      "reset": require(reset_count >= 1, "a reset under traffic");
+      default: ;
+    endcase
+  endfunction
+
+  // STREAM TIMING AND PROTOCOL
+  longint unsigned epoch;  // clock of the first input after the latest reset
+  longint unsigned last_accept;
+  bit stalled;
+  logic [2*LANES*SLOT_W-1:0] stalled_data;
+  logic [2*LANES*SLOT_W/8-1:0] stalled_keep;
+  logic stalled_last;
+  logic [1:0] stalled_user;
+
+  function automatic void check_stream(logic ready);
+    longint unsigned write, present;
+    logic expected;
+    expected = 1'b0;
+    if (model.egress.write_q.size() != 0) begin
+      write   = epoch + model.egress.write_q[0] + (isolate ? 0 : EGRESS_INPUT_DELAY);
+      present = write + EGRESS_READ_DELAY;
+      if (last_accept + 1 > present) present = last_accept + 1;
+      expected = cycle >= present;
+    end
+    if (stalled && (!tvalid || tdata !== stalled_data || tkeep !== stalled_keep ||
+                    tlast !== stalled_last || tuser !== stalled_user))
+      mismatch("egress", count_stream, -1, "beat held under stall", "unchanged", "changed");
+    check_valid("egress", expected, tvalid);
+    stalled = tvalid && !ready;
+    stalled_data = tdata;
+    stalled_keep = tkeep;
+    stalled_last = tlast;
+    stalled_user = tuser;
+    if (tvalid && ready) begin
+      compare_stream();
+      last_accept = cycle;
+    end
+  endfunction
+
+  // ISOLATED UNITS
+  // With +isolate every unit model takes the inputs that its RTL unit saw, so a
+  // disagreement upstream does not hide the behaviour of the units behind it.
+  bit isolate;
+
+  function automatic void feed_models();
+    model_t::foe_beat_t foe_beat;
+    model_t::cpe_beat_t cpe_beat;
+    model_t::unwrap_beat_t unwrap_beat;
+    model_t::frame_beat_t frame_beat;
+    if (foe_valid) begin
+      foe_beat.side = foe_side;
+      foe_beat.x = foe_x;
+      foe_beat.y = foe_y;
+      model.cpe.push_beat(foe_beat);
+    end else begin
+      model.cpe.push_bubble();
+    end
+    if (cpe_valid) begin
+      cpe_beat.side = cpe_side;
+      cpe_beat.x = cpe_x;
+      cpe_beat.y = cpe_y;
+      model.unwrap.push_beat(cpe_beat);
+    end else begin
+      model.unwrap.push_bubble();
+    end
+    if (unwrap_valid) begin
+      unwrap_beat.side = unwrap_side;
+      unwrap_beat.x = unwrap_x;
+      unwrap_beat.y = unwrap_y;
+      model.frame.push_beat(unwrap_beat);
+    end else begin
+      model.frame.push_bubble();
+    end
+    if (fb_valid) model.foe.push_fb(fb_x, fb_y);
+    if (frame_valid) begin
+      frame_beat.index = frame_index;
+      frame_beat.x = frame_x;
+      frame_beat.y = frame_y;
+      model.egress.push_beat(frame_beat);
+    end else begin
+      model.egress.push_bubble();
+    end
+    model.forward();
+  endfunction
+
+  // One clock: check what the chain shows, then drive the next inputs.
+  task automatic step(bit send);
+    logic ready;
+    @(negedge clk);
+    cycle++;
+    sample_outputs();
+    ready = next_tready();
+    tready <= ready;
+    check_stream(ready);
+    if (reset_pending) begin
+      reset_pending = 1'b0;
+      reset_count++;
+      clear_history();
+      reset_chain(5);
+      return;
+    end
+    if (isolate) feed_models();
+    scenario_events();
+    if (send) begin
+      drive_beat();
+      model_events();
+    end else begin
+      drive_idle();
+      model.push_bubble();
+    end
+  endtask
+
+  initial begin
+    if (!$value$plusargs("scenario=%s", scenario)) scenario = "basic";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    isolate = $test$plusargs("isolate");
+    if (!$value$plusargs("skip=%s", skip_units)) skip_units = "";
+    cfg = reset_cfg();
+    model = new(cfg);
+    model.linked = !isolate;
+    setup(scenario);
+    $display("tb_chain: scenario %s, LANES %0d, seed %0d, %0d beats%s", scenario, LANES, seed,
+             beats_to_send, isolate ? ", units isolated" : "");
+    cycle = 0;
+    sent = 0;
+    stall_level = 0.0;
+    reset_chain(8);
+    while (sent < beats_to_send) step(1'b1);
+    repeat (DRAIN_CLOCKS) step(1'b0);
+    final_checks();
+    $display("TEST PASSED");
+    $finish;
+  end
+
+  initial begin
+    repeat (WATCHDOG_CLOCKS) @(posedge clk);
+    $fatal(1, "cycle watchdog expired");
+  end
+
+endmodule
