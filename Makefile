@@ -3,6 +3,9 @@
 SHELL := bash
 BUILD ?= build
 LANES ?= 16
+# Yosys runs out of memory on the full-size transforms, so elab reads a reduced size
+ELAB_LANES ?= 4
+ELAB_POINTS ?= 64
 export TMPDIR ?= /tmp
 
 BUILDS := default nocdc nomon
@@ -15,7 +18,7 @@ PARAMS_nomon := -GENABLE_MON=0
 
 RTL := $(wildcard rtl/*.sv)
 
-.PHONY: all lint lint-verilator lint-slang lint-format test elab formal mutants mutants-draw pnr synth target1 target2 target3 clean
+.PHONY: all lint lint-verilator lint-slang lint-format test elab formal mutants mutants-equiv mutants-draw pnr synth target1 target2 target3 clean
 
 # Units whose mutants run in CI: those whose own tests pass
 MUTANT_UNITS ?= acq mon
@@ -24,19 +27,16 @@ all: lint elab test
 
 lint: lint-verilator lint-slang lint-format
 
-lint-verilator:
-	@for b in $(BUILDS); do \
-	  echo "verilator lint $$b"; \
-	  verilator --lint-only -Wall rtl/lint.vlt -f $(FILELIST_$$b) --top-module pdsp_top \
-	    $(PARAMS_$$b) -GLANES=$(LANES) || exit 1; \
-	done
+lint-verilator: $(BUILDS:%=lint-verilator-%)
 
-lint-slang:
-	@for b in $(BUILDS); do \
-	  echo "slang $$b"; \
-	  slang -q -f $(FILELIST_$$b) --top pdsp_top \
-	    $$(echo "$(PARAMS_$$b)" | sed 's/-G/-G /g') -G LANES=$(LANES) || exit 1; \
-	done
+lint-verilator-%:
+	verilator --lint-only -Wall rtl/lint.vlt -f $(FILELIST_$*) --top-module pdsp_top \
+	  $(PARAMS_$*) -GLANES=$(LANES)
+
+lint-slang: $(BUILDS:%=lint-slang-%)
+
+lint-slang-%:
+	slang -q -f $(FILELIST_$*) --top pdsp_top $(subst -G,-G ,$(PARAMS_$*)) -G LANES=$(LANES)
 
 lint-format:
 	@for f in $(RTL); do verible-verilog-format --verify $$f || { echo "format: $$f"; exit 1; }; done
@@ -44,16 +44,15 @@ lint-format:
 test:
 	JOBS=$${JOBS:-4} BUILD=$(abspath $(BUILD)) dv/run_tests.sh
 
-elab:
+elab: $(BUILDS:%=elab-%)
+
+elab-%:
 	@mkdir -p $(BUILD)
-	@for b in $(BUILDS); do \
-	  echo "yosys elab $$b"; \
-	  yosys -q -l $(BUILD)/elab_$$b.log -p "read_slang --ignore-assertions -F $(FILELIST_$$b) --top pdsp_top \
-	    $$(echo "$(PARAMS_$$b)" | sed 's/-G/-G /g') -G LANES=$(LANES); \
-	    hierarchy -check -top pdsp_top; proc; flatten; opt_clean; \
-	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
-	    check -assert" || exit 1; \
-	done
+	yosys -q -l $(BUILD)/elab_$*.log -p "read_slang --ignore-assertions -f $(FILELIST_$*) \
+	  --top pdsp_top $(subst -G,-G ,$(PARAMS_$*)) -G LANES=$(ELAB_LANES) -G CDC_POINTS=$(ELAB_POINTS); \
+	  hierarchy -check -top pdsp_top; proc; flatten; opt_clean; \
+	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
+	  check -assert"
 
 # Targets of the requirements, long runs outside CI
 target1 target2 target3:
@@ -97,6 +96,9 @@ synth-%:
 
 mutants:
 	python3 dv/mutants/mutants.py run --units "$(MUTANT_UNITS)" --jobs $${JOBS:-4}
+
+mutants-equiv:
+	python3 dv/mutants/mutants.py equiv
 
 mutants-draw:
 	python3 dv/mutants/mutants.py draw --units "$(MUTANT_UNITS)"

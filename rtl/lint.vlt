@@ -11,3 +11,13 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/pdsp_tr_nco.sv" -match "*'position'*"
 // The phase estimator needs only the angle of its CORDIC, not the coarse angle or magnitude.
 lint_off -rule PINCONNECTEMPTY -file "*rtl/pdsp_cpe.sv" -match "*'o_coarse_angle'*"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/pdsp_cpe.sv" -match "*'o_mag'*"
+// Package constants also serve the testbench and the register header, so not every
+// build reads all of them.
+lint_off -rule UNUSEDPARAM -file "*rtl/pdsp_pkg.sv"
+// Without pdsp_cdc its block size, configuration fields and scan controls have no reader.
+lint_off -rule UNUSEDPARAM -file "*rtl/pdsp_top.sv" -match "*'CDC_POINTS'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/pdsp_top.sv" -match "*'cfg'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/pdsp_top.sv" -match "*'acq_ctrl'*"
+// Without pdsp_mon nothing reads the equalizer taps or the capture controls at the top.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/pdsp_top.sv" -match "*'eq_taps'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/pdsp_top.sv" -match "*'cap_*'*"

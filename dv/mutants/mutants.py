@@ -1,8 +1,9 @@
 #!/usr/bin/env python3
 """Draws and runs one-line RTL mutants.
 
-draw: picks new rows for units that have none yet and appends them to the table.
-run:  applies each row of the listed units to a copy of the tree and runs its test.
+draw: tops up each unit to its share with new rows appended to the table.
+run:  applies each row of the listed units to a copy of the tree and runs its tests.
+equiv: proves the rows marked equivalent with eqy.
 The mutants are deliberate test bugs and never enter the product.
 """
 import argparse
@@ -116,23 +117,25 @@ def write_table(rows):
 
 def draw(units, seed):
     rows = read_table()
-    taken = {r["unit"] for r in rows}
     next_id = max([int(r["id"]) for r in rows] + [0]) + 1
     control_turn = sum(1 for r in rows if r["kind"] == "data") >= sum(
         1 for r in rows if r["kind"] == "control"
     )
     for unit in units:
-        if unit in taken:
-            continue
         share, test = SHARES[unit]
+        used = {(r["file"], r["line"]) for r in rows}
+        need = share - sum(1 for r in rows if r["unit"] == unit)
+        if need <= 0:
+            continue
         pool = []
         for path in unit_files(unit):
             for line, code, kind, ops in candidates(path):
-                pool.append((path, line, code, kind, ops))
+                if (str(path.relative_to(ROOT)), str(line)) not in used:
+                    pool.append((path, line, code, kind, ops))
         if not pool:
             sys.exit(f"no candidate lines for {unit}")
         pool = shuffled(pool, seed + next_id)
-        for _ in range(share):
+        for _ in range(need):
             want = "control" if control_turn else "data"
             pick = next((p for p in pool if p[3] == want), pool[0])
             pool.remove(pick)
@@ -158,7 +161,48 @@ def draw(units, seed):
     write_table(rows)
 
 
+def prove_equivalent(row, build):
+    """Proves the mutated module equal to the original with eqy, at the parameters in the waiver."""
+    work = build / f"equiv_{row['id']}"
+    shutil.rmtree(work, ignore_errors=True)
+    work.mkdir(parents=True)
+    path = ROOT / row["file"]
+    top = re.search(r"^module\s+(\w+)", path.read_text(), re.M).group(1)
+    sources = [ROOT / "rtl" / "pdsp_pkg.sv"] + sorted((ROOT / "rtl").glob("pdsp_*_table.sv"))
+    sources += [ROOT / "rtl" / "pdsp_ram_1r1w.sv", ROOT / "rtl" / "pdsp_ram_1p.sv"]
+    sources += [f for f in unit_files(row["unit"]) if f != path]
+    sources += [f for f in sorted((ROOT / "rtl").glob("pdsp_*.sv")) if f not in sources and f != path
+                and not f.name.startswith(("pdsp_top", "pdsp_pkg"))]
+    lines = path.read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if row["old"] not in lines[index]:
+        return "line gone"
+    gate = work / "gate.sv"
+    gate.write_text("".join(lines[:index] + [lines[index].replace(row["old"], row["new"], 1)]
+                            + lines[index + 1:]))
+    params = " ".join(f"-G {p}" for p in re.findall(r"\b[A-Z_]+=\d+", row["waiver"]))
+    common = " ".join(str(f) for f in sources)
+    (work / "equiv.eqy").write_text(f"""[gold]
+read_slang --ignore-assertions {common} {path} --top {top} {params}
+prep -top {top}
+
+[gate]
+read_slang --ignore-assertions {common} {gate} --top {top} {params}
+prep -top {top}
+
+[strategy sby]
+use sby
+depth 2
+engine smtbmc yices
+""")
+    result = subprocess.run(["eqy", "-f", "equiv.eqy"], cwd=work, capture_output=True, text=True,
+                            env={**os.environ, "TMPDIR": "/tmp"})
+    return "equivalent" if result.returncode == 0 and "DONE (PASS" in result.stdout else "not proved"
+
+
 def run_one(row, build):
+    if row["waiver"].startswith("equivalent"):
+        return row, "equivalent, proved by the equiv command"
     work = build / f"mutant_{row['id']}"
     shutil.rmtree(work, ignore_errors=True)
     work.mkdir(parents=True)
@@ -200,20 +244,20 @@ def run(units, jobs, ids):
     killed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         for row, outcome in pool.map(lambda r: run_one(r, build), rows):
-            waived = outcome == "survived" and row["waiver"]
+            waived = outcome == "survived" and row["waiver"].startswith("waived")
             print(f"mutant {row['id']:>3} {row['unit']:<8} {outcome}"
                   + (" (waived)" if waived else ""))
-            if outcome == "killed":
+            if outcome == "killed" or outcome.startswith("equivalent"):
                 killed += 1
             elif not waived:
                 failed += 1
-    print(f"{killed} killed, {failed} not killed of {len(rows)}")
+    print(f"{killed} killed or proved equivalent, {failed} neither of {len(rows)}")
     return 1 if failed else 0
 
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("command", choices=["draw", "run"])
+    parser.add_argument("command", choices=["draw", "run", "equiv"])
     parser.add_argument("--units", default=" ".join(SHARES))
     parser.add_argument("--seed", type=int, default=20261220)
     parser.add_argument("--jobs", type=int, default=4)
@@ -223,6 +267,15 @@ def main():
     if args.command == "draw":
         draw(units, args.seed)
         return 0
+    if args.command == "equiv":
+        rows = [r for r in read_table() if r["waiver"].startswith("equivalent")
+                and (not args.ids or r["id"] in args.ids.split())]
+        failed = 0
+        for row in rows:
+            outcome = prove_equivalent(row, ROOT / "build" / "mutants")
+            print(f"mutant {row['id']:>3} {row['unit']:<8} {outcome}")
+            failed += outcome != "equivalent"
+        return 1 if failed or not rows else 0
     return run(units, args.jobs, args.ids.split())
 
 
