@@ -10,265 +10,269 @@ module pdsp_eq_ref_rom
 );
 
   // QUARTER WAVE
-  localparam logic [REF_W-2:0] QUARTER[257] = '{
-      362,
-      362,
-      362,
-      362,
-      362,
-      362,
-      362,
-      362,
-      362,
-      361,
-      361,
-      361,
-      361,
-      361,
-      361,
-      361,
-      360,
-      360,
-      360,
-      360,
-      359,
-      359,
-      359,
-      358,
-      358,
-      358,
-      357,
-      357,
-      357,
-      356,
-      356,
-      356,
-      355,
-      355,
-      354,
-      354,
-      353,
-      353,
-      352,
-      352,
-      351,
-      351,
-      350,
-      350,
-      349,
-      348,
-      348,
-      347,
-      346,
-      346,
-      345,
-      344,
-      344,
-      343,
-      342,
-      342,
-      341,
-      340,
-      339,
-      339,
-      338,
-      337,
-      336,
-      335,
-      334,
-      334,
-      333,
-      332,
-      331,
-      330,
-      329,
-      328,
-      327,
-      326,
-      325,
-      324,
-      323,
-      322,
-      321,
-      320,
-      319,
-      318,
-      317,
-      316,
-      315,
-      314,
-      313,
-      312,
-      311,
-      309,
-      308,
-      307,
-      306,
-      305,
-      303,
-      302,
-      301,
-      300,
-      299,
-      297,
-      296,
-      295,
-      293,
-      292,
-      291,
-      289,
-      288,
-      287,
-      285,
-      284,
-      283,
-      281,
-      280,
-      278,
-      277,
-      276,
-      274,
-      273,
-      271,
-      270,
-      268,
-      267,
-      265,
-      264,
-      262,
-      261,
-      259,
-      258,
-      256,
-      254,
-      253,
-      251,
-      250,
-      248,
-      246,
-      245,
-      243,
-      241,
-      240,
-      238,
-      236,
-      235,
-      233,
-      231,
-      230,
-      228,
-      226,
-      224,
-      223,
-      221,
-      219,
-      217,
-      216,
-      214,
-      212,
-      210,
-      208,
-      207,
-      205,
-      203,
-      201,
-      199,
-      197,
-      196,
-      194,
-      192,
-      190,
-      188,
-      186,
-      184,
-      182,
-      180,
-      178,
-      177,
-      175,
-      173,
-      171,
-      169,
-      167,
-      165,
-      163,
-      161,
-      159,
-      157,
-      155,
-      153,
-      151,
-      149,
-      147,
-      145,
-      143,
-      141,
-      139,
-      136,
-      134,
-      132,
-      130,
-      128,
-      126,
-      124,
-      122,
-      120,
-      118,
-      116,
-      114,
-      111,
-      109,
-      107,
-      105,
-      103,
-      101,
-      99,
-      97,
-      94,
-      92,
-      90,
-      88,
-      86,
-      84,
-      81,
-      79,
-      77,
-      75,
-      73,
-      71,
-      68,
-      66,
-      64,
-      62,
-      60,
-      58,
-      55,
-      53,
-      51,
-      49,
-      47,
-      44,
-      42,
-      40,
-      38,
-      35,
-      33,
-      31,
-      29,
-      27,
-      24,
-      22,
-      20,
-      18,
-      16,
-      13,
-      11,
-      9,
-      7,
-      4,
-      2,
-      0
-  };
+  // The last entry, cos(pi/2), is split off so that the case is a 256-row table. Synthesis
+  // infers a ROM from a full case and refuses one over 4,096 bits, which 512 rows would be.
+  function automatic logic [REF_W-2:0] quarter(input logic [QANGLE_W:0] index);
+    if (index[QANGLE_W]) return 9'd0;
+    case (index[QANGLE_W-1:0])
+      8'd0:   return 9'd362;
+      8'd1:   return 9'd362;
+      8'd2:   return 9'd362;
+      8'd3:   return 9'd362;
+      8'd4:   return 9'd362;
+      8'd5:   return 9'd362;
+      8'd6:   return 9'd362;
+      8'd7:   return 9'd362;
+      8'd8:   return 9'd362;
+      8'd9:   return 9'd361;
+      8'd10:  return 9'd361;
+      8'd11:  return 9'd361;
+      8'd12:  return 9'd361;
+      8'd13:  return 9'd361;
+      8'd14:  return 9'd361;
+      8'd15:  return 9'd361;
+      8'd16:  return 9'd360;
+      8'd17:  return 9'd360;
+      8'd18:  return 9'd360;
+      8'd19:  return 9'd360;
+      8'd20:  return 9'd359;
+      8'd21:  return 9'd359;
+      8'd22:  return 9'd359;
+      8'd23:  return 9'd358;
+      8'd24:  return 9'd358;
+      8'd25:  return 9'd358;
+      8'd26:  return 9'd357;
+      8'd27:  return 9'd357;
+      8'd28:  return 9'd357;
+      8'd29:  return 9'd356;
+      8'd30:  return 9'd356;
+      8'd31:  return 9'd356;
+      8'd32:  return 9'd355;
+      8'd33:  return 9'd355;
+      8'd34:  return 9'd354;
+      8'd35:  return 9'd354;
+      8'd36:  return 9'd353;
+      8'd37:  return 9'd353;
+      8'd38:  return 9'd352;
+      8'd39:  return 9'd352;
+      8'd40:  return 9'd351;
+      8'd41:  return 9'd351;
+      8'd42:  return 9'd350;
+      8'd43:  return 9'd350;
+      8'd44:  return 9'd349;
+      8'd45:  return 9'd348;
+      8'd46:  return 9'd348;
+      8'd47:  return 9'd347;
+      8'd48:  return 9'd346;
+      8'd49:  return 9'd346;
+      8'd50:  return 9'd345;
+      8'd51:  return 9'd344;
+      8'd52:  return 9'd344;
+      8'd53:  return 9'd343;
+      8'd54:  return 9'd342;
+      8'd55:  return 9'd342;
+      8'd56:  return 9'd341;
+      8'd57:  return 9'd340;
+      8'd58:  return 9'd339;
+      8'd59:  return 9'd339;
+      8'd60:  return 9'd338;
+      8'd61:  return 9'd337;
+      8'd62:  return 9'd336;
+      8'd63:  return 9'd335;
+      8'd64:  return 9'd334;
+      8'd65:  return 9'd334;
+      8'd66:  return 9'd333;
+      8'd67:  return 9'd332;
+      8'd68:  return 9'd331;
+      8'd69:  return 9'd330;
+      8'd70:  return 9'd329;
+      8'd71:  return 9'd328;
+      8'd72:  return 9'd327;
+      8'd73:  return 9'd326;
+      8'd74:  return 9'd325;
+      8'd75:  return 9'd324;
+      8'd76:  return 9'd323;
+      8'd77:  return 9'd322;
+      8'd78:  return 9'd321;
+      8'd79:  return 9'd320;
+      8'd80:  return 9'd319;
+      8'd81:  return 9'd318;
+      8'd82:  return 9'd317;
+      8'd83:  return 9'd316;
+      8'd84:  return 9'd315;
+      8'd85:  return 9'd314;
+      8'd86:  return 9'd313;
+      8'd87:  return 9'd312;
+      8'd88:  return 9'd311;
+      8'd89:  return 9'd309;
+      8'd90:  return 9'd308;
+      8'd91:  return 9'd307;
+      8'd92:  return 9'd306;
+      8'd93:  return 9'd305;
+      8'd94:  return 9'd303;
+      8'd95:  return 9'd302;
+      8'd96:  return 9'd301;
+      8'd97:  return 9'd300;
+      8'd98:  return 9'd299;
+      8'd99:  return 9'd297;
+      8'd100: return 9'd296;
+      8'd101: return 9'd295;
+      8'd102: return 9'd293;
+      8'd103: return 9'd292;
+      8'd104: return 9'd291;
+      8'd105: return 9'd289;
+      8'd106: return 9'd288;
+      8'd107: return 9'd287;
+      8'd108: return 9'd285;
+      8'd109: return 9'd284;
+      8'd110: return 9'd283;
+      8'd111: return 9'd281;
+      8'd112: return 9'd280;
+      8'd113: return 9'd278;
+      8'd114: return 9'd277;
+      8'd115: return 9'd276;
+      8'd116: return 9'd274;
+      8'd117: return 9'd273;
+      8'd118: return 9'd271;
+      8'd119: return 9'd270;
+      8'd120: return 9'd268;
+      8'd121: return 9'd267;
+      8'd122: return 9'd265;
+      8'd123: return 9'd264;
+      8'd124: return 9'd262;
+      8'd125: return 9'd261;
+      8'd126: return 9'd259;
+      8'd127: return 9'd258;
+      8'd128: return 9'd256;
+      8'd129: return 9'd254;
+      8'd130: return 9'd253;
+      8'd131: return 9'd251;
+      8'd132: return 9'd250;
+      8'd133: return 9'd248;
+      8'd134: return 9'd246;
+      8'd135: return 9'd245;
+      8'd136: return 9'd243;
+      8'd137: return 9'd241;
+      8'd138: return 9'd240;
+      8'd139: return 9'd238;
+      8'd140: return 9'd236;
+      8'd141: return 9'd235;
+      8'd142: return 9'd233;
+      8'd143: return 9'd231;
+      8'd144: return 9'd230;
+      8'd145: return 9'd228;
+      8'd146: return 9'd226;
+      8'd147: return 9'd224;
+      8'd148: return 9'd223;
+      8'd149: return 9'd221;
+      8'd150: return 9'd219;
+      8'd151: return 9'd217;
+      8'd152: return 9'd216;
+      8'd153: return 9'd214;
+      8'd154: return 9'd212;
+      8'd155: return 9'd210;
+      8'd156: return 9'd208;
+      8'd157: return 9'd207;
+      8'd158: return 9'd205;
+      8'd159: return 9'd203;
+      8'd160: return 9'd201;
+      8'd161: return 9'd199;
+      8'd162: return 9'd197;
+      8'd163: return 9'd196;
+      8'd164: return 9'd194;
+      8'd165: return 9'd192;
+      8'd166: return 9'd190;
+      8'd167: return 9'd188;
+      8'd168: return 9'd186;
+      8'd169: return 9'd184;
+      8'd170: return 9'd182;
+      8'd171: return 9'd180;
+      8'd172: return 9'd178;
+      8'd173: return 9'd177;
+      8'd174: return 9'd175;
+      8'd175: return 9'd173;
+      8'd176: return 9'd171;
+      8'd177: return 9'd169;
+      8'd178: return 9'd167;
+      8'd179: return 9'd165;
+      8'd180: return 9'd163;
+      8'd181: return 9'd161;
+      8'd182: return 9'd159;
+      8'd183: return 9'd157;
+      8'd184: return 9'd155;
+      8'd185: return 9'd153;
+      8'd186: return 9'd151;
+      8'd187: return 9'd149;
+      8'd188: return 9'd147;
+      8'd189: return 9'd145;
+      8'd190: return 9'd143;
+      8'd191: return 9'd141;
+      8'd192: return 9'd139;
+      8'd193: return 9'd136;
+      8'd194: return 9'd134;
+      8'd195: return 9'd132;
+      8'd196: return 9'd130;
+      8'd197: return 9'd128;
+      8'd198: return 9'd126;
+      8'd199: return 9'd124;
+      8'd200: return 9'd122;
+      8'd201: return 9'd120;
+      8'd202: return 9'd118;
+      8'd203: return 9'd116;
+      8'd204: return 9'd114;
+      8'd205: return 9'd111;
+      8'd206: return 9'd109;
+      8'd207: return 9'd107;
+      8'd208: return 9'd105;
+      8'd209: return 9'd103;
+      8'd210: return 9'd101;
+      8'd211: return 9'd99;
+      8'd212: return 9'd97;
+      8'd213: return 9'd94;
+      8'd214: return 9'd92;
+      8'd215: return 9'd90;
+      8'd216: return 9'd88;
+      8'd217: return 9'd86;
+      8'd218: return 9'd84;
+      8'd219: return 9'd81;
+      8'd220: return 9'd79;
+      8'd221: return 9'd77;
+      8'd222: return 9'd75;
+      8'd223: return 9'd73;
+      8'd224: return 9'd71;
+      8'd225: return 9'd68;
+      8'd226: return 9'd66;
+      8'd227: return 9'd64;
+      8'd228: return 9'd62;
+      8'd229: return 9'd60;
+      8'd230: return 9'd58;
+      8'd231: return 9'd55;
+      8'd232: return 9'd53;
+      8'd233: return 9'd51;
+      8'd234: return 9'd49;
+      8'd235: return 9'd47;
+      8'd236: return 9'd44;
+      8'd237: return 9'd42;
+      8'd238: return 9'd40;
+      8'd239: return 9'd38;
+      8'd240: return 9'd35;
+      8'd241: return 9'd33;
+      8'd242: return 9'd31;
+      8'd243: return 9'd29;
+      8'd244: return 9'd27;
+      8'd245: return 9'd24;
+      8'd246: return 9'd22;
+      8'd247: return 9'd20;
+      8'd248: return 9'd18;
+      8'd249: return 9'd16;
+      8'd250: return 9'd13;
+      8'd251: return 9'd11;
+      8'd252: return 9'd9;
+      8'd253: return 9'd7;
+      8'd254: return 9'd4;
+      8'd255: return 9'd2;
+    endcase
+  endfunction
 
   function automatic logic signed [REF_W-1:0] cosine(input angle_t angle);
     logic [QANGLE_W:0] offset;
@@ -276,10 +280,10 @@ module pdsp_eq_ref_rom
     offset = {1'b0, angle[QANGLE_W-1:0]};
     mirror = (QANGLE_W + 1)'(ANGLE_HALF_PI) - offset;
     case (angle[ANGLE_W-1:QANGLE_W])
-      2'd0: return REF_W'(QUARTER[offset]);
-      2'd1: return -REF_W'(QUARTER[mirror]);
-      2'd2: return -REF_W'(QUARTER[offset]);
-      default: return REF_W'(QUARTER[mirror]);
+      2'd0: return REF_W'(quarter(offset));
+      2'd1: return -REF_W'(quarter(mirror));
+      2'd2: return -REF_W'(quarter(offset));
+      default: return REF_W'(quarter(mirror));
     endcase
   endfunction
 

@@ -8,6 +8,8 @@ import subprocess
 RADIUS = 256 * math.sqrt(2.0)
 STEPS = 1024
 QUARTER = STEPS // 4
+QUARTER_INDEX_W = 8
+REF_W = 10
 
 
 def main():
@@ -25,14 +27,17 @@ def main():
         ");",
         "",
         "  // QUARTER WAVE",
-        f"  localparam logic [REF_W-2:0] QUARTER[{QUARTER + 1}] = '{{",
+        "  // The last entry, cos(pi/2), is split off so that the case is a 256-row table. Synthesis",
+        "  // infers a ROM from a full case and refuses one over 4,096 bits, which 512 rows would be.",
+        "  function automatic logic [REF_W-2:0] quarter(input logic [QANGLE_W:0] index);",
+        f"    if (index[QANGLE_W]) return {REF_W - 1}'d{values[QUARTER]};",
+        "    case (index[QANGLE_W-1:0])",
     ]
-    for i in range(0, QUARTER + 1, 8):
-        chunk = ", ".join(str(v) for v in values[i:i + 8])
-        last = i + 8 >= QUARTER + 1
-        lines.append(f"      {chunk}{'' if last else ','}")
+    for i, v in enumerate(values[:QUARTER]):
+        lines.append(f"      {QUARTER_INDEX_W}'d{i}: return {REF_W - 1}'d{v};")
     lines += [
-        "  };",
+        "    endcase",
+        "  endfunction",
         "",
         "  function automatic logic signed [REF_W-1:0] cosine(input angle_t angle);",
         "    logic [QANGLE_W:0] offset;",
@@ -40,10 +45,10 @@ def main():
         "    offset = {1'b0, angle[QANGLE_W-1:0]};",
         "    mirror = (QANGLE_W + 1)'(ANGLE_HALF_PI) - offset;",
         "    case (angle[ANGLE_W-1:QANGLE_W])",
-        "      2'd0: return REF_W'(QUARTER[offset]);",
-        "      2'd1: return -REF_W'(QUARTER[mirror]);",
-        "      2'd2: return -REF_W'(QUARTER[offset]);",
-        "      default: return REF_W'(QUARTER[mirror]);",
+        "      2'd0: return REF_W'(quarter(offset));",
+        "      2'd1: return -REF_W'(quarter(mirror));",
+        "      2'd2: return -REF_W'(quarter(offset));",
+        "      default: return REF_W'(quarter(mirror));",
         "    endcase",
         "  endfunction",
         "",
