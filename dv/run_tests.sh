@@ -39,7 +39,7 @@ build_one() {
   rm -rf "$dir"
   mkdir -p "$dir"
   (cd "$root" && verilator --binary --timing --assert -j 2 -O2 -Wno-fatal -Wno-lint -Wno-style \
-    --x-assign unique --x-initial unique -Irtl -f "$filelist" --top-module "$top" \
+    --x-assign unique --x-initial unique -f "$filelist" --top-module "$top" \
     "$@" --Mdir "$dir/obj" -o sim) >"$dir/build.log" 2>&1 && touch "$dir/ok"
 }
 

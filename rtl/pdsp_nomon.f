@@ -2,14 +2,50 @@ rtl/pdsp_pkg.sv
 rtl/pdsp_ram_1p.sv
 rtl/pdsp_ram_1r1w.sv
 rtl/pdsp_csr.sv
+rtl/pdsp_ingress_frac_table.sv
+rtl/pdsp_ingress_frac.sv
+rtl/pdsp_ingress_orth.sv
+rtl/pdsp_ingress_lane.sv
 rtl/pdsp_ingress.sv
+rtl/pdsp_cdc_pkg.sv
+rtl/pdsp_cdc_sdf.sv
+rtl/pdsp_cdc_spatial.sv
+rtl/pdsp_cdc_fft.sv
+rtl/pdsp_cdc_ifft.sv
+rtl/pdsp_cdc_sincos.sv
+rtl/pdsp_cdc_coef.sv
+rtl/pdsp_cdc_bank_lane.sv
+rtl/pdsp_cdc_bank.sv
+rtl/pdsp_cdc_block.sv
+rtl/pdsp_cdc_outbuf.sv
 rtl/pdsp_cdc.sv
+rtl/pdsp_tr_nco.sv
+rtl/pdsp_tr_farrow.sv
+rtl/pdsp_tr_gearbox.sv
+rtl/pdsp_tr_ted.sv
+rtl/pdsp_tr_det.sv
 rtl/pdsp_tr.sv
+rtl/pdsp_eq_sum.sv
+rtl/pdsp_eq_slice.sv
+rtl/pdsp_eq_ref_rom.sv
+rtl/pdsp_eq_cma.sv
+rtl/pdsp_eq_tap.sv
+rtl/pdsp_eq_check.sv
+rtl/pdsp_eq_adapt.sv
 rtl/pdsp_eq.sv
+rtl/pdsp_cordic_vec.sv
+rtl/pdsp_carrier_sum.sv
+rtl/pdsp_cos_table.sv
+rtl/pdsp_sincos.sv
+rtl/pdsp_unwrap_prefix.sv
 rtl/pdsp_foe.sv
 rtl/pdsp_cpe.sv
 rtl/pdsp_unwrap.sv
+rtl/pdsp_frame_corr.sv
+rtl/pdsp_frame_lock.sv
+rtl/pdsp_frame_slip.sv
 rtl/pdsp_frame.sv
+rtl/pdsp_egress_compact.sv
 rtl/pdsp_egress.sv
 rtl/pdsp_acq.sv
 rtl/pdsp_top.sv

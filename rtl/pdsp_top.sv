@@ -5,7 +5,7 @@ module pdsp_top
     parameter int LANES = 80,
     parameter bit ENABLE_CDC = 1'b1,
     parameter bit ENABLE_MON = 1'b1,
-    parameter int EGRESS_DEPTH = 72,
+    parameter int EGRESS_DEPTH = 80,
     parameter int EQ_TAPS = 15,
     parameter int CDC_POINTS = 1024
 ) (
