@@ -279,12 +279,23 @@ scripts take it as an option.
 Status
 ------
 
-Only ``top_basic_nocdc`` and ``top_basic`` have been run through the test runner so
-far, and both fail. In each, the sequencer stays in the CMA stage because
-``eq.converged`` never rises. Timing lock comes and goes, and ``ratio_offset``
-wanders by up to ±150,000 (about ±35 ppm) on a 0 ppm channel. Frame lock is reached
-after about 24,000 clocks. Those runs generated eight superframes (eleven now), and
-the one superframe delivered before the samples ran out has more than half of its
-symbols erased, and its BER is 1.4% (without pdsp_cdc)
-and 17% (default build). The other top-level tests, the 80-lane test and the three
-targets have not been run against the RTL yet, and no coverage has been collected.
+``top_basic_nocdc``, ``top_basic`` and ``top_lanes80`` pass through the test runner,
+the last with every register at its reset value. They reach the tracking stage
+within about 8,000 clocks (4,096 at 80 lanes) and score two superframes with a BER
+near 1e-5 and no erasures.
+
+``top_ppm_pos``, ``top_ppm_neg``, ``top_if_pos`` and ``top_if_neg`` passed when the
+binary of the default build was run with their plusargs, but not yet through the
+runner. ``top_random_2`` and ``top_random_3`` fail:
+
+- Pilot intervals leave rotated and unflagged in both (linewidths of 26.5 and
+  23 MHz), also once the frequency estimate has settled. A ``fast_thresh`` of 8
+  settles the estimate several thousand clocks sooner but does not remove them.
+- After the LOS event the receiver relocks, but the superframes lost in between
+  carry no truncation flag and no ``frame.lock_lost`` pulse, which the scoreboard
+  requires.
+- In ``top_random_2`` (26.5 MHz linewidth, 18,658 ps/nm) the timing loop does not
+  hold lock and ``ratio_offset`` drifts well past the channel's -83 ppm.
+
+The other top-level tests and the three targets have not been run against the RTL
+yet, and no coverage has been collected.

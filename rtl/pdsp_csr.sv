@@ -150,7 +150,7 @@ module pdsp_csr
     cfg_t value;
     value = '0;
     value.ingress.dc_shift = 4'd10;
-    value.ingress.gain_target = 16'h4000;
+    value.ingress.gain_target = 16'h1000;
     value.ingress.gain_shift = 4'd8;
     value.ingress.iq_shift = 4'd10;
     value.ingress.los_on = 16'd64;
@@ -159,7 +159,7 @@ module pdsp_csr
     value.tr.kp_shift = 5'd14;
     value.tr.ki_shift = 5'd18;
     value.tr.metric_window = 5'd12;
-    value.tr.lock_thresh = 16'd3277;
+    value.tr.lock_thresh = 16'd6554;
     value.eq.mu_cma_shift = 5'd8;
     value.eq.mu_dd_shift = 5'd9;
     value.eq.block_shift = 4'd1;
@@ -174,8 +174,8 @@ module pdsp_csr
     value.foe.m_fast = 4'd4;
     value.foe.fast_thresh = ANGLE_W'(64);
     value.foe.bound_updates = 8'd16;
-    value.foe.lock_on = ANGLE_W'(24);
-    value.foe.lock_off = ANGLE_W'(40);
+    value.foe.lock_on = ANGLE_W'(40);
+    value.foe.lock_off = ANGLE_W'(56);
     value.foe.step_thresh = ANGLE_W'(64);
     value.unwrap.snr_shift = 4'd8;
     value.unwrap.llr_target = LLR_W'(64);

@@ -53,7 +53,7 @@ REGS = [
         ("LOS_WINDOW", 12, 4, 10, "RW"),
         ("FREEZE", 16, 1, 0, "RW"),
     ]),
-    ("ING_GAIN", 0x104, None, [("GAIN_TARGET", 0, 16, 0x4000, "RW")]),
+    ("ING_GAIN", 0x104, None, [("GAIN_TARGET", 0, 16, 0x1000, "RW")]),
     ("ING_SKEW_X", 0x108, None, [("XI", 0, 9, 0, "RW"), ("XQ", 16, 9, 0, "RW")]),
     ("ING_SKEW_Y", 0x10C, None, [("YI", 0, 9, 0, "RW"), ("YQ", 16, 9, 0, "RW")]),
     ("ING_LOS", 0x110, None, [("LOS_ON", 0, 16, 64, "RW"), ("LOS_OFF", 16, 16, 128, "RW")]),
@@ -63,7 +63,7 @@ REGS = [
         ("KI_SHIFT", 8, 5, 18, "RW"),
         ("METRIC_WINDOW", 16, 5, 12, "RW"),
     ]),
-    ("TR_LOCK", 0x134, None, [("LOCK_THRESH", 0, 16, 3277, "RW")]),
+    ("TR_LOCK", 0x134, None, [("LOCK_THRESH", 0, 16, 6554, "RW")]),
     ("EQ_STEP", 0x140, None, [
         ("MU_CMA_SHIFT", 0, 5, 8, "RW"),
         ("MU_DD_SHIFT", 8, 5, 9, "RW"),
@@ -80,7 +80,7 @@ REGS = [
         ("APOSTERIORI", 24, 1, 0, "RW"),
     ]),
     ("FOE_THRESH", 0x154, None, [("FAST_THRESH", 0, 10, 64, "RW"), ("STEP_THRESH", 16, 10, 64, "RW")]),
-    ("FOE_LOCK", 0x158, None, [("LOCK_ON", 0, 10, 24, "RW"), ("LOCK_OFF", 16, 10, 40, "RW")]),
+    ("FOE_LOCK", 0x158, None, [("LOCK_ON", 0, 10, 40, "RW"), ("LOCK_OFF", 16, 10, 56, "RW")]),
     ("UNWRAP", 0x160, None, [("SNR_SHIFT", 0, 4, 8, "RW"), ("LLR_TARGET", 8, 8, 64, "RW")]),
     ("FRAME", 0x170, None, [
         ("HDR_THRESH", 0, 8, 96, "RW"),

@@ -171,6 +171,12 @@ foe locks if it is unlocked and A_j < lock_on·2048·LANES, and unlocks if it is
 and A_j > lock_off·2048·LANES, with a one-clock lock_lost pulse. The new state shows 6
 clocks after the block's last beat leaves foe.
 
+Note that the mean \|δ\| is set by the noise and the linewidth far more than by a
+residual frequency error, so lock_on must sit above its value at the lowest SNR to be
+served and below the 64 of noise alone. For QPSK with the linewidth of the top-level
+tests the mean is about 33 at 12 dB and 26 at 14 dB by calculation, which the reset
+values (40 and 56) clear.
+
 Restarts and reset
 ~~~~~~~~~~~~~~~~~~
 

@@ -240,7 +240,7 @@ field of ``cfg_t``. Signed fields are two's complement.
      - ING_GAIN
      - 15:0
      - ``ingress.gain_target``
-     - 0x4000
+     - 0x1000
    * - 0x108
      - ING_SKEW_X
      - 8:0
@@ -300,7 +300,7 @@ field of ``cfg_t``. Signed fields are two's complement.
      - TR_LOCK
      - 15:0
      - ``tr.lock_thresh``
-     - 3,277
+     - 6,554
    * - 0x140
      - EQ_STEP
      - 4:0
@@ -385,12 +385,12 @@ field of ``cfg_t``. Signed fields are two's complement.
      - FOE_LOCK
      - 9:0
      - ``foe.lock_on``
-     - 24
+     - 40
    * -
      -
      - 25:16
      - ``foe.lock_off``
-     - 40
+     - 56
    * - 0x160
      - UNWRAP
      - 3:0
@@ -483,8 +483,10 @@ field of ``cfg_t``. Signed fields are two's complement.
      - 10
 
 The units' own sections define what each value means. The timing loop values are
-those for 80 lanes. A change of a reset value changes this table, the RTL and the
-register header together.
+those for 80 lanes, and at 16 lanes ``tr.kp_shift`` must be programmed to 12. The
+ingress gain target sets 64 LSB rms per component, the level that pdsp_cdc and the
+equalizer's CMA radius and step sizes are specified for. A change of a reset value
+changes this table, the RTL and the register header together.
 
 Live status
 ~~~~~~~~~~~

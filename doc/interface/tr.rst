@@ -174,6 +174,10 @@ Lock
 set if the sum is below ``lock_thresh`` and cleared otherwise. A
 ``lock_thresh`` of 3,277 is a mean ``|e|`` of 0.05 sample.
 
+The detector noise alone comes close to a mean ``|e|`` of 0.05 sample on a
+channel with a roll-off of 0.1 at 14 dB, so the lock would come and go there.
+The register resets to 6,554 (0.1 sample) for that reason.
+
 Clock-tone metric
 -----------------
 
