@@ -82,18 +82,18 @@ Each loop updates once per clock from the first ``P`` elements of a word, with
 ``P = 2^PL`` and ``PL = min(4, floor(log2 N))``. So ``P`` is 16 at 16 and 80
 lanes. Registers, formats and updates:
 
-=======================  =====================  ==============================================
-register                 format, reset          update per clock
-=======================  =====================  ==============================================
-``dc`` per lane          24 bits signed,        ``dc += (S_d << (14 - PL)) >> dc_shift``, saturating,
-                         16 fraction bits, 0    ``S_d`` the sum of ``d`` over ``P`` elements
-``g`` per lane           24 bits unsigned,      ``g_acc += (E << 8) >> gain_shift``, clamped to 0 and
-                         20 fraction bits, 1.0  ``2^24 - 1``, ``E = gain_target - (S_y >> PL)``,
-                                                ``S_y`` the sum of ``y²`` over ``P`` elements
-``rho`` per polarization 24 bits signed,        ``rho_acc += (S_c << 9) >> iq_shift``, saturating,
-                         23 fraction bits, 0    ``S_c`` the sum of ``y_I · y_Q`` over ``P``, shifted
-                                                right by ``PL``
-=======================  =====================  ==============================================
+==========================  =====================  ==============================================
+register                    format, reset          update per clock
+==========================  =====================  ==============================================
+``dc`` per lane             24 bits signed,        ``dc += (S_d << (14 - PL)) >> dc_shift``, saturating,
+                            16 fraction bits, 0    ``S_d`` the sum of ``d`` over ``P`` elements
+``g`` per lane              24 bits unsigned,      ``g_acc += (E << 8) >> gain_shift``, clamped to 0 and
+                            20 fraction bits, 1.0  ``2^24 - 1``, ``E = gain_target - (S_y >> PL)``,
+                                                   ``S_y`` the sum of ``y²`` over ``P`` elements
+``rho`` per polarization    24 bits signed,        ``rho_acc += (S_c << 9) >> iq_shift``, saturating,
+                            23 fraction bits, 0    ``S_c`` the sum of ``y_I · y_Q`` over ``P``, shifted
+                                                   right by ``PL``
+==========================  =====================  ==============================================
 
 The gain used in step 4 is ``g_acc >> 8`` and ``rho`` in step 3 is
 ``rho_acc >> 8``. Step 4 of the Q lane applies ``g`` to the orthogonal part

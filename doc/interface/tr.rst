@@ -30,15 +30,15 @@ port               dir  meaning
 Constants
 ---------
 
-===============  =============  ================================================
-name             value          meaning
-===============  =============  ================================================
-``T_NOM``        4,325,947,388  ``round(2^32 · 61.44/61.0)``
-``T_LIMIT``      1,297,784      ``round(T_NOM · 300e-6)``, clamp on ``T - T_NOM``
-``D``            ``min(32, N)`` detector elements per output word
-``BLOCK``        16             output words per detector block
-``LATENCY``      9              clocks from input word to gearbox output
-===============  =============  ================================================
+===============  ==============  ================================================
+name             value           meaning
+===============  ==============  ================================================
+``T_NOM``        4,325,947,388   ``round(2^32 · 61.44/61.0)``
+``T_LIMIT``      1,297,784       ``round(T_NOM · 300e-6)``, clamp on ``T - T_NOM``
+``D``            ``min(32, N)``  detector elements per output word
+``BLOCK``        16              output words per detector block
+``LATENCY``      9               clocks from input word to gearbox output
+===============  ==============  ================================================
 
 NCO
 ---

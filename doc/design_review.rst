@@ -1,0 +1,157 @@
+Design review
+=============
+
+The plan was reviewed against the requirements before design work, once by three
+reviewers who each hunted one kind of fault (ordinary operation, limits and mode
+changes, budgets) and once more by a reviewer working cases through the plan.
+Every finding below was shown with a failing case. The table keeps the case, its
+severity, the fix that went into the specification, and the test or run that
+would fail if the fault came back. A test named here is in the test list unless
+the status column says otherwise.
+
+Findings
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 27 25 10
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+     - status
+   * - Carrier phase 0 and symbol 1+j give Y = −1, so arg/4 puts the phase estimate
+       at π/4 and every decision on a quadrant boundary.
+     - high
+     - The phase is taken from the negated window sum, arg(−ΣY)/4 mod π/2.
+     - ``carrier_phases`` (phases 0, ±π/8, π/4 without noise, decisions and LLR
+       signs exact), ``top_basic``
+     - both pass
+   * - The CD coefficients without a delay centre the response on sample 0, so at
+       20,000 ps/nm the last 150 of every 640 kept samples wrap.
+     - high
+     - A linear phase term delays the response, and the kept outputs are the ones
+       whose whole response lies inside the block (see the next-but-one row).
+     - ``cdc_unit_16``, ``cdc_unit_80`` against a linear convolution of the whole
+       stream
+     - pass
+   * - At 20,000 ps/nm the 384-sample overlap holds only ±19.5 GHz, and at an IF of
+       3.5 GHz the band edge reaches 20.3 GHz.
+     - high
+     - Bins whose group delay exceeds the overlap's half width are zeroed with a
+       taper, in the float model too.
+     - ``cdc_coef_16`` (mask against the float formula), ``cdc_unit_16``
+     - pass, the penalty test at the corner is not yet run
+   * - With the 192-sample delay the response spans inputs n−384 to n, so outputs 0
+       to 383 wrap and the planned window 192 to 831 is wrong by 192 samples. A
+       reference written from the same formula agrees with the wrong RTL.
+     - high
+     - The 192-sample delay stays and outputs 384 to 1,023 are kept, and the filter
+       is checked against a linear convolution of the whole stream.
+     - ``cdc_unit_16`` at ±20,000 ps/nm including the first and last kept samples
+     - passes, and fails with the old window planted in a copy
+   * - 80 lanes with a superframe starting at lane 64: one input beat completes a
+       full output beat and the 66-symbol last beat, but the buffer takes one write.
+     - medium
+     - The compactor holds the last beat one clock, and the next input beat is all
+       header.
+     - ``egress_lanes_16``, ``egress_lanes_80`` (every start lane, exact counts)
+     - pass
+   * - A laser step from −0.4 to +3.5 GHz drives the centred estimator to the alias
+       at the bound, every pilot shows the same rotation, and nothing restarts.
+     - high
+     - An estimate held at the bound for a programmed number of updates restarts
+       foe, and a frame watchdog that expires twice restarts foe.
+     - ``carrier_step``, ``acq_sequence``, ``top_freq_step``
+     - unit tests pass, ``top_freq_step`` is a known failure
+   * - 50 ps DGD is 1.525 T, so a Gardner detector summed over X and Y fades by
+       22 dB in every polarization state.
+     - high
+     - The timing error is the phase of the determinant of a 2x2 clock-tone
+       matrix, and the scan metric its Frobenius norm.
+     - ``tr_dgd`` (16 ps and 49 to 50 ps at 45°)
+     - passes
+   * - After a scan settles on 15,000 ps/nm, a commit of an unrelated register
+       copies the programmed dispersion of 0 into cdc, and the equalizer diverges.
+     - high
+     - The sequencer keeps its own scan result, cdc uses it unless the scan is
+       skipped, and a commit never writes it.
+     - ``acq_sequence`` (result driven to cdc), ``csr_regs`` (commit leaves the scan
+       result alone)
+     - unit tests pass, the top-level test is not yet written
+   * - A datapath reset while the FEC stalls withdraws o_tvalid, ends the
+       superframe without tlast and loses the truncation flag.
+     - medium
+     - Egress holds the presented beat until accepted, then resets, and csr keeps
+       the truncation flag across the reset.
+     - ``egress_resets``, ``top_dprst_stall``
+     - ``egress_resets`` passes, ``top_dprst_stall`` is a known failure
+   * - Without pdsp_mon the overflow counter is gone, and without pdsp_cdc the scan
+       waits forever for a bank swap.
+     - medium
+     - Overflow counter and truncation flag live in egress and csr, and the scan is
+       skipped without cdc.
+     - ``csr_regs_nomon``, ``acq_sequence_nocdc``, ``top_basic_nocdc``,
+       ``top_nocdc``, ``top_nomon``
+     - unit tests and ``top_basic_nocdc`` pass, ``top_nocdc`` and ``top_nomon``
+       (with an overflow and a full acquisition) are known failures
+   * - Full size is 15 to 18 million cells, and even one lane leaves a
+       180,000-cell equalizer.
+     - high
+     - ``EQ_TAPS`` and ``CDC_POINTS`` reduce the layout runs, and lane logic sits
+       in small modules for hierarchical synthesis.
+     - ``make pnr``, ``make synth``
+     - missed: pdsp_eq at the reduced size is 359,795 cells
+   * - A 300 MHz to 1 GHz laser step: foe settles slowly while the window loses
+       coherent gain, and restarting DD and frame would take two headers.
+     - high
+     - Loss of frequency lock restarts only foe, and a fast mode uses a smaller
+       gain shift while the mean δ is large.
+     - ``carrier_fast``, ``acq_sequence``, ``top_freq_step``
+     - unit tests pass, ``top_freq_step`` is a known failure
+   * - The stream fills at 0.976 beats per clock, so 10% random backpressure
+       overflows a 64-beat buffer after 847 clocks.
+     - medium
+     - The FEC contract is a leaky bucket of at most 65 + 0.024·t stalled clocks
+       in any t.
+     - ``egress_stall_limit``, ``egress_overflow``
+     - pass
+   * - A step from +3.4 to −3.4 GHz aliases the estimate, θ̂ gains 90° per symbol,
+       and pilots 64 symbols apart all agree on one rotation, so payload leaves
+       rotated and unflagged.
+     - high
+     - foe flags every beat whose own mean δ shows a step or whose estimate sits at
+       the bound, and frame erases from that beat until a header correlates.
+     - ``carrier_step`` (flag), ``frame_events`` (alias case)
+     - pass
+   * - A local-oscillator step at full dispersion shifts the compensated signal by
+       about 1.5 symbols, decisions fail, and pilots match by chance.
+     - high
+     - The same step flag erases until known symbols confirm position.
+     - ``frame_events`` (flagged step with chance pilot matches), top-level
+       oscillator-step test at full CD
+     - ``frame_events`` passes, the top-level test is not yet written
+   * - A slip at s = 65,480 is seen at the last pilot, but the next pilot is 192
+       symbols later, beyond the frame delay, so up to 54 payload symbols leave
+       rotated and unflagged.
+     - high
+     - Header symbols 63 and 127 are compared as pilots, so known symbols are 64
+       apart everywhere.
+     - ``frame_slips`` (slip at 65,480)
+     - passes
+   * - A datapath reset released while the FEC stalls is missed by egress, whose
+       old beats then run into the first new superframe.
+     - medium
+     - csr holds the datapath reset, with the bit reading 1, until egress reports
+       that its own reset is done.
+     - ``csr_regs``, ``egress_resets``, ``top_dprst_stall``
+     - unit tests pass, ``top_dprst_stall`` is a known failure
+   * - The contract allows 66 consecutive stalls, which complete 65 output beats
+       with one already presented, so a 64-beat buffer overflows within the
+       contract.
+     - medium
+     - The default buffer depth is raised to 80, above the worst case within the
+       contract (70 beats at 80 lanes, 75 at 16 lanes).
+     - ``egress_stall_limit`` (stall pattern at the limit just after a header)
+     - passes, and overflows at one place less

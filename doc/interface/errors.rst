@@ -1,0 +1,87 @@
+Errors and their outcomes
+-------------------------
+
+Every fault below keeps the stream flowing unless the table says otherwise. A
+delivered superframe always has 64,386 payload symbols per polarization, erased
+where the data is unusable, or is followed by a superframe whose first beat has
+``tuser[1]`` set. Interrupt bits and counters are those of the register section.
+
+.. list-table::
+   :header-rows: 1
+
+   * - fault
+     - outcome
+     - counter
+     - interrupt
+   * - loss of signal (ingress power below ``los_on``)
+     - frame loses lock after its missed headers, the rest of the superframe is
+       delivered erased, and the sequencer holds every loop and restarts from the
+       scan when LOS clears
+     - CNT_FRAME_LOSS (once lock is lost)
+     - LOS_ON, then LOS_OFF
+   * - equalizer divergence (tap energy or error power over its limit for
+       ``div_blocks`` blocks)
+     - centre-spike taps and CMA, the sequencer restarts foe and frame, and frame
+       erases until a header is found again
+     - CNT_EQ_DIVERGED
+     - EQ_DIVERGED
+   * - singular equalizer, or both outputs on one transmit polarization
+     - Y taps re-seeded from the conjugate-reversed X taps, traffic continues
+     - CNT_EQ_SINGULAR
+     - EQ_SINGULAR
+   * - frequency lock lost (mean \|δ\| above ``lock_off``)
+     - only foe restarts, DD and frame lock stay, and pilots correct the slips
+     - CNT_FOE_LOCK_LOST
+     - FOE_LOCK_LOST
+   * - estimate held at the ±π/4 bound for ``bound_updates`` updates
+     - foe restarts from zero, and every beat from the first one at the bound
+       carries the step flag, so frame erases it
+     - CNT_FOE_BOUND
+     - FOE_BOUND
+   * - a frequency step seen in one beat (its mean δ above ``step_thresh``)
+     - frame erases from the flagged beat until a header correlates again
+     - CNT_ERASED_X, CNT_ERASED_Y
+     - ERASED
+   * - frame loss (``miss_limit`` headers missed)
+     - the rest of the superframe is delivered erased, then nothing is delivered
+       until lock is found again, and the sequencer restarts the frame search
+     - CNT_FRAME_LOSS
+     - FRAME_LOSS
+   * - quadrant slip confirmed by two pilots
+     - symbols after the least reliable jump are rotated and ``erase_half``
+       symbols each side of it erased, or the whole interval erased
+     - CNT_SLIP_X, CNT_SLIP_Y
+     - SLIP
+   * - single disagreeing pilot
+     - its two neighbouring intervals are erased
+     - CNT_ERASED_X, CNT_ERASED_Y
+     - ERASED
+   * - elastic buffer full
+     - the beat and the rest of its superframe are dropped, and the next delivered
+       superframe has ``tuser[1]``
+     - CNT_OVERFLOW
+     - OVERFLOW
+   * - datapath reset during a superframe
+     - the held beat is delivered, egress then resets, and the next superframe has
+       ``tuser[1]``
+     - CNT_CUT
+     - CUT
+   * - sequencer watchdog
+     - the stage is restarted as in the sequencer section
+     - CNT_ACQ_WATCHDOG
+     - ACQ_WATCHDOG
+   * - APB access to an unmapped address
+     - PSLVERR in the access phase, nothing written, zero read
+     - none
+     - none
+   * - dispersion retune during traffic
+     - the new coefficients take effect at a block boundary, so every block uses
+       entirely old or entirely new ones, and the equalizer and carrier path ride
+       through a small change
+     - none
+     - none
+   * - configuration commit during a stage change
+     - the whole active set changes in one clock, each unit takes it at its own
+       boundary, and the scan result is never overwritten
+     - none
+     - none
