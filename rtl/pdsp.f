@@ -34,7 +34,7 @@ rtl/pdsp_eq_check.sv
 rtl/pdsp_eq_adapt.sv
 rtl/pdsp_eq.sv
 rtl/pdsp_cordic_vec.sv
-rtl/pdsp_carrier_sum.sv
+rtl/pdsp_adder_tree.sv
 rtl/pdsp_cos_table.sv
 rtl/pdsp_sincos.sv
 rtl/pdsp_unwrap_prefix.sv
@@ -48,7 +48,6 @@ rtl/pdsp_frame.sv
 rtl/pdsp_egress_compact.sv
 rtl/pdsp_egress.sv
 rtl/pdsp_acq.sv
-rtl/pdsp_mon_sum.sv
 rtl/pdsp_mon_trig_table.sv
 rtl/pdsp_mon.sv
 rtl/pdsp_top.sv

@@ -206,7 +206,7 @@ module pdsp_foe
     end
   end
 
-  pdsp_carrier_sum #(
+  pdsp_adder_tree #(
       .N     (SYMBOLS),
       .IN_W  (COARSE_DELTA_W),
       .OUT_W (COARSE_SUM_W),
@@ -410,7 +410,7 @@ module pdsp_foe
     abs_last_pipe <= {abs_last_pipe[TREE_STAGES-2:0], delta_last_r};
   end
 
-  pdsp_carrier_sum #(
+  pdsp_adder_tree #(
       .N     (SYMBOLS),
       .IN_W  (DELTA_W),
       .OUT_W (BEAT_SUM_W),
@@ -422,7 +422,7 @@ module pdsp_foe
       .o_sum  (beat_sum)
   );
 
-  pdsp_carrier_sum #(
+  pdsp_adder_tree #(
       .N     (SYMBOLS),
       .IN_W  (ABS_W + 1),
       .OUT_W (BEAT_ABS_W + 1),

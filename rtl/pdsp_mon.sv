@@ -54,6 +54,7 @@ module pdsp_mon
   localparam int DEV_SUM_W = DEV_W + $clog2(SYMBOLS);
   localparam int AMP_SHIFT = $clog2(SYMBOLS) + 4;
   localparam int ERASE_SUM_W = $clog2(SYMBOLS + 1) + 1;
+  localparam int SUM_STAGES = 3;  // adder tree depth, groups of eight per stage
   localparam int TAP_COUNT = 4 * TAPS;
   localparam int TAP_INDEX_W = $clog2(TAP_COUNT);
   localparam int CENTRE = (TAPS - 1) / 2;
@@ -139,6 +140,7 @@ module pdsp_mon
   end
 
   // EVM SUMS
+  logic [SUM_STAGES-1:0] evm_sum_valid_r;
   logic err_sum_valid;
   logic sig_sum_valid;
   logic dev_sum_valid;
@@ -146,42 +148,45 @@ module pdsp_mon
   logic signed [EVM_SUM_W:0] sig_sum;
   logic signed [DEV_SUM_W-1:0] dev_sum;
 
-  pdsp_mon_sum #(
-      .N    (SYMBOLS),
-      .IN_W (EVM_TERM_W + 1),
-      .OUT_W(EVM_SUM_W + 1)
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) evm_sum_valid_r <= '0;
+    else evm_sum_valid_r <= {evm_sum_valid_r[SUM_STAGES-2:0], evm_valid_r[2]};
+  end
+
+  assign err_sum_valid = evm_sum_valid_r[SUM_STAGES-1];
+  assign sig_sum_valid = evm_sum_valid_r[SUM_STAGES-1];
+  assign dev_sum_valid = evm_sum_valid_r[SUM_STAGES-1];
+
+  pdsp_adder_tree #(
+      .N     (SYMBOLS),
+      .IN_W  (EVM_TERM_W + 1),
+      .OUT_W (EVM_SUM_W + 1),
+      .STAGES(SUM_STAGES)
   ) u_err_sum (
       .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(evm_valid_r[2]),
       .i_terms(zero_extend(err_term_r)),
-      .o_valid(err_sum_valid),
       .o_sum  (err_sum)
   );
 
-  pdsp_mon_sum #(
-      .N    (SYMBOLS),
-      .IN_W (EVM_TERM_W + 1),
-      .OUT_W(EVM_SUM_W + 1)
+  pdsp_adder_tree #(
+      .N     (SYMBOLS),
+      .IN_W  (EVM_TERM_W + 1),
+      .OUT_W (EVM_SUM_W + 1),
+      .STAGES(SUM_STAGES)
   ) u_sig_sum (
       .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(evm_valid_r[2]),
       .i_terms(zero_extend(sig_term_r)),
-      .o_valid(sig_sum_valid),
       .o_sum  (sig_sum)
   );
 
-  pdsp_mon_sum #(
-      .N    (SYMBOLS),
-      .IN_W (DEV_W),
-      .OUT_W(DEV_SUM_W)
+  pdsp_adder_tree #(
+      .N     (SYMBOLS),
+      .IN_W  (DEV_W),
+      .OUT_W (DEV_SUM_W),
+      .STAGES(SUM_STAGES)
   ) u_dev_sum (
       .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(evm_valid_r[2]),
       .i_terms(dev_term_r),
-      .o_valid(dev_sum_valid),
       .o_sum  (dev_sum)
   );
 
@@ -344,16 +349,23 @@ module pdsp_mon
     assign erase_terms[LANES+lane] = {1'b0, i_frame_y[lane].erase && i_frame_y[lane].keep};
   end
 
-  pdsp_mon_sum #(
-      .N    (SYMBOLS),
-      .IN_W (2),
-      .OUT_W(ERASE_SUM_W)
+  logic [SUM_STAGES-1:0] erase_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) erase_valid_r <= '0;
+    else erase_valid_r <= {erase_valid_r[SUM_STAGES-2:0], i_frame_valid};
+  end
+
+  assign erase_sum_valid = erase_valid_r[SUM_STAGES-1];
+
+  pdsp_adder_tree #(
+      .N     (SYMBOLS),
+      .IN_W  (2),
+      .OUT_W (ERASE_SUM_W),
+      .STAGES(SUM_STAGES)
   ) u_erase_sum (
       .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(i_frame_valid),
       .i_terms(erase_terms),
-      .o_valid(erase_sum_valid),
       .o_sum  (erase_sum)
   );
 

@@ -34,7 +34,7 @@ rtl/pdsp_eq_check.sv
 rtl/pdsp_eq_adapt.sv
 rtl/pdsp_eq.sv
 rtl/pdsp_cordic_vec.sv
-rtl/pdsp_carrier_sum.sv
+rtl/pdsp_adder_tree.sv
 rtl/pdsp_cos_table.sv
 rtl/pdsp_sincos.sv
 rtl/pdsp_unwrap_prefix.sv

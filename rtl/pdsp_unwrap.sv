@@ -308,7 +308,7 @@ module pdsp_unwrap
     tree_last_pipe  <= {tree_last_pipe[TREE_STAGES-2:0], beat_index_r == 4'd15};
   end
 
-  pdsp_carrier_sum #(
+  pdsp_adder_tree #(
       .N     (VALUES),
       .IN_W  (MAG2_W + 1),
       .OUT_W (ABS_BEAT_W),
@@ -320,7 +320,7 @@ module pdsp_unwrap
       .o_sum  (abs_beat)
   );
 
-  pdsp_carrier_sum #(
+  pdsp_adder_tree #(
       .N     (VALUES),
       .IN_W  (STAT_W + 2),
       .OUT_W (DEV_BEAT_W),

@@ -161,6 +161,15 @@ def draw(units, seed):
     write_table(rows)
 
 
+def locate(lines, row):
+    """Index of the mutated line: the recorded one, or the only line with that text if it moved."""
+    index = int(row["line"]) - 1
+    if index < len(lines) and row["old"] in lines[index]:
+        return index
+    matches = [i for i, text in enumerate(lines) if row["old"] in text]
+    return matches[0] if len(matches) == 1 else None
+
+
 def prove_equivalent(row, build):
     """Proves the mutated module equal to the original with eqy, at the parameters in the waiver."""
     work = build / f"equiv_{row['id']}"
@@ -174,8 +183,8 @@ def prove_equivalent(row, build):
     sources += [f for f in sorted((ROOT / "rtl").glob("pdsp_*.sv")) if f not in sources and f != path
                 and not f.name.startswith(("pdsp_top", "pdsp_pkg"))]
     lines = path.read_text().splitlines(keepends=True)
-    index = int(row["line"]) - 1
-    if row["old"] not in lines[index]:
+    index = locate(lines, row)
+    if index is None:
         return "line gone"
     gate = work / "gate.sv"
     gate.write_text("".join(lines[:index] + [lines[index].replace(row["old"], row["new"], 1)]
@@ -210,8 +219,8 @@ def run_one(row, build):
         shutil.copytree(ROOT / folder, work / folder, ignore=shutil.ignore_patterns("__pycache__"))
     target = work / row["file"]
     lines = target.read_text().splitlines(keepends=True)
-    index = int(row["line"]) - 1
-    if index >= len(lines) or row["old"] not in lines[index]:
+    index = locate(lines, row)
+    if index is None:
         return row, "line gone"
     lines[index] = lines[index].replace(row["old"], row["new"], 1)
     target.write_text("".join(lines))

@@ -1,6 +1,6 @@
 rtl/pdsp_pkg.sv
 rtl/pdsp_cordic_vec.sv
-rtl/pdsp_carrier_sum.sv
+rtl/pdsp_adder_tree.sv
 rtl/pdsp_cos_table.sv
 rtl/pdsp_sincos.sv
 rtl/pdsp_unwrap_prefix.sv

@@ -1,5 +1,5 @@
-// Pipelined signed adder tree of the carrier path, fixed number of register stages.
-module pdsp_carrier_sum #(
+// Pipelined signed adder tree with a fixed number of register stages.
+module pdsp_adder_tree #(
     parameter int N = 16,
     parameter int IN_W = 16,
     parameter int OUT_W = IN_W + $clog2(N),
@@ -22,7 +22,7 @@ module pdsp_carrier_sum #(
   localparam int MAX_W = width_after(0);
 
   if (width_after(STAGES - 1) != 1) begin : g_size_check
-    $error("carrier sum: N too large for GROUP and STAGES");
+    $error("adder tree: N too large for GROUP and STAGES");
   end
 
   logic signed [STAGES-1:0][MAX_W-1:0][OUT_W-1:0] partial_r;
