@@ -127,7 +127,7 @@ and are reported without failing it.
   `make synth` has not been run. No 384 MHz timing is closed.
 - `make elab` reads every build at LANES 4 and CDC_POINTS 64, because Yosys runs
   out of memory on the full-size transforms.
-- `make mutants` is not yet part of CI: rows 15 and 20 survive, row 24 is waived
+- `make mutants` is not yet part of CI: rows 15, 20 and 31 survive, row 24 is waived
   (see `dv/mutants/README.md`).
 - Coverage is not collected, and `make formal` runs outside CI.
 - `make test` takes about an hour on eight cores, against the ten-minute aim.

@@ -20,4 +20,4 @@ equivalent with eqy. A build error or a wall-clock time-out is not a kill.
 | 20 | survived | a reset value in foe's a-posteriori feedback path, survived `carrier_aposteriori_reset` too, and its equivalence proof did not finish in 20 minutes |
 | 22 | removed | does not build: slang rejects the out-of-range port connection |
 | 24 | waived | see the row |
-| 31 | drawn to replace 22 | |
+| 31 | survived | drawn to replace 22, and like row 24 its extra loop iteration writes past the per-lane array |
