@@ -64,7 +64,6 @@ formal:
 # LAYOUT
 # pdsp_cdc and pdsp_eq go through the flow unit by unit at reduced sizes, and
 # synth takes every unit at full size through synthesis and timing only.
-FLOW_HOME ?= /opt/orfs/flow
 FLOW_WORK ?= $(TMPDIR)/pdsp-flow
 FLOW_CORES ?= 4
 PNR_UNITS := eq cdc

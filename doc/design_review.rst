@@ -1,9 +1,9 @@
 Design review
 =============
 
-The plan was reviewed against the requirements before design work, once by three
-reviewers who each hunted one kind of fault (ordinary operation, limits and mode
-changes, budgets) and once more by a reviewer working cases through the plan.
+The plan was reviewed against the requirements before design work, in three
+passes that each hunted one kind of fault (ordinary operation, limits and mode
+changes, budgets), and once more by working cases through the plan.
 Every finding below was shown with a failing case. The table keeps the case, its
 severity, the fix that went into the specification, and the test or run that
 would fail if the fault came back. A test named here is in the test list unless
