@@ -74,6 +74,8 @@ three targets of the requirements have not been measured yet.
 | unit tests | all pass except `ingress_frozen_clean` (listed below) | `make test` |
 | end to end, 16 lanes, CD 0, 14 dB, IF 200 MHz, 3.05 MHz linewidth | BER 5.8e-6 without cdc, 1.17e-5 with cdc, no erasures, exact superframe counts | `make test` (`top_basic_nocdc`, `top_basic`) |
 | end to end, 80 lanes, every register at reset | BER 1.36e-5, no erasures | `make test` (`top_lanes80`) |
+| end to end at ±100 ppm, 16 lanes | 2 and 6 bit errors in 515,088 bits, no erasures | `make test` (`top_ppm_pos`, `top_ppm_neg`) |
+| end to end at an IF of ±3.507 GHz (±0.115 of the symbol rate), 16 lanes | 2 bit errors in 515,088 bits each, no erasures | `make test` (`top_if_pos`, `top_if_neg`) |
 | unwrap prefix against the serial recursion | proved at four lanes, unbounded (abc pdr) | `make formal` |
 | elastic buffer depth within the FEC stall contract | 70 beats at 80 lanes, 75 at 16 lanes by worst-case analysis, default 80 | `dv/unit/egress/egress_depth.py`, `make test` (`egress_stall_limit`) |
 | equalizer update latency | at most 30 clocks against the 32-clock budget, with the feedback path modelled | `make test` (`eq_adapt`) |
@@ -102,8 +104,8 @@ Each item is a test that fails, a target not yet met or measured, or a feature o
 check not yet built. Tests marked `known` in `dv/tests.list` run in `make test`
 and are reported without failing it.
 
-- Top-level tests other than `top_basic_nocdc`, `top_basic` and `top_lanes80` are
-  marked known. `top_random_2` and `top_random_3` (linewidth near 1e-3 of the
+- Top-level tests other than `top_basic_nocdc`, `top_basic`, `top_lanes80`,
+  `top_ppm_pos`, `top_ppm_neg`, `top_if_pos` and `top_if_neg` are marked known. `top_random_2` and `top_random_3` (linewidth near 1e-3 of the
   symbol rate, 12 to 18 dB, CD 12,000 to 19,000 ps/nm) leave one to three pilot
   intervals per superframe rotated and unflagged, and the timing loop in
   `top_random_2` (−83 ppm) drifts. `top_random_1` and `top_random_3` report a gap
