@@ -284,9 +284,9 @@ the last with every register at its reset value. They reach the tracking stage
 within about 8,000 clocks (4,096 at 80 lanes) and score two superframes with a BER
 near 1e-5 and no erasures.
 
-``top_ppm_pos``, ``top_ppm_neg``, ``top_if_pos`` and ``top_if_neg`` passed when the
-binary of the default build was run with their plusargs, but not yet through the
-runner. ``top_random_2`` and ``top_random_3`` fail:
+``top_ppm_pos``, ``top_ppm_neg``, ``top_if_pos`` and ``top_if_neg`` (±100 ppm and
+an IF of ±0.115 of the symbol rate) pass through the runner with at most 6 bit
+errors in 515,088 bits and no erasures. ``top_random_2`` and ``top_random_3`` fail:
 
 - Pilot intervals leave rotated and unflagged in both (linewidths of 26.5 and
   23 MHz), also once the frequency estimate has settled. A ``fast_thresh`` of 8
