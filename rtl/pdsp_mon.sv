@@ -141,9 +141,7 @@ module pdsp_mon
 
   // EVM SUMS
   logic [SUM_STAGES-1:0] evm_sum_valid_r;
-  logic err_sum_valid;
-  logic sig_sum_valid;
-  logic dev_sum_valid;
+  logic evm_sum_valid;
   logic signed [EVM_SUM_W:0] err_sum;
   logic signed [EVM_SUM_W:0] sig_sum;
   logic signed [DEV_SUM_W-1:0] dev_sum;
@@ -153,9 +151,7 @@ module pdsp_mon
     else evm_sum_valid_r <= {evm_sum_valid_r[SUM_STAGES-2:0], evm_valid_r[2]};
   end
 
-  assign err_sum_valid = evm_sum_valid_r[SUM_STAGES-1];
-  assign sig_sum_valid = evm_sum_valid_r[SUM_STAGES-1];
-  assign dev_sum_valid = evm_sum_valid_r[SUM_STAGES-1];
+  assign evm_sum_valid = evm_sum_valid_r[SUM_STAGES-1];
 
   pdsp_adder_tree #(
       .N     (SYMBOLS),
@@ -206,7 +202,7 @@ module pdsp_mon
   logic window_end;
   logic signed [AMP_W+1:0] amplitude_next;
 
-  assign window_end = err_sum_valid && (window_count_r == (32'd1 << i_cfg.accum_shift) - 32'd1);
+  assign window_end = evm_sum_valid && (window_count_r == (32'd1 << i_cfg.accum_shift) - 32'd1);
   assign amplitude_next = $signed({2'b00, amplitude_r}) + (AMP_W + 2)'(dev_sum >>> AMP_SHIFT);
 
   function automatic logic [31:0] saturate_report(input logic [ACC_W-1:0] value);
@@ -224,12 +220,12 @@ module pdsp_mon
       sig_power_r <= '0;
       window_count_r <= '0;
     end else begin
-      if (dev_sum_valid) begin
+      if (evm_sum_valid) begin
         if (amplitude_next < 0) amplitude_r <= '0;
         else if (amplitude_next > (AMP_W + 2)'({AMP_W{1'b1}})) amplitude_r <= '1;
         else amplitude_r <= amplitude_next[AMP_W-1:0];
       end
-      if (err_sum_valid && sig_sum_valid) begin
+      if (evm_sum_valid) begin
         if (window_end) begin
           err_power_r <= saturate_report(err_acc_r + ACC_W'(err_sum));
           sig_power_r <= saturate_report(sig_acc_r + ACC_W'(sig_sum));
