@@ -407,6 +407,10 @@ package pdsp_tb_pkg;
     string event_kind[$];
     int event_outcome[$];  // 0 not seen, 1 corrected, 2 flagged, 3 missed
 
+    // stretches left out of the error count, absolute transmit symbols, end exclusive
+    int skip_from[$];
+    int skip_to[$];
+
     sf_result_t results[$];
     int last_tx;
     int errors;
@@ -616,6 +620,11 @@ package pdsp_tb_pkg;
     // Interval m holds the symbols with s / 64 = m, closed by the reference at 64m + 63.
     function bit in_event_window(int sf, int interval);
       int symbol;
+      foreach (skip_from[i]) begin
+        if (sf * SF_LEN + 64 * interval + 63 >= skip_from[i] &&
+            sf * SF_LEN + 64 * interval < skip_to[i])
+          return 1;
+      end
       for (int i = 0; i < event_symbol.size(); i++) begin
         symbol = event_symbol[i] - sf * SF_LEN;
         if (symbol < 0 || symbol >= SF_LEN) continue;

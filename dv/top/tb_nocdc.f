@@ -1,4 +1,5 @@
 -f rtl/pdsp_nocdc.f
++incdir+dv/top
 dv/top/pdsp_tb_if.sv
 dv/top/pdsp_tb_pkg.sv
 dv/top/tb_top.sv

@@ -113,6 +113,9 @@ module tb_top #(
       "overflow", "nocdc", "nomon": ;
       "rst", "rst_stall", "dprst", "dprst_stall": sc.superframes = 13;
       "target": set_target_scenario();
+      "acq_scan_pos", "acq_scan_neg", "acq_los", "acq_diverge", "acq_alias", "acq_frame_loss",
+          "acq_cma_watchdog", "mon_capture":
+      set_acq_scenario();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     void'($value$plusargs("superframes=%d", sc.superframes));
@@ -218,6 +221,7 @@ module tb_top #(
       loop |= 32'(12) << apb.addr("PDSP_TR_LOOP_KP_SHIFT_SHIFT");
       apb.write("PDSP_TR_LOOP", loop);
     end
+    acq_configure();
     apply_register_overrides();
     apb.write("PDSP_CTRL", apb.addr("PDSP_CTRL_COMMIT_MASK"));
   endtask
@@ -412,6 +416,8 @@ module tb_top #(
   ))
   else $error("stream beat carries unknown bits");
 
+  `include "tb_acq_tests.svh"
+
   // MAIN
   initial begin
     bit [31:0] value;
@@ -476,8 +482,37 @@ module tb_top #(
         mid_traffic_datapath_reset(1);
       end
       "stall_wrap": mon.mode = READY_LIMIT;
+      "acq_scan_pos", "acq_scan_neg": begin
+        mon.mode = READY_RANDOM;
+        acq_scan_test();
+      end
+      "acq_los": begin
+        mon.mode = READY_RANDOM;
+        acq_los_test();
+      end
+      "acq_diverge": begin
+        mon.mode = READY_RANDOM;
+        acq_diverge_test();
+      end
+      "acq_alias": begin
+        mon.mode = READY_RANDOM;
+        acq_alias_test();
+      end
+      "acq_frame_loss": begin
+        mon.mode = READY_RANDOM;
+        acq_frame_loss_test();
+      end
+      "acq_cma_watchdog": begin
+        mon.mode = READY_RANDOM;
+        acq_cma_watchdog_test();
+      end
+      "mon_capture": begin
+        mon.mode = READY_RANDOM;
+        mon_capture_test();
+      end
       "overflow", "nocdc", "nomon": begin
         mon.mode = READY_RANDOM;
+        if (test_name != "overflow") acq_build_checks();
         wait_superframes(1);
         repeat (3000) @(negedge clk);
         mon.beyond_left = 400;
