@@ -193,6 +193,86 @@ and scores two superframes.
      - ID read set up in the first clock after the reset, CNT_CUT or
        IRQ_STATUS.CUT, ``tuser[1]`` on the next superframe
 
+Sequencer and monitor tests
+---------------------------
+
+These tests drive pdsp_acq through its stages, restarts and escalations at the
+top level and check the capture RAM of pdsp_mon against the testbench's own view
+of the tap point. They use the calm channel and the register settings of the
+other top-level tests unless the table says otherwise, and then score two more
+superframes with the same BER and count rules.
+
+The testbench logs, clock by clock, the sequencer stage, its watchdog pulses, the
+restart requests of the sequencer's control record (``tr_restart``,
+``eq_restart``, ``foe_restart``, ``frame_restart``), the divergence, foe and frame
+event pulses, LOS edges and the dispersion that cdc uses. A stream recorder keeps,
+for each complete superframe, the first payload position from which every
+symbol is erased. The scoreboard can leave a stretch of transmit symbols out of
+the error count, which the LOS test uses for the noise between the dark stretch
+and the loss of lock.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - build or change
+     - checks beyond the scoreboard
+   * - ``top_acq_scan_pos``, ``top_acq_scan_neg``
+     - CD ±20,000 ps/nm, scan enabled from reset with the programmed dispersion
+       at 0, coarse step 2,500, fine step 250, clock-tone window 2^9 words
+     - ACQ_SCAN_RESULT equals ``status.acq.scan_result`` and lies within the fine
+       step of the channel's dispersion, cdc uses it, and after a commit of
+       MON_CTRL the result, the dispersion in use, the stage and frame lock stay
+       and the next two superframes carry no erasure
+   * - ``top_acq_los``
+     - 6,000 dark symbols from symbol 30,000 of superframe 4, LOS window 2^6
+       clocks
+     - LOS rises and falls, frame lock is lost, every unit is restarted, the scan
+       stage is entered after LOS clears, the superframe of the LOS is delivered
+       whole and erased to its end from at most 4,096 symbols past the dark
+       stretch, tracking again
+   * - ``top_acq_diverge``
+     - tap limit 1 committed in tracking until the first ``eq.diverged``, then
+       restored
+     - CMA entered with ``foe_restart`` and ``frame_restart`` within 8 clocks, no
+       stage below CMA and no timing restart, CNT_EQ_DIVERGED equals the
+       restarts seen, IRQ_STATUS.EQ_DIVERGED set, tracking again
+   * - ``top_acq_alias``
+     - IF −400 MHz, transmit laser step of +3,900 MHz (beyond π/4T) at symbol
+       30,000 of superframe 4
+     - foe restarted, no equalizer or timing restart, no stage below frame, the
+       estimate within 300 of +3,500 MHz, tracking again
+   * - ``top_acq_frame_loss``
+     - in tracking, ``hdr_thresh`` 255 and ``miss_limit`` 1, then a watchdog of
+       4,000 clocks in the frame stage, then both restored
+     - frame lock lost, the loss and the first watchdog expiry restart frame
+       only, the second expiry also restarts foe, no stage below frame, tracking
+       again
+   * - ``top_acq_cma_watchdog``
+     - scan skipped, ``hold`` bit 3 and a watchdog of 4,000 clocks from reset,
+       then released
+     - the first CMA expiry restarts the equalizer and the second one in a row
+       enters the scan stage, tracking once released
+   * - ``top_mon_capture``
+     - capture armed before the first lock with trigger 3 (frame lock found) at
+       tap point 1, then armed by CTRL.CAP_ARM with trigger 0 at tap point 0
+     - the 4,096 symbols of each polarization, read over APB, equal 256
+       consecutive valid beats of the tap point starting at most 8 beats after
+       the trigger, and bits 31:20 read zero
+   * - ``top_nocdc``
+     - ACQ_CTRL written 0, so the build alone skips the scan
+     - every stage from the scan to tracking entered, ACQ_SCAN_RESULT reads 0
+   * - ``top_nomon``
+     - monitor registers written, CAP_ARM pulsed
+     - MON_CTRL and every address from 0x400 to 0x428 read zero without PSLVERR,
+       every stage entered
+
+Every test with an injected event also fails when a pilot interval leaves
+rotated and unflagged after the event, counted as in the scoreboard's slip
+rule. The scan tests use shorter scan steps and a shorter clock-tone window
+than the register defaults, because the defaults take about 130 superframes of
+simulation at 16 lanes.
+
 Run options
 -----------
 

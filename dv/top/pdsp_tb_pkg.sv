@@ -359,6 +359,29 @@ package pdsp_tb_pkg;
       if (write_error) $error("APB write to 0x%03x gave PSLVERR", write_address);
     endtask
 
+    // Address writes and data reads back to back, four clocks per word, for the
+    // capture RAM: each read's setup phase is in the clock of the read pulse.
+    task read_words(input bit [PADDR_W-1:0] address_reg, input bit [PADDR_W-1:0] data_reg,
+                    input int first, input int count, output bit [31:0] words[]);
+      bit [31:0] ignored;
+      bit slverr;
+      words = new[count];
+      bus.get(1);
+      for (int i = 0; i < count; i++) begin
+        @(negedge vif.clk);
+        setup(1, address_reg, 32'(first + i), 4'hf);
+        finish(ignored, slverr);
+        if (slverr) $error("APB write to 0x%03x gave PSLVERR", address_reg);
+        @(negedge vif.clk);
+        setup(0, data_reg, 32'h0, 4'h0);
+        finish(words[i], slverr);
+        if (slverr) $error("APB read of 0x%03x gave PSLVERR", data_reg);
+      end
+      @(negedge vif.clk);
+      idle();
+      bus.put(1);
+    endtask
+
     task write(string name, bit [31:0] data);
       bit [31:0] rdata;
       bit slverr;

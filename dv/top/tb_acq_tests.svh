@@ -149,11 +149,11 @@
     case (test_name)
       "acq_scan_pos": begin
         sc.cd_ps_nm = 20000;
-        sc.superframes = 16;
+        sc.superframes = 18;
       end
       "acq_scan_neg": begin
         sc.cd_ps_nm = -20000;
-        sc.superframes = 16;
+        sc.superframes = 18;
       end
       "acq_los": begin
         sc.los_symbol.push_back(4 * SF_LEN + 30000);
@@ -169,7 +169,7 @@
       end
       "acq_frame_loss": sc.superframes = 11;
       "acq_cma_watchdog": sc.superframes = 8;
-      "mon_capture": sc.superframes = 20;
+      "mon_capture": sc.superframes = 24;
       default: $fatal(1, "unknown test %s", test_name);
     endcase
   endfunction
@@ -210,8 +210,8 @@
     endcase
   endtask
 
-  localparam int ACQ_COARSE_STEP = 2000;
-  localparam int ACQ_FINE_STEP = 200;
+  localparam int ACQ_COARSE_STEP = 2500;
+  localparam int ACQ_FINE_STEP = 250;
   localparam int ACQ_METRIC_WINDOW = 9;
   localparam int ACQ_SHORT_WATCHDOG = 4000;
 
@@ -569,7 +569,7 @@
   // trigger.
   task automatic cap_check(string label, longint trigger_at);
     bit [31:0] value;
-    bit slverr;
+    bit [31:0] data[];
     logic [19:0] word[2][4096];
     int first;
     int offset;
@@ -584,11 +584,11 @@
       return;
     end
     for (int pol = 0; pol < 2; pol++) begin
+      apb.read_words(PADDR_W'(apb.addr("PDSP_MON_CAP_ADDR")), PADDR_W'(apb.addr(
+                     "PDSP_MON_CAP_DATA")), pol * 4096, 4096, data);
       for (int i = 0; i < 4096; i++) begin
-        apb.write_then_read(PADDR_W'(apb.addr("PDSP_MON_CAP_ADDR")), 32'(pol * 4096 + i),
-                            PADDR_W'(apb.addr("PDSP_MON_CAP_DATA")), value, slverr);
-        if (value[31:20] != 0) sb.fail($sformatf("%s capture word 0x%08x", label, value));
-        word[pol][i] = value[19:0];
+        if (data[i][31:20] != 0) sb.fail($sformatf("%s capture word 0x%08x", label, data[i]));
+        word[pol][i] = data[i][19:0];
       end
     end
 
