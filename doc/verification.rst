@@ -273,6 +273,10 @@ rule. The scan tests use shorter scan steps and a shorter clock-tone window
 than the register defaults, because the defaults take about 130 superframes of
 simulation at 16 lanes.
 
+None of these tests has been run yet, so they are listed as known in
+``dv/tests.list`` until their first results are triaged. Only their compile has
+been checked, with ``verilator --lint-only`` on the default build.
+
 Run options
 -----------
 

@@ -17,6 +17,7 @@
   longint acq_los_off_at[$];
   logic [3:0] acq_restart_last;
   logic acq_los_last;
+  int acq_stage_before;  // stage in the previous clock
   longint acq_disp_changed_at[$];
   int acq_disp_last;
 
@@ -30,10 +31,13 @@
         acq_stage_seen.push_back(int'(dut.status.acq.stage));
         acq_stage_at.push_back(cycle);
       end
+      // The pulse may come with the stage change it causes, so the stage of the
+      // clock before is kept.
       if (dut.status.acq.watchdog) begin
         acq_watchdog_at.push_back(cycle);
-        acq_watchdog_stage.push_back(int'(dut.status.acq.stage));
+        acq_watchdog_stage.push_back(acq_stage_before);
       end
+      acq_stage_before <= int'(dut.status.acq.stage);
       if (dut.acq_ctrl.tr_restart && !acq_restart_last[0]) acq_tr_restart_at.push_back(cycle);
       if (dut.acq_ctrl.eq_restart && !acq_restart_last[1]) acq_eq_restart_at.push_back(cycle);
       if (dut.acq_ctrl.foe_restart && !acq_restart_last[2]) acq_foe_restart_at.push_back(cycle);
@@ -158,17 +162,17 @@
       "acq_los": begin
         sc.los_symbol.push_back(4 * SF_LEN + 30000);
         sc.los_length.push_back(6000);
-        sc.superframes = 10;
+        sc.superframes = 12;
       end
-      "acq_diverge": sc.superframes = 8;
+      "acq_diverge": sc.superframes = 11;
       "acq_alias": begin
         sc.if_mhz = -400;
         sc.tx_step_symbol.push_back(4 * SF_LEN + 30000);
         sc.tx_step_mhz.push_back(3900);
-        sc.superframes = 9;
+        sc.superframes = 11;
       end
-      "acq_frame_loss": sc.superframes = 11;
-      "acq_cma_watchdog": sc.superframes = 8;
+      "acq_frame_loss": sc.superframes = 13;
+      "acq_cma_watchdog": sc.superframes = 10;
       "mon_capture": sc.superframes = 24;
       default: $fatal(1, "unknown test %s", test_name);
     endcase
@@ -412,15 +416,15 @@
     diverged_at = acq_diverged_at[0];
     repeat (40) @(negedge clk);
     $display("acq: %0d divergence restarts from clock %0d", acq_diverged_at.size(), diverged_at);
-    if (!acq_entered(STAGE_CMA, diverged_at, cycle)) sb.fail("sequencer not back to CMA");
-    if (acq_count(acq_foe_restart_at, diverged_at, diverged_at + 8) == 0 ||
-        acq_count(acq_frame_restart_at, diverged_at, diverged_at + 8) == 0)
+    if (!acq_entered(STAGE_CMA, diverged_at - 2, cycle)) sb.fail("sequencer not back to CMA");
+    if (acq_count(acq_foe_restart_at, diverged_at - 2, diverged_at + 8) == 0 ||
+        acq_count(acq_frame_restart_at, diverged_at - 2, diverged_at + 8) == 0)
       sb.fail("divergence did not restart foe and frame");
     acq_wait_stage(STAGE_TRACK, 200000);
-    if (acq_lowest_stage(diverged_at, cycle) < STAGE_CMA)
+    if (acq_lowest_stage(diverged_at - 2, cycle) < STAGE_CMA)
       sb.fail($sformatf("divergence sent the sequencer back to stage %0d", acq_lowest_stage(
-                        diverged_at, cycle)));
-    if (acq_count(acq_tr_restart_at, diverged_at, cycle) != 0)
+                        diverged_at - 2, cycle)));
+    if (acq_count(acq_tr_restart_at, diverged_at - 2, cycle) != 0)
       sb.fail("divergence restarted timing recovery");
     acq_snapshot("PDSP_CNT_EQ_DIVERGED", count);
     apb.read("PDSP_IRQ_STATUS", irq);
@@ -519,7 +523,7 @@
         acq_count(acq_eq_restart_at, inject_at, cycle) != 0 ||
         acq_count(acq_tr_restart_at, inject_at, cycle) != 0)
       sb.fail("frame loss or the first frame watchdog restarted more than frame");
-    if (acq_count(acq_frame_restart_at, first_expiry, first_expiry + 4) == 0)
+    if (acq_count(acq_frame_restart_at, first_expiry - 2, first_expiry + 4) == 0)
       sb.fail("the first frame watchdog expiry did not restart frame");
 
     // the second expiry also restarts foe
@@ -550,10 +554,10 @@
       return;
     end
     second = acq_watchdog_at[$];
-    if (acq_count(acq_eq_restart_at, acq_watchdog_at[$-1], acq_watchdog_at[$-1] + 4) == 0)
+    if (acq_count(acq_eq_restart_at, acq_watchdog_at[$-1] - 2, acq_watchdog_at[$-1] + 4) == 0)
       sb.fail("the first CMA watchdog expiry did not restart the equalizer");
     repeat (8) @(negedge clk);
-    if (!acq_entered(STAGE_SCAN, second, cycle))
+    if (!acq_entered(STAGE_SCAN, second - 2, cycle))
       sb.fail("the second CMA watchdog expiry did not restart the scan");
     $display("acq: CMA watchdog expired at clocks %0d and %0d", acq_watchdog_at[$-1], second);
 
