@@ -275,7 +275,8 @@ simulation at 16 lanes.
 
 None of these tests has been run yet, so they are listed as known in
 ``dv/tests.list`` until their first results are triaged. Only their compile has
-been checked, with ``verilator --lint-only`` on the default, no-cdc and no-mon builds.
+been checked, with ``verilator --lint-only`` on the default, no-cdc and no-mon
+builds.
 
 Run options
 -----------
