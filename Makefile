@@ -21,7 +21,7 @@ RTL := $(wildcard rtl/*.sv)
 .PHONY: all lint lint-verilator lint-slang lint-format test elab formal mutants mutants-equiv mutants-draw pnr synth target1 target2 target3 clean
 
 # Units whose mutants run in CI: those whose own tests pass
-MUTANT_UNITS ?= acq mon
+MUTANT_UNITS ?= csr egress ingress cdc tr eq foe cpe unwrap frame acq mon
 
 all: lint elab test
 
@@ -42,7 +42,13 @@ lint-format:
 	@for f in $(RTL); do verible-verilog-format --verify $$f || { echo "format: $$f"; exit 1; }; done
 
 test:
-	JOBS=$${JOBS:-4} BUILD=$(abspath $(BUILD)) dv/run_tests.sh
+	JOBS=$${JOBS:-4} MARK=ci BUILD=$(abspath $(BUILD)) dv/run_tests.sh
+
+# Every line of the list, with the results written into the test plan
+.PHONY: regress
+regress:
+	JOBS=$${JOBS:-4} BUILD=$(abspath $(BUILD)) dv/run_tests.sh; status=$$?; \
+	  python3 dv/plan_results.py $(abspath $(BUILD))/tests doc/verification.rst; exit $$status
 
 elab: $(BUILDS:%=elab-%)
 

@@ -241,6 +241,28 @@ Cover points
 Verilator reports coverage only through its coverage data file, because
 ``get_coverage()`` returns 0 there.
 
+Test runs
+---------
+
+``make test`` runs the tests marked ``ci`` in ``dv/tests.list``, and CI runs it after
+``make lint`` and ``make elab``. The set is every unit test and the top-level tests
+of the main path, ``top_basic_nocdc``, ``top_basic``, ``top_ppm_pos``,
+``top_ppm_neg``, ``top_if_pos`` and ``top_if_neg`` at 16 lanes and ``top_lanes80``.
+``make regress`` runs every line of the list and keeps the last result of each test
+in the table below, with the commit it ran on. A commit with a trailing + ran with
+changes that were not committed.
+
+Tests with the same file list, top and parameters share one Verilator build, and a
+test starts as soon as its build is done, the longest first. Each test leaves
+``run.log``, ``result`` and ``time`` (wall, user and system seconds) in
+``build/tests/<name>``.
+
+.. results table begin
+
+No regression has been recorded.
+
+.. results table end
+
 Targets
 -------
 

@@ -1,0 +1,64 @@
+#!/usr/bin/env python3
+import pathlib
+import re
+import subprocess
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parents[1]
+BEGIN = ".. results table begin"
+END = ".. results table end"
+WORDS = {"PASS": "pass", "FAIL": "fail", "KNOWN": "known failure"}
+
+
+def commit():
+    """Short hash of HEAD, with a + when the sources differed from it."""
+    head = subprocess.run(["git", "rev-parse", "--short", "HEAD"], cwd=ROOT, capture_output=True,
+                          text=True, check=True).stdout.strip()
+    clean = subprocess.run(["git", "diff", "--quiet", "HEAD", "--", "rtl", "dv", "sw", "Makefile"],
+                           cwd=ROOT).returncode == 0
+    return head if clean else head + "+"
+
+
+def outcome(text):
+    word = WORDS.get(text.split()[0], "fail")
+    if "(build" in text:
+        return word + ", build"
+    if "time-out" in text:
+        return word + ", time-out"
+    return word
+
+
+def main():
+    results, plan = pathlib.Path(sys.argv[1]), pathlib.Path(sys.argv[2])
+    names = [line.split()[0] for line in (ROOT / "dv" / "tests.list").read_text().splitlines()
+             if line.strip() and not line.startswith("#")]
+    text = plan.read_text()
+    start, end = text.index(BEGIN), text.index(END)
+
+    # last result per test, the new run over the table
+    rows = {}
+    for line in text[start:end].splitlines():
+        match = re.match(r"^(\w+)\s{2,}(.+?)\s{2,}(\w+\+?)\s*$", line)
+        if match and match.group(1) in names:
+            rows[match.group(1)] = (match.group(2), match.group(3))
+    here = commit()
+    selected = results / "selected"
+    ran = [line.split()[0] for line in selected.read_text().splitlines()] if selected.exists() else []
+    for name in filter(lambda n: n in names, ran):
+        result = results / name / "result"
+        if result.exists() and result.read_text().strip():
+            rows[name] = (outcome(result.read_text()), here)
+
+    width = max(len(n) for n in names + ["test"])
+    rule = f"{'=' * width}  {'=' * 20}  {'=' * 8}"
+    table = [rule, f"{'test':<{width}}  {'result':<20}  commit", rule]
+    table += [f"{n:<{width}}  {rows[n][0]:<20}  {rows[n][1]}" for n in names if n in rows]
+    table.append(rule)
+    if not rows:
+        table = ["No regression has been recorded."]
+    plan.write_text(text[:start] + BEGIN + "\n\n" + "\n".join(table) + "\n\n" + text[end:])
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
