@@ -162,12 +162,12 @@ def draw(units, seed):
 
 
 def locate(lines, row):
-    """Index of the mutated line: the recorded one, or the only line with that text if it moved."""
+    """Index of the mutated line: the recorded one, else the nearest line with the old text."""
     index = int(row["line"]) - 1
     if index < len(lines) and row["old"] in lines[index]:
         return index
     matches = [i for i, text in enumerate(lines) if row["old"] in text]
-    return matches[0] if len(matches) == 1 else None
+    return min(matches, key=lambda i: abs(i - index)) if matches else None
 
 
 def prove_equivalent(row, build):
@@ -210,12 +210,13 @@ engine smtbmc yices
 
 
 def run_one(row, build):
+    """Runs the row's tests in their listed order and stops at the first kill."""
     if row["waiver"].startswith("equivalent"):
         return row, "equivalent, proved by the equiv command"
     work = build / f"mutant_{row['id']}"
     shutil.rmtree(work, ignore_errors=True)
     work.mkdir(parents=True)
-    for folder in ("rtl", "dv"):
+    for folder in ("rtl", "dv", "sw"):
         shutil.copytree(ROOT / folder, work / folder, ignore=shutil.ignore_patterns("__pycache__"))
     target = work / row["file"]
     lines = target.read_text().splitlines(keepends=True)
@@ -224,28 +225,30 @@ def run_one(row, build):
         return row, "line gone"
     lines[index] = lines[index].replace(row["old"], row["new"], 1)
     target.write_text("".join(lines))
-    tests = row["test"].split(",")
-    subprocess.run(
-        ["bash", "dv/run_tests.sh"],
-        cwd=work,
-        env={"TESTS": " ".join(tests), "BUILD": str(work / "build"), "JOBS": "2",
-             "PATH": os.environ["PATH"], "HOME": "/tmp", "TMPDIR": "/tmp"},
-        capture_output=True,
-        text=True,
-    )
+    env = {"BUILD": str(work / "build"), "JOBS": "1", "BUILD_THREADS": "1", "KEEP_BUILDS": "1",
+           "TEST_TIMEOUT": os.environ.get("MUTANT_TIMEOUT", "600"), "PATH": os.environ["PATH"],
+           "HOME": "/tmp", "TMPDIR": "/tmp"}
     outcomes = []
-    for test in tests:
+    for test in row["test"].split(","):
+        subprocess.run(["bash", "dv/run_tests.sh"], cwd=work, env={**env, "TESTS": test},
+                       capture_output=True, text=True)
         status = work / "build" / "tests" / test / "result"
-        outcomes.append(status.read_text() if status.exists() else "")
-    if any(text.startswith("FAIL") and "(exit" in text for text in outcomes):
-        return row, "killed"
-    if all(text.startswith("PASS") for text in outcomes):
-        return row, "survived"
-    return row, "build error"
+        text = status.read_text() if status.exists() else "FAIL (no result)"
+        outcomes.append(text)
+        if text.startswith("FAIL") and "(exit" in text:
+            return row, f"killed by {test}"
+    for word in ("build", "time-out", "no result"):
+        if any(word in text for text in outcomes):
+            return row, "build error" if word == "build" else word
+    return row, "survived"
 
 
 def run(units, jobs, ids):
-    rows = [r for r in read_table() if r["unit"] in units and (not ids or r["id"] in ids)]
+    table = read_table()
+    waivers = [r["id"] for r in table if r["waiver"].startswith("waived")]
+    if len(waivers) > 2:
+        sys.exit(f"rows {', '.join(waivers)} are waived, at most two may be")
+    rows = [r for r in table if r["unit"] in units and (not ids or r["id"] in ids)]
     if not rows:
         sys.exit("no mutants selected")
     build = ROOT / "build" / "mutants"
@@ -255,8 +258,8 @@ def run(units, jobs, ids):
         for row, outcome in pool.map(lambda r: run_one(r, build), rows):
             waived = outcome == "survived" and row["waiver"].startswith("waived")
             print(f"mutant {row['id']:>3} {row['unit']:<8} {outcome}"
-                  + (" (waived)" if waived else ""))
-            if outcome == "killed" or outcome.startswith("equivalent"):
+                  + (" (waived)" if waived else ""), flush=True)
+            if outcome.startswith(("killed", "equivalent")):
                 killed += 1
             elif not waived:
                 failed += 1

@@ -1,14 +1,31 @@
 # Mutants
 
 Every row of `mutants.tsv` is a deliberate test bug: a one-line fault that is
-applied to a copy of the tree, never to the product, and run against the tests of
-its unit. `mutants.py draw` picks the lines with `shuf` on a fixed random source,
-alternating control and data lines, and picks the fault from a fixed operator list.
-Rows are only ever appended. A row leaves the table only when it does not build or
-its line is gone.
+applied to a copy of the tree, never to the product, and run against the tests
+named in its row. `mutants.py draw` picks the lines with `shuf` on a fixed random
+source, alternating control and data lines, and picks the fault from a fixed
+operator list.
 
-`make mutants` runs the rows, and `make mutants-equiv` proves the rows marked
-equivalent with eqy. A build error or a wall-clock time-out is not a kill.
+## Rules
+
+- The table is committed before any of its rows is run. Rows 1 to 4 broke this
+  rule: they were first run before the table was committed.
+- A row leaves the table only when it does not build or its line is gone. Later
+  draws only add rows.
+- A row is killed when one of its tests fails, the testbench's cycle watchdog
+  included. A build error or a wall-clock time-out is no kill.
+- A survivor gets a new test or is proved equivalent (`make mutants-equiv`, with
+  eqy). At most two rows are waived, each with its reason in the row.
+- Tests were added to rows 7, 10 and 20 after those rows survived. The tests are
+  named in the notes below.
+
+## Running
+
+`make mutants` runs the rows of every unit whose own tests pass, and CI runs it
+after `make test`. Each row's tests run in the order of the row and stop at the
+first kill. When the designers have moved a line, the row is applied to the
+nearest line that still holds its old text. A row whose old text is found nowhere
+in its file fails as "line gone", which is not a kill.
 
 | id | outcome as last run | note |
 | --- | --- | --- |
@@ -17,7 +34,10 @@ equivalent with eqy. A build error or a wall-clock time-out is not a kill.
 | 10 | killed | by `egress_lanes_80`, added after the row survived the 16-lane tests, where the fill counter wraps at a power of two |
 | 11 | proved equivalent | saturating at equality stores the same value |
 | 15 | survived | the timing detector's sign fold at a determinant of exactly zero, no test yet |
-| 20 | survived | a reset value in foe's a-posteriori feedback path, survived `carrier_aposteriori_reset` too, and its equivalence proof did not finish in 20 minutes |
+| 20 | survived | a reset value in foe's a-posteriori feedback path, survived `carrier_aposteriori_reset` too, which was added to the row after it survived, and its equivalence proof did not finish in 20 minutes |
 | 22 | removed | does not build: slang rejects the out-of-range port connection |
 | 24 | waived | see the row |
 | 31 | survived | drawn to replace 22, and like row 24 its extra loop iteration writes past the per-lane array |
+
+Rows 15, 20 and 31 have no killing test yet, so `make mutants` fails until their
+tests are added to the rows.
