@@ -70,6 +70,11 @@ filter=${TESTS:-}
 mark=${MARK:-}
 mkdir -p "$out"
 
+# The top-level testbench's channel generator reuses the files of an earlier call with
+# the same arguments within this run.
+export CHAN_CACHE=$out/chan_cache
+rm -rf "$CHAN_CACHE"
+
 # SELECTION
 # TESTS names the tests to run, otherwise MARK (for example ci) picks the tests that
 # carry it, and without either every line runs.

@@ -1,7 +1,10 @@
 #!/usr/bin/env python3
 import argparse
+import fcntl
+import hashlib
 import os
 import re
+import shutil
 import sys
 import time
 
@@ -40,6 +43,33 @@ def header_defines(path):
     return values
 
 
+def reuse(out, generate):
+    """Generates once per argument list within one test run and hard-links the files after.
+
+    The test runner points CHAN_CACHE at a folder that it empties at the start of every
+    run, so an entry never outlives the generator sources it was made with.
+    """
+    cache = os.environ.get("CHAN_CACHE")
+    if not cache:
+        return generate()
+    argv = [a for i, a in enumerate(sys.argv[1:]) if "--out" not in sys.argv[i:i + 2]]
+    key = hashlib.sha1(" ".join(argv).encode()).hexdigest()[:16]
+    entry = os.path.join(cache, key)
+    os.makedirs(cache, exist_ok=True)
+    with open(entry + ".lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        if os.path.isdir(entry):
+            shutil.rmtree(out, ignore_errors=True)
+            shutil.copytree(entry, out, copy_function=os.link)
+            print(f"chan: files of an earlier call with the same arguments, {entry}")
+            return 0
+        status = generate()
+        if status == 0:
+            shutil.copytree(out, entry + ".part", copy_function=os.link)
+            os.rename(entry + ".part", entry)
+        return status
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", required=True)
@@ -72,7 +102,10 @@ def main():
     parser.add_argument("--penalty-db", type=float, default=2.0, help="SNR allowance of the BER limit")
     parser.add_argument("--regs", default="", help="register header to list as NAME VALUE")
     args = parser.parse_args()
+    return reuse(args.out, lambda: generate(args))
 
+
+def generate(args):
     os.makedirs(args.out, exist_ok=True)
     if args.regs:
         with open(f"{args.out}/regs.txt", "w") as handle:
