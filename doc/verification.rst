@@ -245,9 +245,17 @@ Test runs
 ---------
 
 ``make test`` runs the tests marked ``ci`` in ``dv/tests.list``, and CI runs it after
-``make lint`` and ``make elab``. The set is every unit test and the top-level tests
-of the main path, ``top_basic_nocdc``, ``top_basic``, ``top_ppm_pos``,
-``top_ppm_neg``, ``top_if_pos`` and ``top_if_neg`` at 16 lanes and ``top_lanes80``.
+``make lint`` and ``make elab`` and before ``make mutants``. The set is:
+
+- every unit's own tests at 16 lanes, in each build option the unit has, and
+  ``egress_lanes_80``, where the fill counter wraps at a count that is not a power
+  of two,
+- the top-level tests of the main path at 16 lanes (``top_basic_nocdc``,
+  ``top_basic``, ``top_ppm_pos``, ``top_ppm_neg``, ``top_if_pos``, ``top_if_neg``),
+- ``top_lanes80``.
+
+The unit tests at 80, 4, 2 and 1 lanes differ from the set above only in their
+build, and each build costs minutes, so they run in ``make regress`` only.
 ``make regress`` runs every line of the list and keeps the last result of each test
 in the table below, with the commit it ran on. A commit with a trailing + ran with
 changes that were not committed.
