@@ -254,8 +254,8 @@ Test runs
   ``top_basic``, ``top_ppm_pos``, ``top_ppm_neg``, ``top_if_pos``, ``top_if_neg``),
 - ``top_lanes80``.
 
-The unit tests at 80, 4, 2 and 1 lanes repeat the cases above in a Verilator build
-of their own each, so they run in ``make regress`` only.
+The unit tests at 80, 4, 2 and 1 lanes run cases of the tests above at another lane
+count, each in a Verilator build of its own, so they run in ``make regress`` only.
 ``make regress`` runs every line of the list and keeps the last result of each test
 in the table below, with the commit it ran on. A commit with a trailing + ran with
 changes that were not committed.
