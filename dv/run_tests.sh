@@ -21,7 +21,7 @@ build_one() {
   mkdir -p "$dir"
   { time (cd "$root" && verilator --binary --timing --assert -j "${BUILD_THREADS:-2}" -O2 -Wno-fatal \
     -Wno-lint -Wno-style --x-assign unique --x-initial unique -f "$filelist" --top-module "$top" \
-    "$@" --Mdir "$dir/obj" -o sim) >"$dir/build.log" 2>&1; } 2>"$dir/time" && touch "$dir/ok"
+    "$@" --Mdir "$dir/obj" -o sim >"$dir/build.log" 2>&1); } 2>"$dir/time" && touch "$dir/ok"
 }
 
 # RUNS
@@ -37,7 +37,7 @@ run_one() {
     echo "FAIL $name (build, see $out/build_$key/build.log)" >"$dir/result"
   else
     { time (cd "$dir" && timeout "${TEST_TIMEOUT:-1200}" "$out/build_$key/obj/sim" \
-      +verilator+rand+reset+2 +verilator+seed+1 "$@") >"$dir/run.log" 2>&1; } 2>"$dir/time"
+      +verilator+rand+reset+2 +verilator+seed+1 "$@" >"$dir/run.log" 2>&1); } 2>"$dir/time"
     rc=$?
     if [ $rc -eq 0 ] && grep -q "TEST PASSED" "$dir/run.log"; then
       echo "PASS $name" >"$dir/result"
@@ -102,7 +102,8 @@ while read -r name filelist top marks rest; do
   lanes=$(echo " ${build[*]} " | sed -n 's/.* -GLANES=\([0-9]*\) .*/\1/p')
   weight=${lanes:-16}
   case $filelist in dv/top/*) weight=$((weight + 100000)) ;; esac
-  [ -f "$out/$name/time" ] && weight=$(cut -d' ' -f1 "$out/$name/time")
+  last=$(cut -d' ' -f1 "$out/$name/time" 2>/dev/null)
+  [ -n "$last" ] && weight=$last
   known=-
   echo ",$marks," | grep -q ",known," && known=known
   echo "$weight $name $key $known $filelist $top ${build[*]} | ${plusargs[*]}"
