@@ -326,6 +326,36 @@ Cover points
 Verilator reports coverage only through its coverage data file, because
 ``get_coverage()`` returns 0 there.
 
+Test runs
+---------
+
+``make test`` runs the tests marked ``ci`` in ``dv/tests.list``, and CI runs it after
+``make lint`` and ``make elab`` and before ``make mutants``. The set is:
+
+- every unit's own tests at 16 lanes, in each build option the unit has, and
+  ``egress_lanes_80``, where the fill counter wraps at a count that is not a power
+  of two,
+- the top-level tests of the main path at 16 lanes (``top_basic_nocdc``,
+  ``top_basic``, ``top_ppm_pos``, ``top_ppm_neg``, ``top_if_pos``, ``top_if_neg``),
+- ``top_lanes80``.
+
+The unit tests at 80, 4, 2 and 1 lanes run cases of the tests above at another lane
+count, each in a Verilator build of its own, so they run in ``make regress`` only.
+``make regress`` runs every line of the list and keeps the last result of each test
+in the table below, with the commit it ran on. A commit with a trailing + ran with
+changes that were not committed.
+
+Tests with the same file list, top and parameters share one Verilator build, and a
+test starts as soon as its build is done, the longest first. Each test leaves
+``run.log``, ``result`` and ``time`` (wall, user and system seconds) in
+``build/tests/<name>``.
+
+.. results table begin
+
+No regression has been recorded.
+
+.. results table end
+
 Targets
 -------
 
