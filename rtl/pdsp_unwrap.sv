@@ -400,14 +400,19 @@ module pdsp_unwrap
   logic [2*STAT_W+SCALE_W-1:0] target_r;
 
   always_ff @(posedge i_clk) begin
+    logic signed [STAT_W+1:0] mean_base;
+    logic signed [STAT_W+1:0] spread_base;
     logic signed [STAT_W+1:0] mean_step;
     logic signed [STAT_W+1:0] spread_step;
     logic [SCALE_W-1:0] step;
     logic [SCALE_W:0] raised;
-    mean_step   = (STAT_W + 2)'(queue_mean_r[0]) - (STAT_W + 2)'(mean_r);
-    spread_step = (STAT_W + 2)'(queue_spread_r[0]) - (STAT_W + 2)'(spread_r);
-    cand_mean_r <= STAT_W'((STAT_W + 2)'(mean_r) + (mean_step >>> i_cfg.snr_shift));
-    cand_spread_r <= STAT_W'((STAT_W + 2)'(spread_r) + (spread_step >>> i_cfg.snr_shift));
+    // Both operands of each sum are signed, so the shifts stay arithmetic for a falling mean
+    mean_base   = $signed({2'b00, mean_r});
+    spread_base = $signed({2'b00, spread_r});
+    mean_step   = $signed({2'b00, queue_mean_r[0]}) - mean_base;
+    spread_step = $signed({2'b00, queue_spread_r[0]}) - spread_base;
+    cand_mean_r <= STAT_W'(mean_base + (mean_step >>> i_cfg.snr_shift));
+    cand_spread_r <= STAT_W'(spread_base + (spread_step >>> i_cfg.snr_shift));
 
     spread_square_r <= spread_r * spread_r;
     power_r <= (2 * STAT_W + SCALE_W)'(scale_r) * (2 * STAT_W + SCALE_W)'(spread_square_r);

@@ -87,7 +87,9 @@ contributes 64·LANES values \|a0\| and \|a1\| over both polarizations.
 The first beat of block j+2 applies the update of block j, from μ, ν and G in force
 before it:
 
-* μ' = μ + ((mean_A − μ) >>> snr_shift), ν' = ν + ((mean_E − ν) >>> snr_shift).
+* μ' = μ + ((mean_A − μ) >>> snr_shift), ν' = ν + ((mean_E − ν) >>> snr_shift). The
+  differences are signed and the shifts are arithmetic, so a falling value steps down
+  by the floor of the scaled difference (a difference of −3 with snr_shift 1 gives −2).
 * P = G·ν² and Q = μ·llr_target·2^16. With s = max(1, G >> snr_shift), G' = min(65535,
   G + s) if P < Q, G' = max(1, G − s) if P > Q, and G' = G if they are equal.
 
