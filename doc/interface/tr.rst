@@ -125,9 +125,22 @@ entry        real part                            imaginary part
 The eight parts are shifted right together by the smallest ``r >= 0`` that
 brings all of them into 16-bit signed range. The determinant
 ``M_xx M_yy - M_xy M_yx`` of the shifted entries is taken exactly, and a
-vectoring CORDIC of 14 iterations gives its angle. The timing error ``e`` is
-that angle in units of 2^-12 turn, 12 bits signed. One turn of ``e`` is one
-output sample of timing error, and a positive ``e`` means the outputs are late.
+vectoring CORDIC gives its angle, bit for bit as follows.
+
+* With ``x`` and ``y`` the real and imaginary parts, a negative ``x`` negates
+  both and starts the angle ``z`` at half a turn. Otherwise ``z`` starts at zero.
+* Iterations ``i = 0 .. 13`` each take the values before the iteration. When
+  ``y >= 0``, ``x += y >> i``, ``y -= x >> i`` and ``z += a_i``, and otherwise
+  the three signs are reversed. ``a_i`` is ``atan(2^-i)`` in units of 2^-16 turn,
+  rounded to the nearest integer (8,192, 4,836, 2,555 and so on down to 1).
+* ``z`` is 16 bits and wraps, and ``x`` and ``y`` never overflow.
+* The timing error is ``e = (z + 8) >> 4``, 12 bits signed, in units of 2^-12
+  turn.
+
+One turn of ``e`` is one output sample of timing error, and a positive ``e``
+means the outputs are late. A zero determinant has no angle, and the rule above
+gives it ``e = 1,136``. The rule is also coarse for a determinant of a few LSB,
+which only a block with almost no clock tone produces.
 ``e`` is zero with even output samples on symbol centres or on midpoints, and
 the equalizer absorbs which of the two it is.
 

@@ -1,0 +1,2 @@
+rtl/pdsp_tr_det.sv
+dv/unit/tr/tb_tr_det.sv
