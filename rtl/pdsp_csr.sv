@@ -2,6 +2,7 @@
 module pdsp_csr
   import pdsp_pkg::*;
 #(
+    parameter int LANES = 80,
     parameter bit ENABLE_CDC = 1'b1,
     parameter bit ENABLE_MON = 1'b1
 ) (
@@ -146,6 +147,11 @@ module pdsp_csr
   localparam int CAP_ADDR_W = 13;
 
   // CONFIGURATION RESET VALUES
+  // The timing loop's proportional gain per block grows with the 32·LANES output samples
+  // of a block, so its shift follows floor(log2(32·LANES)) to keep the loop the same.
+  localparam int TR_BLOCK_LOG = $clog2(32 * LANES + 1) - 1;
+  localparam int TR_KP_SHIFT = TR_BLOCK_LOG + 3;
+
   function automatic cfg_t cfg_reset();
     cfg_t value;
     value = '0;
@@ -156,7 +162,7 @@ module pdsp_csr
     value.ingress.los_on = 16'd64;
     value.ingress.los_off = 16'd128;
     value.ingress.los_window = 4'd10;
-    value.tr.kp_shift = 5'd14;
+    value.tr.kp_shift = 5'(TR_KP_SHIFT);
     value.tr.ki_shift = 5'd18;
     value.tr.metric_window = 5'd12;
     value.tr.lock_thresh = 16'd6554;
@@ -346,7 +352,7 @@ module pdsp_csr
         rd_word[16]   = i_status.cdc.swap;
       end
       ADDR_TR_STATUS: rd_word[1:0] = {i_status.tr.metric_valid, i_status.tr.lock};
-      ADDR_TR_RATIO: rd_word[23:0] = i_status.tr.ratio_offset;
+      ADDR_TR_RATIO: rd_word = PDATA_W'($signed(i_status.tr.ratio_offset));
       ADDR_TR_METRIC: rd_word = i_status.tr.metric;
       ADDR_EQ_STATUS:
       rd_word[3:0] = {
@@ -355,7 +361,7 @@ module pdsp_csr
       ADDR_EQ_POWER: rd_word = {i_status.eq.err_power, i_status.eq.tap_energy};
       ADDR_FOE_STATUS:
       rd_word[2:0] = {i_status.foe.bound_restart, i_status.foe.lock_lost, i_status.foe.lock};
-      ADDR_FOE_FREQ: rd_word[FREQ_W-1:0] = i_status.foe.freq;
+      ADDR_FOE_FREQ: rd_word = PDATA_W'($signed(i_status.foe.freq));
       ADDR_UNWRAP_STATUS: rd_word[15:0] = i_status.unwrap.snr_scale;
       ADDR_FRAME_STATUS: begin
         rd_word[0] = i_status.frame.lock;
@@ -369,8 +375,8 @@ module pdsp_csr
         rd_word[19:18] = i_status.frame.rotation[1];
       end
       ADDR_FRAME_SKEW: begin
-        rd_word[4:0]  = i_status.frame.skew[0];
-        rd_word[12:8] = i_status.frame.skew[1];
+        rd_word[7:0]  = 8'($signed(i_status.frame.skew[0]));
+        rd_word[31:8] = 24'($signed(i_status.frame.skew[1]));
       end
       ADDR_EGRESS_STATUS:
       rd_word[2:0] = {i_status.egress.sf_start, i_status.egress.cut, i_status.egress.overflow};
@@ -380,7 +386,7 @@ module pdsp_csr
         rd_word[5]   = i_status.acq.watchdog;
         rd_word[6]   = i_status.acq.restart;
       end
-      ADDR_ACQ_SCAN_RESULT: rd_word[15:0] = i_status.acq.scan_result;
+      ADDR_ACQ_SCAN_RESULT: rd_word = PDATA_W'($signed(i_status.acq.scan_result));
 
       ADDR_MON_ERR_POWER: rd_word = i_mon.err_power;
       ADDR_MON_SIG_POWER: rd_word = i_mon.sig_power;

@@ -55,6 +55,7 @@ module pdsp_top
   logic [12:0] cap_addr;
 
   pdsp_csr #(
+      .LANES     (LANES),
       .ENABLE_CDC(ENABLE_CDC),
       .ENABLE_MON(ENABLE_MON)
   ) u_csr (

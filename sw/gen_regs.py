@@ -10,7 +10,8 @@ import pathlib
 # W1P write one for a one-clock pulse (reads zero), RWH read-write held by hardware.
 # Option: "cdc" reads zero and ignores writes when ENABLE_CDC is 0,
 # "mon" reads zero and ignores writes when ENABLE_MON is 0.
-# Each field: (name, lsb, width, reset, access)
+# Each field: (name, lsb, width, reset, access). A reset of "lanes" depends on LANES
+# and is given by a macro of the lane count, from LANES_RESETS.
 REGS = [
     # name, offset, option, fields
     ("ID", 0x000, None, [("ID", 0, 32, 0x50445350, "RO")]),
@@ -59,7 +60,7 @@ REGS = [
     ("ING_LOS", 0x110, None, [("LOS_ON", 0, 16, 64, "RW"), ("LOS_OFF", 16, 16, 128, "RW")]),
     ("CDC", 0x120, "cdc", [("DISP", 0, 16, 0, "RW"), ("BYPASS", 16, 1, 0, "RW")]),
     ("TR_LOOP", 0x130, None, [
-        ("KP_SHIFT", 0, 5, 14, "RW"),
+        ("KP_SHIFT", 0, 5, "lanes", "RW"),
         ("KI_SHIFT", 8, 5, 18, "RW"),
         ("METRIC_WINDOW", 16, 5, 12, "RW"),
     ]),
@@ -99,13 +100,13 @@ REGS = [
         ("TRIGGER", 8, 2, 0, "RW"),
         ("ACCUM_SHIFT", 16, 5, 10, "RW"),
     ]),
-    # live status
+    # live status, signed fields wide enough to hold their sign extension
     ("ING_STATUS", 0x200, None, [("LOS", 0, 1, None, "RO")]),
     ("ING_POWER_X", 0x204, None, [("XI", 0, 16, None, "RO"), ("XQ", 16, 16, None, "RO")]),
     ("ING_POWER_Y", 0x208, None, [("YI", 0, 16, None, "RO"), ("YQ", 16, 16, None, "RO")]),
     ("CDC_STATUS", 0x210, "cdc", [("ACTIVE_DISP", 0, 16, None, "RO"), ("SWAP", 16, 1, None, "RO")]),
     ("TR_STATUS", 0x220, None, [("LOCK", 0, 1, None, "RO"), ("METRIC_VALID", 1, 1, None, "RO")]),
-    ("TR_RATIO", 0x224, None, [("RATIO_OFFSET", 0, 24, None, "RO")]),
+    ("TR_RATIO", 0x224, None, [("RATIO_OFFSET", 0, 32, None, "RO")]),
     ("TR_METRIC", 0x228, None, [("METRIC", 0, 32, None, "RO")]),
     ("EQ_STATUS", 0x230, None, [
         ("DD", 0, 1, None, "RO"),
@@ -119,7 +120,7 @@ REGS = [
         ("LOCK_LOST", 1, 1, None, "RO"),
         ("BOUND_RESTART", 2, 1, None, "RO"),
     ]),
-    ("FOE_FREQ", 0x244, None, [("FREQ", 0, 16, None, "RO")]),
+    ("FOE_FREQ", 0x244, None, [("FREQ", 0, 32, None, "RO")]),
     ("UNWRAP_STATUS", 0x250, None, [("SNR_SCALE", 0, 16, None, "RO")]),
     ("FRAME_STATUS", 0x260, None, [
         ("LOCK", 0, 1, None, "RO"),
@@ -132,7 +133,7 @@ REGS = [
         ("ROTATION_X", 16, 2, None, "RO"),
         ("ROTATION_Y", 18, 2, None, "RO"),
     ]),
-    ("FRAME_SKEW", 0x264, None, [("SKEW_X", 0, 5, None, "RO"), ("SKEW_Y", 8, 5, None, "RO")]),
+    ("FRAME_SKEW", 0x264, None, [("SKEW_X", 0, 8, None, "RO"), ("SKEW_Y", 8, 24, None, "RO")]),
     ("EGRESS_STATUS", 0x270, None, [
         ("OVERFLOW", 0, 1, None, "RO"),
         ("CUT", 1, 1, None, "RO"),
@@ -144,7 +145,7 @@ REGS = [
         ("WATCHDOG", 5, 1, None, "RO"),
         ("RESTART", 6, 1, None, "RO"),
     ]),
-    ("ACQ_SCAN_RESULT", 0x284, "cdc", [("SCAN_RESULT", 0, 16, None, "RO")]),
+    ("ACQ_SCAN_RESULT", 0x284, "cdc", [("SCAN_RESULT", 0, 32, None, "RO")]),
     # counter snapshots
     ("CNT_OVERFLOW", 0x300, None, [("COUNT", 0, 32, 0, "RO")]),
     ("CNT_CUT", 0x304, None, [("COUNT", 0, 32, 0, "RO")]),
@@ -172,6 +173,12 @@ REGS = [
     ("MON_CAP_DATA", 0x428, "mon", [("DATA", 0, 32, None, "RO")]),
 ]
 
+# floor(log2(32 * lanes)) + 3, that is 8 plus floor(log2(lanes))
+LANES_RESETS = {
+    ("TR_LOOP", "KP_SHIFT"): "(8u + ((lanes) >= 2) + ((lanes) >= 4) + ((lanes) >= 8) + ((lanes) >= 16) "
+    "+ ((lanes) >= 32) + ((lanes) >= 64) + ((lanes) >= 128))",
+}
+
 ACCESS_CODE = {"RO": 0, "RW": 1, "W1C": 2, "W1P": 3, "RWH": 4}
 OPTION_CODE = {None: 0, "cdc": 1, "mon": 2}
 
@@ -194,7 +201,7 @@ def header():
     ]
     for name, offset, option, fields in REGS:
         out.append(f"#define PDSP_{name} 0x{offset:03X}u")
-        resets = [f for f in fields if f[3] is not None]
+        resets = [f for f in fields if isinstance(f[3], int)]
         if len(resets) == len(fields) and all(f[4] != "RO" or name.startswith("ID") or name == "VERSION" for f in fields):
             value = sum(f[3] << f[1] for f in fields)
             out.append(f"#define PDSP_{name}_RESET 0x{value:08X}u")
@@ -203,6 +210,8 @@ def header():
                 continue
             out.append(f"#define PDSP_{name}_{fname}_SHIFT {lsb}u")
             out.append(f"#define PDSP_{name}_{fname}_MASK 0x{mask(lsb, width):08X}u")
+            if reset == "lanes":
+                out.append(f"#define PDSP_{name}_{fname}_RESET(lanes) {LANES_RESETS[(name, fname)]}")
         out.append("")
     out += [
         "/* field access */",
@@ -243,7 +252,7 @@ def sv_table():
         reset_known = 0
         for fname, lsb, width, reset, access in fields:
             masks[access] |= mask(lsb, width)
-            if reset is not None:
+            if isinstance(reset, int):
                 reset_value |= reset << lsb
                 reset_known |= mask(lsb, width)
         out.append(

@@ -285,7 +285,7 @@ field of ``cfg_t``. Signed fields are two's complement.
      - TR_LOOP
      - 4:0
      - ``tr.kp_shift``
-     - 14
+     - floor(log2(32·LANES)) + 3 (14 at 80 lanes, 12 at 16, 10 at 4)
    * -
      -
      - 12:8
@@ -482,8 +482,11 @@ field of ``cfg_t``. Signed fields are two's complement.
      - ``mon.accum_shift``
      - 10
 
-The units' own sections define what each value means. The timing loop values are
-those for 80 lanes, and at 16 lanes ``tr.kp_shift`` must be programmed to 12. The
+The units' own sections define what each value means. The reset of ``tr.kp_shift``
+follows ``LANES`` because a detector block holds 32·LANES output samples, and a
+shift that grows with the block keeps the proportional correction per block near
+1/8 of the timing error at every lane count. The register header gives it as
+``PDSP_TR_LOOP_KP_SHIFT_RESET(lanes)``. The
 ingress gain target sets 64 LSB rms per component, the level that pdsp_cdc and the
 equalizer's CMA radius and step sizes are specified for. A change of a reset value
 changes this table, the RTL and the register header together.
@@ -518,15 +521,15 @@ rather than by reading them.
    * - 0x210
      - CDC_STATUS
      - 15:0, 16
-     - ``cdc.active_disp``, ``cdc.swap`` (pulse)
+     - ``cdc.active_disp`` (signed, not extended), ``cdc.swap`` (pulse)
    * - 0x220
      - TR_STATUS
      - 0, 1
      - ``tr.lock``, ``tr.metric_valid`` (pulse)
    * - 0x224
      - TR_RATIO
-     - 23:0
-     - ``tr.ratio_offset``
+     - 31:0
+     - ``tr.ratio_offset``, signed
    * - 0x228
      - TR_METRIC
      - 31:0
@@ -545,8 +548,8 @@ rather than by reading them.
      - ``foe.lock``, ``foe.lock_lost`` (pulse), ``foe.bound_restart`` (pulse)
    * - 0x244
      - FOE_FREQ
-     - 15:0
-     - ``foe.freq``
+     - 31:0
+     - ``foe.freq``, signed
    * - 0x250
      - UNWRAP_STATUS
      - 15:0
@@ -566,8 +569,8 @@ rather than by reading them.
      - ``frame.rotation[0]`` (X), ``frame.rotation[1]`` (Y)
    * - 0x264
      - FRAME_SKEW
-     - 4:0, 12:8
-     - ``frame.skew[0]`` (X), ``frame.skew[1]`` (Y)
+     - 7:0, 31:8
+     - ``frame.skew[0]`` (X), ``frame.skew[1]`` (Y), signed
    * - 0x270
      - EGRESS_STATUS
      - 0, 1, 2
@@ -579,10 +582,14 @@ rather than by reading them.
        (pulse)
    * - 0x284
      - ACQ_SCAN_RESULT
-     - 15:0
-     - ``acq.scan_result``
+     - 31:0
+     - ``acq.scan_result``, signed
 
-Signed status fields are not sign-extended: the bits above the field read as zero.
+A signed status field is sign-extended over the bits the table gives it, so
+TR_RATIO, FOE_FREQ and ACQ_SCAN_RESULT read as 32-bit two's complement numbers and
+the two fields of FRAME_SKEW as 8-bit (X) and 24-bit (Y) ones. ``cdc.active_disp``
+is the exception. It shares CDC_STATUS with ``cdc.swap`` in bit 16, so it reads as
+16 bits and software sign-extends it.
 
 Counters
 ~~~~~~~~

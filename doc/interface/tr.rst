@@ -165,9 +165,11 @@ Once ``lock`` is set, and for the first block after reset, restart or hold,
 phase still slips. At 80 lanes the phase drifts by 0.26 samples per block at
 100 ppm, which the proportional path alone cannot hold within the loop delay.
 
-The unit tests run ``kp_shift`` 12 and ``ki_shift`` 18 at 16 lanes, and 14 and
-18 at 80 lanes. A smaller shift is a larger gain, and the proportional gain per
-block scales with ``N``.
+A smaller shift is a larger gain, and the proportional gain per block scales with
+``N``. The proportional path corrects ``N · BLOCK · 2^-kp_shift`` of the timing error
+per block, so ``kp_shift`` resets to ``floor(log2(N · BLOCK)) + 3`` (14 at 80 lanes,
+12 at 16 and 10 at 4), which keeps that fraction between 1/8 and 1/4 at every lane
+count. ``ki_shift`` resets to 18.
 
 The error of a block is ready 19 clocks after its last word was on ``o_x``.
 ``I`` and the proportional term take it at the end of that clock, and

@@ -206,18 +206,10 @@ module tb_top #(
   endtask
 
   task automatic configure();
-    bit [31:0] loop;
     apb.write("PDSP_ACQ_CTRL", 32'(1) << apb.addr("PDSP_ACQ_CTRL_SKIP_SCAN_SHIFT"));
     apb.write("PDSP_CDC", 32'(unsigned'(16'(sc.cd_ps_nm))));
     apb.write("PDSP_IRQ_ENABLE", apb.addr("PDSP_IRQ_STATUS_OVERFLOW_MASK") | apb.addr(
               "PDSP_IRQ_STATUS_CUT_MASK"));
-
-    // The timing loop resets to the 80-lane gains, so narrower builds set their own.
-    if (LANES < 64) begin
-      loop = apb.addr("PDSP_TR_LOOP_RESET") & ~apb.addr("PDSP_TR_LOOP_KP_SHIFT_MASK");
-      loop |= 32'(12) << apb.addr("PDSP_TR_LOOP_KP_SHIFT_SHIFT");
-      apb.write("PDSP_TR_LOOP", loop);
-    end
     apply_register_overrides();
     apb.write("PDSP_CTRL", apb.addr("PDSP_CTRL_COMMIT_MASK"));
   endtask

@@ -2,6 +2,7 @@
 module tb_csr
   import pdsp_pkg::*;
 #(
+    parameter int LANES = 80,
     parameter bit ENABLE_CDC = 1'b1,
     parameter bit ENABLE_MON = 1'b1
 );
@@ -39,6 +40,7 @@ module tb_csr
   logic trunc_taken = 1'b0;
 
   pdsp_csr #(
+      .LANES     (LANES),
       .ENABLE_CDC(ENABLE_CDC),
       .ENABLE_MON(ENABLE_MON)
   ) dut (
@@ -105,9 +107,17 @@ module tb_csr
   bit [31:0] count_model[CNT_N];
   bit [31:0] snap_model[CNT_N];
 
+  // TR_LOOP.KP_SHIFT resets to floor(log2(32·LANES)) + 3
+  function automatic bit [31:0] kp_shift_reset();
+    int shift = 3;
+    for (int size = 32 * LANES; size > 1; size = size / 2) shift++;
+    return 32'(shift);
+  endfunction
+
   function automatic bit [31:0] reset_word(input int index);
     reg_desc_t desc = reg_table(index);
     if (option_off(index)) return '0;
+    if (desc.name == "TR_LOOP") return (desc.reset_value & desc.rw_mask) | kp_shift_reset();
     return desc.reset_value & desc.rw_mask;
   endfunction
 
@@ -144,13 +154,13 @@ module tb_csr
       12'h208: w = {status.ingress.power[3], status.ingress.power[2]};
       12'h210: w = {15'd0, status.cdc.swap, status.cdc.active_disp};
       12'h220: w = {30'd0, status.tr.metric_valid, status.tr.lock};
-      12'h224: w = {8'd0, status.tr.ratio_offset};
+      12'h224: w = {{8{status.tr.ratio_offset[23]}}, status.tr.ratio_offset};
       12'h228: w = status.tr.metric;
       12'h230:
       w = {28'd0, status.eq.singular, status.eq.diverged, status.eq.converged, status.eq.dd};
       12'h234: w = {status.eq.err_power, status.eq.tap_energy};
       12'h240: w = {29'd0, status.foe.bound_restart, status.foe.lock_lost, status.foe.lock};
-      12'h244: w = {16'd0, status.foe.freq};
+      12'h244: w = {{16{status.foe.freq[15]}}, status.foe.freq};
       12'h250: w = {16'd0, status.unwrap.snr_scale};
       12'h260: begin
         w[0] = status.frame.lock;
@@ -164,8 +174,8 @@ module tb_csr
         w[19:18] = status.frame.rotation[1];
       end
       12'h264: begin
-        w[4:0]  = status.frame.skew[0];
-        w[12:8] = status.frame.skew[1];
+        w[7:0]  = {{3{status.frame.skew[0][4]}}, status.frame.skew[0]};
+        w[31:8] = {{19{status.frame.skew[1][4]}}, status.frame.skew[1]};
       end
       12'h270: w = {29'd0, status.egress.sf_start, status.egress.cut, status.egress.overflow};
       12'h280: begin
@@ -174,7 +184,7 @@ module tb_csr
         w[5]   = status.acq.watchdog;
         w[6]   = status.acq.restart;
       end
-      12'h284: w = {16'd0, status.acq.scan_result};
+      12'h284: w = {{16{status.acq.scan_result[15]}}, status.acq.scan_result};
       12'h400: w = mon.err_power;
       12'h404: w = mon.sig_power;
       12'h408: w = mon.cd_num;
@@ -504,6 +514,9 @@ module tb_csr
         check((data & desc.reset_known) == (desc.reset_value & desc.reset_known), $sformatf(
               "%s reset value %08x", desc.name, data));
     end
+    read_reg(12'h130, data);
+    check(data[4:0] == kp_shift_reset(), $sformatf("TR_LOOP.KP_SHIFT resets to %0d at %0d lanes",
+                                                     data[4:0], LANES));
     check(cfg == expected_cfg(), "o_cfg after reset");
   endtask
 
@@ -717,6 +730,36 @@ module tb_csr
     read_reg(12'h180, data);
   endtask
 
+  // Signed status fields read back sign-extended over the bits the map gives them
+  task automatic test_signed_status();
+    int ratio[4] = '{-432600, 432600, -1, -8388608};
+    int freq[3] = '{-1, -32768, 1234};
+    int scan[3] = '{-18658, 19000, -1};
+    int skew[4] = '{-16, -1, 15, 0};
+    for (int i = 0; i < 4; i++) begin
+      status.tr.ratio_offset = 24'(ratio[i]);
+      read_reg(12'h224, data);
+      check(data == 32'(ratio[i]), $sformatf("TR_RATIO of %0d reads 0x%08x", ratio[i], data));
+    end
+    for (int i = 0; i < 3; i++) begin
+      status.foe.freq = 16'(freq[i]);
+      read_reg(12'h244, data);
+      check(data == 32'(freq[i]), $sformatf("FOE_FREQ of %0d reads 0x%08x", freq[i], data));
+      status.acq.scan_result = 16'(scan[i]);
+      read_reg(12'h284, data);
+      check(data == (ENABLE_CDC ? 32'(scan[i]) : 32'd0),
+            $sformatf("ACQ_SCAN_RESULT of %0d reads 0x%08x", scan[i], data));
+    end
+    for (int i = 0; i < 4; i++) begin
+      status.frame.skew[0] = 5'(skew[i]);
+      status.frame.skew[1] = 5'(skew[3-i]);
+      read_reg(12'h264, data);
+      check($signed(data[7:0]) == 8'(skew[i]) && $signed(data[31:8]) == 24'(skew[3-i]),
+            $sformatf("FRAME_SKEW of %0d, %0d reads 0x%08x", skew[i], skew[3-i], data));
+    end
+    status = '0;
+  endtask
+
   task automatic test_random();
     reg_desc_t desc;
     int index;
@@ -757,6 +800,7 @@ module tb_csr
     test_truncation();
     test_capture();
     test_access_after_reset();
+    test_signed_status();
     test_random();
     test_commit_atomic();
     idle(4);
