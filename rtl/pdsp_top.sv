@@ -5,7 +5,9 @@ module pdsp_top
     parameter int LANES = 80,
     parameter bit ENABLE_CDC = 1'b1,
     parameter bit ENABLE_MON = 1'b1,
-    parameter int EGRESS_DEPTH = 80,
+    // The stall contract's worst case grows as lanes shrink (161 beats at one lane), and
+    // 72 + 96 / LANES stays above it at every lane count.
+    parameter int EGRESS_DEPTH = 72 + 96 / LANES > 80 ? 72 + 96 / LANES : 80,
     parameter int EQ_TAPS = 15,
     parameter int CDC_POINTS = 1024
 ) (
