@@ -27,7 +27,12 @@ module pdsp_ingress_lane
   localparam int MEAS_GROUPS = MEAS / MEAS_GROUP;
   localparam int DC_W = 24;
   localparam int DC_FRAC = 16;
-  localparam int DSUM_W = D_W + MEAS_LOG;
+  localparam int DC_LOG = $clog2(N + 1) - 1;
+  localparam int DC_MEAS = 1 << DC_LOG;
+  localparam int DC_GROUP = DC_MEAS < 16 ? DC_MEAS : 16;
+  localparam int DC_GROUPS = DC_MEAS / DC_GROUP;
+  localparam int DPART_W = D_W + $clog2(DC_GROUP + 1);
+  localparam int DSUM_W = D_W + DC_LOG + 1;
   localparam int SQ_W = 2 * D_W;
   localparam int PSUM_W = SQ_W + MEAS_LOG;
   localparam int SKEW_MAX = 128;
@@ -46,19 +51,31 @@ module pdsp_ingress_lane
   end
 
   // DC LOOP
+  // The mean is taken over the largest power of two of the word's elements, more than the
+  // other loops use, because a frozen estimate keeps its noise as a fixed offset.
+  logic signed [DC_GROUPS-1:0][DPART_W-1:0] dc_part_r;
   logic signed [DSUM_W-1:0] dc_sum_r;
-  logic signed [  DC_W+1:0] dc_step;
-  logic signed [  DC_W+1:0] dc_next;
+  logic signed [DC_W+1:0] dc_step;
+  logic signed [DC_W+1:0] dc_next;
+
+  always_ff @(posedge i_clk) begin
+    for (int g = 0; g < DC_GROUPS; g++) begin
+      logic signed [DPART_W-1:0] acc;
+      acc = '0;
+      for (int i = 0; i < DC_GROUP; i++) acc += DPART_W'($signed(d_r[g*DC_GROUP+i]));
+      dc_part_r[g] <= acc;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     logic signed [DSUM_W-1:0] acc;
     acc = '0;
-    for (int i = 0; i < MEAS; i++) acc += DSUM_W'($signed(d_r[i]));
+    for (int g = 0; g < DC_GROUPS; g++) acc += DSUM_W'($signed(dc_part_r[g]));
     dc_sum_r <= acc;
   end
 
   always_comb begin
-    dc_step = ((DC_W + 2)'(dc_sum_r) <<< (DC_FRAC - 2 - MEAS_LOG)) >>> i_dc_shift;
+    dc_step = ((DC_W + 2)'(dc_sum_r) <<< (DC_FRAC - 2 - DC_LOG)) >>> i_dc_shift;
     dc_next = (DC_W + 2)'(dc_r) + dc_step;
   end
 

@@ -78,15 +78,18 @@ setting.
 Adaptive loops
 --------------
 
-Each loop updates once per clock from the first ``P`` elements of a word, with
-``P = 2^PL`` and ``PL = min(4, floor(log2 N))``. So ``P`` is 16 at 16 and 80
-lanes. Registers, formats and updates:
+Each loop updates once per clock from the first elements of a word. The gain and
+correlation loops take ``P = 2^PL`` of them, with ``PL = min(4, floor(log2 N))``,
+so ``P`` is 16 at 16 and 80 lanes. The DC loop takes ``P_DC = 2^PD`` with
+``PD = floor(log2 N)``, 32 at 16 lanes and 128 at 80, because its estimate is
+frozen with its noise and that noise then stays on the output as an offset.
+Registers, formats and updates:
 
 ==========================  =====================  ==============================================
 register                    format, reset          update per clock
 ==========================  =====================  ==============================================
-``dc`` per lane             24 bits signed,        ``dc += (S_d << (14 - PL)) >> dc_shift``, saturating,
-                            16 fraction bits, 0    ``S_d`` the sum of ``d`` over ``P`` elements
+``dc`` per lane             24 bits signed,        ``dc += (S_d << (14 - PD)) >> dc_shift``, saturating,
+                            16 fraction bits, 0    ``S_d`` the sum of ``d`` over ``P_DC`` elements
 ``g`` per lane              24 bits unsigned,      ``g_acc += (E << 8) >> gain_shift``, clamped to 0 and
                             20 fraction bits, 1.0  ``2^24 - 1``, ``E = gain_target - (S_y >> PL)``,
                                                    ``S_y`` the sum of ``y²`` over ``P`` elements
@@ -102,7 +105,7 @@ needed. The correlation loop drives the mean of ``y_I · y_Q`` to zero. With the
 output at ``gain_target`` near 2^14 its loop gain is about ``2^-iq_shift``.
 
 The statistics are taken from registered copies of the chain, so a loop acts
-on a word a few clocks after the word it measured: the DC sum two clocks after
+on a word a few clocks after the word it measured: the DC sum three clocks after
 the subtractor, the gain and correlation sums four clocks after the output.
 A model that ignores these delays tracks the RTL to within loop noise.
 
@@ -110,7 +113,7 @@ While ``cfg.freeze`` is set, ``dc``, ``g_acc`` and ``rho_acc`` hold. Power and L
 keep running.
 
 The sample pipeline is not reset, so every loop starts with the first word
-presented after reset. ``dc`` first changes in the third clock after reset
+presented after reset. ``dc`` first changes in the fourth clock after reset
 ends, the gain and correlation loops in the thirteenth, and the first power
 window opens in the fifth.
 

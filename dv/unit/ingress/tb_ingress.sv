@@ -15,6 +15,7 @@ module tb_ingress;
   localparam int HISTORY = 32;  // model samples kept before the current word
   localparam int MEAS_LOG = $clog2(N + 1) - 1 < 4 ? $clog2(N + 1) - 1 : 4;
   localparam int MEAS = 1 << MEAS_LOG;
+  localparam int DC_MEAS = 1 << ($clog2(N + 1) - 1);  // DC mean over 2^floor(log2 N)
   localparam int WATCHDOG = 100000;
 
   function automatic real fabs(real v);
@@ -133,10 +134,8 @@ module tb_ingress;
           real d;
           d = adc[l][i] - dc[l];
           d_hist[l].push_back(d);
-          if (i < MEAS) begin
-            mean_d[l] += d / MEAS;
-            clock_power[l] += d * d / MEAS;
-          end
+          if (i < DC_MEAS) mean_d[l] += d / DC_MEAS;
+          if (i < MEAS) clock_power[l] += d * d / MEAS;
         end
         s = $signed(cfg.skew[l]);
         if (s > 128) s = 128;
