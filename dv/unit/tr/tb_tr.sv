@@ -7,7 +7,8 @@ module tb_tr;
   localparam int N = 2 * LANES;
   localparam real FS = 61.44e9;
   localparam real BAUD = 30.5e9;
-  localparam real BETA = 0.2;
+  localparam real PI = 3.14159265358979;
+  localparam real LAMBDA2_C = 8.0137e-21;  // (1550 nm)^2 / c, s·m
   localparam real AMPLITUDE = 120.0;
   localparam longint T_NOM = 64'd4325947388;
   localparam real TWO32 = 4294967296.0;
@@ -27,22 +28,14 @@ module tb_tr;
     real dgd;  // seconds, principal states at 45 degrees
     real sigma;  // noise per component, in LSB
     real pulse[];
+    real pulse_im[];  // imaginary part of the pulse once dispersion is added
     real sym_re[2][];
     real sym_im[2][];
     int symbols;
 
     function new(int symbol_count);
       symbols = symbol_count + 4 * SPAN;
-      pulse   = new[2 * SPAN * PULSE_STEPS + 2];
-      for (int i = 0; i < pulse.size(); i++) begin
-        real u;
-        real den;
-        u   = real'(i) / PULSE_STEPS - SPAN;
-        den = 1.0 - (2.0 * BETA * u) ** 2;
-        if (u == 0.0) pulse[i] = 1.0;
-        else if (fabs(den) < 1e-9) pulse[i] = 3.14159265358979 / 4.0 * sinc(1.0 / (2.0 * BETA));
-        else pulse[i] = sinc(u) * $cos(3.14159265358979 * BETA * u) / den;
-      end
+      make_pulse(0.2, 0.0);
       for (int p = 0; p < 2; p++) begin
         sym_re[p] = new[symbols];
         sym_im[p] = new[symbols];
@@ -57,20 +50,80 @@ module tb_tr;
       sigma = 0.0;
     endfunction
 
-    static function real sinc(real u);
-      if (u == 0.0) return 1.0;
-      return $sin(3.14159265358979 * u) / (3.14159265358979 * u);
+    // Raised-cosine pulse of roll-off beta with the given dispersion in ps/nm
+    function void make_pulse(real beta, real cd);
+      pulse = new[2 * SPAN * PULSE_STEPS + 2];
+      pulse_im = new[2 * SPAN * PULSE_STEPS + 2];
+      for (int i = 0; i < pulse.size(); i++) begin
+        real u;
+        real den;
+        u = real'(i) / PULSE_STEPS - SPAN;
+        den = 1.0 - (2.0 * beta * u) ** 2;
+        pulse_im[i] = 0.0;
+        if (u == 0.0) pulse[i] = 1.0;
+        else if (fabs(den) < 1e-9) pulse[i] = PI / 4.0 * sinc(1.0 / (2.0 * beta));
+        else pulse[i] = sinc(u) * $cos(PI * beta * u) / den;
+      end
+      if (cd != 0.0) begin
+        // spectrum integral in symbol-rate units, phase pi·D·lambda^2/c·f^2
+        int  steps;
+        real band_edge;
+        real k;
+        real spectrum[];
+        real phase[];
+        steps = 512;
+        band_edge = (1.0 + beta) / 2.0;
+        k = PI * cd * 1e-3 * LAMBDA2_C * BAUD * BAUD;
+        spectrum = new[steps];
+        phase = new[steps];
+        for (int s = 0; s < steps; s++) begin
+          real f;
+          real a;
+          f = -band_edge + (real'(s) + 0.5) * 2.0 * band_edge / steps;
+          a = fabs(f);
+          if (a <= (1.0 - beta) / 2.0) spectrum[s] = 1.0;
+          else spectrum[s] = 0.5 * (1.0 + $cos(PI / beta * (a - (1.0 - beta) / 2.0)));
+          spectrum[s] = spectrum[s] * 2.0 * band_edge / steps;
+          phase[s] = k * f * f;
+        end
+        for (int i = 0; i < pulse.size(); i++) begin
+          real u;
+          real re;
+          real im;
+          u  = real'(i) / PULSE_STEPS - SPAN;
+          re = 0.0;
+          im = 0.0;
+          for (int s = 0; s < steps; s++) begin
+            real f;
+            real angle;
+            f = -band_edge + (real'(s) + 0.5) * 2.0 * band_edge / steps;
+            angle = phase[s] + 2.0 * PI * f * u;
+            re += spectrum[s] * $cos(angle);
+            im += spectrum[s] * $sin(angle);
+          end
+          pulse[i] = re;
+          pulse_im[i] = im;
+        end
+      end
     endfunction
 
-    function real pulse_at(real u);
+    static function real sinc(real u);
+      if (u == 0.0) return 1.0;
+      return $sin(PI * u) / (PI * u);
+    endfunction
+
+    function void pulse_at(real u, output real re, output real im);
       real position;
       int  index;
       real frac;
       position = (u + SPAN) * PULSE_STEPS;
-      if (position < 0.0 || position >= 2 * SPAN * PULSE_STEPS) return 0.0;
+      re = 0.0;
+      im = 0.0;
+      if (position < 0.0 || position >= 2 * SPAN * PULSE_STEPS) return;
       index = int'($floor(position));
-      frac  = position - index;
-      return pulse[index] * (1.0 - frac) + pulse[index+1] * frac;
+      frac = position - index;
+      re = pulse[index] * (1.0 - frac) + pulse[index+1] * frac;
+      im = pulse_im[index] * (1.0 - frac) + pulse_im[index+1] * frac;
     endfunction
 
     // Transmitted polarization p at time t, noise free
@@ -82,11 +135,12 @@ module tb_tr;
       re = 0.0;
       im = 0.0;
       for (int k = k0 - SPAN + 1; k <= k0 + SPAN; k++) begin
-        real h;
+        real h_re;
+        real h_im;
         if (k < 0 || k >= symbols) continue;
-        h = pulse_at(u - k);
-        re += h * sym_re[p][k];
-        im += h * sym_im[p][k];
+        pulse_at(u - k, h_re, h_im);
+        re += h_re * sym_re[p][k] - h_im * sym_im[p][k];
+        im += h_re * sym_im[p][k] + h_im * sym_re[p][k];
       end
     endfunction
 
@@ -124,7 +178,7 @@ module tb_tr;
       real u2;
       u1 = (real'($urandom_range(1 << 30)) + 1.0) / real'((1 << 30) + 2);
       u2 = real'($urandom_range(1 << 30)) / real'(1 << 30);
-      return $sqrt(-2.0 * $ln(u1)) * $cos(2.0 * 3.14159265358979 * u2);
+      return $sqrt(-2.0 * $ln(u1)) * $cos(2.0 * PI * u2);
     endfunction
 
     function logic signed [SAMPLE_W-1:0] quantize(real v);
@@ -363,7 +417,7 @@ module tb_tr;
     angle_q.delete();
   endfunction
 
-  // A word seen after one edge enters the detector at the next, where a restart drops it
+  // A word seen after one band_edge enters the detector at the next, where a restart drops it
   function void detector_word();
     for (int m = 0; m < DETECT; m++) begin
       longint xr, xi, yr, yi, axr, axi, ayr, ayi, sign;
@@ -402,7 +456,7 @@ module tb_tr;
       m_im[3] = -block_acc[3];
       d_re = m_re[0] * m_re[3] - m_im[0] * m_im[3] - (m_re[1] * m_re[2] - m_im[1] * m_im[2]);
       d_im = m_re[0] * m_im[3] + m_im[0] * m_re[3] - (m_re[1] * m_im[2] + m_im[1] * m_re[2]);
-      angle_q.push_back($atan2(d_im, d_re) / (2.0 * 3.14159265358979));
+      angle_q.push_back($atan2(d_im, d_re) / (2.0 * PI));
       begin
         longint entry[8];
         int window_log;
@@ -481,6 +535,10 @@ module tb_tr;
   string mode;
   int kp;
   int ki;
+  real beta = 0.2;
+  real cd = 0.0;
+  real dgd_ps = 0.0;
+  real snr_db = 0.0;
   int gap_percent;
   int lock_clock;
   int metric_pulses;
@@ -503,7 +561,7 @@ module tb_tr;
       $fatal(1, "TEST FAILED");
     end
 
-    // outputs of the previous edge
+    // outputs of the previous band_edge
     if (rst_n) begin
       expected_count = count_line[LATENCY-1];
       if (occupancy == N - 1 && expected_count > 0) full_wraps++;
@@ -549,7 +607,7 @@ module tb_tr;
       end
     end
 
-    // inputs for the next edge
+    // inputs for the next band_edge
     step = T_NOM + longint'(status.ratio_offset);
     for (int i = LATENCY - 1; i > 0; i--) count_line[i] = count_line[i-1];
     drive_word(valid);
@@ -737,6 +795,13 @@ module tb_tr;
     chan.ppm = ppm;
     chan.sigma = 3.0;
     chan.delay = 0.3 / BAUD;
+    // A channel of the random scenarios: roll-off, residual dispersion in ps/nm, DGD in
+    // ps at 45 degrees, and Es/N0 in dB, noise white over the converter band.
+    if ($value$plusargs("beta=%f", beta) | $value$plusargs("cd=%f", cd)) chan.make_pulse(beta, cd);
+    if ($value$plusargs("dgd=%f", dgd_ps)) chan.dgd = dgd_ps * 1e-12;
+    if ($value$plusargs("snr=%f", snr_db)) begin
+      chan.sigma = AMPLITUDE * $sqrt((1.0 - beta / 4.0) * FS / BAUD / (10.0 ** (snr_db / 10.0)));
+    end
     errors = 0;
     detector_errors = 0;
     detector_checked = 0;
@@ -758,6 +823,8 @@ module tb_tr;
     window_outputs = 0;
     $display("mode %s, LANES %0d, ppm %.1f, clocks %0d, kp %0d, ki %0d", mode, LANES, ppm, clocks,
              kp, ki);
+    $display("roll-off %.2f, dispersion %.0f ps/nm, DGD %.1f ps, noise %.2f LSB", beta, cd,
+             chan.dgd * 1e12, chan.sigma);
     apply_reset(5);
     case (mode)
       "track": run_track();
