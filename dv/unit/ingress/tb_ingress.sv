@@ -490,8 +490,8 @@ module tb_ingress;
     // freeze holds the loops, so halving the input halves the output
     cfg.freeze = 1'b1;
     amplitude  = 15.0;
-    // The DC estimate is frozen with its noise, about 0.5 LSB at dc_shift 9, which
-    // against the halved signal sits near the clean bound, so that bound is its own test.
+    // The DC estimate is frozen with its noise, which against the halved signal comes
+    // within a dB of the clean bound, so that bound is its own test.
     run_and_check("frozen", 400, -30.0, -25.0, frozen_clean);
     if (clean_ref[0] / (200.0 * N) > 16384.0 / 2.0) begin
       $error("output power %.0f did not drop under freeze", clean_ref[0] / (200.0 * N));
