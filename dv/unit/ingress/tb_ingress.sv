@@ -15,6 +15,7 @@ module tb_ingress;
   localparam int HISTORY = 32;  // model samples kept before the current word
   localparam int MEAS_LOG = $clog2(N + 1) - 1 < 4 ? $clog2(N + 1) - 1 : 4;
   localparam int MEAS = 1 << MEAS_LOG;
+  localparam int DC_MEAS = 1 << ($clog2(N + 1) - 1);  // DC mean over 2^floor(log2 N)
   localparam int WATCHDOG = 100000;
 
   function automatic real fabs(real v);
@@ -133,10 +134,8 @@ module tb_ingress;
           real d;
           d = adc[l][i] - dc[l];
           d_hist[l].push_back(d);
-          if (i < MEAS) begin
-            mean_d[l] += d / MEAS;
-            clock_power[l] += d * d / MEAS;
-          end
+          if (i < DC_MEAS) mean_d[l] += d / DC_MEAS;
+          if (i < MEAS) clock_power[l] += d * d / MEAS;
         end
         s = $signed(cfg.skew[l]);
         if (s > 128) s = 128;
@@ -491,8 +490,8 @@ module tb_ingress;
     // freeze holds the loops, so halving the input halves the output
     cfg.freeze = 1'b1;
     amplitude  = 15.0;
-    // The DC estimate is frozen with its noise, about 0.5 LSB at dc_shift 9, which
-    // against the halved signal sits near the clean bound, so that bound is its own test.
+    // The DC estimate is frozen with its noise, which against the halved signal comes
+    // within a dB of the clean bound, so that bound is its own test.
     run_and_check("frozen", 400, -30.0, -25.0, frozen_clean);
     if (clean_ref[0] / (200.0 * N) > 16384.0 / 2.0) begin
       $error("output power %.0f did not drop under freeze", clean_ref[0] / (200.0 * N));
