@@ -155,3 +155,34 @@ Findings
        contract (70 beats at 80 lanes, 75 at 16 lanes).
      - ``egress_stall_limit`` (stall pattern at the limit just after a header)
      - passes, and overflows at one place less
+   * - Three slip patterns leave payload wrongly corrected and unflagged: a slip at a
+       jump that is not weak while another symbol of the interval is weak, two
+       alike reference errors after an interval with one weak symbol (taken for a
+       slip and its return), and a slip and slip back where one jump is weak.
+     - high
+     - A weak symbol is taken as the slip position only when it is the only weak
+       symbol of its interval and every other symbol is ``loc_margin`` more
+       reliable. An interval with a weak symbol that fails this is erased whole, and
+       a localized change that its third reference contradicts erases its interval
+       after all.
+     - ``frame_patterns``, ``frame_patterns_80`` (each pattern at the edge of the
+       margin, every symbol it would leave rotated must be erased)
+     - not yet run
+   * - At more than 64 lanes one beat can hold two references, and the two
+       decisions gave one event pulse, so the slip and erasure counters
+       undercount.
+     - medium
+     - The frame status carries the number of decisions per polarization (0 to 2),
+       and the csr counters and the monitor add it.
+     - ``frame_lanes80`` (slips scenario, counts against the reference of the slip
+       rules, at least one clock with two decisions), ``frame_patterns_80``
+     - not yet run
+   * - A restart of foe during traffic restarts its estimate from zero, and the
+       quadrant slips it causes reach payload before any pilot has confirmed the
+       new rotation.
+     - high
+     - foe flags every beat from a restart until its estimate is valid again, and
+       frame erases from the first flagged beat to the first header received wholly
+       after the last one.
+     - ``frame_patterns`` (a flagged restart with slips at reliable jumps)
+     - not yet run

@@ -237,7 +237,7 @@ module pdsp_csr
   logic trunc_pending_r, trunc_pending_nxt;
   logic [CNT_N-1:0][CNT_W-1:0] count_r, count_nxt;
   logic [CNT_N-1:0][CNT_W-1:0] snap_r, snap_nxt;
-  logic [CNT_N-1:0] count_inc;
+  logic [CNT_N-1:0][1:0] count_inc;  // events per clock, two for frame decisions
   logic [$clog2(CNT_N)-1:0] cnt_index;
   logic cnt_mapped;
 
@@ -363,8 +363,8 @@ module pdsp_csr
         rd_word[2] = i_status.frame.lock_lost;
         rd_word[3] = i_status.frame.swapped;
         rd_word[4] = i_status.frame.pol_same;
-        rd_word[9:8] = i_status.frame.slip;
-        rd_word[13:12] = i_status.frame.erased;
+        rd_word[9:8] = {|i_status.frame.slip[1], |i_status.frame.slip[0]};
+        rd_word[13:12] = {|i_status.frame.erased[1], |i_status.frame.erased[0]};
         rd_word[17:16] = i_status.frame.rotation[0];
         rd_word[19:18] = i_status.frame.rotation[1];
       end
@@ -579,18 +579,18 @@ module pdsp_csr
   // EVENT COUNTERS
   always_comb begin
     count_inc = '0;
-    count_inc[CNT_OVERFLOW] = i_status.egress.overflow;
-    count_inc[CNT_CUT] = i_status.egress.cut;
-    count_inc[CNT_EQ_DIVERGED] = i_status.eq.diverged;
-    count_inc[CNT_EQ_SINGULAR] = i_status.eq.singular;
-    count_inc[CNT_FOE_LOCK_LOST] = i_status.foe.lock_lost;
-    count_inc[CNT_FOE_BOUND] = i_status.foe.bound_restart;
-    count_inc[CNT_FRAME_LOSS] = i_status.frame.lock_lost;
+    count_inc[CNT_OVERFLOW] = 2'(i_status.egress.overflow);
+    count_inc[CNT_CUT] = 2'(i_status.egress.cut);
+    count_inc[CNT_EQ_DIVERGED] = 2'(i_status.eq.diverged);
+    count_inc[CNT_EQ_SINGULAR] = 2'(i_status.eq.singular);
+    count_inc[CNT_FOE_LOCK_LOST] = 2'(i_status.foe.lock_lost);
+    count_inc[CNT_FOE_BOUND] = 2'(i_status.foe.bound_restart);
+    count_inc[CNT_FRAME_LOSS] = 2'(i_status.frame.lock_lost);
     count_inc[CNT_SLIP_X] = i_status.frame.slip[0];
     count_inc[CNT_SLIP_Y] = i_status.frame.slip[1];
     count_inc[CNT_ERASED_X] = i_status.frame.erased[0];
     count_inc[CNT_ERASED_Y] = i_status.frame.erased[1];
-    count_inc[CNT_ACQ_WATCHDOG] = i_status.acq.watchdog;
+    count_inc[CNT_ACQ_WATCHDOG] = 2'(i_status.acq.watchdog);
   end
 
   // A snapshot takes the count before this clock's event, and the event starts the next count.
@@ -600,8 +600,10 @@ module pdsp_csr
         snap_nxt[i]  = count_r[i];
         count_nxt[i] = CNT_W'(count_inc[i]);
       end else begin
-        snap_nxt[i]  = snap_r[i];
-        count_nxt[i] = count_r[i] + CNT_W'(count_inc[i] && !(&count_r[i]));
+        logic [CNT_W:0] sum;
+        sum = {1'b0, count_r[i]} + (CNT_W + 1)'(count_inc[i]);
+        snap_nxt[i] = snap_r[i];
+        count_nxt[i] = sum[CNT_W] ? '1 : sum[CNT_W-1:0];
       end
     end
   end

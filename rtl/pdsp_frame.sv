@@ -7,6 +7,7 @@ module pdsp_frame
     input  logic                      i_clk,
     input  logic                      i_rst_n,
     input  frame_cfg_t                i_cfg,
+    input  rel_t                      i_loc_margin,  // runner-up rel over the weakest to localize
     input  logic                      i_restart,
     input  logic                      i_valid,
     input  beat_side_t                i_side,
@@ -160,7 +161,7 @@ module pdsp_frame
   logic [1:0][LANES-1:0] slip_erase;
   logic [1:0][LANES-1:0] current;
   logic [1:0][1:0] rotation;
-  logic [1:0] slip, erased;
+  logic [1:0][1:0] slip, erased;
 
   for (genvar k = 0; k < 2; k++) begin : g_slip
     logic [LANES-1:0][1:0] dec;
@@ -183,6 +184,7 @@ module pdsp_frame
         .i_clk       (i_clk),
         .i_rst_n     (i_rst_n),
         .i_rel_thresh(i_cfg.rel_thresh),
+        .i_loc_margin(i_loc_margin),
         .i_erase_half(i_cfg.erase_half),
         .i_step      (i_valid),
         .i_index     (aligned_index_r),

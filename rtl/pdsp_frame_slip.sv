@@ -9,6 +9,7 @@ module pdsp_frame_slip
     input  logic                       i_clk,
     input  logic                       i_rst_n,
     input  rel_t                       i_rel_thresh,
+    input  rel_t                       i_loc_margin,
     input  logic      [      3:0]      i_erase_half,
     input  logic                       i_step,
     input  sf_index_t                  i_index,       // aligned beat
@@ -21,8 +22,8 @@ module pdsp_frame_slip
     output logic      [LANES-1:0]      o_erase,
     output logic      [LANES-1:0]      o_current,     // the record belongs to the lane's interval
     output logic      [      1:0]      o_rotation,
-    output logic                       o_slip,
-    output logic                       o_erased
+    output logic      [      1:0]      o_slip,        // decisions with a change, 0 to 2
+    output logic      [      1:0]      o_erased       // decisions erasing an interval, 0 to 2
 );
 
   localparam int REFS = SF_LEN / PILOT_PERIOD;
@@ -60,6 +61,7 @@ module pdsp_frame_slip
   typedef struct packed {
     logic [KEY_W-1:0] key;
     logic [OFF_W-1:0] off;
+    rel_t runner;  // smallest rel of the other symbols
     logic [1:0] weak_count;  // weak symbols, saturating at 2
     logic mark;  // a symbol of a flagged beat
   } loc_t;
@@ -73,11 +75,21 @@ module pdsp_frame_slip
     logic all;
   } record_t;
 
-  localparam loc_t LOC_EMPTY = '{key: '1, off: '1, weak_count: 2'd0, mark: 1'b0};
+  localparam loc_t LOC_EMPTY = '{key: '1, off: '1, runner: '1, weak_count: 2'd0, mark: 1'b0};
+
+  function automatic rel_t least(input rel_t a, input rel_t b);
+    return (b < a) ? b : a;
+  endfunction
 
   function automatic loc_t merge(input loc_t early, input loc_t late);
     loc_t result;
-    result = (late.key < early.key) ? late : early;
+    if (late.key < early.key) begin
+      result = late;
+      result.runner = least(late.runner, early.key[KEY_W-1:1]);
+    end else begin
+      result = early;
+      result.runner = least(early.runner, late.key[KEY_W-1:1]);
+    end
     result.weak_count = early.weak_count + late.weak_count;
     if (early.weak_count[1] || late.weak_count[1]) result.weak_count = 2'd2;
     result.mark = early.mark || late.mark;
@@ -152,10 +164,11 @@ module pdsp_frame_slip
   logic erase_next_r, erase_next_nxt;  // erase the next interval whole
   logic erase_was_r, erase_was_nxt;  // erase_next at the decision before
   logic weak_before_r, weak_before_nxt;  // the interval before the latest one has a weak symbol
+  logic tentative_r, tentative_nxt;  // the decision before localized a change
   loc_t open_r, open_nxt;
   loc_t done_r, done_nxt;  // latest complete interval
   record_t [RECORDS-1:0] record_r, record_nxt;
-  logic slip_nxt, erased_nxt;
+  logic [1:0] slip_nxt, erased_nxt;
 
   always_comb begin
     accepted_nxt = accepted_r;
@@ -163,45 +176,57 @@ module pdsp_frame_slip
     erase_next_nxt = erase_next_r;
     erase_was_nxt = erase_was_r;
     weak_before_nxt = weak_before_r;
+    tentative_nxt = tentative_r;
     open_nxt = open_r;
     done_nxt = done_r;
     record_nxt = record_r;
-    slip_nxt = 1'b0;
-    erased_nxt = 1'b0;
+    slip_nxt = 2'd0;
+    erased_nxt = 2'd0;
 
     for (int g = 0; g < SEGS; g++) begin
       loc_t whole;
       logic disagree;
       logic confirm;
       logic lone;
+      logic has_weak;
+      logic single;
       logic localized;
+      logic unconfirmed;
       record_t rec;
       whole = merge(open_nxt, seg_r[g]);
       disagree = last_err_nxt != accepted_nxt;
       confirm = disagree && (err_r[g] == last_err_nxt);
       lone = disagree && !confirm;
-      localized = done_nxt.key[KEY_W-1:1] < i_rel_thresh && !weak_before_nxt &&
-          whole.key[KEY_W-1:1] >= i_rel_thresh && !erase_next_nxt && !erase_was_nxt;
+      has_weak = done_nxt.key[KEY_W-1:1] < i_rel_thresh;
+      single = done_nxt.weak_count == 2'd1 &&
+          {1'b0, done_nxt.runner} >= {1'b0, done_nxt.key[KEY_W-1:1]} + {1'b0, i_loc_margin};
+      localized = confirm && single && !weak_before_nxt && whole.key[KEY_W-1:1] >= i_rel_thresh &&
+          !erase_next_nxt && !erase_was_nxt;
+      unconfirmed = tentative_nxt && err_r[g] != accepted_nxt;
       rec.ref_num = first_ref_r + REF_W'(g) - 1'b1;
       rec.old_rot = accepted_nxt;
       rec.new_rot = confirm ? last_err_nxt : accepted_nxt;
       rec.split = !confirm ? (OFF_W + 1)'(PILOT_PERIOD) : localized ? {1'b0, done_nxt.off} : '0;
-      rec.window = confirm && localized;
-      rec.all = (confirm && !localized) || lone || erase_next_nxt || done_nxt.weak_count[1] ||
-          done_nxt.mark;
+      rec.window = localized;
+      rec.all = (confirm && !localized) || lone || erase_next_nxt || (has_weak && !single) ||
+          done_nxt.mark || unconfirmed;
       if (present_r[g] && closed_r[g]) begin
         record_nxt[rec.ref_num[REC_W-1:0]] = rec;
 
         // A change that no single weak symbol explains may come from a slip in the interval
         // before, hidden by an error on its reference, so that interval is erased as well.
-        if (confirm && !localized) record_nxt[rec.ref_num[REC_W-1:0]-1'b1].all = 1'b1;
+        // A localized change that the next reference contradicts may have been two reference
+        // errors, so its interval is erased after all.
+        if ((confirm && !localized) || unconfirmed)
+          record_nxt[rec.ref_num[REC_W-1:0]-1'b1].all = 1'b1;
 
-        slip_nxt   = slip_nxt || confirm;
-        erased_nxt = erased_nxt || rec.all;
+        slip_nxt   = slip_nxt + 2'(confirm);
+        erased_nxt = erased_nxt + 2'(rec.all);
         if (confirm) accepted_nxt = last_err_nxt;
         erase_was_nxt = erase_next_nxt;
-        erase_next_nxt = lone || (confirm && !localized);
-        weak_before_nxt = done_nxt.key[KEY_W-1:1] < i_rel_thresh;
+        erase_next_nxt = lone || (confirm && !localized) || unconfirmed;
+        tentative_nxt = localized;
+        weak_before_nxt = has_weak;
         last_err_nxt = err_r[g];
         done_nxt = whole;
         open_nxt = LOC_EMPTY;
@@ -218,6 +243,7 @@ module pdsp_frame_slip
       erase_next_r <= 1'b0;
       erase_was_r <= 1'b0;
       weak_before_r <= 1'b0;
+      tentative_r <= 1'b0;
       open_r <= LOC_EMPTY;
       done_r <= LOC_EMPTY;
       for (int r = 0; r < RECORDS; r++) begin
@@ -230,8 +256,8 @@ module pdsp_frame_slip
             all: 1'b1
         };
       end
-      o_slip   <= 1'b0;
-      o_erased <= 1'b0;
+      o_slip   <= '0;
+      o_erased <= '0;
     end else begin
       if (i_step) begin
         accepted_r <= accepted_nxt;
@@ -239,12 +265,13 @@ module pdsp_frame_slip
         erase_next_r <= erase_next_nxt;
         erase_was_r <= erase_was_nxt;
         weak_before_r <= weak_before_nxt;
+        tentative_r <= tentative_nxt;
         open_r <= open_nxt;
         done_r <= done_nxt;
         record_r <= record_nxt;
       end
-      o_slip   <= i_step && slip_nxt;
-      o_erased <= i_step && erased_nxt;
+      o_slip   <= i_step ? slip_nxt : 2'd0;
+      o_erased <= i_step ? erased_nxt : 2'd0;
     end
   end
 

@@ -371,7 +371,9 @@ module pdsp_mon
       erased_r <= '0;
     end else begin
       for (int pol = 0; pol < 2; pol++) begin
-        if (i_status.frame.slip[pol] && slips_r[pol] != '1) slips_r[pol] <= slips_r[pol] + 16'd1;
+        logic [16:0] sum;
+        sum = {1'b0, slips_r[pol]} + 17'(i_status.frame.slip[pol]);
+        slips_r[pol] <= sum[16] ? '1 : sum[15:0];
       end
       if (erase_sum_valid) begin
         erased_r <= (33'(erased_r) + 33'(unsigned'(erase_sum)) > 33'h0_FFFF_FFFF) ? '1 :

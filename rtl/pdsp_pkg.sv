@@ -186,6 +186,9 @@ package pdsp_pkg;
     logic [3:0] erase_half;  // symbols erased each side of a localized slip
   } frame_cfg_t;
 
+  // Reset value of the frame localization margin, driven as a constant until csr has the field
+  localparam rel_t FRAME_LOC_MARGIN = rel_t'(32);
+
   typedef struct packed {
     logic [2:0] llr_shift;  // internal to stream LLR shift
   } egress_cfg_t;
@@ -275,8 +278,8 @@ package pdsp_pkg;
     logic lock_lost;  // pulse
     logic swapped;  // outputs swapped against transmit polarizations
     logic pol_same;  // pulse: both outputs carry one transmit polarization
-    logic [1:0] slip;  // pulse per polarization: slip corrected
-    logic [1:0] erased;  // pulse per polarization: interval erased
+    logic [1:0][1:0] slip;  // per polarization: slips decided in this clock, 0 to 2
+    logic [1:0][1:0] erased;  // per polarization: intervals erased in this clock, 0 to 2
     logic [1:0][1:0] rotation;  // quadrant correction in force
     logic [1:0][4:0] skew;  // per polarization, signed symbols
   } frame_status_t;

@@ -30,6 +30,10 @@ Ports
      - in
      - ``frame_cfg_t``
      - live configuration, read in every clock
+   * - ``i_loc_margin``
+     - in
+     - ``rel_t``
+     - localization margin, read in every clock (see below)
    * - ``i_restart``
      - in
      - logic
@@ -77,7 +81,15 @@ Configuration
      - 4
      - symbols erased on each side of a localized slip
 
-The unit tests run with ``hdr_thresh`` 96, ``rel_thresh`` 40 and ``erase_half`` 4.
+The localization margin ``loc_margin`` (8 bits, reset value 32, ``FRAME_LOC_MARGIN``
+in the package) belongs in the frame configuration register beside ``rel_thresh``.
+Until the register has the field, pdsp_top drives ``i_loc_margin`` with the reset
+value. A weak symbol is taken as the slip position only when every other symbol of
+its interval has a ``rel`` at least ``loc_margin`` above its own, and 255 turns
+localization off.
+
+The unit tests run with ``hdr_thresh`` 96, ``rel_thresh`` 40, ``erase_half`` 4 and
+``loc_margin`` 32.
 
 Known symbols and quadrant error
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -260,46 +272,59 @@ Slip decisions
 ~~~~~~~~~~~~~~
 
 Each tx polarization has its own slip state: the accepted rotation ``A`` (shown as
-``rotation``), the error ``e_last`` of the latest reference, the flag ``u``, its
-value at the decision before, and whether the interval decided before held a weak
-symbol. All of them reset to 0. They run whether or not the machine is locked, on
-the index of the aligned beats.
+``rotation``), the error ``e_last`` of the latest reference, the flag ``u`` and its
+value at the decision before, whether the interval decided before held a weak
+symbol, and the flag ``h`` (a localized change waits for its third reference). All
+of them reset to 0. They run whether or not the machine is locked, on the index of
+the aligned beats.
 
 For localization every symbol has the 9-bit key ``{rel, NOT jump}``. The smallest
-key of an interval marks its most likely slip position, ties going to the lowest
+key of an interval marks its candidate slip position, ties going to the lowest
 ``s``, and the offset ``k`` (0 to 63) of that symbol in its interval is kept with
-the key. A symbol is weak when ``rel < rel_thresh``.
+the key. ``r1`` is the ``rel`` of the candidate and ``r2`` the smallest ``rel`` of
+the other 63 symbols. A symbol is weak when ``rel < rel_thresh``. An interval is
+
+* weak when ``r1 < rel_thresh``,
+* single when it holds exactly one weak symbol and ``r2 ≥ r1 + loc_margin``
+  (9-bit sum),
+* ambiguous when it is weak and not single.
 
 When reference ``m + 1`` arrives with error ``e`` (references of one beat are
 taken in lane order), interval ``m`` is decided:
 
-* ``dis = (e_last ≠ A)``, ``conf = dis AND (e = e_last)``, ``unc = dis AND NOT conf``.
-* With ``conf``, the slip is localized at ``k`` when all of these hold: the
-  smallest key of interval ``m`` has ``rel < rel_thresh``, the smallest keys of
-  intervals ``m − 1`` and ``m + 1`` do not, ``u`` is 0, and ``u`` was 0 at the
-  decision before. Symbols with offset below ``k`` are corrected with ``A`` and the
-  others with ``e_last``, and offsets ``k − erase_half`` to ``k + erase_half − 1``
-  within the interval are erased. A change that is not localized corrects every
-  symbol of interval ``m`` with ``e_last`` and erases it, and it also erases
-  interval ``m − 1`` whole, because a slip there can hide behind an error on
-  reference ``m − 1``. ``A`` becomes ``e_last`` and ``slip`` pulses.
+* ``dis = (e_last ≠ A)``, ``conf = dis AND (e = e_last)``, ``unc = dis AND NOT conf``,
+  ``late = h AND (e ≠ A)``.
+* With ``conf``, the slip is localized at ``k`` when all of these hold: interval
+  ``m`` is single, intervals ``m − 1`` and ``m + 1`` are not weak, ``u`` is 0, and
+  ``u`` was 0 at the decision before. Symbols with offset below ``k`` are corrected
+  with ``A`` and the others with ``e_last``, and offsets ``k − erase_half`` to
+  ``k + erase_half − 1`` within the interval are erased. A change that is not
+  localized corrects every symbol of interval ``m`` with ``e_last`` and erases it,
+  and it also erases interval ``m − 1`` whole, because a slip there can hide
+  behind an error on reference ``m − 1``. ``A`` becomes ``e_last`` and the decision
+  counts a slip.
 * Without ``conf`` every symbol of interval ``m`` is corrected with ``A``.
+* With ``late`` the change localized at the decision before is contradicted by
+  its third reference. It may have been two reference errors with the same
+  quadrant error, so interval ``m − 1`` is erased whole after all.
 * The whole interval is also erased when ``unc`` is set (a lone disagreeing
-  reference at its end), when ``u`` is set, when the interval holds two or more
-  weak symbols, or when a step mark falls in it on either polarization. A slip
-  and a slip back inside one interval leave both references agreeing, and the
-  rule for two weak symbols is what catches it. The rule for step marks covers
-  the symbols of the interval ahead of a flagged beat, which the step erasure
-  below does not reach.
-  ``erased`` pulses for each whole-interval erasure.
-* Then ``u`` becomes ``unc OR (conf AND NOT localized)`` and ``e_last`` becomes
-  ``e``. The next interval is erased whole after a lone disagreeing reference, and
-  also after a change that is not localized, because two consecutive reference
-  errors with the same quadrant error look like a slip and a slip back.
+  reference at its end), when ``u`` is set, when ``late`` is set, when the
+  interval is ambiguous, or when a step mark falls in it on either polarization.
+  A slip and a slip back inside one interval leave both references agreeing, and
+  the rule for ambiguous intervals is what catches it. The rule for step marks
+  covers the symbols of the interval ahead of a flagged beat, which the step
+  erasure below does not reach. Every decision that erases its interval whole
+  counts an erasure.
+* Then ``u`` becomes ``unc OR (conf AND NOT localized) OR late``, ``h`` becomes
+  ``localized`` and ``e_last`` becomes ``e``. The next interval is erased whole
+  after a lone disagreeing reference, after a change that is not localized,
+  because two consecutive reference errors with the same quadrant error look like
+  a slip and a slip back, and after ``late``.
 
 Decisions of aligned beat ``b`` are made in step ``b + 3``, before the first symbol
-of interval ``m − 1`` leaves in step ``b_first + K``. When two references fall in
-one beat, the ``slip`` and ``erased`` pulses of the two decisions are ORed.
+of interval ``m − 1`` leaves in step ``b_first + K``. At more than 64 lanes one beat
+can hold two references, so ``slip[k]`` and ``erased[k]`` carry the number of
+decisions of the step (0 to 2), not a pulse.
 
 Step erasure
 ~~~~~~~~~~~~
@@ -318,6 +343,17 @@ output in lane order, with ``s`` the lane's index:
 A symbol is erased while ``E`` is 1, the marked symbol included. A header that ends
 a step erasure has been found at exactly the expected positions, on both outputs,
 with every header symbol received after the last flagged beat.
+
+The frequency estimator raises the flag on every beat from a restart (bound
+restart, loss of frequency lock, or a restart from the sequencer) until its estimate
+is valid again, and quadrant slips during that time are expected. The erasure then
+runs from the first flagged beat to ``s = 128`` of the first superframe whose header
+arrives wholly after the last flagged beat. By then at least two references after
+the last flagged beat (header symbols 63 and 127, and every pilot between) have been
+decided, so the accepted rotation has been confirmed before any symbol leaves
+unerased. We release at a header rather than at the first two agreeing pilots
+because an alias turns the symbols by 90° per symbol, which references 64 symbols
+apart cannot see. The cost is up to one superframe of erasures per restart.
 
 Delivery
 ~~~~~~~~
@@ -361,8 +397,9 @@ Status
    * - ``pol_same``
      - one-clock pulse, both outputs hit on the same transmit polarization
    * - ``slip[k]``, ``erased[k]``
-     - one-clock pulses per tx polarization (index 0 is tx X) from the slip
-       decisions
+     - per tx polarization (index 0 is tx X), the number of decisions in this
+       clock that accepted a change or erased their interval whole, 0 to 2 and
+       0 in clocks without an input beat
    * - ``rotation[k]``
      - accepted rotation ``A``
    * - ``skew[k]``
@@ -383,14 +420,21 @@ the first ``K`` output beats, which carry no kept symbol.
 Limits
 ~~~~~~
 
-The rules rely on every slip being at a weak symbol. These cases still leave
-payload wrongly corrected and unflagged, and the unit tests do not produce them.
+A case the rules cannot decide is erased, so the slip patterns below are the ones
+left. Each one leaves payload wrongly corrected and unflagged.
 
-* A slip at a symbol that is not weak, when some other symbol of the interval is
-  weak. The slip is localized at the wrong symbol.
-* Two consecutive reference errors with the same quadrant error, when the first
-  interval holds exactly one weak symbol and its neighbours hold none. The pair is
-  taken for a localized slip and its return.
-* A slip and a slip back inside one interval where only one of the two jumps is
-  weak.
+* A slip at a jump whose ``rel`` is at least ``loc_margin`` above that of the only
+  weak symbol of its interval, when the neighbouring intervals hold no weak symbol.
+  The slip is localized at the weak symbol.
+* A slip and a slip back inside one interval where neither jump is weak, or where
+  only one is and the other has a ``rel`` at least ``loc_margin`` above it.
+* Three consecutive reference errors with the same quadrant error.
+* A quadrant rotation that builds up over many symbols without any jump decision,
+  when it ends in an interval whose only weak symbol passes the margin.
 
+The test ``frame_patterns`` (run by ``make test``) produces three patterns at the
+edge of these limits and checks that every symbol they would leave rotated is
+erased: a slip at ``rel = rel_thresh + 1`` with a weak symbol at ``rel`` 10 in its
+interval, two alike reference errors closing an interval with one weak symbol,
+and a slip and slip back at ``rel`` 10 and ``rel_thresh + 1``. It checks a weak
+slip beside them that is still localized.

@@ -133,19 +133,20 @@ module tb_chain #(
   pdsp_frame #(
       .LANES(LANES)
   ) u_frame (
-      .i_clk    (clk),
-      .i_rst_n  (rst_n),
-      .i_cfg    (cfg.frame),
-      .i_restart(frame_restart),
-      .i_valid  (unwrap_valid),
-      .i_side   (unwrap_side),
-      .i_x      (unwrap_x),
-      .i_y      (unwrap_y),
-      .o_valid  (frame_valid),
-      .o_index  (frame_index),
-      .o_x      (frame_x),
-      .o_y      (frame_y),
-      .o_status (frame_status)
+      .i_clk       (clk),
+      .i_rst_n     (rst_n),
+      .i_cfg       (cfg.frame),
+      .i_loc_margin(FRAME_LOC_MARGIN),
+      .i_restart   (frame_restart),
+      .i_valid     (unwrap_valid),
+      .i_side      (unwrap_side),
+      .i_x         (unwrap_x),
+      .i_y         (unwrap_y),
+      .o_valid     (frame_valid),
+      .o_index     (frame_index),
+      .o_x         (frame_x),
+      .o_y         (frame_y),
+      .o_status    (frame_status)
   );
 
   logic tvalid;

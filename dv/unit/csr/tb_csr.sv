@@ -158,8 +158,8 @@ module tb_csr
         w[2] = status.frame.lock_lost;
         w[3] = status.frame.swapped;
         w[4] = status.frame.pol_same;
-        w[9:8] = status.frame.slip;
-        w[13:12] = status.frame.erased;
+        w[9:8] = {|status.frame.slip[1], |status.frame.slip[0]};
+        w[13:12] = {|status.frame.erased[1], |status.frame.erased[0]};
         w[17:16] = status.frame.rotation[0];
         w[19:18] = status.frame.rotation[1];
       end
@@ -309,7 +309,7 @@ module tb_csr
     bit [31:0] merged;
     bit wr = access && pwrite && index >= 0;
     bit [14:0] events;
-    bit [CNT_N-1:0] inc;
+    int inc[CNT_N];
     bit next_request;
     bit [14:0] clear = 0;
     reg_desc_t desc;
@@ -335,19 +335,19 @@ module tb_csr
     events[12] = status.acq.watchdog;
     events[13] = status.acq.tracking && !tracking_prev;
     events[14] = ENABLE_MON && mon.cap_done && !cap_done_prev;
-    inc = {
-      status.acq.watchdog,
-      status.frame.erased[1],
-      status.frame.erased[0],
-      status.frame.slip[1],
-      status.frame.slip[0],
-      status.frame.lock_lost,
-      status.foe.bound_restart,
-      status.foe.lock_lost,
-      status.eq.singular,
-      status.eq.diverged,
-      status.egress.cut,
-      status.egress.overflow
+    inc = '{
+        int'(status.egress.overflow),
+        int'(status.egress.cut),
+        int'(status.eq.diverged),
+        int'(status.eq.singular),
+        int'(status.foe.lock_lost),
+        int'(status.foe.bound_restart),
+        int'(status.frame.lock_lost),
+        int'(status.frame.slip[0]),
+        int'(status.frame.slip[1]),
+        int'(status.frame.erased[0]),
+        int'(status.frame.erased[1]),
+        int'(status.acq.watchdog)
     };
 
     // commit and snapshot written in an earlier clock act now
@@ -356,7 +356,10 @@ module tb_csr
       if (snapshot_pending) begin
         snap_model[i]  = count_model[i];
         count_model[i] = inc[i];
-      end else if (inc[i] && count_model[i] != 32'hFFFF_FFFF) count_model[i]++;
+      end else begin
+        count_model[i] = (longint'(count_model[i]) + inc[i] > 64'hFFFF_FFFF) ? 32'hFFFF_FFFF :
+            count_model[i] + inc[i];
+      end
     end
     commit_pending = 0;
     snapshot_pending = 0;

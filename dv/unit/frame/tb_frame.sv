@@ -20,6 +20,10 @@ module tb_frame;
     int slip_k[$];
     int slip_c[$];
     int slip_d[$];
+    int slip_rel[$];  // rel of each slip, 2 when not given
+    int weak_k[$];  // placed weak symbols
+    int weak_c[$];
+    int weak_rel[$];
     int perr_k[$];
     int perr_c[$];
     int perr_d[$];
@@ -30,6 +34,8 @@ module tb_frame;
     int jump_t[$];
     int jump_j[$];
     int flag_t[$];
+    int flag_lo[$];  // every beat from flag_lo to flag_hi - 1 flagged
+    int flag_hi[$];
 
     function new();
       int seed[2];
@@ -128,9 +134,10 @@ module tb_frame;
       rel  = rel_thresh + 10 + hash(k, c, 4) % (246 - rel_thresh);
       jump = 1'b0;
       if (c >= weak_from && hash(k, c, 6) % 1000 == 0) rel = 5 + hash(k, c, 5) % 10;
+      foreach (weak_c[j]) if (weak_k[j] == k && weak_c[j] == c) rel = weak_rel[j];
       foreach (slip_c[j]) begin
         if (slip_k[j] == k && slip_c[j] == c) begin
-          rel  = 2;
+          rel  = (j < slip_rel.size()) ? slip_rel[j] : 2;
           jump = 1'b1;
         end
       end
@@ -162,6 +169,7 @@ module tb_frame;
 
     function bit flagged(int t0, int t1);
       foreach (flag_t[j]) if (flag_t[j] >= t0 && flag_t[j] < t1) return 1'b1;
+      foreach (flag_lo[j]) if (flag_lo[j] < t1 && flag_hi[j] > t0) return 1'b1;
       return 1'b0;
     endfunction
 
@@ -178,14 +186,23 @@ module tb_frame;
     int first_c;
     int count;
     int erase_half;
+    int loc_margin;
+    int count_from;
+    int count_to;
+    int slip_at[2][$];  // reference of each decision with a change
+    int erase_at[2][$];  // reference of each decision erasing its interval whole
     bit exp_erase[2][];
     byte exp_rot[2][];
 
-    function new(channel chan, int first_c, int count, int erase_half);
+    function new(channel chan, int first_c, int count, int erase_half, int loc_margin,
+                 int count_from, int count_to);
       this.chan = chan;
       this.first_c = first_c;
       this.count = count;
       this.erase_half = erase_half;
+      this.loc_margin = loc_margin;
+      this.count_from = count_from;
+      this.count_to = count_to;
       for (int k = 0; k < 2; k++) begin
         exp_erase[k] = new[count];
         exp_rot[k]   = new[count];
@@ -200,29 +217,37 @@ module tb_frame;
       for (int k = 0; k < 2; k++) begin
         int p;
         int accepted, last_err, erase_next;
-        int prev_key, prev_off, prev_weak, prev_start;
+        int prev_key, prev_off, prev_weak, prev_start, prev_runner;
         int before_start;
         bit have_before;
         bit before_weak;
         bit erase_was;
+        bit tentative;
         p = k ^ int'(chan.swap);
         accepted = -1;
         have_before = 1'b0;
         before_weak = 1'b0;
         erase_was = 1'b0;
+        tentative = 1'b0;
+        slip_at[k].delete();
+        erase_at[k].delete();
         for (int start = first_c; start + 64 <= first_c + count; start += 64) begin
-          int key, off, weak_count, err;
+          int key, off, weak_count, err, runner;
           soft_sym_t sym;
           key = 1 << 30;
           off = 0;
           weak_count = 0;
+          runner = 255;
           for (int j = 0; j < 64; j++) begin
             int this_key;
             sym = chan.rx(p, start + j + chan.skew[p]);
             this_key = int'(sym.rel) * 2 + (sym.jump ? 0 : 1);
             if (this_key < key) begin
+              if (key != 1 << 30 && key / 2 < runner) runner = key / 2;
               key = this_key;
               off = j;
+            end else if (int'(sym.rel) < runner) begin
+              runner = int'(sym.rel);
             end
             if (int'(sym.rel) < chan.rel_thresh) weak_count++;
           end
@@ -232,40 +257,58 @@ module tb_frame;
             last_err   = err;
             erase_next = 0;
           end else begin
-            bit disagree, confirm, lone, localized, all;
+            bit disagree, confirm, lone, has_weak, single, localized, unconfirmed, all;
             int split, new_rot;
             disagree = last_err != accepted;
             confirm = disagree && err == last_err;
             lone = disagree && !confirm;
-            localized = (prev_key / 2) < chan.rel_thresh && !before_weak &&
-                (key / 2) >= chan.rel_thresh && !erase_next && !erase_was;
+            has_weak = (prev_key / 2) < chan.rel_thresh;
+            single = prev_weak == 1 && prev_runner >= prev_key / 2 + loc_margin;
+            localized = confirm && single && !before_weak && (key / 2) >= chan.rel_thresh &&
+                !erase_next && !erase_was;
+            unconfirmed = tentative && err != accepted;
             split = !confirm ? 64 : localized ? prev_off : 0;
             new_rot = confirm ? last_err : accepted;
-            all = (confirm && !localized) || lone || erase_next || prev_weak >= 2;
+            all = (confirm && !localized) || lone || erase_next || (has_weak && !single) ||
+                unconfirmed;
             for (int j = 0; j < 64; j++) begin
               int idx;
               idx = prev_start + j - first_c;
               exp_rot[k][idx] = byte'((j < split) ? accepted : new_rot);
-              exp_erase[k][idx] = all || (confirm && localized && j >= split - erase_half &&
+              exp_erase[k][idx] = all || (localized && j >= split - erase_half &&
                   j < split + erase_half);
             end
-            if (confirm && !localized && have_before) begin
+            if (((confirm && !localized) || unconfirmed) && have_before) begin
               for (int j = 0; j < 64; j++) exp_erase[k][before_start+j-first_c] = 1'b1;
             end
+            if (confirm) slip_at[k].push_back(start + 63);
+            if (all) erase_at[k].push_back(start + 63);
             if (confirm) accepted = last_err;
             erase_was = erase_next;
-            erase_next = lone || (confirm && !localized);
-            before_weak = (prev_key / 2) < chan.rel_thresh;
+            erase_next = lone || (confirm && !localized) || unconfirmed;
+            tentative = localized;
+            before_weak = has_weak;
             before_start = prev_start;
             have_before = 1'b1;
             last_err = err;
           end
-          prev_key   = key;
-          prev_off   = off;
-          prev_weak  = weak_count;
+          prev_key = key;
+          prev_off = off;
+          prev_weak = weak_count;
           prev_start = start;
+          prev_runner = runner;
         end
       end
+    endfunction
+
+    // Decisions whose reference lies in [from, to), each counted once per tx polarization
+    function int decisions(bit erasures, int k, int from, int to);
+      int n;
+      n = 0;
+      if (erasures)
+        foreach (erase_at[k][j]) n += int'(erase_at[k][j] >= from && erase_at[k][j] < to);
+      else foreach (slip_at[k][j]) n += int'(slip_at[k][j] >= from && slip_at[k][j] < to);
+      return n;
     endfunction
 
     function int ref_symbol(int c);
@@ -283,6 +326,7 @@ module tb_frame;
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   frame_cfg_t cfg;
+  rel_t loc_margin;
   logic restart;
   logic in_valid = 1'b0;
   beat_side_t side;
@@ -297,19 +341,20 @@ module tb_frame;
   pdsp_frame #(
       .LANES(LANES)
   ) dut (
-      .i_clk    (clk),
-      .i_rst_n  (rst_n),
-      .i_cfg    (cfg),
-      .i_restart(restart),
-      .i_valid  (in_valid),
-      .i_side   (side),
-      .i_x      (in_x),
-      .i_y      (in_y),
-      .o_valid  (out_valid),
-      .o_index  (out_index),
-      .o_x      (out_x),
-      .o_y      (out_y),
-      .o_status (status)
+      .i_clk       (clk),
+      .i_rst_n     (rst_n),
+      .i_cfg       (cfg),
+      .i_loc_margin(loc_margin),
+      .i_restart   (restart),
+      .i_valid     (in_valid),
+      .i_side      (side),
+      .i_x         (in_x),
+      .i_y         (in_y),
+      .o_valid     (out_valid),
+      .o_index     (out_index),
+      .o_x         (out_x),
+      .o_y         (out_y),
+      .o_status    (status)
   );
 
   always #1 clk = ~clk;
@@ -351,6 +396,12 @@ module tb_frame;
   bit event_armed;
   bit watch_loss;
   bit deliver_gap;  // keep fell to 0 after the event
+  bit count_check;  // compare the status counts with the reference
+  longint last_out_c;  // tx count of the latest kept output lane
+  int count_seen[2][2];  // status counts in the window, slip then erased, per tx polarization
+  int double_seen;  // clocks with a count of two
+  bit window_done;
+  bit sf2_erase[2][SF];  // erase flag of every symbol of superframe 2 at the output
 
   task automatic fail(string msg);
     errors++;
@@ -464,6 +515,8 @@ module tb_frame;
             c = cur_c0 + s;
             chan.tx_llr(k, c, llr0, llr1);
             if (k == 0) cur_kept++;
+            if (k == 0 && i == 0) last_out_c = c;
+            if (cur_sf == 2) sf2_erase[k][s] = sym.erase;
             if (chan.is_payload(s)) begin
               if (k == 0) cur_payload++;
               if (sym.erase) cur_erased_payload++;
@@ -533,6 +586,20 @@ module tb_frame;
       end
       beats_out++;
     end
+    // A decision taken in this clock belongs to a reference about DELAY - 3 beats ahead of
+    // the output.
+    if (count_check && rst_n && reference != null && last_out_c >= 0) begin
+      longint c_decided;
+      c_decided = last_out_c + longint'(DELAY - 3) * LANES;
+      if (c_decided >= reference.count_from && c_decided < reference.count_to) begin
+        for (int k = 0; k < 2; k++) begin
+          count_seen[k][0] += int'(status.slip[k]);
+          count_seen[k][1] += int'(status.erased[k]);
+          if (status.slip[k] == 2'd2 || status.erased[k] == 2'd2) double_seen++;
+        end
+      end
+      if (c_decided >= reference.count_to) window_done = 1'b1;
+    end
     // The output seen here was formed before the loss or restart took effect.
     if (watch_loss && (status.lock_lost || restart)) event_armed = 1'b1;
   end
@@ -541,6 +608,15 @@ module tb_frame;
   always @(posedge clk) begin
     if (cycle > max_cycles) $fatal(1, "watchdog at cycle %0d, %0d superframes", cycle, delivered);
   end
+
+  function automatic bit erased_at(int k, int c);
+    if (!sf_payload.exists(2)) begin
+      errors++;
+      $error("superframe 2 not delivered");
+      return 1'b0;
+    end
+    return sf2_erase[k][c-chan.sf_start(2)];
+  endfunction
 
   // SCENARIOS
   task automatic wait_good(int count);
@@ -588,6 +664,8 @@ module tb_frame;
     cfg.miss_limit = 4'd2;
     cfg.rel_thresh = rel_t'(next.rel_thresh);
     cfg.erase_half = 4'd4;
+    if (!$value$plusargs("loc_margin=%d", loc_margin)) loc_margin = FRAME_LOC_MARGIN;
+    count_check = 1'b0;
 
     case (name)
       "slips": begin
@@ -620,6 +698,58 @@ module tb_frame;
           c2 + 64 * 300 + 63, c2 + 64 * 301 + 63, c2 + 64 * 600 + 63, c2 + 64 * 601 + 63
         };
         next.perr_d = {1, 2, 1, 1};
+        count_check = 1'b1;
+      end
+      "patterns": begin
+        int c2;
+        c2 = next.sf_start(2);
+        next.weak_from = next.sf_start(4);
+        bubble_percent = 5;
+        want = 3;
+        limit = 6;
+        count_check = 1'b1;
+        // a slip at a symbol that is not weak while another one is
+        next.weak_k = {0};
+        next.weak_c = {c2 + 64 * 100 + 10};
+        next.weak_rel = {10};
+        next.slip_k = {0};
+        next.slip_c = {c2 + 64 * 100 + 40};
+        next.slip_d = {1};
+        next.slip_rel = {next.rel_thresh + 1};
+        // two alike reference errors after an interval with one weak symbol
+        next.weak_k.push_back(0);
+        next.weak_c.push_back(c2 + 64 * 200 + 20);
+        next.weak_rel.push_back(5);
+        next.perr_k = {0, 0};
+        next.perr_c = {c2 + 64 * 200 + 63, c2 + 64 * 201 + 63};
+        next.perr_d = {1, 1};
+        // a slip and a slip back in one interval, only the first weak
+        next.slip_k.push_back(1);
+        next.slip_c.push_back(c2 + 64 * 300 + 10);
+        next.slip_d.push_back(1);
+        next.slip_rel.push_back(10);
+        next.slip_k.push_back(1);
+        next.slip_c.push_back(c2 + 64 * 300 + 30);
+        next.slip_d.push_back(3);
+        next.slip_rel.push_back(next.rel_thresh + 1);
+        // a weak slip that is still localized
+        next.slip_k.push_back(1);
+        next.slip_c.push_back(c2 + 64 * 400 + 25);
+        next.slip_d.push_back(2);
+        next.slip_rel.push_back(2);
+      end
+      "foe_restart": begin
+        int c_restart;
+        exact = 1'b0;
+        want = 3;
+        c_restart = next.sf_start(2) + 20000;
+        // slips at reliable jumps while the estimate restarts, all under the flag
+        next.slip_k = {0, 1, 0, 1};
+        next.slip_c = {c_restart + 100, c_restart + 700, c_restart + 1500, c_restart + 2300};
+        next.slip_d = {1, 3, 2, 2};
+        next.slip_rel = {120, 120, 120, 120};
+        next.flag_lo = {c_restart};
+        next.flag_hi = {c_restart + 2500};
       end
       "random", "random_dense": begin
         int c;
@@ -743,7 +873,21 @@ module tb_frame;
     if (limit < want + 2) limit = want + 2;
     chan = next;
     if (exact) begin
-      reference = new(chan, chan.sf_start(0), 5 * SF, int'(cfg.erase_half));
+      reference = new(
+          chan,
+          chan.sf_start(
+              0
+          ),
+          5 * SF,
+          int'(cfg.erase_half),
+          int'(loc_margin),
+          chan.sf_start(
+              1
+          ) + SF / 2,
+          chan.sf_start(
+              3
+          ) + SF / 2
+      );
       reference.run();
     end
     delivered = 0;
@@ -758,6 +902,10 @@ module tb_frame;
     deliver_gap = 1'b0;
     erased_after_event = 0;
     unerased_after_event = 0;
+    last_out_c = -1;
+    count_seen = '{default: 0};
+    double_seen = 0;
+    window_done = 1'b0;
     sf_payload.delete();
     sf_erased_payload.delete();
     foreach (lane_seen[i]) lane_seen[i] = 1'b0;
@@ -860,8 +1008,71 @@ module tb_frame;
         $display("pol_same pulses: %0d", same_pulses);
       end
       "random_dense": wait_delivered(want);
+      "patterns": begin
+        int pattern_erased[3];
+        wait_delivered(want);
+        // every symbol a pattern leaves rotated must be erased
+        pattern_erased = '{0, 0, 0};
+        for (int j = 10; j < 40; j++)
+        if (erased_at(0, chan.sf_start(2) + 64 * 100 + j)) pattern_erased[0]++;
+        for (int j = 20; j < 64; j++)
+        if (erased_at(0, chan.sf_start(2) + 64 * 200 + j)) pattern_erased[1]++;
+        for (int j = 10; j < 30; j++)
+        if (erased_at(1, chan.sf_start(2) + 64 * 300 + j)) pattern_erased[2]++;
+        $display("patterns: %0d of 30, %0d of 44 and %0d of 20 symbols erased", pattern_erased[0],
+                 pattern_erased[1], pattern_erased[2]);
+        if (pattern_erased[0] != 30 || pattern_erased[1] != 44 || pattern_erased[2] != 20)
+          fail("a slip pattern left symbols unerased");
+        if (erased_at(
+                1, chan.sf_start(2) + 64 * 400 + 10
+            ) || erased_at(
+                1, chan.sf_start(2) + 64 * 400 + 40
+            ))
+          fail("the weak slip was not localized");
+      end
+      "foe_restart": begin
+        int first_flag;
+        wait_delivered(want);
+        first_flag = chan.sf_start(2) + 20000;
+        first_flag = first_flag - first_flag % LANES;
+        $display("foe restart: %0d of %0d payload symbols erased in superframe 2, %0d in 3",
+                 sf_erased_payload[2], 2 * PAYLOAD_PER_SF, sf_erased_payload[3]);
+        for (int c = first_flag; c < chan.sf_start(3); c++)
+        if (chan.is_payload(chan.sf_pos(c)) && !(erased_at(0, c) && erased_at(1, c))) begin
+          fail($sformatf("s %0d after the first flagged beat left unerased", chan.sf_pos(c)));
+          break;
+        end
+        if (sf_erased_payload[3] > 2 * 500) fail("erasure did not end after the next header");
+      end
       default: wait_good(want);
     endcase
+
+    if (count_check) begin
+      for (int k = 0; k < 2; k++) begin
+        for (int b = 0; b < 2; b++) begin
+          int expected, at_edge;
+          expected = reference.decisions(b, k, reference.count_from, reference.count_to);
+          at_edge = reference.decisions(b, k, reference.count_from - LANES,
+                                        reference.count_from + LANES) +
+              reference.decisions(b, k, reference.count_to - LANES, reference.count_to + LANES);
+          if (at_edge != 0) fail("a decision falls at the edge of the count window");
+          if (count_seen[k][b] != expected)
+            fail($sformatf(
+                 "tx %0d: %0d %s counted, reference %0d",
+                 k,
+                 count_seen[k][b],
+                 b ? "erasures" : "slips",
+                 expected
+                 ));
+          $display("tx %0d: %0d %s counted, reference %0d", k, count_seen[k][b],
+                   b ? "erasures" : "slips", expected);
+        end
+      end
+      if (!window_done) fail("output never passed the count window");
+      $display("clocks with two decisions counted: %0d", double_seen);
+      if (LANES > 64 && name == "slips" && double_seen == 0)
+        fail("no clock with two decisions, so the count of two is untested");
+    end
 
     if (name != "pol_same" && found_pulses == 0) fail("no lock_found pulse");
     if (name == "slips" && !status.swapped) fail("swap not reported");
