@@ -116,6 +116,15 @@ In each case the next superframe delivered has ``tuser[1]`` set on its first bea
 except after ``i_rst_n``, which clears the truncation record along with everything
 else.
 
+Lock loss and LOS cut nothing. When frame loses lock, or is restarted, in
+mid-superframe, the rest of that superframe still arrives with ``keep = 1`` and
+every symbol erased, so it leaves whole with its ``tlast``. The superframes after it
+are not delivered until frame is locked again, and they leave no beat on the
+stream. The first superframe delivered after such a gap has ``tuser[1]`` clear
+unless one of the three cuts above happened as well. The gap is seen at the stream
+only as a missing run of transmitted superframes, and it falls after the
+superframe during which the loss was reported, not before it.
+
 Elastic buffer and stall contract
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -366,6 +366,14 @@ still delivered with every symbol erased. Loss is judged in the beat of ``T_L``,
 which reaches the output before ``s = 0`` of that superframe, so the superframe
 whose header ends lock is never delivered.
 
+The same timing applies to lock found. The header that takes the machine from
+confirm to locked is judged before its own ``s = 0`` reaches the output, so the
+first superframe delivered after hunt is the one whose header confirmed lock, from
+its ``s = 0`` on. Its first kept beat is the output beat that holds ``s = 0``. Lanes
+before ``s = 0`` in that beat have ``keep = 0``, and ``o_index`` is the ``s`` of lane
+0 taken from the delay line, ``(65,536 − i) mod 65,536`` when ``s = 0`` falls in
+lane i.
+
 The output stage takes ``s`` of lane 0 from the delay line, except while ``D`` is 1
 at the start of a beat. It then counts on by ``LANES`` from the previous beat,
 because a new alignment can be set in hunt while the erased rest of a superframe
