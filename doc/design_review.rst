@@ -167,7 +167,7 @@ Findings
        after all.
      - ``frame_patterns``, ``frame_patterns_80`` (each pattern at the edge of the
        margin, every symbol it would leave rotated must be erased)
-     - not yet run
+     - ``frame_patterns`` passes, ``frame_patterns_80`` not yet run
    * - At more than 64 lanes one beat can hold two references, and the two
        decisions gave one event pulse, so the slip and erasure counters
        undercount.
@@ -176,7 +176,7 @@ Findings
        and the csr counters and the monitor add it.
      - ``frame_lanes80`` (slips scenario, counts against the reference of the slip
        rules, at least one clock with two decisions), ``frame_patterns_80``
-     - not yet run
+     - ``frame_lanes80`` passes (three clocks with two decisions)
    * - A restart of foe during traffic restarts its estimate from zero, and the
        quadrant slips it causes reach payload before any pilot has confirmed the
        new rotation.
@@ -185,4 +185,4 @@ Findings
        frame erases from the first flagged beat to the first header received wholly
        after the last one.
      - ``frame_patterns`` (a flagged restart with slips at reliable jumps)
-     - not yet run
+     - ``frame_patterns`` passes

@@ -596,13 +596,13 @@ module pdsp_csr
   // A snapshot takes the count before this clock's event, and the event starts the next count.
   always_comb begin
     for (int i = 0; i < CNT_N; i++) begin
+      logic [CNT_W:0] sum;
+      sum = {1'b0, count_r[i]} + (CNT_W + 1)'(count_inc[i]);
       if (snapshot_r) begin
         snap_nxt[i]  = count_r[i];
         count_nxt[i] = CNT_W'(count_inc[i]);
       end else begin
-        logic [CNT_W:0] sum;
-        sum = {1'b0, count_r[i]} + (CNT_W + 1)'(count_inc[i]);
-        snap_nxt[i] = snap_r[i];
+        snap_nxt[i]  = snap_r[i];
         count_nxt[i] = sum[CNT_W] ? '1 : sum[CNT_W-1:0];
       end
     end
