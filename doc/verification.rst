@@ -221,6 +221,108 @@ bring-up and the target runs, and no CI test uses them.
 
 A progress line every 4,096 clocks shows the sequencer stage and the lock flags.
 
+Bit-true model and chain tests
+------------------------------
+
+The bit-true model in ``dv/model`` is a set of SystemVerilog classes, one per unit
+from pdsp_foe to pdsp_egress, written from the unit sections of the specification.
+Each class takes the beats and bubbles of its unit's input in order and queues the
+beats it expects at the output. ``chain_model`` links them, feeds the a-posteriori
+feedback of unwrap back to foe and holds the register reset values of these units.
+
+The chain testbench ``dv/unit/chain/tb_chain.sv`` drives the real units foe, cpe,
+unwrap, frame and egress from equalizer-like beats and compares every output beat
+of every unit with the model, field by field, the feedback of unwrap included. It
+also checks that each unit's ``valid`` follows the latency of its section and that
+the stream presents each beat no earlier than the model's write clock allows and
+holds it under stall. With ``+isolate`` every unit model takes the beats that the
+real unit before it produced, so a disagreement upstream does not hide the
+behaviour of the units behind it. ``+skip=unit,...`` prints the first
+disagreements of the named units without failing.
+
+The stimulus is framed QPSK with the header and pilots of the line frame, a
+carrier offset, Wiener phase noise of 0.001 of the symbol rate, Es/N0 14 dB, one
+bubble in 140 clocks and random backpressure inside the FEC stall contract. Lock
+is taken on the first two superframes, and the tests score up to four.
+
+Beyond the comparison with the model, the testbench checks:
+
+- every nonzero LLR at the unwrap output has the sign of its decision;
+- every complete superframe on the stream carries exactly 64,386 symbols per
+  polarization;
+- ``freq`` never leaves ±FREQ_LIMIT on any beat;
+- the scenario reached the state it was written for (listed below), so a test
+  whose event never happened fails.
+
+.. list-table::
+   :header-rows: 1
+
+   * - scenario
+     - stimulus
+     - must reach
+   * - ``basic``
+     - IF 0.03 of the symbol rate
+     - frame lock, a complete superframe
+   * - ``if_pos``, ``if_neg``
+     - IF ±0.115 of the symbol rate
+     - estimate within 128 steps of the offset, foe lock
+   * - ``phase``
+     - no noise, no linewidth, no IF, carrier phase ``+phase_eighths`` times π/8
+     - decisions equal to the sent symbols up to one rotation per polarization,
+       no zero LLR, no erasure
+   * - ``fast``
+     - ``fast_thresh`` 8
+     - at least one update with ``m_fast``, estimate captured
+   * - ``aposteriori``
+     - a-posteriori mode
+     - estimate captured, foe lock
+   * - ``step``
+     - offset step beyond π/4T in mid-superframe
+     - a bound restart
+   * - ``slip_pilot``, ``slip_end``, ``slip_beat``
+     - a quadrant slip on a pilot, near a superframe end, on lane 0 of a beat
+     - a slip accepted by frame
+   * - ``slip_back``
+     - a slip and its return 28 symbols later, inside one interval
+     - an erased interval
+   * - ``pilot_errors``
+     - one pilot symbol turned by 90°, and two consecutive ones
+     - erased intervals on both polarizations
+   * - ``swap``, ``skew_pos``, ``skew_neg``
+     - transmit X on output Y, output Y 8 symbols late or early
+     - the swap or a skew of ∓8 on tx X
+   * - ``lock_loss``, ``los``
+     - foe and frame restarted in mid-superframe, with 20,000 symbols of noise
+       only for ``los``
+     - relock
+   * - ``reset``, ``reset_stall``
+     - ``i_rst_n`` in mid-superframe, with a beat held by a 40-clock stall for
+       ``reset_stall``
+     - a reset under traffic
+
+The datapath reset handshake, overflow beyond the stall contract and every start
+lane of a superframe are not modelled in the chain yet. They are covered only by
+the unit tests of pdsp_egress against their own expected values.
+
+What the model implements
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Two points of the specification were read differently by the model and the RTL.
+The model implements them as follows.
+
+- SNR scale of pdsp_unwrap. Blocks are 16 valid beats counted from reset. The
+  first beat of block j+2 applies the update of block j before any of its
+  symbols is processed, so that beat's LLRs use the new G and its deviation
+  terms ``|16·|a| − μ|`` use the new μ. The loop shifts are arithmetic, so
+  ``(mean − μ) >>> snr_shift`` rounds toward minus infinity. P and Q are formed
+  from μ, ν and G before the update, as whole products with no truncation.
+- Delivery delay of pdsp_frame. The delay line holds
+  ``K = floor((LANES + 190) / LANES) + 6`` beats, 18 at 16 lanes, 9 at 80 lanes
+  and 54 at 4 lanes. The index of the aligned beat formed in the step after the
+  machine enters confirm is ``(p0 + 4·LANES − T_L + 127) mod 65,536``, and every
+  later aligned beat adds LANES. The output beat of step n carries aligned beat
+  n − K.
+
 Cover points
 ------------
 

@@ -54,6 +54,7 @@ class foe_model #(
   int unsigned lock_lost_events;
   int unsigned bound_restarts;
   int unsigned lock_found_events;
+  int unsigned fast_updates;
 
   beat_t out_q[$];
   item_t next_q[$];
@@ -73,6 +74,7 @@ class foe_model #(
     lock_lost_events = 0;
     lock_found_events = 0;
     bound_restarts = 0;
+    fast_updates = 0;
     lock = 1'b0;
     restart_state();
     out_q.delete();
@@ -110,6 +112,7 @@ class foe_model #(
     difference = pending[0].measurement - est;
     void'(pending.pop_front());
     shift = abs_value(difference) > longint'(cfg.fast_thresh) * 16384 ? cfg.m_fast : cfg.m;
+    if (abs_value(difference) > longint'(cfg.fast_thresh) * 16384) fast_updates++;
     next_est = est + (difference >>> shift);
     if (next_est > EST_LIMIT) next_est = EST_LIMIT;
     if (next_est < -EST_LIMIT) next_est = -EST_LIMIT;

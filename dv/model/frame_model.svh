@@ -14,7 +14,7 @@ class frame_model #(
     beat_t beat;
   } item_t;
 
-  localparam int K = (LANES + 126) / LANES + 6;
+  localparam int K = (LANES + 190) / LANES + 6;
   localparam int HIT_DELAY = 4;
   localparam int KNOWN_LEN = HDR_LEN + PILOTS_PER_SF;
 

@@ -16,16 +16,24 @@ class chain_stim #(
   real step_if_rs;
   longint unsigned slip_at[$];  // symbols where the carrier jumps by slip_quadrants
   int slip_quadrants[$];
+  longint unsigned error_at[$];  // single symbols of both polarizations turned by 90 degrees
+  bit swap;  // transmit X leaves on output Y
+  int skew;  // symbols by which output Y lags output X
+  longint unsigned dark_from;  // symbols of LOS, noise only
+  longint unsigned dark_to;
 
   // STATE
   longint unsigned count;  // symbols sent per polarization
   bit record;
   logic [1:0] sent_x[longint unsigned];  // bits of X by symbol count, when recording
+  logic [1:0] sent_y[longint unsigned];
   real phase;  // carrier phase at the next symbol, radians
   bit [63:0] rng;
   logic [LFSR_W-1:0] lfsr_x;
   logic [LFSR_W-1:0] lfsr_y;
   int unsigned sf_count;
+  eq_sample_t late_x[$];
+  eq_sample_t late_y[$];
 
   function new(longint unsigned seed);
     if_rs = 0.0;
@@ -37,6 +45,10 @@ class chain_stim #(
     y_phase = 0.3;
     step_at = '1;
     step_if_rs = 0.0;
+    swap = 1'b0;
+    skew = 0;
+    dark_from = '1;
+    dark_to = '1;
     count = 0;
     record = 1'b0;
     phase = 0.0;
@@ -96,11 +108,11 @@ class chain_stim #(
     return EQ_W'(q);
   endfunction
 
-  function automatic eq_sample_t symbol(logic [1:0] bits, real carrier, real sigma);
+  function automatic eq_sample_t symbol(logic [1:0] bits, real carrier, real sigma, real scale);
     real i, q, c, s;
     eq_sample_t out;
-    i = bits[0] ? -amplitude : amplitude;
-    q = bits[1] ? -amplitude : amplitude;
+    i = bits[0] ? -scale : scale;
+    q = bits[1] ? -scale : scale;
     c = $cos(carrier);
     s = $sin(carrier);
     out.re = quantize(i * c - q * s + sigma * gauss());
@@ -110,19 +122,34 @@ class chain_stim #(
 
   // BEAT
   function void next_beat(output lane_t x, output lane_t y);
-    real sigma, offset, tau;
+    real sigma, offset, tau, scale, turn;
     int unsigned s;
     logic [1:0] bits;
+    eq_sample_t tx_x, tx_y;
     tau   = 2.0 * 3.14159265358979;
-    sigma = amplitude * $pow(10.0, -snr_db / 20.0);
+    sigma = snr_db >= 200.0 ? 0.0 : amplitude * $pow(10.0, -snr_db / 20.0);
     for (int lane = 0; lane < LANES; lane++) begin
       s = (sf_start + count) % SF_LEN;
       foreach (slip_at[i]) if (slip_at[i] == count) phase += slip_quadrants[i] * tau / 4.0;
+      turn = 0.0;
+      foreach (error_at[i]) if (error_at[i] == count) turn = tau / 4.0;
+      scale = count >= dark_from && count < dark_to ? 0.0 : amplitude;
       bits = next_bits(s, 1'b0);
       if (record) sent_x[count] = bits;
-      x[lane] = symbol(bits, phase, sigma);
-      y[lane] = symbol(next_bits(s, 1'b1), phase + y_phase, sigma);
-      offset  = count >= step_at ? step_if_rs : if_rs;
+      tx_x = symbol(bits, phase + turn, sigma, scale);
+      bits = next_bits(s, 1'b1);
+      if (record) sent_y[count] = bits;
+      tx_y = symbol(bits, phase + y_phase + turn, sigma, scale);
+
+      // skew and swap after the channel
+      late_x.push_back(swap ? tx_y : tx_x);
+      late_y.push_back(swap ? tx_x : tx_y);
+      x[lane] = skew < 0 && late_x.size() <= -skew ? '0 : late_x[0];
+      y[lane] = skew > 0 && late_y.size() <= skew ? '0 : late_y[0];
+      if (late_x.size() > (skew < 0 ? -skew : 0)) void'(late_x.pop_front());
+      if (late_y.size() > (skew > 0 ? skew : 0)) void'(late_y.pop_front());
+
+      offset = count >= step_at ? step_if_rs : if_rs;
       phase += tau * offset;
       if (linewidth_rs > 0.0) phase += $sqrt(tau * linewidth_rs) * gauss();
       if (phase > tau) phase -= tau;

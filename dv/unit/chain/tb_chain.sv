@@ -189,6 +189,7 @@ module tb_chain #(
   int unsigned failures;
   real stall_level;
   real stall_rate;
+  real if_target;  // offset the estimate must reach, cycles per symbol
 
   model_t::foe_beat_t foe_seen;
   model_t::cpe_beat_t cpe_seen;
@@ -213,8 +214,23 @@ module tb_chain #(
     return 1'b0;
   endfunction
 
+  // Scale seen on the status while each unwrap beat leaves, for the dump below
+  int unsigned scale_seen[int unsigned];
+
+  function automatic void dump_scale();
+    int unsigned last_block;
+    last_block = count_unwrap / 16;
+    $display("block: status scale mid-block, then the model's scale in its four loop variants");
+    for (int unsigned block = last_block > 24 ? last_block - 24 : 0; block <= last_block; block++)
+    if (scale_seen.exists(16 * block + 8) && model.unwrap.gain_log[0].exists(block))
+      $display("block %0d: %0d | %0d %0d %0d %0d", block, scale_seen[16*block+8],
+               model.unwrap.gain_log[0][block], model.unwrap.gain_log[1][block],
+               model.unwrap.gain_log[2][block], model.unwrap.gain_log[3][block]);
+  endfunction
+
   function automatic void mismatch(string unit, int unsigned beat, int lane, string field,
                                    string expected, string seen);
+    if (unit == "unwrap") dump_scale();
     $error("%s beat %0d lane %0d %s: expected %s, seen %s (cycle %0d)", unit, beat, lane, field,
            expected, seen, cycle);
     $fatal(1, "chain mismatch in %s", unit);
@@ -256,6 +272,8 @@ module tb_chain #(
     if (model.foe.out_q.size() == 0) mismatch("foe", count_foe, -1, "valid", "no beat", "a beat");
     expected = model.foe.out_q.pop_front();
     check_side("foe", count_foe, expected.side, foe_side);
+    if (foe_side.freq > FREQ_LIMIT || foe_side.freq < -FREQ_LIMIT)
+      mismatch("foe", count_foe, -1, "freq", "within the limit", $sformatf("%0d", foe_side.freq));
     for (int lane = 0; lane < LANES; lane++) begin
       check_field("foe", count_foe, lane, "x.psi", longint'(expected.x[lane].psi),
                   longint'(foe_x[lane].psi));
@@ -297,15 +315,40 @@ module tb_chain #(
     check_field("unwrap", beat, lane, {pol, ".jump"}, longint'(expected.jump), longint'(seen.jump));
   endfunction
 
+  // LLR signs against the decisions, and in the phase scenario against the bits sent
+  int unsigned sign_errors, rotation_errors, truth_checked;
+  int rotation_seen[2];
+
+  function automatic void check_soft_truth(int pol, int lane, soft_sym_t seen);
+    logic [1:0] sent_bits;
+    longint unsigned count;
+    int rotation;
+    if ((seen.llr0 != 0 && (seen.llr0 < 0) != seen.dec[0]) ||
+        (seen.llr1 != 0 && (seen.llr1 < 0) != seen.dec[1]))
+      sign_errors++;
+    if (!stim.record || reset_count != 0 || count_unwrap < 2) return;
+    if (seen.llr0 == 0 || seen.llr1 == 0) sign_errors++;
+    count = longint'(count_unwrap) * LANES + lane;
+    sent_bits = pol == 0 ? stim.sent_x[count] : stim.sent_y[count];
+    rotation = int'(modulo(longint'({seen.dec[1], seen.dec[1] ^ seen.dec[0]}) -
+                           longint'({sent_bits[1], sent_bits[1] ^ sent_bits[0]}), 4));
+    if (rotation_seen[pol] < 0) rotation_seen[pol] = rotation;
+    else if (rotation != rotation_seen[pol]) rotation_errors++;
+    truth_checked++;
+  endfunction
+
   function automatic void compare_unwrap();
     model_t::unwrap_beat_t expected;
     if (model.unwrap.out_q.size() == 0)
       mismatch("unwrap", count_unwrap, -1, "valid", "no beat", "a beat");
     expected = model.unwrap.out_q.pop_front();
+    scale_seen[count_unwrap] = unwrap_status.snr_scale;
     check_side("unwrap", count_unwrap, expected.side, unwrap_side);
     for (int lane = 0; lane < LANES; lane++) begin
       compare_soft_lane(count_unwrap, lane, "x", expected.x[lane], unwrap_x[lane]);
       compare_soft_lane(count_unwrap, lane, "y", expected.y[lane], unwrap_y[lane]);
+      check_soft_truth(0, lane, unwrap_x[lane]);
+      check_soft_truth(1, lane, unwrap_y[lane]);
     end
     count_unwrap++;
   endfunction
@@ -357,6 +400,28 @@ module tb_chain #(
     count_frame++;
   endfunction
 
+  // Payload symbols per polarization between tuser[0] and tlast on the stream
+  int unsigned sf_symbols, sf_complete, erased_delivered;
+  bit sf_open;
+
+  function automatic void count_superframe();
+    if (tuser[0]) begin
+      sf_open = 1'b1;
+      sf_symbols = 0;
+    end
+    sf_symbols += $countones(tkeep) / 4;
+    for (int slot = 0; slot < 2 * LANES; slot++)
+    if (tkeep[2*slot] && tdata[SLOT_W*slot+SLOT_ERASE_BIT]) erased_delivered++;
+    if (!tlast) return;
+    if (sf_open && tkeep != 0) begin
+      if (sf_symbols != PAYLOAD_PER_SF)
+        mismatch("egress", count_stream, -1, "superframe symbols", $sformatf("%0d", PAYLOAD_PER_SF),
+                 $sformatf("%0d", sf_symbols));
+      sf_complete++;
+    end
+    sf_open = 1'b0;
+  endfunction
+
   function automatic void compare_stream();
     model_t::stream_beat_t expected;
     if (model.egress.out_q.size() == 0)
@@ -364,6 +429,7 @@ module tb_chain #(
     expected = model.egress.out_q.pop_front();
     void'(model.egress.write_q.pop_front());
     check_field("egress", count_stream, -1, "tlast", longint'(expected.last), longint'(tlast));
+    count_superframe();
     check_field("egress", count_stream, -1, "tuser", longint'(expected.user), longint'(tuser));
     for (int slot = 0; slot < 2 * LANES; slot++) begin
       check_field("egress", count_stream, slot, "tkeep", longint'(expected.keep[2*slot+:2]),
@@ -385,7 +451,7 @@ module tb_chain #(
   endfunction
 
   function automatic void setup(string name);
-    int permille;
+    int permille, eighths;
     stim = new(seed);
     stim.if_rs = 0.03;
     stim.linewidth_rs = 0.001;
@@ -396,11 +462,31 @@ module tb_chain #(
     stall_rate = 0.3;
     event_at = '1;
     event_done = 1'b0;
+    if_target = 0.0;
     if ($value$plusargs("bubble_permille=%d", permille)) stim.bubble_rate = permille / 1000.0;
     case (name)
-      "basic":  ;
+      "basic": ;
       "if_pos": stim.if_rs = 0.115;
       "if_neg": stim.if_rs = -0.115;
+      "phase": begin
+        if (!$value$plusargs("phase_eighths=%d", eighths)) eighths = 0;
+        stim.phase = real'(eighths) * 3.14159265358979 / 8.0;
+        if (stim.phase < 0.0) stim.phase += 2.0 * 3.14159265358979;
+        stim.y_phase = 0.0;
+        stim.if_rs = 0.0;
+        stim.linewidth_rs = 0.0;
+        stim.snr_db = 300.0;
+        stim.record = 1'b1;
+        beats_to_send = int'(symbol_at(3, 2000) / LANES);
+      end
+      "fast": begin
+        cfg.foe.fast_thresh = 10'd8;
+        beats_to_send = int'(symbol_at(3, 2000) / LANES);
+      end
+      "aposteriori": begin
+        cfg.foe.aposteriori = 1'b1;
+        beats_to_send = int'(symbol_at(3, 2000) / LANES);
+      end
       "step": begin
         stim.step_at = symbol_at(3, 2000);
         stim.step_if_rs = -0.10;
@@ -413,12 +499,44 @@ module tb_chain #(
         stim.slip_at.push_back(symbol_at(3, 65_480));
         stim.slip_quadrants.push_back(-1);
       end
-      "lock_loss", "reset": begin
+      "slip_beat": begin
+        stim.slip_at.push_back(beat_start(symbol_at(3, HDR_LEN + 40 * PILOT_PERIOD + 20)));
+        stim.slip_quadrants.push_back(1);
+      end
+      "slip_back": begin
+        stim.slip_at.push_back(symbol_at(3, HDR_LEN + 50 * PILOT_PERIOD + 12));
+        stim.slip_quadrants.push_back(1);
+        stim.slip_at.push_back(symbol_at(3, HDR_LEN + 50 * PILOT_PERIOD + 40));
+        stim.slip_quadrants.push_back(-1);
+      end
+      "pilot_errors": begin
+        stim.error_at.push_back(symbol_at(3, HDR_LEN + 60 * PILOT_PERIOD + PILOT_PERIOD - 1));
+        stim.error_at.push_back(symbol_at(3, HDR_LEN + 61 * PILOT_PERIOD + PILOT_PERIOD - 1));
+        stim.error_at.push_back(symbol_at(3, HDR_LEN + 300 * PILOT_PERIOD + PILOT_PERIOD - 1));
+      end
+      "swap": stim.swap = 1'b1;
+      "skew_pos": stim.skew = 8;
+      "skew_neg": stim.skew = -8;
+      "lock_loss", "reset", "reset_stall": begin
         event_at = symbol_at(3, 30_000);
         beats_to_send = int'(symbol_at(6, 1000) / LANES);
       end
-      default:  $fatal(1, "unknown scenario %s", name);
+      "los": begin
+        event_at = symbol_at(3, 30_000);
+        stim.dark_from = event_at;
+        stim.dark_to = event_at + 20_000;
+        beats_to_send = int'(symbol_at(6, 1000) / LANES);
+      end
+      default: $fatal(1, "unknown scenario %s", name);
     endcase
+    if (name == "if_pos" || name == "if_neg" || name == "fast" || name == "aposteriori")
+      if_target = stim.if_rs;
+  endfunction
+
+  // First symbol count at or after a given one that starts a beat and is no pilot
+  function automatic longint unsigned beat_start(longint unsigned count);
+    while (count % LANES != 0 || (count - LEAD_IN) % PILOT_PERIOD == PILOT_PERIOD - 1) count++;
+    return count;
   endfunction
 
   // STREAM BACKPRESSURE
@@ -427,6 +545,7 @@ module tb_chain #(
     logic stall;
     stall_level = stall_level > STALL_LEAK ? stall_level - STALL_LEAK : 0.0;
     stall = stim.coin(stall_rate) && stall_level + 1.0 <= STALL_BURST;
+    if (stall_force != 0) stall = stall_started && stall_level + 1.0 <= STALL_BURST;
     if (stall) stall_level += 1.0;
     return !stall;
   endfunction
@@ -522,6 +641,9 @@ module tb_chain #(
         mismatch("chain", 0, -1, "valid in reset", "0", "1");
     end
     model.reset();
+    stall_force = 0;
+    stall_started = 1'b0;
+    sf_open = 1'b0;
     rst_n <= 1'b1;
     epoch = cycle + 1;
     last_accept = 0;
@@ -547,15 +669,31 @@ module tb_chain #(
     if (event_done || stim.count < event_at) return;
     event_done = 1'b1;
     case (scenario)
-      "lock_loss": begin
+      "lock_loss", "los": begin
         foe_restart <= 1'b1;
         frame_restart_at.push_back(cycle + FRAME_INPUT_DELAY);
         restart_pending = 1'b1;
       end
       "reset": reset_pending = 1'b1;
+      "reset_stall": stall_force = 40;
       default: ;
     endcase
   endtask
+
+  // The reset under stall falls while a beat has been held for a while.
+  int unsigned stall_force;
+  bit stall_started;
+
+  function automatic void stall_events();
+    if (stall_force == 0) return;
+    if (!stall_started && stall_level > STALL_BURST - real'(stall_force)) return;
+    stall_started = 1'b1;
+    if (stall_force > 1) stall_force--;
+    else begin
+      if (!tvalid) $fatal(1, "no beat presented when the reset under stall falls");
+      reset_pending = 1'b1;
+    end
+  endfunction
 
   bit restart_pending;
   bit reset_pending;
@@ -570,6 +708,7 @@ module tb_chain #(
 
   // END OF TEST
   function automatic void final_checks();
+    if (skipped != 0) dump_scale();
     if (model.foe.out_q.size() != 0 || model.cpe.out_q.size() != 0 ||
         model.unwrap.out_q.size() != 0 || model.unwrap.fb_q.size() != 0 ||
         model.frame.out_q.size() != 0)
@@ -603,6 +742,8 @@ module tb_chain #(
     $display("model events: foe est %0d lock %0b bound restarts %0d, frame lock found %0d lost %0d",
              model.foe.est, model.foe.lock, model.foe.bound_restarts,
              model.frame.lock_found_events, model.frame.lock_lost_events);
+    $display("stream: %0d complete superframes, %0d erased symbols; truth: %0d symbols, %0d rotated, %0d LLR sign errors",
+             sf_complete, erased_delivered, truth_checked, rotation_errors, sign_errors);
     $display("model events: slips %0d/%0d, erased intervals %0d/%0d, undecided %0d",
              model.frame.slip_events[0], model.frame.slip_events[1], model.frame.erased_events[0],
              model.frame.erased_events[1], model.frame.undecided);
@@ -620,12 +761,29 @@ module tb_chain #(
   function automatic void check_scenario();
     require(model.frame.lock_found_events >= 1, "frame lock");
     require(model.frame.undecided == 0, "every kept symbol covered by a slip decision");
+    require(sign_errors == 0, "every nonzero LLR sign agreeing with its decision");
+    require(sf_complete >= 1, "a complete superframe on the stream");
+    if (if_target != 0.0)
+      require(abs_value(model.foe.est / 256 - longint'($rtoi(if_target * 65536.0))) <= 128 &&
+              model.foe.lock, "the estimate captured and locked");
     case (scenario)
+      "phase": begin
+        require(truth_checked > 0 && rotation_errors == 0, "decisions exact up to one rotation");
+        require(erased_delivered == 0, "no erasure");
+      end
+      "fast": require(model.foe.fast_updates >= 1, "a fast update");
       "step": require(model.foe.bound_restarts >= 1, "a bound restart");
-      "slip_pilot", "slip_end":
+      "slip_pilot", "slip_end", "slip_beat":
       require(model.frame.slip_events[0] + model.frame.slip_events[1] >= 1, "a corrected slip");
-      "lock_loss": require(model.frame.lock_found_events >= 2, "relock after the restart");
-      "reset": require(reset_count >= 1, "a reset under traffic");
+      "slip_back": require(model.frame.erased_events[0] >= 1, "an erased interval");
+      "pilot_errors":
+      require(model.frame.erased_events[0] >= 2 && model.frame.erased_events[1] >= 2,
+              "erased intervals around both pilot errors");
+      "swap": require(model.frame.swapped, "the swap undone");
+      "skew_pos": require(model.frame.skew[0] == -8, "a skew of -8 on tx X");
+      "skew_neg": require(model.frame.skew[0] == 8, "a skew of 8 on tx X");
+      "lock_loss", "los": require(model.frame.lock_found_events >= 2, "relock after the restart");
+      "reset", "reset_stall": require(reset_count >= 1, "a reset under traffic");
       default: ;
     endcase
   endfunction
@@ -716,6 +874,7 @@ module tb_chain #(
     @(negedge clk);
     cycle++;
     sample_outputs();
+    stall_events();
     ready = next_tready();
     tready <= ready;
     check_stream(ready);
@@ -743,13 +902,14 @@ module tb_chain #(
     isolate = $test$plusargs("isolate");
     if (!$value$plusargs("skip=%s", skip_units)) skip_units = "";
     cfg = reset_cfg();
+    setup(scenario);
     model = new(cfg);
     model.linked = !isolate;
-    setup(scenario);
     $display("tb_chain: scenario %s, LANES %0d, seed %0d, %0d beats%s", scenario, LANES, seed,
              beats_to_send, isolate ? ", units isolated" : "");
     cycle = 0;
     sent = 0;
+    rotation_seen = '{-1, -1};
     stall_level = 0.0;
     reset_chain(8);
     while (sent < beats_to_send) step(1'b1);
