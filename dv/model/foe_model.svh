@@ -46,6 +46,7 @@ class foe_model #(
 
   // PREDECESSORS
   bit has_pred;
+  bit has_fb_pred;
   int unsigned pred_psi[2];
   int unsigned pred_coarse[2];
   int unsigned pred_theta[2];
@@ -66,6 +67,7 @@ class foe_model #(
 
   function void reset();
     has_pred = 1'b0;
+    has_fb_pred = 1'b0;
     pred_psi = '{0, 0};
     pred_coarse = '{0, 0};
     pred_theta = '{0, 0};
@@ -210,10 +212,12 @@ class foe_model #(
       for (int lane = 0; lane < LANES; lane++) begin
         int unsigned theta;
         theta = pol == 0 ? x[lane].theta : y[lane].theta;
-        step_sum += 64 * (modulo(longint'(theta) - longint'(pred_theta[pol]) + 512, 1024) - 512);
+        if (lane != 0 || has_fb_pred)
+          step_sum += 64 * (modulo(longint'(theta) - longint'(pred_theta[pol]) + 512, 1024) - 512);
         pred_theta[pol] = theta;
       end
     end
+    has_fb_pred = 1'b1;
     if (fb_expect.size() == 0) return;
     owner = fb_expect.pop_front();
     if (!aposteriori || owner.generation != generation) return;

@@ -58,6 +58,7 @@ class frame_model #(
     int min_offset;
     int min_rel;
     int weak_count;
+    bit marked;  // a step mark on either polarization
   } interval_t;
 
   frame_cfg_t cfg;
@@ -97,8 +98,10 @@ class frame_model #(
   int accepted[2];
   int e_last[2];
   bit lone[2];
+  bit lone_before[2];  // the flag at the decision before
   interval_t current[2];
   interval_t previous[2];
+  interval_t earlier[2];
   logic [2:0] decision[2][longint];  // rotation and erase per aligned symbol
 
   // OUTPUT STATE
@@ -138,8 +141,9 @@ class frame_model #(
     interval.offset.delete();
     interval.min_key = 1 << 9;
     interval.min_offset = 0;
-    interval.min_rel = 0;
+    interval.min_rel = 255;
     interval.weak_count = 0;
+    interval.marked = 1'b0;
   endfunction
 
   function void reset();
@@ -156,8 +160,10 @@ class frame_model #(
       accepted[port] = 0;
       e_last[port] = 0;
       lone[port] = 1'b0;
+      lone_before[port] = 1'b0;
       clear_interval(current[port]);
       clear_interval(previous[port]);
+      clear_interval(earlier[port]);
       decision[port].delete();
       slip_events[port]   = 0;
       erased_events[port] = 0;
@@ -311,7 +317,7 @@ class frame_model #(
 
   // SLIP DECISIONS
   function void decide(int pol, int e);
-    bit dis, conf, unc, whole;
+    bit dis, conf, unc, whole, localized;
     int k, low, high, rotation;
     bit erase;
     interval_t interval;
@@ -319,31 +325,40 @@ class frame_model #(
     dis = e_last[pol] != accepted[pol];
     conf = dis && e == e_last[pol];
     unc = dis && !conf;
-    whole = unc || lone[pol] || interval.weak_count >= 2;
+    localized = conf && interval.min_rel < int'(cfg.rel_thresh) &&
+        !(current[pol].min_rel < int'(cfg.rel_thresh)) &&
+        !(earlier[pol].min_rel < int'(cfg.rel_thresh)) && !lone[pol] && !lone_before[pol];
+    whole = unc || lone[pol] || interval.weak_count >= 2 || interval.marked;
     k = interval.min_offset;
     low = k - int'(cfg.erase_half);
     high = k + int'(cfg.erase_half) - 1;
     foreach (interval.seq[i]) begin
       rotation = accepted[pol];
       erase = 1'b0;
-      if (conf) begin
-        if (interval.min_rel < int'(cfg.rel_thresh)) begin
-          rotation = int'(interval.offset[i]) < k ? accepted[pol] : e_last[pol];
-          erase = int'(interval.offset[i]) >= low && int'(interval.offset[i]) <= high;
-        end else begin
-          rotation = e_last[pol];
-          erase = 1'b1;
-        end
+      if (localized) begin
+        rotation = int'(interval.offset[i]) < k ? accepted[pol] : e_last[pol];
+        erase = int'(interval.offset[i]) >= low && int'(interval.offset[i]) <= high;
+      end else if (conf) begin
+        rotation = e_last[pol];
+        erase = 1'b1;
       end
       if (whole) erase = 1'b1;
       decision[pol][interval.seq[i]] = {erase, 2'(rotation)};
+    end
+
+    // a change that is not localized also erases the interval before
+    if (conf && !localized) begin
+      foreach (earlier[pol].seq[i])
+      if (decision[pol].exists(earlier[pol].seq[i])) decision[pol][earlier[pol].seq[i]][2] = 1'b1;
+      erased_events[pol]++;
     end
     if (conf) begin
       accepted[pol] = e_last[pol];
       slip_events[pol]++;
     end
     if (whole) erased_events[pol]++;
-    lone[pol]   = unc || (conf && !(interval.min_rel < int'(cfg.rel_thresh)));
+    lone_before[pol] = lone[pol];
+    lone[pol] = unc || (conf && !localized);
     e_last[pol] = e;
   endfunction
 
@@ -360,6 +375,7 @@ class frame_model #(
     if (sym.sym.rel < cfg.rel_thresh) current[pol].weak_count++;
     if (s % PILOT_PERIOD != PILOT_PERIOD - 1) return;
     decide(pol, int'(modulo(quadrant(sym.sym.dec) - quadrant(known[pol][known_index(s)]), 4)));
+    earlier[pol]  = previous[pol];
     previous[pol] = current[pol];
     clear_interval(current[pol]);
   endfunction
@@ -382,8 +398,15 @@ class frame_model #(
       for (int lane = 0; lane < LANES; lane++) begin
         out.sym[pol][lane] = raw_symbol(port, beat * LANES + lane - delay[port]);
         out.sym[pol][lane].seq = aligned_count + lane;
-        slip_symbol(pol, out.sym[pol][lane], (next_index + lane) % SF_LEN);
       end
+    end
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (out.sym[0][lane].mark || out.sym[1][lane].mark) begin
+        current[0].marked = 1'b1;
+        current[1].marked = 1'b1;
+      end
+      for (int pol = 0; pol < 2; pol++)
+      slip_symbol(pol, out.sym[pol][lane], (next_index + lane) % SF_LEN);
     end
     aligned_count += LANES;
     next_index = (next_index + LANES) % SF_LEN;
@@ -488,6 +511,7 @@ class frame_model #(
       end
       if (best.port[port].valid && best.port[port].c < int'(cfg.hdr_thresh))
         best.port[port].valid = 1'b0;
+      if (n < (HDR_LEN - 1 + LANES - 1) / LANES) best.port[port].valid = 1'b0;
     end
     hits.push_back(best);
     while (raw[0].size() > 4 * LANES + 64) begin
