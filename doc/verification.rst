@@ -242,8 +242,9 @@ disagreements of the named units without failing.
 
 The stimulus is framed QPSK with the header and pilots of the line frame, a
 carrier offset, Wiener phase noise of 0.001 of the symbol rate, Es/N0 14 dB, one
-bubble in 140 clocks and random backpressure inside the FEC stall contract. Lock
-is taken on the first two superframes, and the tests score up to four.
+bubble in 140 clocks and random backpressure inside the FEC stall contract. The
+first header arrives 3,000 symbols after reset and lock is confirmed on the
+second, so the first delivered superframe is the second one sent.
 
 Beyond the comparison with the model, the testbench checks:
 
@@ -322,6 +323,18 @@ The model implements them as follows.
   machine enters confirm is ``(p0 + 4·LANES − T_L + 127) mod 65,536``, and every
   later aligned beat adds LANES. The output beat of step n carries aligned beat
   n − K.
+
+Status of the chain tests
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every chain test is marked known. In ``chain_basic`` every unit agrees with the
+model up to beat 4,256 at 16 lanes, where pdsp_unwrap gives LLRs one count
+smaller than the model. The model's scale in all four readings of its loop agrees
+with the unit's status up to block 265. From there the unit's scale keeps rising
+and reads 28,691 at block 1,039, against 21,016 by the rules above. With
+``+isolate +skip=unwrap`` the same stimulus passes through frame and egress with
+every beat equal to the model. The tests added with the scenarios above have been
+built but not yet run to the end.
 
 Cover points
 ------------
