@@ -46,6 +46,7 @@ class foe_model #(
 
   // PREDECESSORS
   bit has_pred;
+  bit has_fb_pred;
   int unsigned pred_psi[2];
   int unsigned pred_coarse[2];
   int unsigned pred_theta[2];
@@ -54,6 +55,7 @@ class foe_model #(
   int unsigned lock_lost_events;
   int unsigned bound_restarts;
   int unsigned lock_found_events;
+  int unsigned fast_updates;
 
   beat_t out_q[$];
   item_t next_q[$];
@@ -65,6 +67,7 @@ class foe_model #(
 
   function void reset();
     has_pred = 1'b0;
+    has_fb_pred = 1'b0;
     pred_psi = '{0, 0};
     pred_coarse = '{0, 0};
     pred_theta = '{0, 0};
@@ -73,6 +76,7 @@ class foe_model #(
     lock_lost_events = 0;
     lock_found_events = 0;
     bound_restarts = 0;
+    fast_updates = 0;
     lock = 1'b0;
     restart_state();
     out_q.delete();
@@ -110,6 +114,7 @@ class foe_model #(
     difference = pending[0].measurement - est;
     void'(pending.pop_front());
     shift = abs_value(difference) > longint'(cfg.fast_thresh) * 16384 ? cfg.m_fast : cfg.m;
+    if (abs_value(difference) > longint'(cfg.fast_thresh) * 16384) fast_updates++;
     next_est = est + (difference >>> shift);
     if (next_est > EST_LIMIT) next_est = EST_LIMIT;
     if (next_est < -EST_LIMIT) next_est = -EST_LIMIT;
@@ -207,10 +212,12 @@ class foe_model #(
       for (int lane = 0; lane < LANES; lane++) begin
         int unsigned theta;
         theta = pol == 0 ? x[lane].theta : y[lane].theta;
-        step_sum += 64 * (modulo(longint'(theta) - longint'(pred_theta[pol]) + 512, 1024) - 512);
+        if (lane != 0 || has_fb_pred)
+          step_sum += 64 * (modulo(longint'(theta) - longint'(pred_theta[pol]) + 512, 1024) - 512);
         pred_theta[pol] = theta;
       end
     end
+    has_fb_pred = 1'b1;
     if (fb_expect.size() == 0) return;
     owner = fb_expect.pop_front();
     if (!aposteriori || owner.generation != generation) return;
