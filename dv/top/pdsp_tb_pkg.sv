@@ -108,6 +108,7 @@ package pdsp_tb_pkg;
         los_length.push_back($urandom_range(2000, 8000));
         superframes = superframes + 3;
       end
+      lo_share_percent = $urandom_range(0, 100);
     endfunction
 
     function string event_list(int symbols[$], int values[$]);
@@ -169,9 +170,10 @@ package pdsp_tb_pkg;
       $display(
           "scenario seed %0d lanes %0d: IF %0d MHz, LO %0d MHz, linewidth %0d kHz, CD %0d ps/nm, DGD %0d ps",
           seed, lanes, if_mhz, lo_mhz, linewidth_khz, cd_ps_nm, dgd_ps);
-      $display("  rotation %0d krad/s, SNR %0.2f dB, %0d ppm, roll-off %0d%%, slips %0d, LOS %0d",
-               rot_krad, snr_centi_db / 100.0, ppm, rolloff_percent, slip_symbol.size(),
-               los_symbol.size());
+      $display(
+          "  rotation %0d krad/s, SNR %0.2f dB, %0d ppm, roll-off %0d%%, slips %0d, LOS %0d, LO share %0d%%",
+          rot_krad, snr_centi_db / 100.0, ppm, rolloff_percent, slip_symbol.size(),
+          los_symbol.size(), lo_share_percent);
     endfunction
 
     // Runs the channel generator and reads its summary back.
@@ -391,6 +393,13 @@ package pdsp_tb_pkg;
     int tx_superframes;
     int payload_s[PAYLOAD_PER_SF];  // superframe index of each payload symbol
 
+    localparam byte unsigned ERROR_ERASED = 4;
+    localparam byte unsigned ERROR_ABSENT = 5;
+    localparam int RUN_WINDOW = 8;  // unerased symbols
+    localparam int RUN_HITS = 6;
+    localparam int RUN_LIMIT = 2 * PILOT_PERIOD;
+    localparam int RUN_BREAK = PILOT_PERIOD - 1;  // erased payload symbols that end a run
+
     // superframe being received
     logic signed [OLLR_W-1:0] llr0[2][PAYLOAD_PER_SF];
     logic signed [OLLR_W-1:0] llr1[2][PAYLOAD_PER_SF];
@@ -406,6 +415,17 @@ package pdsp_tb_pkg;
     int event_symbol[$];
     string event_kind[$];
     int event_outcome[$];  // 0 not seen, 1 corrected, 2 flagged, 3 missed
+    longint event_miss_at[$];  // first rotated symbol after the second pilot
+
+    // quadrant error of every delivered payload symbol, by (superframe, polarization, index)
+    byte unsigned symbol_error[];
+    bit symbol_rotated[];
+    int payload_p[SF_LEN];  // payload index of each s, -1 for header and pilots
+    longint rotation_free_from;  // no rotated symbol allowed from here on, -1 for none
+    bit fail_on_miss;
+    bit finished;
+    int runs;
+    int long_runs;
 
     sf_result_t results[$];
     int last_tx;
@@ -425,14 +445,18 @@ package pdsp_tb_pkg;
       int p;
       p = 0;
       for (int s = 0; s < SF_LEN; s++) begin
+        payload_p[s] = -1;
         if (sym_class(sf_index_t'(s)) == SYM_PAYLOAD) begin
           payload_s[p] = s;
+          payload_p[s] = p;
           p++;
         end
       end
       if (p != PAYLOAD_PER_SF) $fatal(1, "payload table holds %0d symbols", p);
       last_tx = -1;
       erase_limit = 0.02;
+      rotation_free_from = -1;
+      fail_on_miss = 1;
     endfunction
 
     function void load(string path, int superframes);
@@ -440,6 +464,9 @@ package pdsp_tb_pkg;
       int c;
       tx_superframes = superframes;
       tx = new[superframes * 2 * PAYLOAD_PER_SF];
+      symbol_error = new[superframes * 2 * PAYLOAD_PER_SF];
+      symbol_rotated = new[superframes * 2 * PAYLOAD_PER_SF];
+      foreach (symbol_error[i]) symbol_error[i] = ERROR_ABSENT;
       fd = $fopen(path, "rb");
       if (fd == 0) $fatal(1, "cannot open %s", path);
       foreach (tx[i]) begin
@@ -454,6 +481,7 @@ package pdsp_tb_pkg;
       event_symbol.push_back(symbol);
       event_kind.push_back(kind);
       event_outcome.push_back(0);
+      event_miss_at.push_back(-1);
     endfunction
 
     function void fail(string text);
@@ -463,6 +491,10 @@ package pdsp_tb_pkg;
 
     function byte unsigned tx_bits(int sf, int pol, int p);
       return tx[(sf*2+pol)*PAYLOAD_PER_SF+p];
+    endfunction
+
+    static function byte unsigned quadrant(byte unsigned bits);
+      return {6'd0, bits[1], bits[1] ^ bits[0]};
     endfunction
 
     // Turns {b1, b0} by q quadrants counterclockwise.
@@ -632,7 +664,6 @@ package pdsp_tb_pkg;
       int interval;
       int best_q;
       int run_length;
-      int event_at;
       byte unsigned rx[2];
       byte unsigned t[2];
       int interval_errors;
@@ -705,10 +736,12 @@ package pdsp_tb_pkg;
           if (erase[pol][p]) begin
             r.erased++;
             interval_erased++;
+            symbol_error[(r.tx_index*2+pol)*PAYLOAD_PER_SF+p] = ERROR_ERASED;
             continue;
           end
           rx[pol] = decide(llr0[pol][p], llr1[pol][p]);
           t[pol]  = tx_bits(r.tx_index, pol, p);
+          symbol_error[(r.tx_index*2+pol)*PAYLOAD_PER_SF+p] = (quadrant(rx[pol]) - quadrant(t[pol])) & 3;
           interval_errors += int'(rx[pol][0] != t[pol][0]) + int'(rx[pol][1] != t[pol][1]);
           interval_bits += 2;
           for (int q = 0; q < 4; q++) if (rx[pol] == rotate(t[pol], q)) match[pol][q]++;
@@ -736,24 +769,6 @@ package pdsp_tb_pkg;
         end else run_length = 0;
       end
 
-      // outcome of each injected event in this superframe
-      for (int i = 0; i < event_symbol.size(); i++) begin
-        event_at = event_symbol[i] - r.tx_index * SF_LEN;
-        if (event_at < 0 || event_at >= SF_LEN) continue;
-        interval = event_at / 64;
-        if (interval + 2 >= 1024) continue;
-        if (rotated[interval+2] || rotated[interval+3]) event_outcome[i] = 3;
-        else if (erased_interval[interval+2]) event_outcome[i] = 2;
-        else event_outcome[i] = 1;
-        if (event_outcome[i] == 3)
-          $display(
-              "MISS %s at symbol %0d of superframe %0d: rotated after the second pilot",
-              event_kind[i],
-              event_at,
-              r.tx_index
-          );
-      end
-
       errors += r.errors;
       bits += r.bits;
       erased += r.erased;
@@ -766,6 +781,199 @@ package pdsp_tb_pkg;
           r.truncated_flag ? ", truncation flag" : "");
     endfunction
 
+    function int slot(int sf, int pol, int p);
+      return (sf * 2 + pol) * PAYLOAD_PER_SF + p;
+    endfunction
+
+    // Event whose allowed span, from its symbol to the second pilot after it, holds s.
+    function int event_span_of(longint position);
+      longint second_pilot;
+      for (int i = 0; i < event_symbol.size(); i++) begin
+        second_pilot = (event_symbol[i] / PILOT_PERIOD) * PILOT_PERIOD + 2 * PILOT_PERIOD - 1;
+        if (position >= event_symbol[i] && position <= second_pilot) return i;
+      end
+      return -1;
+    endfunction
+
+    function void report_run(int pol, int q, longint first, longint last, int rotated);
+      longint length;
+      int owner;
+      length = last - first + 1;
+      owner  = event_span_of(first);
+      runs++;
+      $display(
+          "scoreboard: rotated run on %s by %0d: superframe %0d symbol %0d, %0d symbols long, %0d rotated, %s",
+          pol ? "Y" : "X", q, first / SF_LEN, first % SF_LEN, length, rotated,
+          owner < 0 ? "receiver slip" : $sformatf(
+          "after the %s at %0d", event_kind[owner], event_symbol[owner]));
+      if (length > RUN_LIMIT) begin
+        long_runs++;
+        fail($sformatf(
+             "superframe %0d symbol %0d on %s leaves rotated and unflagged for %0d symbols",
+             first / SF_LEN,
+             first % SF_LEN,
+             pol ? "Y" : "X",
+             length
+             ));
+      end
+      if (rotation_free_from >= 0 && last >= rotation_free_from)
+        fail($sformatf(
+             "superframe %0d symbol %0d on %s rotated and unflagged after symbol %0d",
+             last / SF_LEN,
+             last % SF_LEN,
+             pol ? "Y" : "X",
+             rotation_free_from
+             ));
+    endfunction
+
+    // Marks the rotated symbols of one stretch of unerased symbols and reports its runs.
+    function void runs_in_segment(int pol, ref longint position[$], ref int index[$],
+                                  ref byte unsigned error[$]);
+      int n;
+      int hits;
+      int first;
+      int last;
+      int rotated;
+      bit covered[];
+      n = position.size();
+      if (n >= RUN_WINDOW) begin
+        covered = new[n];
+        for (int q = 1; q < 4; q++) begin
+          foreach (covered[i]) covered[i] = 0;
+          hits = 0;
+          for (int i = 0; i < n; i++) begin
+            hits += int'(error[i] == q);
+            if (i >= RUN_WINDOW) hits -= int'(error[i-RUN_WINDOW] == q);
+            if (i >= RUN_WINDOW - 1 && hits >= RUN_HITS)
+              for (int j = i - RUN_WINDOW + 1; j <= i; j++) covered[j] = 1;
+          end
+          first = -1;
+          for (int i = 0; i <= n; i++) begin
+            if (i < n && covered[i]) begin
+              if (error[i] == q) begin
+                if (first < 0) begin
+                  first   = i;
+                  rotated = 0;
+                end
+                last = i;
+                rotated++;
+                symbol_rotated[index[i]] = 1;
+              end
+            end else if (first >= 0) begin
+              report_run(pol, q, position[first], position[last], rotated);
+              first = -1;
+            end
+          end
+        end
+      end
+      position.delete();
+      index.delete();
+      error.delete();
+    endfunction
+
+    // Runs are searched per polarization over the delivered superframes in transmit order.
+    // A superframe that was not delivered, or a whole interval's worth of erased payload,
+    // ends a run.
+    function void find_runs();
+      longint position[$];
+      int index[$];
+      byte unsigned error[$];
+      int erased_stretch;
+      int k;
+      for (int pol = 0; pol < 2; pol++) begin
+        erased_stretch = 0;
+        for (int sf = 0; sf < tx_superframes; sf++) begin
+          if (symbol_error[slot(sf, pol, 0)] == ERROR_ABSENT) begin
+            runs_in_segment(pol, position, index, error);
+            continue;
+          end
+          for (int p = 0; p < PAYLOAD_PER_SF; p++) begin
+            k = slot(sf, pol, p);
+            if (symbol_error[k] == ERROR_ERASED) begin
+              erased_stretch++;
+              if (erased_stretch == RUN_BREAK) runs_in_segment(pol, position, index, error);
+              continue;
+            end
+            erased_stretch = 0;
+            position.push_back(longint'(sf) * SF_LEN + payload_s[p]);
+            index.push_back(k);
+            error.push_back(symbol_error[k]);
+          end
+        end
+        runs_in_segment(pol, position, index, error);
+      end
+    endfunction
+
+    // Outcome of each injected event, as the test plan defines it for target 2.
+    function void classify_events();
+      longint symbol;
+      longint second_pilot;
+      longint scope_end;
+      longint interval;
+      int sf;
+      int p;
+      int payload;
+      int erased_count;
+      bit flagged;
+      for (int i = 0; i < event_symbol.size(); i++) begin
+        symbol = event_symbol[i];
+        sf = int'(symbol / SF_LEN);
+        event_outcome[i] = 0;
+        if (sf >= tx_superframes || symbol_error[slot(sf, 0, 0)] == ERROR_ABSENT) continue;
+        second_pilot = (symbol / PILOT_PERIOD) * PILOT_PERIOD + 2 * PILOT_PERIOD - 1;
+        scope_end = symbol + SF_LEN;
+        foreach (event_symbol[j])
+        if (event_symbol[j] > symbol && event_symbol[j] < scope_end) scope_end = event_symbol[j];
+
+        // missed: a rotated symbol after the second pilot, before the next event
+        for (longint at = second_pilot + 1; at < scope_end && event_miss_at[i] < 0; at++) begin
+          sf = int'(at / SF_LEN);
+          p  = payload_p[at%SF_LEN];
+          if (sf >= tx_superframes || p < 0) continue;
+          for (int pol = 0; pol < 2; pol++)
+          if (symbol_rotated[slot(sf, pol, p)] && event_miss_at[i] < 0) event_miss_at[i] = at;
+        end
+
+        // flagged: most of the event's interval or the next one erased on a polarization
+        flagged = 0;
+        for (int m = 0; m < 2; m++) begin
+          interval = symbol / PILOT_PERIOD + m;
+          for (int pol = 0; pol < 2; pol++) begin
+            payload = 0;
+            erased_count = 0;
+            for (longint at = interval * PILOT_PERIOD; at < (interval + 1) * PILOT_PERIOD; at++) begin
+              sf = int'(at / SF_LEN);
+              p  = payload_p[at%SF_LEN];
+              if (sf >= tx_superframes || p < 0) continue;
+              if (symbol_error[slot(sf, pol, p)] == ERROR_ABSENT) continue;
+              payload++;
+              erased_count += int'(symbol_error[slot(sf, pol, p)] == ERROR_ERASED);
+            end
+            if (payload > 0 && 2 * erased_count > payload) flagged = 1;
+          end
+        end
+
+        if (event_miss_at[i] >= 0) event_outcome[i] = 3;
+        else if (flagged) event_outcome[i] = 2;
+        else event_outcome[i] = 1;
+        if (event_outcome[i] == 3) begin
+          $display(
+              "MISS %s at symbol %0d (superframe %0d symbol %0d): rotated symbol at superframe %0d symbol %0d, after the second pilot at %0d",
+              event_kind[i], event_symbol[i], event_symbol[i] / SF_LEN, event_symbol[i] % SF_LEN,
+              event_miss_at[i] / SF_LEN, event_miss_at[i] % SF_LEN, second_pilot % SF_LEN);
+          if (fail_on_miss)
+            fail($sformatf("%s at symbol %0d missed", event_kind[i], event_symbol[i]));
+        end
+      end
+    endfunction
+
+    function void finish();
+      if (finished) return;
+      finished = 1;
+      find_runs();
+      classify_events();
+    endfunction
+
     function real ber();
       return bits == 0 ? 1.0 : real'(errors) / real'(bits);
     endfunction
@@ -773,6 +981,7 @@ package pdsp_tb_pkg;
     // Final figures against the test's limits.
     function void check(int need_superframes, real ber_limit);
       real erased_fraction;
+      finish();
       erased_fraction = symbols == 0 ? 1.0 : real'(erased) / real'(symbols);
       $display(
           "scoreboard: %0d superframes, %0d errors in %0d bits (BER %0.3e, limit %0.3e), %0.4f erased (limit %0.4f)",
@@ -785,6 +994,8 @@ package pdsp_tb_pkg;
           event_outcome[i] == 1 ? "corrected" : event_outcome[i] == 2 ? "flagged" :
                  event_outcome[i] == 3 ? "missed" : "not delivered"
       );
+      $display("scoreboard: %0d rotated runs, %0d longer than %0d symbols", runs, long_runs,
+               RUN_LIMIT);
       if (superframes < need_superframes)
         fail($sformatf("%0d superframes scored, %0d needed", superframes, need_superframes));
       if (ber() > ber_limit) fail($sformatf("BER %0.3e above %0.3e", ber(), ber_limit));
