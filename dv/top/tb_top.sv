@@ -9,6 +9,8 @@ module tb_top #(
   import pdsp_tb_pkg::*;
 
   localparam int HALF_PERIOD = 1302;  // ps, 384 MHz
+  localparam int STEP_SUPERFRAME = 4;  // laser steps of the directed tests
+  localparam int STAGE_TRACKING = 6;
 
   logic clk;
   initial clk = 1'b0;
@@ -86,6 +88,18 @@ module tb_top #(
         if (!ENABLE_CDC) sc.cd_ps_nm = 0;
         sc.rot_angle_milli = -1;
       end
+
+      // linewidth near 1e-3 of the symbol rate and high dispersion
+      "random_far": begin
+        sc.srandom(seed);
+        if (!sc.randomize() with {
+              linewidth_khz inside {[28000 : 30500]};
+              cd_ps_nm inside {[-19000 : -12000], [12000 : 19000]};
+            })
+          $fatal(1, "scenario randomization failed");
+        if (!ENABLE_CDC) sc.cd_ps_nm = 0;
+        sc.rot_angle_milli = -1;
+      end
       "lanes80": sc.superframes = 8;
       "if_pos": sc.if_mhz = 3507;
       "if_neg": sc.if_mhz = -3507;
@@ -96,6 +110,32 @@ module tb_top #(
         sc.lo_step_mhz.push_back(300);
         sc.tx_step_symbol.push_back(8 * SF_LEN + 20000);
         sc.tx_step_mhz.push_back(-300);
+      end
+      "foe_restart": begin
+        sc.if_mhz = 1000;
+        sc.superframes = 8;
+      end
+      "foe_alias": begin
+        sc.if_mhz = -400;
+        sc.superframes = 9;
+        sc.tx_step_symbol.push_back(STEP_SUPERFRAME * SF_LEN + 30000);
+        sc.tx_step_mhz.push_back(3900);
+      end
+      "lo_step_pos", "lo_step_neg": begin
+        sc.linewidth_khz = 30500;
+        sc.lo_share_percent = 0;
+        sc.cd_ps_nm = (test_name == "lo_step_pos") ? 20000 : -20000;
+        sc.superframes = 12;
+        sc.lo_step_symbol.push_back(STEP_SUPERFRAME * SF_LEN + 30000);
+        sc.lo_step_mhz.push_back((test_name == "lo_step_pos") ? 300 : -300);
+      end
+      "tx_step_cd": begin
+        sc.linewidth_khz = 30500;
+        sc.lo_share_percent = 0;
+        sc.cd_ps_nm = 20000;
+        sc.superframes = 12;
+        sc.tx_step_symbol.push_back(STEP_SUPERFRAME * SF_LEN + 30000);
+        sc.tx_step_mhz.push_back(300);
       end
       "slip_pilot": begin
         sc.superframes = 11;
@@ -130,6 +170,7 @@ module tb_top #(
     sc.start_symbol = $urandom_range(600, 65000);
     sc.rot_angle_milli = -1;
     sc.superframes = 12;
+    sc.lo_share_percent = 0;
     if ($value$plusargs("snr_centi=%d", value)) sc.snr_centi_db = value;
     if ($value$plusargs("if_mhz=%d", value)) sc.if_mhz = value;
     if ($value$plusargs("cd=%d", value)) sc.cd_ps_nm = value;
@@ -340,6 +381,163 @@ module tb_top #(
     cov.sample_stream(int'(mon.mode), 2, stall);
   endtask
 
+
+  // CARRIER RESTART AND STEP TESTS
+  bit count_pulses;
+  int foe_lock_lost_pulses;
+  int foe_bound_pulses;
+  int frame_lock_lost_pulses;
+  int acq_restart_pulses;
+  bit left_tracking;
+
+  always @(posedge clk) begin
+    if (!count_pulses || !bus.rst_n) begin
+      foe_lock_lost_pulses <= 0;
+      foe_bound_pulses <= 0;
+      frame_lock_lost_pulses <= 0;
+      acq_restart_pulses <= 0;
+      left_tracking <= 0;
+    end else begin
+      foe_lock_lost_pulses <= foe_lock_lost_pulses + int'(dut.status.foe.lock_lost);
+      foe_bound_pulses <= foe_bound_pulses + int'(dut.status.foe.bound_restart);
+      frame_lock_lost_pulses <= frame_lock_lost_pulses + int'(dut.status.frame.lock_lost);
+      acq_restart_pulses <= acq_restart_pulses + int'(dut.status.acq.restart);
+      if (dut.status.acq.stage != 3'(STAGE_TRACKING)) left_tracking <= 1;
+    end
+  end
+
+  // Transmit symbol at the converters now, from the played clocks.
+  function automatic longint input_symbol();
+    return longint'(sc.first_symbol + real'(adc.clocks) * 2.0 * LANES * 30.5 / 61.44);
+  endfunction
+
+  task automatic wait_tracking();
+    while (dut.status.acq.stage != 3'(STAGE_TRACKING) || !dut.status.frame.lock) begin
+      @(negedge clk);
+      if (adc.exhausted) $fatal(1, "samples ran out before the receiver reached tracking");
+    end
+  endtask
+
+  // Clears the foe interrupt bits and the counters, then counts status pulses from here.
+  task automatic arm_foe_events();
+    apb.write("PDSP_IRQ_STATUS", apb.addr("PDSP_IRQ_STATUS_FOE_LOCK_LOST_MASK") | apb.addr(
+              "PDSP_IRQ_STATUS_FOE_BOUND_MASK"));
+    count_pulses = 0;
+    @(negedge clk);
+    @(negedge clk);
+    apb.write("PDSP_CTRL", apb.addr("PDSP_CTRL_SNAPSHOT_MASK"));
+    count_pulses = 1;
+  endtask
+
+  // A lock loss of foe in tracking restarts foe alone. The lock thresholds are set to zero
+  // for one lock loss, then restored.
+  task automatic force_foe_restart();
+    bit [31:0] restore;
+    int waited;
+    wait_superframes(1);
+    wait_tracking();
+    arm_foe_events();
+    sb.rotation_free_from = input_symbol() - 8192;
+    $display("foe restart: forcing a lock loss at clock %0d, input symbol %0d", cycle,
+             input_symbol());
+    apb.read("PDSP_FOE_LOCK", restore);
+    apb.write("PDSP_FOE_LOCK", 32'h0);
+    apb.write("PDSP_CTRL", apb.addr("PDSP_CTRL_COMMIT_MASK"));
+    waited = 0;
+    while (foe_lock_lost_pulses == 0 && waited < 2000) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (foe_lock_lost_pulses == 0) $error("foe kept its lock with both thresholds at zero");
+    apb.write("PDSP_FOE_LOCK", restore);
+    apb.write("PDSP_CTRL", apb.addr("PDSP_CTRL_COMMIT_MASK"));
+    $display("foe restart: lock lost after %0d clocks, thresholds restored", waited);
+  endtask
+
+  // A laser step: from its symbol on nothing may leave rotated and unflagged.
+  task automatic arm_step();
+    longint step_symbol;
+    step_symbol = (sc.tx_step_symbol.size() != 0) ? sc.tx_step_symbol[0] : sc.lo_step_symbol[0];
+    wait_superframes(1);
+    wait_tracking();
+    arm_foe_events();
+    sb.rotation_free_from = step_symbol;
+  endtask
+
+  // Checks what foe and the sequencer report against the restart the test caused.
+  task automatic check_foe_events(bit expect_bound);
+    bit [31:0] lock_lost;
+    bit [31:0] bound;
+    bit [31:0] irq_status;
+    bit [31:0] lost_mask;
+    bit [31:0] bound_mask;
+    bit [31:0] enable;
+    int pulses_lost;
+    int pulses_bound;
+    lost_mask  = apb.addr("PDSP_IRQ_STATUS_FOE_LOCK_LOST_MASK");
+    bound_mask = apb.addr("PDSP_IRQ_STATUS_FOE_BOUND_MASK");
+    apb.read("PDSP_IRQ_STATUS", irq_status);
+    apb.write("PDSP_CTRL", apb.addr("PDSP_CTRL_SNAPSHOT_MASK"));
+    pulses_lost  = foe_lock_lost_pulses;
+    pulses_bound = foe_bound_pulses;
+    apb.read("PDSP_CNT_FOE_LOCK_LOST", lock_lost);
+    apb.read("PDSP_CNT_FOE_BOUND", bound);
+    $display(
+        "foe events: %0d lock_lost and %0d bound_restart pulses, CNT_FOE_LOCK_LOST %0d, CNT_FOE_BOUND %0d, IRQ_STATUS 0x%04x, %0d acq restarts, frame lock lost %0d times, left tracking %0d",
+        pulses_lost, pulses_bound, lock_lost, bound, irq_status, acq_restart_pulses,
+        frame_lock_lost_pulses, left_tracking);
+    if (pulses_lost == 0) $error("no foe.lock_lost pulse after the restart");
+    if (lock_lost != 32'(pulses_lost))
+      $error("CNT_FOE_LOCK_LOST is %0d after %0d lock_lost pulses", lock_lost, pulses_lost);
+    if (bound != 32'(pulses_bound))
+      $error("CNT_FOE_BOUND is %0d after %0d bound_restart pulses", bound, pulses_bound);
+    if ((irq_status & lost_mask) == 0) $error("IRQ_STATUS.FOE_LOCK_LOST clear after a lock loss");
+    if (pulses_bound != 0 && (irq_status & bound_mask) == 0)
+      $error("IRQ_STATUS.FOE_BOUND clear after a bound restart");
+    if (pulses_bound == 0 && (irq_status & bound_mask) != 0)
+      $error("IRQ_STATUS.FOE_BOUND set with no bound restart");
+    if (expect_bound && pulses_bound == 0)
+      $display("note: foe lost its lock without a bound restart");
+    if (!expect_bound && pulses_bound != 0) $error("bound restart with the estimate inside its range");
+    if (acq_restart_pulses == 0) $error("no acq.restart pulse for the foe restart");
+    if (left_tracking) $error("the sequencer left tracking for a foe lock loss");
+    if (frame_lock_lost_pulses != 0) $error("frame lost its lock with the foe restart");
+    if (!dut.status.foe.lock) $error("foe not locked again by the end of the test");
+
+    // the pending bit reaches o_irq once enabled, and clearing it drops o_irq
+    apb.read("PDSP_IRQ_ENABLE", enable);
+    apb.write("PDSP_IRQ_ENABLE", lost_mask);
+    repeat (2) @(negedge clk);
+    if (!bus.irq) $error("FOE_LOCK_LOST pending and enabled, o_irq low");
+    apb.write("PDSP_IRQ_STATUS", lost_mask);
+    repeat (2) @(negedge clk);
+    if (bus.irq) $error("o_irq high after FOE_LOCK_LOST was cleared");
+    apb.write("PDSP_IRQ_ENABLE", enable);
+  endtask
+
+  // The last superframe scored after a step must be whole again: no more than 2% erased.
+  function automatic void check_relock();
+    int first_clean;
+    int step_superframe;
+    step_superframe = last_event_superframe();
+    first_clean = -1;
+    foreach (sb.results[i]) begin
+      if (sb.results[i].tx_index > step_superframe && first_clean < 0 &&
+          sb.results[i].erased < 2 * PAYLOAD_PER_SF / 50)
+        first_clean = sb.results[i].tx_index;
+    end
+    if (first_clean < 0)
+      $error("no superframe after the step in superframe %0d was delivered whole",
+             step_superframe);
+    else
+      $display("relock: superframe %0d is the first one delivered whole after the step in %0d",
+               first_clean, step_superframe);
+    if (sb.results.size() == 0 || sb.results[$].erased >= 2 * PAYLOAD_PER_SF / 50)
+      $error("the last superframe scored is not delivered whole");
+    if (!dut.status.frame.lock || dut.status.acq.stage != 3'(STAGE_TRACKING))
+      $error("frame lock or tracking not regained by the end of the test");
+  endfunction
+
   // END OF TEST CHECKS
   task automatic check_counters();
     bit [31:0] overflow;
@@ -476,6 +674,14 @@ module tb_top #(
         mid_traffic_datapath_reset(1);
       end
       "stall_wrap": mon.mode = READY_LIMIT;
+      "foe_restart": begin
+        mon.mode = READY_RANDOM;
+        force_foe_restart();
+      end
+      "foe_alias", "lo_step_pos", "lo_step_neg", "tx_step_cd": begin
+        mon.mode = READY_RANDOM;
+        arm_step();
+      end
       "overflow", "nocdc", "nomon": begin
         mon.mode = READY_RANDOM;
         wait_superframes(1);
@@ -496,8 +702,14 @@ module tb_top #(
         break;
       end
     end
+    if (test_name inside {"foe_alias", "lo_step_pos", "lo_step_neg", "tx_step_cd"}) begin
+      while (sb.last_tx < last_event_superframe() + 2 && !adc.exhausted) @(negedge clk);
+    end
     mon.mode = READY_ALWAYS;
+    if (test_name == "foe_restart" || test_name == "foe_alias") check_foe_events(test_name == "foe_alias");
+    if (test_name inside {"foe_alias", "lo_step_pos", "lo_step_neg", "tx_step_cd"}) check_relock();
     check_counters();
+    sb.finish();
     foreach (sb.event_outcome[i])
     cov.sample_event(sb.event_kind[i] == "slip" ? ((sb.event_symbol[i] % 64 == 63) ? 1 : 0) : 2,
                      sb.event_outcome[i]);
