@@ -65,8 +65,9 @@ def crossing(snrs, bers):
     return None
 
 
-def sweep(args, sim, name, snrs, extra, float_model):
-    plus = [f"+seed={args.seed}", "+need=2", f"+lo_share={args.lo_share}"] + extra + (["+float"] if float_model else [])
+def sweep(args, sim, name, snrs, extra, float_model, lo_share=None):
+    share = args.lo_share if lo_share is None else lo_share
+    plus = [f"+seed={args.seed}", "+need=2", f"+lo_share={share}"] + extra + (["+float"] if float_model else [])
     jobs = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for snr in snrs:
@@ -108,7 +109,19 @@ def target1(args, sim):
     ok = penalty <= LIMITS[1]
     print(f"target 1: fixed-point penalty {penalty:.2f} dB at BER 1e-3 (float {flt:.2f} dB, RTL {rtl:.2f} dB), "
           f"target at most {LIMITS[1]} dB: {'PASS' if ok else 'FAIL'}")
+    if args.split_share:
+        split(args, sim, flt)
     return ok
+
+
+def split(args, sim, snr):
+    """Float and fixed-point BER with part of the linewidth in the LO, for information only."""
+    results = sweep(args, sim, f"split{args.split_share}", [round(snr, 2)], [], True, args.split_share)
+    r = results[round(snr, 2)]
+    rtl = r["errors"] / r["bits"] if r.get("bits") and r["ok"] else None
+    flt = r["float_errors"] / r["float_bits"] if r.get("float_bits") else None
+    print(f"information: {args.split_share}% of the linewidth in the LO at {snr:.2f} dB: float BER {fmt(flt)}, "
+          f"RTL BER {fmt(rtl)}")
 
 
 def target2(args, sim):
@@ -163,7 +176,9 @@ def main():
     parser.add_argument("--snr", type=float, default=None, help="operating point of target 2")
     parser.add_argument("--slips", type=int, default=40)
     parser.add_argument("--steps", type=int, default=2)
-    parser.add_argument("--lo-share", type=int, default=50, help="percent of the linewidth in the LO")
+    parser.add_argument("--lo-share", type=int, default=0, help="percent of the linewidth in the LO")
+    parser.add_argument("--split-share", type=int, default=50,
+                        help="LO percent of the information point of target 1, 0 to skip it")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--timeout", type=int, default=3600)
     args = parser.parse_args()
