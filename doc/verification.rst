@@ -27,6 +27,12 @@ Every test runs under a cycle watchdog of the generated clock count plus 2,000
 clocks. A test also fails when the samples run out before its superframes were
 scored.
 
+The specification states no time within which the link must be back after a
+laser step. The step tests therefore check the relock they can see: a superframe
+after the step's own is delivered with at most 2% erased, the last one scored is,
+and frame lock and tracking hold at the end. Each step test prints the first
+superframe delivered whole after the step.
+
 Channel generator
 -----------------
 
@@ -47,11 +53,14 @@ root-raised-cosine pulse at four samples per symbol and applies, in this order:
 #. White noise at the set Es/N0 per polarization over the converter band, DC and
    8-bit quantization at a set RMS level (24 LSB by default).
 
-The linewidth is split equally between the two lasers by default. Note that the
+The generator splits the linewidth between the two lasers by ``--lo-share``, the
+local oscillator's part, which is one half unless a test sets it. Note that the
 local oscillator's share passes the CD compensation and turns into
 equalization-enhanced phase noise, which at 20,000 ps/nm and a linewidth-to-symbol
-rate ratio of 0.001 limits the EVM to about −12 dB in the float model. The share
-can be changed with ``--lo-share``.
+rate ratio of 0.001 limits the EVM to about −12 dB in the float model. The
+directed tests keep the equal split, the laser-step tests at full dispersion and
+the targets put the whole linewidth on the transmit laser, and the random tests
+draw the local oscillator's share from 0 to 100%.
 
 The generator writes ``samples.bin`` (per clock XI, XQ, YI, YQ, 2·LANES bytes each,
 sample 0 first), ``payload.bin`` (per superframe, X then Y, one byte ``{b1, b0}``
@@ -104,9 +113,51 @@ Scoreboard checks
        polarization are rotated counts as rotated. No more than two intervals in a
        row may be rotated. Rotated intervals outside the interval of an injected
        slip or step and the one after it are receiver slips and are printed
+   * - rotated runs
+     - every run of rotated, unflagged payload symbols is printed with its
+       superframe, symbol and length, and no run may be longer than 128 symbols
+       (see below)
+   * - events
+     - every injected slip and laser step is corrected, flagged or missed (see
+       below), and a miss fails the test
    * - overflow and interrupt
      - CNT_OVERFLOW, IRQ_STATUS.OVERFLOW and ``o_irq`` are zero within the stall
        contract and set beyond it, and clearing the enabled sources drops ``o_irq``
+
+Rotated runs and event outcomes
+-------------------------------
+
+The scoreboard takes the quadrant error of every delivered payload symbol that is
+not erased against the transmitted one, as the frame section defines it. A symbol
+is rotated by q (1 to 3) when its error is q and it lies in a window of 8
+consecutive unerased payload symbols of its polarization of which at least 6 have
+the error q. A run is a stretch of such windows that overlap or touch, counted
+from its first to its last symbol with the error q. Its length is measured in
+symbol positions, so headers, pilots and erased symbols inside it count too.
+
+- Runs are searched over the delivered superframes in transmit order, so a run can
+  cross a header. A superframe that was not delivered ends a run, and so do 63
+  erased payload symbols in a row (one interval's worth).
+- A run longer than 128 symbols (two pilot intervals) fails the test. This is at
+  least as strict as the interval rule above, which stays.
+- Noise does not form runs. At a symbol error ratio of 1e-2 a window holds six
+  equal errors with a probability below 1e-10.
+
+Target 2 asks that slips and laser steps are corrected by the second following
+pilot. For an event whose first affected symbol is E, the first following pilot is
+the reference that closes the interval of E, at P1 = 64·⌊E/64⌋ + 63, and the
+second is P2 = P1 + 64. Symbols from E to P2 may leave rotated. The event is then:
+
+- missed when a rotated symbol of either polarization lies after P2 and before the
+  next injected event, looking at most 65,536 symbols past E;
+- flagged when it is not missed and more than half of the payload symbols of the
+  interval of E or of the next interval are erased on either polarization;
+- corrected otherwise, and not delivered when the superframe of E was not
+  delivered.
+
+A rotated symbol after P2 counts against the event even when the receiver slipped
+on its own there, because the stream cannot tell the two apart. Every miss is
+printed, and any miss fails the test.
 
 The CI tests bound the BER by that of ideal QPSK at the set SNR less 2 dB, and the
 erased fraction by 2% (50% in tests with LOS, laser steps or a late Y). These
@@ -159,6 +210,13 @@ and scores two superframes.
    * - ``top_random_1`` to ``_3``
      - every scenario field random, Es/N0 12 to 18 dB, LOS and up to three slips
      - slips corrected or flagged
+   * - ``top_random_far_4`` to ``_7``
+     - as above with the linewidth drawn from 28 to 30.5 MHz (0.92 to 1.0 of
+       1e-3 of the symbol rate) and CD from 12,000 to 19,000 ps/nm of either sign
+     - as above
+   * - ``top_random_far_80``
+     - the same draw at 80 lanes
+     - as above
    * - ``top_lanes80``
      - 80 lanes
      -
@@ -175,6 +233,26 @@ and scores two superframes.
      - LO +300 MHz and transmit laser −300 MHz steps in mid-superframe, linewidth
        30.5 MHz
      - no rotated interval outside the step windows
+   * - ``top_foe_restart``
+     - IF 1,000 MHz, both foe lock thresholds committed as zero in tracking and
+       restored after the first ``foe.lock_lost``
+     - no rotated run from the restart on, CNT_FOE_LOCK_LOST equal to the
+       ``foe.lock_lost`` pulses, IRQ_STATUS.FOE_LOCK_LOST and ``o_irq``, an
+       ``acq.restart`` pulse, tracking and frame lock held, foe locked at the end
+   * - ``top_foe_alias``
+     - IF −400 MHz, transmit laser step of +3,900 MHz (to +3.5 GHz, beyond the
+       estimator's ±π/4T) in superframe 4
+     - as ``top_foe_restart`` from the step on, CNT_FOE_BOUND equal to the
+       ``foe.bound_restart`` pulses, relock
+   * - ``top_lo_step_pos``, ``top_lo_step_neg``
+     - CD ±20,000 ps/nm, linewidth 30.5 MHz all in the transmit laser, local
+       oscillator step of ±300 MHz in superframe 4, which moves the compensated
+       signal by 2.95 samples
+     - no rotated run from the step on, relock
+   * - ``top_tx_step_cd``
+     - CD 20,000 ps/nm, linewidth 30.5 MHz all in the transmit laser, transmit
+       laser step of +300 MHz in superframe 4
+     - as above
    * - ``top_slip_pilot``
      - quadrant slips exactly on two pilots
      - slips corrected or flagged
@@ -251,13 +329,23 @@ ratio 0.001, IF random within ±3.5 GHz, CD 20,000 ps/nm) at 16 lanes, sweeping
 Es/N0 over 11, 13, 15 and 17 dB and interpolating log BER to find the SNR at BER
 1e-3.
 
-Note that with half of the linewidth in the local oscillator the float model does
-not reach BER 1e-3 at this operating point: ``python3 dv/chan/targets.py 1 --snrs
-12,16`` gave a float BER of 2.7e-2 at 12 dB and 1.4e-2 at 16 dB, because
-equalization-enhanced phase noise sets a floor. With ``--lo-share 0`` all phase
-noise is in the transmit laser, and the generator with ``--float-model`` gave
-2.8e-3 at 11 dB and 2.6e-4 at 13 dB. Which share the targets use is open, and the
-scripts take it as an option.
+Targets 1 and 2 put the whole ratio of 0.001 (30.5 MHz) on the transmit laser, and
+the local oscillator's linewidth is zero. Target 3 runs at the operating point of
+target 1. The requirements fix the ratio but not its split, and the split decides
+whether target 1 has a reference point at all. The oscillator's phase noise enters
+before the CD compensation, which turns it into equalization-enhanced phase noise
+that no carrier recovery after it can follow. With half of the linewidth in the
+oscillator its variance at 20,000 ps/nm is about 0.12 rad², and the float model
+of the same algorithms has its own floor above BER 1e-3:
+``python3 dv/chan/targets.py 1 --snrs 12,16 --lo-share 50`` gave a float BER of
+2.7e-2 at 12 dB and 1.4e-2 at 16 dB. With the whole linewidth in the transmit
+laser the generator's float model gave 2.8e-3 at 11 dB and 2.6e-4 at 13 dB.
+
+The equal split is still measured, as information and not as a target. After its
+figure, ``targets.py 1`` runs the float model and the RTL with half of the linewidth
+in the oscillator at the SNR where the float model reaches BER 1e-3 with none, and
+prints both BERs side by side. ``--lo-share`` and ``--split-share`` change the two
+shares.
 
 .. list-table::
    :header-rows: 1
