@@ -151,9 +151,10 @@ second is P2 = P1 + 64. Symbols from E to P2 may leave rotated. The event is the
 - missed when a rotated symbol of either polarization lies after P2 and before the
   next injected event, looking at most 65,536 symbols past E;
 - flagged when it is not missed and more than half of the payload symbols of the
-  interval of E or of the next interval are erased on either polarization;
-- corrected otherwise, and not delivered when the superframe of E was not
-  delivered.
+  interval after P2 are erased on either polarization, so the receiver still
+  covers the event by erasure after the second pilot;
+- corrected otherwise, whatever was erased up to P2, and not delivered when the
+  superframe of E was not delivered.
 
 A rotated symbol after P2 counts against the event even when the receiver slipped
 on its own there, because the stream cannot tell the two apart. Every miss is

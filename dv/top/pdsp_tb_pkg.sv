@@ -934,23 +934,21 @@ package pdsp_tb_pkg;
           if (symbol_rotated[slot(sf, pol, p)] && event_miss_at[i] < 0) event_miss_at[i] = at;
         end
 
-        // flagged: most of the event's interval or the next one erased on a polarization
-        flagged = 0;
-        for (int m = 0; m < 2; m++) begin
-          interval = symbol / PILOT_PERIOD + m;
-          for (int pol = 0; pol < 2; pol++) begin
-            payload = 0;
-            erased_count = 0;
-            for (longint at = interval * PILOT_PERIOD; at < (interval + 1) * PILOT_PERIOD; at++) begin
-              sf = int'(at / SF_LEN);
-              p  = payload_p[at%SF_LEN];
-              if (sf >= tx_superframes || p < 0) continue;
-              if (symbol_error[slot(sf, pol, p)] == ERROR_ABSENT) continue;
-              payload++;
-              erased_count += int'(symbol_error[slot(sf, pol, p)] == ERROR_ERASED);
-            end
-            if (payload > 0 && 2 * erased_count > payload) flagged = 1;
+        // flagged: the interval after the second pilot still mostly erased on a polarization
+        flagged  = 0;
+        interval = symbol / PILOT_PERIOD + 2;
+        for (int pol = 0; pol < 2; pol++) begin
+          payload = 0;
+          erased_count = 0;
+          for (longint at = interval * PILOT_PERIOD; at < (interval + 1) * PILOT_PERIOD; at++) begin
+            sf = int'(at / SF_LEN);
+            p  = payload_p[at%SF_LEN];
+            if (sf >= tx_superframes || p < 0) continue;
+            if (symbol_error[slot(sf, pol, p)] == ERROR_ABSENT) continue;
+            payload++;
+            erased_count += int'(symbol_error[slot(sf, pol, p)] == ERROR_ERASED);
           end
+          if (payload > 0 && 2 * erased_count > payload) flagged = 1;
         end
 
         if (event_miss_at[i] >= 0) event_outcome[i] = 3;
