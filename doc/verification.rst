@@ -386,5 +386,52 @@ errors in 515,088 bits and no erasures. ``top_random_2`` and ``top_random_3`` fa
 - In ``top_random_2`` (26.5 MHz linewidth, 18,658 ps/nm) the timing loop does not
   hold lock and ``ratio_offset`` drifts well past the channel's -83 ppm.
 
+These results were measured before the scoreboard searched rotated runs symbol by
+symbol and classified events over the whole run, and before the random scenarios
+drew the local oscillator's share, so seeds 2 and 3 no longer run with half of
+the linewidth in it. None of the tests has been run again with the new scoreboard
+yet.
+
+The tests added with it (``top_random_far_4`` to ``_7``, ``top_random_far_80``,
+``top_foe_restart``, ``top_foe_alias``, ``top_lo_step_pos``, ``top_lo_step_neg``
+and ``top_tx_step_cd``) have not been run yet and are listed as known until they
+pass. The randomized fields of the far tests were read back from the scenario
+class without running the receiver. The local oscillator's share and the event
+positions are drawn later and are printed by each test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - seed
+     - linewidth
+     - CD
+     - Es/N0
+     - events
+   * - 4
+     - 28.3 MHz
+     - 15,584 ps/nm
+     - 18.0 dB
+     - one slip
+   * - 5
+     - 28.0 MHz
+     - 17,981 ps/nm
+     - 12.9 dB
+     - two slips, LOS
+   * - 6
+     - 29.9 MHz
+     - −18,357 ps/nm
+     - 13.1 dB
+     - one slip, LOS
+   * - 7
+     - 29.0 MHz
+     - 16,399 ps/nm
+     - 18.0 dB
+     - two slips, LOS
+   * - 8 (80 lanes)
+     - 29.0 MHz
+     - 14,526 ps/nm
+     - 15.8 dB
+     - one slip, LOS
+
 The other top-level tests and the three targets have not been run against the RTL
 yet, and no coverage has been collected.
