@@ -740,8 +740,9 @@ package pdsp_tb_pkg;
             continue;
           end
           rx[pol] = decide(llr0[pol][p], llr1[pol][p]);
-          t[pol]  = tx_bits(r.tx_index, pol, p);
-          symbol_error[(r.tx_index*2+pol)*PAYLOAD_PER_SF+p] = (quadrant(rx[pol]) - quadrant(t[pol])) & 3;
+          t[pol] = tx_bits(r.tx_index, pol, p);
+          symbol_error[(r.tx_index*2+pol)*PAYLOAD_PER_SF+p] =
+              (quadrant(rx[pol]) - quadrant(t[pol])) & 3;
           interval_errors += int'(rx[pol][0] != t[pol][0]) + int'(rx[pol][1] != t[pol][1]);
           interval_bits += 2;
           for (int q = 0; q < 4; q++) if (rx[pol] == rotate(t[pol], q)) match[pol][q]++;
@@ -804,8 +805,8 @@ package pdsp_tb_pkg;
       $display(
           "scoreboard: rotated run on %s by %0d: superframe %0d symbol %0d, %0d symbols long, %0d rotated, %s",
           pol ? "Y" : "X", q, first / SF_LEN, first % SF_LEN, length, rotated,
-          owner < 0 ? "receiver slip" : $sformatf(
-          "after the %s at %0d", event_kind[owner], event_symbol[owner]));
+          owner < 0 ? "receiver slip" : $sformatf("after the %s at %0d", event_kind[owner],
+                                                  event_symbol[owner]));
       if (length > RUN_LIMIT) begin
         long_runs++;
         fail($sformatf(
@@ -834,7 +835,7 @@ package pdsp_tb_pkg;
       int first;
       int last;
       int rotated;
-      bit covered[];
+      bit covered [];
       n = position.size();
       if (n >= RUN_WINDOW) begin
         covered = new[n];

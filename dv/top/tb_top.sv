@@ -79,7 +79,7 @@ module tb_top #(
   // CHANNEL
   function automatic void set_scenario();
     case (test_name)
-      "basic": ;
+      "basic":   ;
       "ppm_pos": sc.ppm = 100;
       "ppm_neg": sc.ppm = -100;
       "random": begin
@@ -498,7 +498,8 @@ module tb_top #(
       $error("IRQ_STATUS.FOE_BOUND set with no bound restart");
     if (expect_bound && pulses_bound == 0)
       $display("note: foe lost its lock without a bound restart");
-    if (!expect_bound && pulses_bound != 0) $error("bound restart with the estimate inside its range");
+    if (!expect_bound && pulses_bound != 0)
+      $error("bound restart with the estimate inside its range");
     if (acq_restart_pulses == 0) $error("no acq.restart pulse for the foe restart");
     if (left_tracking) $error("the sequencer left tracking for a foe lock loss");
     if (frame_lock_lost_pulses != 0) $error("frame lost its lock with the foe restart");
@@ -527,11 +528,13 @@ module tb_top #(
         first_clean = sb.results[i].tx_index;
     end
     if (first_clean < 0)
-      $error("no superframe after the step in superframe %0d was delivered whole",
-             step_superframe);
+      $error("no superframe after the step in superframe %0d was delivered whole", step_superframe);
     else
-      $display("relock: superframe %0d is the first one delivered whole after the step in %0d",
-               first_clean, step_superframe);
+      $display(
+          "relock: superframe %0d is the first one delivered whole after the step in %0d",
+          first_clean,
+          step_superframe
+      );
     if (sb.results.size() == 0 || sb.results[$].erased >= 2 * PAYLOAD_PER_SF / 50)
       $error("the last superframe scored is not delivered whole");
     if (!dut.status.frame.lock || dut.status.acq.stage != 3'(STAGE_TRACKING))
@@ -706,7 +709,8 @@ module tb_top #(
       while (sb.last_tx < last_event_superframe() + 2 && !adc.exhausted) @(negedge clk);
     end
     mon.mode = READY_ALWAYS;
-    if (test_name == "foe_restart" || test_name == "foe_alias") check_foe_events(test_name == "foe_alias");
+    if (test_name == "foe_restart" || test_name == "foe_alias")
+      check_foe_events(test_name == "foe_alias");
     if (test_name inside {"foe_alias", "lo_step_pos", "lo_step_neg", "tx_step_cd"}) check_relock();
     check_counters();
     sb.finish();
