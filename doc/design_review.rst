@@ -78,8 +78,9 @@ Findings
      - The sequencer keeps its own scan result, cdc uses it unless the scan is
        skipped, and a commit never writes it.
      - ``acq_sequence`` (result driven to cdc), ``csr_regs`` (commit leaves the scan
-       result alone)
-     - unit tests pass, the top-level test is not yet written
+       result alone), ``top_acq_scan_pos``, ``top_acq_scan_neg`` (commit of
+       MON_CTRL after the scan)
+     - unit tests pass, the top-level tests are known, not yet run
    * - A datapath reset while the FEC stalls withdraws o_tvalid, ends the
        superframe without tlast and loses the truncation flag.
      - medium
@@ -155,3 +156,20 @@ Findings
        contract (70 beats at 80 lanes, 75 at 16 lanes).
      - ``egress_stall_limit`` (stall pattern at the limit just after a header)
      - passes, and overflows at one place less
+   * - A dark stretch in tracking leaves frame locked until ``miss_limit`` headers
+       are missed, so at the reset window up to a superframe of noise is delivered
+       without erasure.
+     - high
+     - The sequencer restarts the frame search in the clock after LOS is seen, so
+       the rest of the superframe is erased. The dark symbols that leave frame
+       before LOS is seen (up to two LOS windows) are a known limit.
+     - ``acq_sequence`` (frame restart and lock drop at the LOS edge),
+       ``top_acq_los``
+     - the unit test passes, ``top_acq_los`` is known, not yet run
+   * - A commit that lowers the sequencer watchdog below its running count would
+       read literally as no expiry until the 20-bit count wraps.
+     - low
+     - The watchdog expires when its count is at least the field, and the count
+       saturates.
+     - ``acq_sequence`` (limit lowered in CMA expires in the next clock)
+     - passes

@@ -131,7 +131,11 @@ module pdsp_acq
         restart_event_nxt = 1'b1;
       end
     end else if (i_status.ingress.los) begin
+      // Restart the frame search at once so frame drops lock and erases the rest
+      // of the superframe, rather than delivering noise until headers are missed.
       los_wait_nxt = 1'b1;
+      ctrl_nxt.frame_restart = 1'b1;
+      restart_event_nxt = 1'b1;
       ctrl_nxt.tr_hold = 1'b1;
       ctrl_nxt.eq_freeze = 1'b1;
       ctrl_nxt.eq_dd = 1'b0;
@@ -218,9 +222,14 @@ module pdsp_acq
               end
               SCAN_DONE: begin
                 ctrl_nxt.scan_disp = result_r;
-                if (i_status.cdc.active_disp == result_r && !stage_held) begin
-                  stage_nxt = STAGE_TIMING;
-                  watchdog_nxt = '0;
+                if (i_status.cdc.active_disp == result_r) begin
+                  if (!stage_held) begin
+                    stage_nxt = STAGE_TIMING;
+                    watchdog_nxt = '0;
+                  end
+                end else if (watchdog_expired) begin
+                  watchdog_event_nxt = 1'b1;
+                  scan_nxt = SCAN_IDLE;
                 end
               end
               default: scan_nxt = SCAN_IDLE;
@@ -420,6 +429,14 @@ module pdsp_acq
 
   a_single_restart_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ctrl.tr_restart |=> !o_ctrl.tr_restart);
+
+  a_los_restarts_frame :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_status.ingress.los && !los_wait_r) |=> o_ctrl.frame_restart);
+
+  a_no_watchdog_in_tracking :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      stage_r == STAGE_TRACK |-> !watchdog_expired);
 
   a_dd_only_after_cma :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -46,7 +46,9 @@ Every transition into a stage is registered, so outputs change one clock after
 the status that caused them. Entering CMA pulses ``eq_restart``, entering
 frequency pulses ``foe_restart`` and entering frame pulses ``frame_restart``. Bit
 *i* of the ``hold`` field keeps the sequencer out of stage *i*: the stage before
-it is not left even when its exit condition holds.
+it is not left even when its exit condition holds. Bit 0 has no effect. A hold
+does not stop the watchdog, so a held stage keeps expiring with the action of the
+table below.
 
 CD scan
 ~~~~~~~
@@ -66,12 +68,60 @@ step ends its pass after the first candidate.
 When the scan is skipped, ``use_scan`` is low and cdc uses the programmed
 dispersion. With ``ENABLE_CDC`` at 0 the scan is always skipped.
 
+Scan duration
+~~~~~~~~~~~~~
+
+Each candidate takes the retune time ``T_r`` of pdsp_cdc (a coefficient fill of at
+most ``POINTS/8 + 32`` clocks, then the next block boundary), then ``settle + 1``
+clocks, then one to two metric windows of ``2^W`` valid words with
+``W = max(tr.metric_window, 4)``, and three clocks of sequencing. The passes have
+
+- ``N_c = ⌊(scan_max − scan_min) / coarse_step⌋ + 1`` coarse candidates,
+- at most ``N_f = 2·⌊coarse_step / fine_step⌋ + 1`` fine candidates,
+
+so the scan lasts at most ``(N_c + N_f)·(T_r + settle + 2^(W+1) + 4)`` clocks. At
+the reset values and 1,024 points at 80 lanes this is 62 candidates of about
+8,600 clocks, about 534,000 clocks or 1.4 ms. The watchdog restarts with every
+candidate, so it must exceed ``T_r + settle + 2^(W+1) + 4`` or the scan never
+ends.
+
+Scan accuracy
+~~~~~~~~~~~~~
+
+The clock-tone metric peaks at zero residual dispersion. The tone comes from the
+roll-off band, and its phase turns across that band in proportion to the residual.
+With root-raised-cosine shaping the band is weighted by a half sine, so the metric
+falls to its first nulls at a residual of about ±1.5 / (α·Rs·0.244 ps per ps/nm),
+which is ±2,000 ps/nm at 30.5 GBaud and a roll-off α of 0.1, and its side lobes
+stay below 1% of the peak. We rely on two rules:
+
+- With ``coarse_step`` at most that null distance, the coarse candidate nearest the
+  channel lies within half of it of the peak and keeps at least 30% of the peak
+  metric, so it wins the coarse pass and the fine pass brackets the peak.
+- The fine pass then ends on the candidate with the largest metric. With
+  ``fine_step`` well inside the main lobe and a window long enough that the
+  metric's noise is small against its change over one fine step, the result lies
+  within ±``fine_step`` of the channel dispersion.
+
+A larger coarse step can leave every coarse candidate near a null, and the scan
+can then end on a side lobe or on the noise floor. It is safe only when the channel
+dispersion lies on the coarse grid, ``scan_min`` plus a multiple of
+``coarse_step``. These figures come from the form of the metric and were not
+measured.
+
 Watchdogs and restarts
 ~~~~~~~~~~~~~~~~~~~~~~
 
-One watchdog counts clocks in the current stage and expires when it reaches the
-``watchdog`` field (0 disables it). It restarts at every stage change and every
-expiry, and each expiry pulses ``status.acq.watchdog``.
+One watchdog counts clocks in the current stage and saturates at 2^20 − 1. It
+expires in the first clock in which the count is at least the ``watchdog`` field,
+so a commit that lowers the field below the count expires it in the next clock.
+A field of 0 disables it. The count restarts at every stage change, every expiry
+and every scan candidate, and is held at zero while LOS is asserted. Each expiry
+pulses ``status.acq.watchdog``, which csr counts in CNT_ACQ_WATCHDOG.
+
+The count is held at zero in tracking, so the watchdog never expires there and
+neither ``status.acq.watchdog`` nor CNT_ACQ_WATCHDOG moves. Tracking has no exit
+condition to wait for, and its faults arrive as the events of the table.
 
 .. list-table::
    :header-rows: 1
@@ -80,14 +130,14 @@ expiry, and each expiry pulses ``status.acq.watchdog``.
      - in stage
      - action
    * - watchdog expiry
-     - scan
-     - the scan starts over
+     - scan, waiting for a swap, a metric or cdc to take the result
+     - the scan starts over from ``scan_min``
    * - watchdog expiry
      - timing
      - ``tr_restart``
    * - watchdog expiry
      - CMA
-     - ``eq_restart``, and on the second expiry in a row back to the scan
+     - ``eq_restart``, and on the second counted expiry also back to the scan
    * - watchdog expiry
      - frequency
      - ``foe_restart``
@@ -96,11 +146,14 @@ expiry, and each expiry pulses ``status.acq.watchdog``.
      - back to CMA
    * - watchdog expiry
      - frame
-     - ``frame_restart``, and on the second expiry in a row also ``foe_restart``
+     - ``frame_restart``, and on the second counted expiry also ``foe_restart``
    * - LOS asserted
      - any
-     - timing held, equalizer frozen, DD off, and when LOS clears every unit is
-       restarted and the sequencer starts from the scan
+     - ``frame_restart`` in the next clock, so frame loses lock and erases the rest
+       of the superframe, then timing held, equalizer frozen and DD off
+   * - LOS cleared
+     - any
+     - every unit is restarted and the sequencer starts from the scan
    * - ``eq.diverged``
      - frequency, DD, frame, tracking
      - back to CMA with ``foe_restart`` and ``frame_restart``
@@ -111,7 +164,14 @@ expiry, and each expiry pulses ``status.acq.watchdog``.
      - tracking
      - ``foe_restart`` only, the stage stays
 
-The escalation counts clear on reaching tracking and on LOS. A restart of a stage
-is not a reset: the unit clears its adaptive state while the stream keeps flowing.
-``status.acq.restart`` pulses for every restart that the table marks with a change
-of stage or a unit restart in tracking.
+Each escalation count is 0 or 1. It clears on reaching tracking, on LOS, and when
+it escalates, so the second CMA expiry clears the CMA count as it returns to the
+scan and the second frame expiry clears the frame count as it restarts foe. The
+next expiry then starts a new pair. Leaving a stage in any other way keeps its
+count, so a CMA expiry after a return from DD still escalates when CMA expired
+once before.
+
+A restart of a stage is not a reset: the unit clears its adaptive state while the
+stream keeps flowing. ``status.acq.restart`` pulses in the clock after the
+sequencer acts on LOS asserted, LOS cleared, divergence, frame loss, a foe event
+in tracking or the second CMA expiry.

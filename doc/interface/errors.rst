@@ -14,10 +14,11 @@ where the data is unusable, or is followed by a superframe whose first beat has
      - counter
      - interrupt
    * - loss of signal (ingress power below ``los_on``)
-     - frame loses lock after its missed headers, the rest of the superframe is
-       delivered erased, and the sequencer holds every loop and restarts from the
-       scan when LOS clears
-     - CNT_FRAME_LOSS (once lock is lost)
+     - the sequencer restarts the frame search in the clock after LOS is seen, so
+       frame loses lock and delivers the rest of the superframe erased, then holds
+       every loop and restarts from the scan when LOS clears (symbols that left
+       frame before LOS was seen are delivered as received, see below)
+     - CNT_FRAME_LOSS
      - LOS_ON, then LOS_OFF
    * - equalizer divergence (tap energy or error power over its limit for
        ``div_blocks`` blocks)
@@ -85,3 +86,10 @@ where the data is unusable, or is followed by a superframe whose first beat has
        boundary, and the scan result is never overwritten
      - none
      - none
+
+LOS is judged at the end of each ``2^los_window``-clock window, so a dark stretch
+is seen up to two windows after it starts. The symbols of that time that have
+already left frame, and the beats waiting in the elastic buffer, are delivered
+without erasure. At the reset window of 2^10 clocks that is up to about 2,000
+clocks of noise, less the latency from ingress to the frame output. This is a known
+limit of the design and a smaller ``los_window`` shortens it.

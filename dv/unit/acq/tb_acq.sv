@@ -7,6 +7,7 @@ module tb_acq;
   localparam int WATCHDOG_LIMIT = 4000;
   localparam int MAX_CYCLES = 400000;
   localparam int TRUE_DISP = 13370;
+  localparam int SCAN_DONE_CODE = 5;  // scan state of pdsp_acq holding the result
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -42,6 +43,7 @@ module tb_acq;
   int frame_timer;
   bit block_eq;
   bit block_frame;
+  bit block_swap;
   int restarts_tr, restarts_eq, restarts_foe, restarts_frame;
 
   function automatic logic [31:0] metric_of(input disp_t disp);
@@ -56,7 +58,7 @@ module tb_acq;
     status.tr.metric_valid <= 1'b0;
 
     // cdc: a new dispersion swaps in after 12 clocks
-    if (ctrl.use_scan && ctrl.scan_disp != pending_disp) begin
+    if (ctrl.use_scan && ctrl.scan_disp != pending_disp && !block_swap) begin
       if ($signed(ctrl.scan_disp) < $signed(pending_disp) && swap_timer == 0) metric_shift <= 1;
       pending_disp <= ctrl.scan_disp;
       swap_timer   <= 12;
@@ -136,7 +138,20 @@ module tb_acq;
   int failures = 0;
   bit saw_scan;
 
-  always @(posedge clk) if (acq_status.stage == STAGE_SCAN) saw_scan = 1'b1;
+  int watchdog_pulses;
+  int watchdog_pulses_scan;
+  int watchdog_pulses_track;
+  int restart_pulses;
+
+  always @(posedge clk) begin
+    if (acq_status.stage == STAGE_SCAN) saw_scan = 1'b1;
+    if (rst_n && acq_status.watchdog) begin
+      watchdog_pulses++;
+      if (acq_status.stage == STAGE_SCAN) watchdog_pulses_scan++;
+      if (acq_status.stage == STAGE_TRACK) watchdog_pulses_track++;
+    end
+    if (rst_n && acq_status.restart) restart_pulses++;
+  end
 
   task automatic check(input bit condition, input string what);
     if (!condition) begin
@@ -181,6 +196,7 @@ module tb_acq;
     metric_timer = 0;
     block_eq = 1'b0;
     block_frame = 1'b0;
+    block_swap = 1'b0;
     repeat (4) @(posedge clk);
     rst_n = 1'b1;
   endtask
@@ -222,6 +238,18 @@ module tb_acq;
       check(restarts_foe == foe_before + 1, "foe restarted once on lock loss");
       check(restarts_eq == eq_before && restarts_frame == frame_before, "eq and frame untouched");
       check(acq_status.stage == STAGE_TRACK, "still tracking after foe lock loss");
+    end
+
+    // The watchdog is stopped in tracking, so even a short limit never expires
+    begin
+      int pulses_before;
+      pulses_before = watchdog_pulses;
+      cfg.watchdog  = 20'd50;
+      repeat (1000) @(posedge clk);
+      check(watchdog_pulses == pulses_before && watchdog_pulses_track == 0,
+            "no watchdog pulse in tracking");
+      check(acq_status.stage == STAGE_TRACK, "still tracking with a short watchdog");
+      cfg.watchdog = 20'(WATCHDOG_LIMIT);
     end
 
     // Frame loss restarts only the frame search
@@ -275,16 +303,52 @@ module tb_acq;
       check(acq_status.stage == STAGE_CMA && !saw_scan, "still CMA after the first expiry");
       repeat (WATCHDOG_LIMIT + 10) @(posedge clk);
       check(saw_scan, "back to the scan after the second CMA expiry");
+
+      // the escalation clears the count, so the next expiry restarts CMA only
+      wait_stage(STAGE_CMA, 200000);
+      saw_scan = 1'b0;
+      repeat (WATCHDOG_LIMIT + 10) @(posedge clk);
+      check(acq_status.stage == STAGE_CMA && !saw_scan,
+            "first expiry after the escalation stays in CMA");
+      repeat (WATCHDOG_LIMIT + 10) @(posedge clk);
+      check(saw_scan, "second expiry after the escalation goes back to the scan");
+      block_eq = 1'b0;
+      wait_stage(STAGE_TRACK, 200000);
+    end
+
+    // A limit lowered below the running count expires in the next clock
+    begin
+      int pulses_before, eq_before;
+      cfg.watchdog = '0;
+      block_eq = 1'b1;
+      pulse_diverged();
+      wait_stage(STAGE_CMA, 10);
+      pulses_before = watchdog_pulses;
+      repeat (3000) @(posedge clk);
+      check(watchdog_pulses == pulses_before && acq_status.stage == STAGE_CMA,
+            "no expiry with the watchdog disabled");
+      eq_before = restarts_eq;
+      @(negedge clk) cfg.watchdog = 20'd1000;
+      repeat (3) @(posedge clk);
+      check(watchdog_pulses == pulses_before + 1, "expiry at once after lowering the limit");
+      check(restarts_eq == eq_before + 1 && acq_status.stage == STAGE_CMA,
+            "equalizer restarted, stage kept");
+      cfg.watchdog = 20'(WATCHDOG_LIMIT);
       block_eq = 1'b0;
       wait_stage(STAGE_TRACK, 200000);
     end
 
     // LOS holds everything and restarts from the scan once the signal returns
     begin
-      int tr_before;
+      int tr_before, frame_before, restart_before;
       tr_before = restarts_tr;
+      frame_before = restarts_frame;
+      restart_before = restart_pulses;
       @(negedge clk) status.ingress.los = 1'b1;
       repeat (3) @(posedge clk);
+      check(restarts_frame == frame_before + 1, "frame search restarted when LOS is asserted");
+      check(!status.frame.lock, "frame lock dropped at the LOS edge");
+      check(restart_pulses == restart_before + 1, "restart pulse at the LOS edge");
       check(ctrl.tr_hold && ctrl.eq_freeze && !ctrl.eq_dd, "held during LOS");
       check(!acq_status.tracking, "not tracking during LOS");
       repeat (100) @(posedge clk);
@@ -292,6 +356,23 @@ module tb_acq;
       repeat (3) @(posedge clk);
       check(restarts_tr == tr_before + 1, "timing restarted when LOS clears");
       check(acq_status.stage == STAGE_SCAN || !ENABLE_CDC, "scan after LOS");
+
+      // a result that cdc never takes expires the watchdog and the scan starts over
+      if (ENABLE_CDC) begin
+        int pulses_before, waited;
+        while (int'(dut.scan_r) != SCAN_DONE_CODE) @(posedge clk);
+        block_swap = 1'b1;
+        pulses_before = watchdog_pulses_scan;
+        waited = 0;
+        while (watchdog_pulses_scan == pulses_before && waited < WATCHDOG_LIMIT + 50) begin
+          @(posedge clk);
+          waited++;
+        end
+        check(watchdog_pulses_scan == pulses_before + 1,
+              "watchdog expiry while waiting for the result to be taken");
+        check(acq_status.stage == STAGE_SCAN, "scan restarted, not left");
+        block_swap = 1'b0;
+      end
       wait_stage(STAGE_TRACK, 200000);
     end
 
