@@ -57,6 +57,12 @@ the centroids of the filters feeding output X and output Y in half-symbol units,
 which equals the DGD when the principal states are aligned with the outputs and is
 smaller otherwise. The registers refresh every 4·TAPS clocks.
 
+Frequency offset
+~~~~~~~~~~~~~~~~
+
+The monitor keeps no copy of the frequency offset. Software reads ``foe.freq`` in
+FOE_FREQ, which is present in every build.
+
 Counters
 ~~~~~~~~
 
