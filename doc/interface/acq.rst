@@ -44,7 +44,11 @@ readable in ``status.acq.stage``.
 
 Every transition into a stage is registered, so outputs change one clock after
 the status that caused them. Entering CMA pulses ``eq_restart``, entering
-frequency pulses ``foe_restart`` and entering frame pulses ``frame_restart``. Bit
+frequency pulses ``foe_restart`` and entering frame pulses ``frame_restart``.
+After any restart of the unit that a stage waits on, the stage is left only once
+its exit status has been seen low, because a restarted unit can still show its
+old status for a few clocks. Timing and DD are entered without a restart and can
+be left in the clock after entry. Bit
 *i* of the ``hold`` field keeps the sequencer out of stage *i*: the stage before
 it is not left even when its exit condition holds. Bit 0 has no effect. A hold
 does not stop the watchdog, so a held stage keeps expiring with the action of the
@@ -63,7 +67,8 @@ a tie. A fine pass then covers the winner ±``coarse_step``, clamped to the rang
 by ``fine_step``. Its winner becomes the scan result, readable in
 ``status.acq.scan_result``, and stays on ``scan_disp`` with ``use_scan`` high
 until the next scan. A configuration commit never writes the scan result. A zero
-step ends its pass after the first candidate.
+step ends its pass after the first candidate, and ``scan_min`` must not be above
+``scan_max``.
 
 When the scan is skipped, ``use_scan`` is low and cdc uses the programmed
 dispersion. With ``ENABLE_CDC`` at 0 the scan is always skipped.
