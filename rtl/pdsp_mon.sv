@@ -242,7 +242,7 @@ module pdsp_mon
   end
 
   // TAP MOMENTS
-  // One tap per clock is visited, so the moments refresh every 4 * TAPS + 4 clocks.
+  // One tap per clock is visited, so the moments refresh every 4 * TAPS clocks.
   logic [TAP_INDEX_W-1:0] tap_index_r;
   logic [1:0] tap_filter_r;
   logic [$clog2(TAPS)-1:0] tap_position_r;

@@ -28,7 +28,7 @@ fraction bits:
 A running amplitude A (16 bits, four fraction bits, reset 0) gives the error
 e = I − A. Per symbol the error term is ⌊(e² + Q²) / 256⌋ and the signal term is
 ⌊(I² + Q²) / 256⌋, each kept to 24 bits. After every valid beat the amplitude
-moves by the beat's summed error, A ← A + ⌊Σe / 2^(log2⌈2·LANES⌉ + 4)⌋, clamped to
+moves by the beat's summed error, A ← A + ⌊Σe / 2^(⌈log2(2·LANES)⌉ + 4)⌋, clamped to
 [0, 65,535].
 
 Both terms are summed over the 2·LANES symbols of a beat and accumulated over
@@ -55,7 +55,9 @@ the numerators). sqrt(cd_num / cd_den) is the RMS spread of the taps in half-sym
 units, which grows with residual dispersion. dgd_num / dgd_den is the difference of
 the centroids of the filters feeding output X and output Y in half-symbol units,
 which equals the DGD when the principal states are aligned with the outputs and is
-smaller otherwise. The registers refresh every 4·TAPS clocks.
+smaller otherwise. The registers refresh every 4·TAPS clocks. The taps are read
+while the equalizer runs, so a sweep that spans a tap update mixes old and new
+taps, and software that needs a clean figure averages a few reports.
 
 Frequency offset
 ~~~~~~~~~~~~~~~~
