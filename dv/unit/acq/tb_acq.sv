@@ -240,6 +240,21 @@ module tb_acq;
       check(acq_status.stage == STAGE_TRACK, "still tracking after foe lock loss");
     end
 
+    // A bound restart of foe is handled like a lock loss
+    begin
+      int eq_before, frame_before, foe_before;
+      eq_before = restarts_eq;
+      frame_before = restarts_frame;
+      foe_before = restarts_foe;
+      @(negedge clk) status.foe.bound_restart = 1'b1;
+      @(negedge clk) status.foe.bound_restart = 1'b0;
+      repeat (4) @(posedge clk);
+      check(restarts_foe == foe_before + 1, "foe restarted once on a bound restart");
+      check(restarts_eq == eq_before && restarts_frame == frame_before,
+            "eq and frame untouched by a bound restart");
+      check(acq_status.stage == STAGE_TRACK, "still tracking after a bound restart");
+    end
+
     // The watchdog is stopped in tracking, so even a short limit never expires
     begin
       int pulses_before;
