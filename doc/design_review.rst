@@ -78,8 +78,9 @@ Findings
      - The sequencer keeps its own scan result, cdc uses it unless the scan is
        skipped, and a commit never writes it.
      - ``acq_sequence`` (result driven to cdc), ``csr_regs`` (commit leaves the scan
-       result alone)
-     - unit tests pass, the top-level test is not yet written
+       result alone), ``top_acq_scan_pos``, ``top_acq_scan_neg`` (commit of
+       MON_CTRL after the scan)
+     - unit tests pass, the top-level tests are known, not yet run
    * - A datapath reset while the FEC stalls withdraws o_tvalid, ends the
        superframe without tlast and loses the truncation flag.
      - medium
@@ -181,8 +182,27 @@ Findings
        quadrant slips it causes reach payload before any pilot has confirmed the
        new rotation.
      - high
-     - foe flags every beat from a restart until its estimate is valid again, and
-       frame erases from the first flagged beat to the first header received wholly
-       after the last one.
-     - ``frame_patterns`` (a flagged restart with slips at reliable jumps)
-     - ``frame_patterns`` passes
+     - frame erases from the first flagged beat to the first header received wholly
+       after the last one. foe flags a beat whose mean difference shows a step or
+       whose estimate sits at the bound, but not yet every beat after a restart by
+       the sequencer or after a loss of lock, so that part is still open.
+     - ``frame_patterns`` (a flagged restart with slips at reliable jumps),
+       ``top_foe_restart``
+     - ``frame_patterns`` passes, ``top_foe_restart`` is known
+   * - A dark stretch in tracking leaves frame locked until ``miss_limit`` headers
+       are missed, so at the reset window up to a superframe of noise is delivered
+       without erasure.
+     - high
+     - The sequencer restarts the frame search in the clock after LOS is seen, so
+       the rest of the superframe is erased. The dark symbols that leave frame
+       before LOS is seen (up to two LOS windows) are a known limit.
+     - ``acq_sequence`` (frame restart and lock drop at the LOS edge),
+       ``top_acq_los``
+     - the unit test passes, ``top_acq_los`` is known, not yet run
+   * - A commit that lowers the sequencer watchdog below its running count would
+       read literally as no expiry until the 20-bit count wraps.
+     - low
+     - The watchdog expires when its count is at least the field, and the count
+       saturates.
+     - ``acq_sequence`` (limit lowered in CMA expires in the next clock)
+     - passes
