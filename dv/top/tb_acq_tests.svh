@@ -186,9 +186,8 @@
         apb.write("PDSP_ACQ_CTRL", 32'h0);
         apb.write("PDSP_CDC", 32'h0);
         apb.write("PDSP_ACQ_SCAN_STEP", 32'(ACQ_COARSE_STEP) | (32'(ACQ_FINE_STEP) << 16));
-        value = apb.addr("PDSP_TR_LOOP_RESET") & ~apb.addr("PDSP_TR_LOOP_KP_SHIFT_MASK") &
-            ~apb.addr("PDSP_TR_LOOP_METRIC_WINDOW_MASK");
-        value |= 32'(12) << apb.addr("PDSP_TR_LOOP_KP_SHIFT_SHIFT");
+        apb.read("PDSP_TR_LOOP", value);
+        value &= ~apb.addr("PDSP_TR_LOOP_METRIC_WINDOW_MASK");
         value |= 32'(ACQ_METRIC_WINDOW) << apb.addr("PDSP_TR_LOOP_METRIC_WINDOW_SHIFT");
         apb.write("PDSP_TR_LOOP", value);
       end
