@@ -539,10 +539,29 @@ count, each in a Verilator build of its own, so they run in ``make regress`` onl
 in the table below, with the commit it ran on. A commit with a trailing + ran with
 changes that were not committed.
 
-Tests with the same file list, top and parameters share one Verilator build, and a
-test starts as soon as its build is done, the longest first. Each test leaves
-``run.log``, ``result`` and ``time`` (wall, user and system seconds) in
-``build/tests/<name>``.
+Tests with the same file list, top and parameters share one Verilator build. The
+runner keeps ``JOBS`` builds and runs going. A free slot takes the first test in the
+order whose build is done and starts the next build only when no test is ready, so
+the tests of a build start as soon as it is done. The order is longest first, by the
+time of the last run, otherwise top-level tests ahead of unit tests and wide builds
+ahead of narrow ones. Each test leaves ``run.log``, ``result`` and ``time`` (wall,
+user and system seconds) in ``build/tests/<name>``, and each build its
+``build.log`` and ``time`` in ``build/tests/build_<key>``.
+
+Nearly all of the test time goes into compiling the Verilator models. A 16-lane
+top-level test simulates for 15 to 20 CPU seconds and its channel generator takes
+about 10, while its model takes about ten CPU minutes to compile, and most unit
+tests simulate for seconds. The builds are set up for that:
+
+- The generated model is compiled at ``-O1`` (``OPT_FAST``) in place of Verilator's
+  ``-Os``. ``-O0`` compiles faster still but simulates several times slower.
+- Every generated file is compiled on its own (``--output-groups 0``), with
+  ``TOP_BUILD_THREADS`` jobs (4) for the top-level testbench and ``BUILD_THREADS``
+  (2) for a unit, so one large file no longer sets the wall time of a build.
+- Where ccache is installed (``.ci/run`` installs it), every object is kept in
+  ``$TMPDIR/pdsp-ccache`` unless ``CCACHE_DIR`` names another folder. The runtime
+  library is then compiled once per machine, an unchanged testbench is not compiled
+  again, and a mutant recompiles only the files that hold its changed module.
 
 .. results table begin
 

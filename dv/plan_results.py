@@ -1,4 +1,5 @@
 #!/usr/bin/env python3
+import argparse
 import pathlib
 import re
 import subprocess
@@ -29,7 +30,12 @@ def outcome(text):
 
 
 def main():
-    results, plan = pathlib.Path(sys.argv[1]), pathlib.Path(sys.argv[2])
+    parser = argparse.ArgumentParser()
+    parser.add_argument("results", type=pathlib.Path)
+    parser.add_argument("plan", type=pathlib.Path)
+    parser.add_argument("--commit", help="commit the results ran on, HEAD of this tree by default")
+    args = parser.parse_args()
+    results, plan = args.results, args.plan
     names = [line.split()[0] for line in (ROOT / "dv" / "tests.list").read_text().splitlines()
              if line.strip() and not line.startswith("#")]
     text = plan.read_text()
@@ -41,7 +47,7 @@ def main():
         match = re.match(r"^(\w+)\s{2,}(.+?)\s{2,}(\w+\+?)\s*$", line)
         if match and match.group(1) in names:
             rows[match.group(1)] = (match.group(2), match.group(3))
-    here = commit()
+    here = args.commit or commit()
     selected = results / "selected"
     ran = [line.split()[0] for line in selected.read_text().splitlines()] if selected.exists() else []
     for name in filter(lambda n: n in names, ran):

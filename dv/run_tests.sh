@@ -5,23 +5,31 @@ list=${TEST_LIST:-$root/dv/tests.list}
 out=${BUILD:-$root/build}/tests
 export root out
 
-# Builds and runs are scheduled by make, and the build's own make must not take part in
-# that job server, or it waits for a slot that the scheduled builds hold.
+# The build's own make must not take part in the job server of a make that called this
+# script, or it waits for a slot that the caller holds.
 unset MAKEFLAGS MFLAGS MAKELEVEL
 
 # BUILDS
-# The build's own make runs BUILD_THREADS compiler jobs. KEEP_BUILDS reuses a finished
+# The build's own make runs BUILD_THREADS compiler jobs, TOP_BUILD_THREADS for the
+# top-level testbench. The model is compiled one generated file at a time, at OPT_FAST
+# (-O1), because these tests spend far longer in the compiler than in simulation.
+# Where ccache is installed it keeps every object, so a rebuild with one changed module,
+# such as a mutant, compiles only the files that changed. KEEP_BUILDS reuses a finished
 # build, which is safe only while the sources stay as they were.
+export CCACHE_DIR=${CCACHE_DIR:-${TMPDIR:-/tmp}/pdsp-ccache}
 build_one() {
   local key=$1 filelist=$2 top=$3
   shift 3
-  local dir=$out/build_$key
+  local dir=$out/build_$key threads=${BUILD_THREADS:-2} make_args=(-MAKEFLAGS "OPT_FAST=${OPT_FAST:--O1}")
+  case $filelist in dv/top/*) threads=${TOP_BUILD_THREADS:-4} ;; esac
+  command -v ccache >/dev/null && make_args+=(-MAKEFLAGS OBJCACHE=ccache)
   if [ -n "${KEEP_BUILDS:-}" ] && [ -f "$dir/ok" ]; then return; fi
   rm -rf "$dir"
   mkdir -p "$dir"
-  { time (cd "$root" && verilator --binary --timing --assert -j "${BUILD_THREADS:-2}" -O2 -Wno-fatal \
-    -Wno-lint -Wno-style --x-assign unique --x-initial unique -f "$filelist" --top-module "$top" \
-    "$@" --Mdir "$dir/obj" -o sim >"$dir/build.log" 2>&1); } 2>"$dir/time" && touch "$dir/ok"
+  { time (cd "$root" && verilator --binary --timing --assert -j "$threads" --output-groups 0 \
+    "${make_args[@]}" -O2 -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique \
+    -f "$filelist" --top-module "$top" "$@" --Mdir "$dir/obj" -o sim >"$dir/build.log" 2>&1); } \
+    2>"$dir/time" && touch "$dir/ok"
 }
 
 # RUNS
@@ -53,18 +61,6 @@ run_one() {
 
 # Wall, user and system seconds of each build and run go to its time file.
 TIMEFORMAT='%0R %0U %0S'
-case ${1:-} in
-  build)
-    shift
-    build_one "$@"
-    exit 0
-    ;;
-  run)
-    shift
-    run_one "$@"
-    exit 0
-    ;;
-esac
 
 filter=${TESTS:-}
 mark=${MARK:-}
@@ -109,22 +105,44 @@ while read -r name filelist top marks rest; do
   echo "$weight $name $key $known $filelist $top ${build[*]} | ${plusargs[*]}"
 done <"$out/selected" | sort -k1,1nr >"$out/order"
 
-declare -A built
-{
-  echo ".PHONY: all"
-  echo "all:$(awk '{printf " test-%s", $2}' "$out/order")"
-  while read -r weight name key known filelist top rest; do
-    if [ -z "${built[$key]:-}" ]; then
-      built[$key]=1
-      printf '.PHONY: build-%s\nbuild-%s:\n\t@bash %s build %s %s %s %s\n' "$key" "$key" \
-        "$root/dv/run_tests.sh" "$key" "$filelist" "$top" "${rest%%|*}"
-    fi
-    printf '.PHONY: test-%s\ntest-%s: build-%s\n\t@bash %s run %s %s %s %s\n' "$name" "$name" "$key" \
-      "$root/dv/run_tests.sh" "$name" "$key" "$known" "${rest#*|}"
-  done <"$out/order"
-} >"$out/tests.mk"
+# Each free job slot takes the first test in the order whose build is done, and the next
+# build only when no test is ready. make -j is not used for this, because it starts every
+# build before it returns to the tests of the first one.
+tests=()
+builds=()
+declare -A build_args=() state=() job=()
+while read -r weight name key known filelist top rest; do
+  tests+=("$name $key $known ${rest#*|}")
+  if [ -z "${build_args[$key]:-}" ]; then
+    build_args[$key]="$filelist $top ${rest%%|*}"
+    builds+=("$key")
+  fi
+done <"$out/order"
 
-make --no-print-directory -s -k -j "${JOBS:-4}" -f "$out/tests.mk" all
+while [ ${#tests[@]} -gt 0 ] || [ ${#job[@]} -gt 0 ]; do
+  while [ ${#job[@]} -lt "${JOBS:-4}" ]; do
+    ready=
+    for i in "${!tests[@]}"; do
+      read -r name key known plusargs <<<"${tests[$i]}"
+      [ "${state[$key]:-}" = done ] || continue
+      run_one "$name" "$key" "$known" $plusargs &
+      job[$!]=run
+      unset "tests[$i]"
+      ready=1
+      break
+    done
+    [ -n "$ready" ] && continue
+    [ ${#builds[@]} -gt 0 ] || break
+    key=${builds[0]}
+    builds=("${builds[@]:1}")
+    build_one "$key" ${build_args[$key]} &
+    job[$!]=$key
+  done
+  [ ${#job[@]} -gt 0 ] || break
+  wait -n -p finished
+  [ "${job[$finished]}" = run ] || state[${job[$finished]}]=done
+  unset "job[$finished]"
+done
 
 # SUMMARY
 pass=0
