@@ -27,6 +27,10 @@ first kill. When the designers have moved a line, the row is applied to the
 nearest line that still holds its old text. A row whose old text is found nowhere
 in its file fails as "line gone", which is not a kill.
 
+Where ccache is installed, a row's build takes the objects of the unchanged
+testbench that `make test` compiled before it, so only the generated files that hold
+the changed module are compiled again.
+
 | id | outcome as last run | note |
 | --- | --- | --- |
 | 1 | removed | its line changed when the scan condition was rewritten, no replacement drawn yet |
