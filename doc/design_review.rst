@@ -126,6 +126,27 @@ Findings
        the bound, and frame erases from that beat until a header correlates.
      - ``carrier_step`` (flag), ``frame_events`` (alias case)
      - pass
+   * - foe restarts under traffic (bound restart, or acq after a loss of frequency
+       lock). The estimate runs at zero for two blocks and then converges, the
+       unwrap bias is wrong meanwhile, and slips made in that time can leave between
+       pilots that happen to agree.
+     - high
+     - foe flags every beat from a restart until its first update at the normal
+       gain inside the bound, and frame erases from the first flagged beat until a
+       pilot confirms the rotation.
+     - ``carrier_restart_flag`` (restarts, a noise burst that loses lock and a step
+       to the bound, every unflagged beat within the fast threshold of the true
+       offset, lock_lost pulses against the reference)
+     - not yet run
+   * - A ±300 MHz laser step leaves an innovation of 10 angle steps, far below a fast
+       threshold counted in whole angle steps (64 at reset, 1.9 GHz), so the
+       estimate takes about a superframe to follow at the normal gain while the
+       window loses coherent gain.
+     - medium
+     - fast_thresh counts in 1/16 of an angle step, so the reset value of 64 is
+       119 MHz and such a step is followed at the fast gain.
+     - ``carrier_fast``, ``top_freq_step``
+     - ``top_freq_step`` not yet rerun
    * - A local-oscillator step at full dispersion shifts the compensated signal by
        about 1.5 symbols, decisions fail, and pilots match by chance.
      - high

@@ -72,6 +72,7 @@ module pdsp_foe
   logic signed [EST_W-1:0] cand_est_r;
   logic [7:0] cand_bound_r;
   logic cand_restart_r;
+  logic cand_settled_r;
   logic cand_valid_r;
   logic fifo_push_to_empty;
 
@@ -92,34 +93,16 @@ module pdsp_foe
   assign est_applied = bound_restart ? '0 : (commit ? cand_est_r : est_r);
   assign freq_in = freq_t'(est_applied >>> EST_FRAC_W);
 
+  // RESTART FLAG
+  // The beat of an i_restart clock still carries the old estimate, so it stays unflagged.
+  logic settling_r;
+  logic settling_beat;
+
+  assign settling_beat = bound_restart || settling_r && !(commit && cand_settled_r);
+
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      aposteriori_r <= i_cfg.aposteriori;
-      beat_index_r <= '0;
-      block_index_r <= '0;
-      est_r <= '0;
-      bound_count_r <= '0;
-    end else if (i_restart) begin
-      aposteriori_r <= i_cfg.aposteriori;
-      beat_index_r <= '0;
-      block_index_r <= '0;
-      est_r <= '0;
-      bound_count_r <= '0;
-    end else if (bound_restart) begin
-      aposteriori_r <= i_cfg.aposteriori;
-      beat_index_r <= 4'd1;
-      block_index_r <= '0;
-      est_r <= '0;
-      bound_count_r <= '0;
-    end else if (i_valid) begin
-      beat_index_r <= beat_index_r + 1'b1;
-      if (beat_index_r == 4'(BEATS_PER_BLOCK - 1) && block_index_r != 3'd7)
-        block_index_r <= block_index_r + 1'b1;
-      if (commit) begin
-        est_r <= cand_est_r;
-        bound_count_r <= cand_bound_r;
-      end
-    end
+    if (!i_rst_n) settling_r <= 1'b1;
+    else settling_r <= i_restart || settling_beat;
   end
 
   // CORDIC BANK
@@ -152,6 +135,7 @@ module pdsp_foe
   logic  [PIPE-1:0] last_pipe;
   tag_t  [PIPE-1:0] tag_pipe;
   freq_t [PIPE-1:0] freq_pipe;
+  logic  [PIPE-1:0] settling_pipe;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -163,9 +147,10 @@ module pdsp_foe
       if (any_restart) counted_pipe[PIPE-1:1] <= '0;
     end
     first_pipe <= {first_pipe[PIPE-2:0], bound_restart || beat_index_r == 0};
-    last_pipe  <= {last_pipe[PIPE-2:0], !bound_restart && beat_index_r == 4'(BEATS_PER_BLOCK - 1)};
-    tag_pipe   <= {tag_pipe[PIPE-2:0], i_tag};
-    freq_pipe  <= {freq_pipe[PIPE-2:0], freq_in};
+    last_pipe <= {last_pipe[PIPE-2:0], !bound_restart && beat_index_r == 4'(BEATS_PER_BLOCK - 1)};
+    tag_pipe <= {tag_pipe[PIPE-2:0], i_tag};
+    freq_pipe <= {freq_pipe[PIPE-2:0], freq_in};
+    settling_pipe <= {settling_pipe[PIPE-2:0], settling_beat};
   end
 
   // COARSE DIFFERENCES FOR THE STEP FLAG
@@ -227,7 +212,7 @@ module pdsp_foe
   assign step_limit = ($bits(step_limit))'(i_cfg.step_thresh) * ($bits(step_limit))'(SYMBOLS);
   assign at_bound = freq_pipe[PIPE-1] == freq_t'(FREQ_LIMIT)
       || freq_pipe[PIPE-1] == -freq_t'(FREQ_LIMIT);
-  assign step = (32'(coarse_magnitude) > 32'(step_limit)) || at_bound;
+  assign step = (32'(coarse_magnitude) > 32'(step_limit)) || at_bound || settling_pipe[PIPE-1];
 
   // OUTPUT STAGE
   always_ff @(posedge i_clk) begin
@@ -505,10 +490,12 @@ module pdsp_foe
     logic signed [EST_W-1:0] magnitude;
     logic signed [EST_W-1:0] next;
     logic [3:0] shift;
+    logic fast;
     logic bound;
     innovation = fifo_r[fifo_rd_r] - est_r;
     magnitude = innovation[EST_W-1] ? -innovation : innovation;
-    shift = magnitude > (EST_W'(i_cfg.fast_thresh) <<< 14) ? i_cfg.m_fast : i_cfg.m;
+    fast = magnitude > (EST_W'(i_cfg.fast_thresh) <<< 10);
+    shift = fast ? i_cfg.m_fast : i_cfg.m;
     next = est_r + (innovation >>> shift);
     if (next > EST_LIMIT) next = EST_LIMIT;
     if (next < -EST_LIMIT) next = -EST_LIMIT;
@@ -516,6 +503,7 @@ module pdsp_foe
     cand_est_r <= next;
     cand_bound_r <= bound ? (bound_count_r == 8'hFF ? bound_count_r : bound_count_r + 1'b1) : '0;
     cand_restart_r <= bound && i_cfg.bound_updates != 0 && bound_count_r + 9'd1 >= 9'(i_cfg.bound_updates);
+    cand_settled_r <= !fast && !bound;
     if (!i_rst_n) cand_valid_r <= 1'b0;
     else cand_valid_r <= fifo_count_r != 0 && !commit && !any_restart && !fifo_push_to_empty;
   end

@@ -6,7 +6,8 @@ equalized symbol into a 10-bit angle ψ and a magnitude, passes both downstream 
 beat, and runs the recursive angle-difference estimator of the reference paper
 ("Frequency and Phase Estimation for Coherent QPSK Transmission With Unlocked DFB
 Lasers", Section II) over both polarizations. Each beat leaves with the estimate ω̂T
-that pdsp_cpe and pdsp_unwrap apply to it, and with a step flag for pdsp_frame.
+that pdsp_cpe and pdsp_unwrap apply to it, and with a step flag that tells pdsp_frame
+to erase until a pilot confirms the rotation.
 
 Ports
 ~~~~~
@@ -55,7 +56,7 @@ The configuration fields are used as follows. Angles are in units of 2π/1024.
    * - m_fast
      - loop gain 2^−m_fast while the innovation is above fast_thresh
    * - fast_thresh
-     - innovation threshold of the fast mode
+     - innovation threshold of the fast mode, in units of 2π/16384
    * - bound_updates
      - consecutive updates at the bound before a restart, 0 disables the restart
    * - lock_on, lock_off
@@ -140,8 +141,9 @@ beat of block j+2 in a-priori mode and of block j+4 in a-posteriori mode, so blo
 and 1 (0 to 3) after a restart run at est = 0. At that beat:
 
 * D = M_j − est.
-* The fast mode applies when \|D\| > fast_thresh·2^14, and then the shift is m_fast,
-  otherwise m.
+* The fast mode applies when \|D\| > fast_thresh·2^10, and then the shift is m_fast,
+  otherwise m. fast_thresh is therefore in units of 2π/16384 per symbol, so the reset
+  value of 64 is 1/256 turn per symbol (119 MHz at 30.5 GBaud).
 * est' = est + (D >>> shift), saturated to ±8191·256 (FREQ_LIMIT·256).
 * The update is at the bound when \|est'\| = 8191·256. A counter of consecutive updates
   at the bound is cleared by any other update. When it reaches bound_updates (nonzero),
@@ -153,15 +155,33 @@ is read one clock before that beat.
 Step flag
 ~~~~~~~~~
 
-o_side.step is raised on a beat when the beat's own mean difference exceeds
-step_thresh in magnitude or when its freq is ±FREQ_LIMIT. To keep the flag on its own
-beat within the 6-clock latency, the difference is taken from the coarse angle after
-six CORDIC iterations, ψ8 = z6 >> 6 (256 steps per turn, truncated):
+o_side.step is raised on a beat when any of the following holds:
+
+* the beat's own mean difference exceeds step_thresh in magnitude,
+* its freq is ±FREQ_LIMIT,
+* the estimate is settling, as defined below.
+
+To keep the flag on its own beat within the 6-clock latency, the difference is taken
+from the coarse angle after six CORDIC iterations, ψ8 = z6 >> 6 (256 steps per turn,
+truncated):
 
   δ8(k) = ((ψ8(k) − ψ8(k−1) − w8 + 32) mod 64) − 32,  w8 = (w + 128) >>> 8
 
-with the same predecessor rule as δ. The flag is raised when
+with the same predecessor rule as δ. The mean-difference condition holds when
 4·\|Σ δ8\| > step_thresh·2·LANES, the sum running over both polarizations of the beat.
+
+The estimate is settling from reset and from every restart until the first update
+that is taken at gain 2^−m with est' inside the bound, that is with
+\|D\| ≤ fast_thresh·2^10 and \|est'\| < 8191·256. The beat at which that update takes
+effect is the first one not flagged for settling. A bound restart makes the estimate
+settling from its own beat on. The beat accepted in the clock of i_restart still
+carries the old estimate and is not flagged for settling, and every beat accepted
+after that clock is.
+
+pdsp_frame erases from the first flagged beat until a pilot confirms the rotation, so
+no symbol decided with an estimate that is restarting leaves unerased. At the top
+level a loss of frequency lock by the detector makes pdsp_acq restart foe, which
+raises the flag through i_restart.
 
 Lock detector
 ~~~~~~~~~~~~~
@@ -181,7 +201,8 @@ Restarts and reset
 ~~~~~~~~~~~~~~~~~~
 
 A restart sets est to zero, clears the bound counter, drops every measurement not yet
-applied, discards blocks in progress and clears the lock. It also latches
+applied, discards blocks in progress, clears the lock and makes the estimate settling
+(see the step flag). It also latches
 cfg.aposteriori, which is read only at reset and at restarts. There are two kinds:
 
 * i_restart in clock t. Beats accepted in clock t or earlier belong to no block, and
@@ -199,7 +220,8 @@ beat of the block that applies it, and an assertion checks this. At the top leve
 feedback returns 18 clocks after the beat LA beats later has entered foe (LA as defined
 for pdsp_cpe), which leaves at least one clock to spare for every lane count.
 
-i_rst_n clears everything above and the predecessors, and o_valid is low during reset.
+i_rst_n clears everything above and the predecessors, and leaves the estimate settling.
+o_valid is low during reset.
 
 Status
 ~~~~~~

@@ -110,6 +110,7 @@ package carrier_model_pkg;
     longint est;
     int beat_index, block_index, bound_count, epoch;
     bit lock, mode;
+    bit settling;
     longint fifo[$];
     int psi_prev[2], coarse_prev[2];
     bit has_prev;
@@ -150,6 +151,7 @@ package carrier_model_pkg;
       bound_count = 0;
       lock = 0;
       mode = foe_cfg.aposteriori;
+      settling = 1;
       fifo.delete();
       psi_prev = '{0, 0};
       coarse_prev = '{0, 0};
@@ -185,6 +187,7 @@ package carrier_model_pkg;
       bound_count = 0;
       lock = 0;
       mode = foe_cfg.aposteriori;
+      settling = 1;
       fifo.delete();
       fb_index = 0;
       epoch++;
@@ -200,12 +203,13 @@ package carrier_model_pkg;
       if (beat_index == 0 && block_index >= commit_blocks) begin
         longint innovation, magnitude, next, limit;
         int shift;
-        bit bound, restart_now;
+        bit fast, bound, restart_now;
         limit = longint'(FREQ_LIMIT) * 256;
         innovation = fifo[0] - est;
         void'(fifo.pop_front());
         magnitude = innovation < 0 ? -innovation : innovation;
-        shift = magnitude > (longint'(foe_cfg.fast_thresh) << 14) ? foe_cfg.m_fast : foe_cfg.m;
+        fast = magnitude > (longint'(foe_cfg.fast_thresh) << 10);
+        shift = fast ? foe_cfg.m_fast : foe_cfg.m;
         next = est + (innovation >>> shift);
         if (next > limit) next = limit;
         if (next < -limit) next = -limit;
@@ -218,6 +222,7 @@ package carrier_model_pkg;
         end else begin
           est = next;
           bound_count = bound ? (bound_count == 255 ? 255 : bound_count + 1) : 0;
+          if (!fast && !bound) settling = 0;
         end
       end
       freq = int'(est >>> 8);
@@ -261,7 +266,7 @@ package carrier_model_pkg;
       end
       has_prev = 1;
       b.step = 4 * (coarse_sum < 0 ? -coarse_sum : coarse_sum) > foe_cfg.step_thresh * 2 * lanes
-          || freq == FREQ_LIMIT || freq == -FREQ_LIMIT;
+          || freq == FREQ_LIMIT || freq == -FREQ_LIMIT || settling;
 
       if (beat_index == 0) begin
         block_sum  = 0;

@@ -105,10 +105,16 @@ module tb_carrier;
   real freq_b;  // IF after the step
   int step_beat;
   real noise;  // standard deviation per component
+  real linewidth;  // laser linewidth times the symbol period
+  int dump;  // file of stimulus and decisions, 0 when not written
   real amplitude;
   int bubble_percent;
   int resets;
+  int reset_clocks;  // 0 for a random length of one to three clocks
   int restarts;
+  int burst_start;  // noise burst, beats
+  int burst_end;
+  real burst_noise;
   int settle_beats;
   int flag_settle;  // beats before the step flag is watched
   int expected_rotation;  // -1 when any constant rotation is allowed
@@ -134,6 +140,12 @@ module tb_carrier;
   int step_flag_beat;
   int max_freq;
   int bound_pulses;
+  int lock_lost_pulses;
+  int restart_beats[$];
+  int restart_flagged;  // restarts followed by a flagged beat
+  int restart_cleared;  // restarts after which the flag fell again
+  bit restart_clear[8];
+  int unflagged_off;  // unflagged beats with an estimate off by more than the fast threshold
   int checked_foe, checked_cpe, checked_unwrap, checked_fb;
 
   function automatic void fail(input string message);
@@ -175,19 +187,23 @@ module tb_carrier;
     for (int l = 0; l < LANES; l++) begin
       f = beat_number >= step_beat ? freq_b : freq_a;
       carrier = carrier + TWO_PI * f;
+      if (linewidth > 0.0) carrier = carrier + $sqrt(TWO_PI * linewidth) * gauss();
       if (carrier > 3.14159265358979) carrier -= TWO_PI;
       if (carrier < -3.14159265358979) carrier += TWO_PI;
       for (int p = 0; p < 2; p++) begin
         int b0, b1;
-        real i_val, q_val, angle;
+        real i_val, q_val, angle, sigma;
         b0 = $urandom % 2;
         b1 = $urandom % 2;
         quads[p][l] = 2'(quadrant_of(b1, b0));
         i_val = amplitude * (1 - 2 * b0);
         q_val = amplitude * (1 - 2 * b1);
         angle = carrier + phase0;
-        re[p][l] = clip(i_val * $cos(angle) - q_val * $sin(angle) + noise * gauss());
-        im[p][l] = clip(i_val * $sin(angle) + q_val * $cos(angle) + noise * gauss());
+        sigma = beat_number >= burst_start && beat_number < burst_end ? burst_noise : noise;
+        re[p][l] = clip(i_val * $cos(angle) - q_val * $sin(angle) + sigma * gauss());
+        im[p][l] = clip(i_val * $sin(angle) + q_val * $cos(angle) + sigma * gauss());
+        if (dump != 0) $fdisplay(dump, "i %0d %0d %0d %0d %0d %0d", beat_number, p, l, quads[p][l],
+                                 re[p][l], im[p][l]);
       end
     end
   endtask
@@ -337,6 +353,8 @@ module tb_carrier;
             if ((s.llr0 > 0 && s.dec[0]) || (s.llr0 < 0 && !s.dec[0])
                 || (s.llr1 > 0 && s.dec[1]) || (s.llr1 < 0 && !s.dec[1]))
               sign_errors++;
+            if (dump != 0)
+              $fdisplay(dump, "o %0d %0d %0d %0d", index, p, l, quadrant_of(s.dec[1], s.dec[0]));
             if (index >= settle_beats) begin
               decided = quadrant_of(s.dec[1], s.dec[0]);
               offset  = (decided - quads[p][l] + 4) % 4;
@@ -352,12 +370,34 @@ module tb_carrier;
     end
 
     if (foe_status.bound_restart) bound_pulses++;
+    if (foe_status.lock_lost) lock_lost_pulses++;
   endfunction
 
   // STEP FLAG WATCH
-  function automatic void watch_step(input int index, input bit flag);
+  function automatic void watch_step(input int index, input bit flag, input int freq);
     if (step_beat > 0 && index < step_beat && index >= flag_settle && flag) step_flags_before++;
     if (step_beat > 0 && index >= step_beat && step_flag_beat < 0 && flag) step_flag_beat = index;
+
+    // Restart rule, checked against the true offset. An unflagged beat must carry an
+    // estimate within the fast threshold of the offset, except between the step and the
+    // bound restart it causes, where the step detector and the bound flag take over.
+    if (scenario == "restart_flag") begin
+      int target, error_units;
+      target = $rtoi((index >= step_beat ? freq_b : freq_a) * 65536.0);
+      error_units = freq - target;
+      if (error_units < 0) error_units = -error_units;
+      if (!flag && error_units > 4 * int'(foe_cfg.fast_thresh) + 512
+          && !(index >= step_beat && bound_pulses == 0))
+        unflagged_off++;
+      foreach (restart_beats[k]) begin
+        if (index == restart_beats[k] && flag) restart_flagged++;
+        if (index > restart_beats[k] && (k + 1 == restart_beats.size()
+            || index < restart_beats[k+1]) && !flag && !restart_clear[k]) begin
+          restart_clear[k] = 1'b1;
+          restart_cleared++;
+        end
+      end
+    end
   endfunction
 
   int foe_beat_number[$];
@@ -373,35 +413,42 @@ module tb_carrier;
   always @(posedge clk) begin
     if (rst_n) begin
       check_outputs();
-      if (foe_valid) watch_step(foe_beat_number.pop_front(), foe_side.step);
+      if (foe_valid) watch_step(foe_beat_number.pop_front(), foe_side.step, int'(foe_side.freq));
     end
     cycle++;
   end
 
   // MAIN
   function automatic void configure(input string name, input real value);
+    int shift;
     phase0 = 0.0;
     freq_a = 0.0;
     freq_b = 0.0;
     step_beat = 0;
     noise = 0.0;
+    linewidth = 0.0;
     amplitude = 700.0;
     bubble_percent = 12;
     resets = 0;
+    reset_clocks = 0;
     restarts = 0;
+    burst_start = 0;
+    burst_end = 0;
+    burst_noise = 0.0;
     settle_beats = 64;
     flag_settle = 0;
     expected_rotation = 0;
     foe_cfg = '0;
     foe_cfg.m = 4'd3;
     foe_cfg.m_fast = 4'd1;
-    foe_cfg.fast_thresh = 10'd40;
+    foe_cfg.fast_thresh = 10'd640;
     foe_cfg.bound_updates = 8'd6;
     foe_cfg.lock_on = 10'd20;
     foe_cfg.lock_off = 10'd40;
     foe_cfg.step_thresh = 10'd24;
     unwrap_cfg.snr_shift = 4'd2;
     unwrap_cfg.llr_target = 8'd32;
+    if ($value$plusargs("snr_shift=%d", shift)) unwrap_cfg.snr_shift = 4'(shift);
     case (name)
       "phase": phase0 = value * TWO_PI / 360.0;
       "phase_any": begin
@@ -429,7 +476,7 @@ module tb_carrier;
         freq_b = 0.08;
         foe_cfg.m = 4'd8;
         foe_cfg.m_fast = 4'd1;
-        foe_cfg.fast_thresh = 10'd8;
+        foe_cfg.fast_thresh = 10'd128;
         noise = 40.0;
         settle_beats = 1000000;
         expected_rotation = -1;
@@ -452,6 +499,38 @@ module tb_carrier;
         settle_beats = 1000000;
         expected_rotation = -1;
       end
+      "restart_flag": begin
+        freq_a = 0.05;
+        freq_b = -0.1;
+        step_beat = 2400;
+        noise = 40.0;
+        restarts = 3;
+        burst_start = 1700;
+        burst_end = 1760;
+        burst_noise = 260.0;
+        settle_beats = 1000000;
+        expected_rotation = -1;
+      end
+      "aposteriori_reset_short": begin
+        freq_a = 0.06;
+        freq_b = 0.06;
+        foe_cfg.aposteriori = 1'b1;
+        noise = 40.0;
+        resets = 1;
+        reset_clocks = 1;
+        settle_beats = 1000000;
+        expected_rotation = -1;
+      end
+      "slips": begin
+        // value is the SNR in dB, with the laser linewidth at 1e-3 of the symbol rate
+        freq_a = 0.02;
+        freq_b = 0.02;
+        linewidth = 1.0e-3;
+        noise = amplitude / $pow(10.0, value / 20.0);
+        bubble_percent = 0;
+        settle_beats = 1000000;
+        expected_rotation = -1;
+      end
       "reset": begin
         freq_a = 0.03;
         freq_b = 0.03;
@@ -470,8 +549,12 @@ module tb_carrier;
     int restart_at[$];
     configure(name, value);
     for (int k = 0; k < resets; k++) reset_at.push_back(300 + k * (beats - 400) / (resets + 1));
+    // One feedback beat short of a full block is back when the reset comes, so the
+    // feedback block position is 15 in the reset clock.
+    if (name == "aposteriori_reset_short") reset_at = '{320};
     for (int k = 0; k < restarts; k++)
       restart_at.push_back(450 + k * (beats - 500) / (restarts + 1));
+    if (name == "restart_flag") restart_at = '{500, 900, 1300};
 
     model.foe_cfg = foe_cfg;
     model.unwrap_cfg = unwrap_cfg;
@@ -485,7 +568,14 @@ module tb_carrier;
     step_flags_before = 0;
     max_freq = 0;
     bound_pulses = 0;
+    lock_lost_pulses = 0;
+    restart_beats.delete();
+    restart_flagged = 0;
+    restart_cleared = 0;
+    restart_clear = '{default: 1'b0};
+    unflagged_off = 0;
     model.bound_restarts = 0;
+    model.lock_losses = 0;
     checked_foe = 0;
     checked_cpe = 0;
     checked_unwrap = 0;
@@ -516,6 +606,7 @@ module tb_carrier;
 
       if (reset_at.size() > 0 && beat_number == reset_at[0]) begin
         void'(reset_at.pop_front());
+        if (reset_clocks != 0) repeat (40) tick();
         rst_n = 1'b0;
         model.reset();
         foe_in_cycle.delete();
@@ -526,7 +617,7 @@ module tb_carrier;
         tx_quadrant.delete();
         tx_index.delete();
         foe_beat_number.delete();
-        repeat (1 + $urandom % 3) tick();
+        repeat (reset_clocks != 0 ? reset_clocks : 1 + $urandom % 3) tick();
         rst_n = 1'b1;
       end
 
@@ -551,6 +642,7 @@ module tb_carrier;
           void'(restart_at.pop_front());
           restart = 1'b1;
           model.restart();
+          restart_beats.push_back(beat_number);
         end
         tick();
         in_tag = in_tag + 1'b1;
@@ -589,6 +681,9 @@ module tb_carrier;
     if (sign_errors != 0) fail("LLR signs disagree with decisions");
     if (bound_pulses != model.bound_restarts) fail("bound restart count differs from reference");
     if (foe_status.lock != model.lock) fail("lock state differs from reference");
+    // a reset may cut a pulse still in the pipeline, so pulses are compared without resets
+    if (resets == 0 && lock_lost_pulses != model.lock_losses)
+      fail($sformatf("%0d lock_lost pulses, reference %0d", lock_lost_pulses, model.lock_losses));
     case (name)
       "phase", "phase_any": begin
         if (symbol_errors != 0) fail("decision errors without noise");
@@ -609,12 +704,22 @@ module tb_carrier;
           if (step_flags_before != 0) fail("step flag raised before the step");
         end
       end
+      "restart_flag": begin
+        $display("restarts %0d, flagged after %0d, flag cleared after %0d, lock_lost %0d",
+                 restart_beats.size(), restart_flagged, restart_cleared, lock_lost_pulses);
+        $display("unflagged beats off by more than the fast threshold %0d", unflagged_off);
+        if (restart_flagged != restart_beats.size()) fail("restart without a flagged beat");
+        if (restart_cleared != restart_beats.size()) fail("flag never cleared after a restart");
+        if (unflagged_off != 0) fail("unflagged beats with a wrong estimate");
+        if (bound_pulses == 0) fail("no bound restart after the step");
+        if (lock_lost_pulses < 2) fail("lock loss by the detector and by the bound not both seen");
+      end
       "fast": begin
         int target, error_units;
         target = $rtoi(freq_b * 65536.0);
         error_units = foe_status.freq - target;
         if (error_units < 0) error_units = -error_units;
-        if (error_units > 8 * 64 + 64) fail("fast mode did not reach the threshold");
+        if (error_units > 128 * 4 + 64) fail("fast mode did not reach the threshold");
       end
       default: ;
     endcase
@@ -634,6 +739,10 @@ module tb_carrier;
         names  = '{"if", "if"};
         values = '{0.115, -0.115};
       end
+      "slips": begin
+        names  = '{"slips", "slips"};
+        values = '{12.0, 14.0};
+      end
       default: begin
         names  = '{scenario};
         values = '{0.0};
@@ -641,7 +750,16 @@ module tb_carrier;
     endcase
     errors = 0;
     model  = new(LANES);
-    foreach (names[k]) run_segment(names[k], values[k]);
+    foreach (names[k]) begin
+      string file;
+      dump = 0;
+      if ($value$plusargs("dump=%s", file)) begin
+        dump = $fopen($sformatf("%s_%0d.txt", file, k), "w");
+        if (dump == 0) $fatal(1, "cannot open %s", file);
+      end
+      run_segment(names[k], values[k]);
+      if (dump != 0) $fclose(dump);
+    end
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "%0d errors", errors);
     $finish;
