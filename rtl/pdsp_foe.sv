@@ -93,6 +93,36 @@ module pdsp_foe
   assign est_applied = bound_restart ? '0 : (commit ? cand_est_r : est_r);
   assign freq_in = freq_t'(est_applied >>> EST_FRAC_W);
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      aposteriori_r <= i_cfg.aposteriori;
+      beat_index_r <= '0;
+      block_index_r <= '0;
+      est_r <= '0;
+      bound_count_r <= '0;
+    end else if (i_restart) begin
+      aposteriori_r <= i_cfg.aposteriori;
+      beat_index_r <= '0;
+      block_index_r <= '0;
+      est_r <= '0;
+      bound_count_r <= '0;
+    end else if (bound_restart) begin
+      aposteriori_r <= i_cfg.aposteriori;
+      beat_index_r <= 4'd1;
+      block_index_r <= '0;
+      est_r <= '0;
+      bound_count_r <= '0;
+    end else if (i_valid) begin
+      beat_index_r <= beat_index_r + 1'b1;
+      if (beat_index_r == 4'(BEATS_PER_BLOCK - 1) && block_index_r != 3'd7)
+        block_index_r <= block_index_r + 1'b1;
+      if (commit) begin
+        est_r <= cand_est_r;
+        bound_count_r <= cand_bound_r;
+      end
+    end
+  end
+
   // RESTART FLAG
   // The beat of an i_restart clock still carries the old estimate, so it stays unflagged.
   logic settling_r;
