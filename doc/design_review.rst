@@ -132,12 +132,12 @@ Findings
        pilots that happen to agree.
      - high
      - foe flags every beat from a restart until its first update at the normal
-       gain inside the bound, and frame erases from the first flagged beat until a
-       pilot confirms the rotation.
+       gain inside the bound, and frame erases from the first flagged beat until it
+       finds a header again.
      - ``carrier_restart_flag`` (restarts, a noise burst that loses lock and a step
        to the bound, every unflagged beat within the fast threshold of the true
-       offset, lock_lost pulses against the reference)
-     - not yet run
+       offset, lock_lost pulses against the reference), ``top_foe_restart``
+     - ``carrier_restart_flag`` passes, ``top_foe_restart`` is a known failure
    * - A ±300 MHz laser step leaves an innovation of 10 angle steps, far below a fast
        threshold counted in whole angle steps (64 at reset, 1.9 GHz), so the
        estimate takes about a superframe to follow at the normal gain while the
@@ -145,8 +145,10 @@ Findings
      - medium
      - fast_thresh counts in 1/16 of an angle step, so the reset value of 64 is
        119 MHz and such a step is followed at the fast gain.
-     - ``carrier_fast``, ``top_freq_step``
-     - ``top_freq_step`` not yet rerun
+     - ``carrier_step_small`` (±300 MHz with every foe field at its reset value,
+       estimate within the threshold of the new offset 24 blocks after the step),
+       ``top_freq_step``
+     - ``carrier_step_small`` passes, ``top_freq_step`` is a known failure
    * - A local-oscillator step at full dispersion shifts the compensated signal by
        about 1.5 symbols, decisions fail, and pilots match by chance.
      - high

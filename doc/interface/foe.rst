@@ -152,6 +152,12 @@ and 1 (0 to 3) after a restart run at est = 0. At that beat:
 The beat at which the update takes effect carries the new freq. The configuration
 is read one clock before that beat.
 
+Frequency steps up to ±300 MHz must be followed in fast mode at the reset
+configuration. Such a step is 10.1 angle steps per symbol, so D exceeds the reset
+threshold of 4 angle steps (119 MHz) from the first block that holds the step. At
+m_fast = 4 the estimate is then within the threshold of the new offset after about
+15 updates, and the normal gain removes the rest.
+
 Step flag
 ~~~~~~~~~
 
@@ -178,10 +184,18 @@ settling from its own beat on. The beat accepted in the clock of i_restart still
 carries the old estimate and is not flagged for settling, and every beat accepted
 after that clock is.
 
-pdsp_frame erases from the first flagged beat until a pilot confirms the rotation, so
-no symbol decided with an estimate that is restarting leaves unerased. At the top
+pdsp_frame erases from the first flagged beat until it finds a header again at the
+locked position, so no symbol decided with an estimate that is restarting leaves
+unerased. At the top
 level a loss of frequency lock by the detector makes pdsp_acq restart foe, which
 raises the flag through i_restart.
+
+A step that the loop follows, such as the ±300 MHz above, raises no flag of its own.
+The slips it can cause while the estimate catches up are single slips, which the
+pilots correct, and an erasure up to the next header would turn a corrected step
+into a flagged one. The beat condition cannot tell such a step from noise either,
+because a single difference wrapped by π/2 moves the mean of a 16-lane beat by
+8 angle steps.
 
 Lock detector
 ~~~~~~~~~~~~~

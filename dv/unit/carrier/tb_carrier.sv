@@ -110,7 +110,7 @@ module tb_carrier;
   real amplitude;
   int bubble_percent;
   int resets;
-  int reset_clocks;  // 0 for a random length of one to three clocks
+  int short_reset;  // beat of a one-clock reset taken at feedback block position 15
   int restarts;
   int burst_start;  // noise burst, beats
   int burst_end;
@@ -146,6 +146,7 @@ module tb_carrier;
   int restart_cleared;  // restarts after which the flag fell again
   bit restart_clear[8];
   int unflagged_off;  // unflagged beats with an estimate off by more than the fast threshold
+  int off_last;  // last beat whose estimate is off by more than the fast threshold
   int checked_foe, checked_cpe, checked_unwrap, checked_fb;
 
   function automatic void fail(input string message);
@@ -378,6 +379,14 @@ module tb_carrier;
     if (step_beat > 0 && index < step_beat && index >= flag_settle && flag) step_flags_before++;
     if (step_beat > 0 && index >= step_beat && step_flag_beat < 0 && flag) step_flag_beat = index;
 
+    // Capture of a small step, against the true offset after it
+    if (scenario == "step_small" && index >= step_beat) begin
+      int error_units;
+      error_units = freq - $rtoi(freq_b * 65536.0);
+      if (error_units < 0) error_units = -error_units;
+      if (error_units > 4 * int'(foe_cfg.fast_thresh)) off_last = index;
+    end
+
     // Restart rule, checked against the true offset. An unflagged beat must carry an
     // estimate within the fast threshold of the offset, except between the step and the
     // bound restart it causes, where the step detector and the bound flag take over.
@@ -430,7 +439,7 @@ module tb_carrier;
     amplitude = 700.0;
     bubble_percent = 12;
     resets = 0;
-    reset_clocks = 0;
+    short_reset = -1;
     restarts = 0;
     burst_start = 0;
     burst_end = 0;
@@ -496,6 +505,24 @@ module tb_carrier;
         foe_cfg.aposteriori = 1'b1;
         noise = 40.0;
         resets = 2;
+        short_reset = 320;
+        settle_beats = 1000000;
+        expected_rotation = -1;
+      end
+      "step_small": begin
+        // value is the step in cycles per symbol, every foe field at its reset value
+        freq_b = value;
+        step_beat = 800;
+        linewidth = 1.0e-3;
+        noise = amplitude / $pow(10.0, 12.0 / 20.0);
+        bubble_percent = 0;
+        foe_cfg.m = 4'd8;
+        foe_cfg.m_fast = 4'd4;
+        foe_cfg.fast_thresh = 10'd64;
+        foe_cfg.bound_updates = 8'd16;
+        foe_cfg.lock_on = 10'd40;
+        foe_cfg.lock_off = 10'd56;
+        foe_cfg.step_thresh = 10'd64;
         settle_beats = 1000000;
         expected_rotation = -1;
       end
@@ -517,7 +544,7 @@ module tb_carrier;
         foe_cfg.aposteriori = 1'b1;
         noise = 40.0;
         resets = 1;
-        reset_clocks = 1;
+        short_reset = 320;
         settle_beats = 1000000;
         expected_rotation = -1;
       end
@@ -551,7 +578,7 @@ module tb_carrier;
     for (int k = 0; k < resets; k++) reset_at.push_back(300 + k * (beats - 400) / (resets + 1));
     // One feedback beat short of a full block is back when the reset comes, so the
     // feedback block position is 15 in the reset clock.
-    if (name == "aposteriori_reset_short") reset_at = '{320};
+    if (short_reset >= 0) reset_at[0] = short_reset;
     for (int k = 0; k < restarts; k++)
       restart_at.push_back(450 + k * (beats - 500) / (restarts + 1));
     if (name == "restart_flag") restart_at = '{500, 900, 1300};
@@ -574,6 +601,7 @@ module tb_carrier;
     restart_cleared = 0;
     restart_clear = '{default: 1'b0};
     unflagged_off = 0;
+    off_last = 0;
     model.bound_restarts = 0;
     model.lock_losses = 0;
     checked_foe = 0;
@@ -606,7 +634,7 @@ module tb_carrier;
 
       if (reset_at.size() > 0 && beat_number == reset_at[0]) begin
         void'(reset_at.pop_front());
-        if (reset_clocks != 0) repeat (40) tick();
+        if (beat_number == short_reset) repeat (40) tick();
         rst_n = 1'b0;
         model.reset();
         foe_in_cycle.delete();
@@ -617,7 +645,7 @@ module tb_carrier;
         tx_quadrant.delete();
         tx_index.delete();
         foe_beat_number.delete();
-        repeat (reset_clocks != 0 ? reset_clocks : 1 + $urandom % 3) tick();
+        repeat (beat_number == short_reset ? 1 : 1 + $urandom % 3) tick();
         rst_n = 1'b1;
       end
 
@@ -714,6 +742,14 @@ module tb_carrier;
         if (bound_pulses == 0) fail("no bound restart after the step");
         if (lock_lost_pulses < 2) fail("lock loss by the detector and by the bound not both seen");
       end
+      "step_small": begin
+        $display("estimate within the fast threshold of the new offset from beat %0d on",
+                 off_last + 1);
+        if (off_last + 1 - step_beat > 384)
+          fail($sformatf("step followed %0d beats after it, more than 24 blocks",
+                         off_last + 1 - step_beat));
+        if (foe_status.lock != 1'b1) fail("foe unlocked at the end");
+      end
       "fast": begin
         int target, error_units;
         target = $rtoi(freq_b * 65536.0);
@@ -742,6 +778,10 @@ module tb_carrier;
       "slips": begin
         names  = '{"slips", "slips"};
         values = '{12.0, 14.0};
+      end
+      "step_small": begin
+        names  = '{"step_small", "step_small"};
+        values = '{300.0 / 30500.0, -300.0 / 30500.0};
       end
       default: begin
         names  = '{scenario};
