@@ -33,7 +33,9 @@ module pdsp_tr
   localparam int LOOP_W = 34;
   localparam int WINDOW_ACC_W = 48;
   localparam int LOCK_UPDATES = 16;
-  localparam int FLL_SHIFT = $clog2(N * BLOCK) + 3;
+  // Blocks per loop update, so that an update spans at most 2,560 output samples.
+  localparam int AVERAGE_LOG = $clog2(LANES) < 6 ? 6 - $clog2(LANES) : 0;
+  localparam int FLL_SHIFT = $clog2(N * BLOCK) + AVERAGE_LOG + 3;
 
   typedef sample_t [1:0] pair_t;
 
@@ -212,11 +214,13 @@ module pdsp_tr
   logic [NORM_W-1:0] norm;
   logic error_valid;
   logic signed [ERR_W-1:0] error;
+  logic tone;
 
   pdsp_tr_det #(
-      .SUM_W (SUM_W),
-      .ERR_W (ERR_W),
-      .NORM_W(NORM_W)
+      .SUM_W  (SUM_W),
+      .ERR_W  (ERR_W),
+      .NORM_W (NORM_W),
+      .AVERAGE(1 << AVERAGE_LOG)
   ) u_det (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
@@ -226,7 +230,8 @@ module pdsp_tr
       .o_norm_valid(norm_valid),
       .o_norm      (norm),
       .o_valid     (error_valid),
-      .o_error     (error)
+      .o_error     (error),
+      .o_tone      (tone)
   );
 
   // LOOP FILTER
@@ -246,8 +251,15 @@ module pdsp_tr
   logic signed [ERR_W-1:0] error_step;
   logic signed [LOOP_W-1:0] frequency_term;
   logic lock_r;
+  logic update;
+  logic [5:0] kp_total;
 
   assign scaled_error = LOOP_W'(error) <<< 20;
+  assign update = error_valid && tone;
+
+  // kp_shift counts per block and an update spans 2^AVERAGE_LOG blocks. ki_shift is
+  // applied as it is, which keeps the damping near 0.7 at every lane count.
+  assign kp_total = 6'(i_cfg.kp_shift) + 6'(AVERAGE_LOG);
 
   // Until lock the step between consecutive errors, wrapped to half a turn, also
   // drives the integrator. It measures the frequency error while the phase still
@@ -267,12 +279,14 @@ module pdsp_tr
       last_error_r <= '0;
       step_r <= STEP_W'(T_NOM);
     end else begin
-      update_r <= error_valid;
-      if (error_valid) begin
+      update_r <= update;
+      if (update) begin
         integral_r <= clamp(integral_r - (scaled_error >>> i_cfg.ki_shift) - frequency_term);
-        proportional_r <= scaled_error >>> i_cfg.kp_shift;
+        proportional_r <= scaled_error >>> kp_total;
         last_error_r <= error;
         last_valid_r <= 1'b1;
+      end else if (error_valid) begin
+        last_valid_r <= 1'b0;
       end
       if (update_r) step_r <= STEP_W'(T_NOM) + STEP_W'(clamp(integral_r - proportional_r));
     end
@@ -287,7 +301,12 @@ module pdsp_tr
   logic [ERR_W+$clog2(LOCK_UPDATES)-1:0] lock_sum_r;
   logic [ERR_W+$clog2(LOCK_UPDATES)-1:0] lock_total;
 
-  assign lock_total = lock_sum_r + (ERR_W + $clog2(LOCK_UPDATES))'(magnitude(error));
+  // A block without a clock tone counts as half a sample of error.
+  assign lock_total = lock_sum_r + (ERR_W + $clog2(
+      LOCK_UPDATES
+  ))'(tone ? magnitude(
+      error
+  ) : ERR_W'(1 << (ERR_W - 1)));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_restart) begin

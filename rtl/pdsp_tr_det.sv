@@ -1,8 +1,9 @@
 // Clock-tone matrix of a block: determinant angle and squared norm.
 module pdsp_tr_det #(
-    parameter int SUM_W  = 32,
-    parameter int ERR_W  = 12,  // angle, 2^-12 turn
-    parameter int NORM_W = 34
+    parameter int SUM_W   = 32,
+    parameter int ERR_W   = 12,  // angle, 2^-12 turn
+    parameter int NORM_W  = 34,
+    parameter int AVERAGE = 1    // blocks summed per angle, a power of two
 ) (
     input  logic                                i_clk,
     input  logic                                i_rst_n,
@@ -12,42 +13,36 @@ module pdsp_tr_det #(
     output logic                                o_norm_valid,
     output logic        [NORM_W-1:0]            o_norm,
     output logic                                o_valid,
-    output logic signed [ ERR_W-1:0]            o_error
+    output logic signed [ ERR_W-1:0]            o_error,
+    output logic                                o_tone         // determinant not zero
 );
 
-  localparam int M_W = SUM_W + 1;
+  localparam int AVERAGE_LOG = $clog2(AVERAGE);
+  localparam int COUNT_W = AVERAGE_LOG > 0 ? AVERAGE_LOG : 1;
+  localparam int M_W = SUM_W + 1 + AVERAGE_LOG;
   localparam int E_W = 16;  // normalized entry
   localparam int NORM_SHIFT = 10;
   localparam int DET_W = 2 * E_W + 2;
-  localparam int C_W = DET_W + 3;
-  localparam int Z_W = 16;  // CORDIC angle, 2^-16 turn
-  localparam int ITERATIONS = 14;
-  localparam int PER_STAGE = 2;
-  localparam int CORDIC_STAGES = ITERATIONS / PER_STAGE;
-  localparam int STAGES = 5 + 1 + CORDIC_STAGES + 1;
-  localparam real PI = 3.14159265358979323846;
+  localparam int Z_W = 14;  // CORDIC angle, 2^-14 turn
+  localparam int CORDIC_DELAY = 5;
+  localparam int ANGLE_STAGES = 4 + CORDIC_DELAY + 1;
 
   // Entry order: xx re, xx im, xy re, xy im, yx re, yx im, yy re, yy im
   typedef logic signed [7:0][M_W-1:0] matrix_t;
 
-  typedef int atan_table_t[ITERATIONS];
-
-  function automatic atan_table_t atan_table();
-    atan_table_t angles;
-    for (int i = 0; i < ITERATIONS; i++) begin
-      angles[i] = int'($atan(1.0 / (2.0 ** i)) / (2.0 * PI) * 65536.0);
-    end
-    return angles;
-  endfunction
-
-  localparam atan_table_t ATAN = atan_table();  // 2^-16 turn
-
-  // VALID PIPELINE
-  logic [STAGES-1:0] valid_r;
+  // VALID PIPELINES
+  logic [3:0] valid_r;
+  logic average_valid_r;
+  logic [ANGLE_STAGES-1:0] angle_valid_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_clear) valid_r <= '0;
-    else valid_r <= {valid_r[STAGES-2:0], i_valid};
+    if (!i_rst_n || i_clear) begin
+      valid_r <= '0;
+      angle_valid_r <= '0;
+    end else begin
+      valid_r <= {valid_r[2:0], i_valid};
+      angle_valid_r <= {angle_valid_r[ANGLE_STAGES-2:0], average_valid_r};
+    end
   end
 
   // MATRIX
@@ -73,6 +68,37 @@ module pdsp_tr_det #(
     m_r[7] <= -l_yy;
   end
 
+  // BLOCK AVERAGE
+  logic [COUNT_W-1:0] count_r;
+  matrix_t sum_r;
+  matrix_t average_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      count_r <= '0;
+      sum_r <= '0;
+      average_valid_r <= 1'b0;
+    end else begin
+      average_valid_r <= 1'b0;
+      if (valid_r[0]) begin
+        if (count_r == COUNT_W'(AVERAGE - 1)) begin
+          count_r <= '0;
+          sum_r <= '0;
+          average_valid_r <= 1'b1;
+        end else begin
+          count_r <= count_r + 1'b1;
+          for (int e = 0; e < 8; e++) sum_r[e] <= sum_r[e] + m_r[e];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (valid_r[0] && count_r == COUNT_W'(AVERAGE - 1)) begin
+      for (int e = 0; e < 8; e++) average_r[e] <= sum_r[e] + m_r[e];
+    end
+  end
+
   // COMMON SHIFT
   logic [M_W-1:0] magnitude_or;
   logic [$clog2(M_W)-1:0] shift;
@@ -81,7 +107,7 @@ module pdsp_tr_det #(
 
   always_comb begin
     magnitude_or = '0;
-    for (int e = 0; e < 8; e++) magnitude_or |= m_r[e] ^ {M_W{m_r[e][M_W-1]}};
+    for (int e = 0; e < 8; e++) magnitude_or |= average_r[e] ^ {M_W{average_r[e][M_W-1]}};
     shift = '0;
     for (int b = E_W - 1; b < M_W; b++) begin
       if (magnitude_or[b]) shift = $clog2(M_W)'(b - (E_W - 2));
@@ -89,7 +115,7 @@ module pdsp_tr_det #(
   end
 
   always_ff @(posedge i_clk) begin
-    m_d_r   <= m_r;
+    m_d_r   <= average_r;
     shift_r <= shift;
   end
 
@@ -141,67 +167,37 @@ module pdsp_tr_det #(
     ));
   end
 
-  // VECTORING CORDIC
-  logic signed [CORDIC_STAGES-1:0][C_W-1:0] cx_r;
-  logic signed [CORDIC_STAGES-1:0][C_W-1:0] cy_r;
-  logic [CORDIC_STAGES:0][Z_W-1:0] cz_r;
-
-  always_ff @(posedge i_clk) begin
-    if (det_re_r < 0) begin
-      cx_r[0] <= -C_W'(det_re_r);
-      cy_r[0] <= -C_W'(det_im_r);
-      cz_r[0] <= Z_W'(1 << (Z_W - 1));
-    end else begin
-      cx_r[0] <= C_W'(det_re_r);
-      cy_r[0] <= C_W'(det_im_r);
-      cz_r[0] <= '0;
-    end
-  end
-
-  for (genvar s = 0; s < CORDIC_STAGES; s++) begin : g_cordic
-    logic signed [C_W-1:0] x_next;
-    logic signed [C_W-1:0] y_next;
-    logic [Z_W-1:0] z_next;
-
-    always_comb begin
-      x_next = cx_r[s];
-      y_next = cy_r[s];
-      z_next = cz_r[s];
-      for (int k = 0; k < PER_STAGE; k++) begin
-        logic signed [C_W-1:0] x_shift;
-        logic signed [C_W-1:0] y_shift;
-        x_shift = x_next >>> (s * PER_STAGE + k);
-        y_shift = y_next >>> (s * PER_STAGE + k);
-        if (y_next >= 0) begin
-          x_next = x_next + y_shift;
-          y_next = y_next - x_shift;
-          z_next = z_next + Z_W'(ATAN[s*PER_STAGE+k]);
-        end else begin
-          x_next = x_next - y_shift;
-          y_next = y_next + x_shift;
-          z_next = z_next - Z_W'(ATAN[s*PER_STAGE+k]);
-        end
-      end
-    end
-
-    always_ff @(posedge i_clk) cz_r[s+1] <= z_next;
-
-    if (s < CORDIC_STAGES - 1) begin : g_carry
-      always_ff @(posedge i_clk) begin
-        cx_r[s+1] <= x_next;
-        cy_r[s+1] <= y_next;
-      end
-    end
-  end
-
+  // ANGLE
+  logic [Z_W-1:0] angle;
+  logic [CORDIC_DELAY-1:0] zero_r;
   logic signed [ERR_W-1:0] error_r;
+  logic tone_r;
+
+  pdsp_cordic_vec #(
+      .IN_W(DET_W)
+  ) u_cordic (
+      .i_clk         (i_clk),
+      .i_re          (det_re_r),
+      .i_im          (det_im_r),
+      .o_coarse_angle(),
+      .o_angle       (angle),
+      .o_mag         ()
+  );
 
   always_ff @(posedge i_clk) begin
-    error_r <= ERR_W'((cz_r[CORDIC_STAGES] + Z_W'(1 << (Z_W - ERR_W - 1))) >> (Z_W - ERR_W));
+    zero_r <= {zero_r[CORDIC_DELAY-2:0], det_re_r == '0 && det_im_r == '0};
   end
 
-  assign o_valid = valid_r[STAGES-1];
+  // A zero determinant has no angle, and the CORDIC would still return one.
+  always_ff @(posedge i_clk) begin
+    tone_r <= !zero_r[CORDIC_DELAY-1];
+    error_r <= zero_r[CORDIC_DELAY-1] ? '0 :
+        ERR_W'((angle + Z_W'(1 << (Z_W - ERR_W - 1))) >> (Z_W - ERR_W));
+  end
+
+  assign o_valid = angle_valid_r[ANGLE_STAGES-1];
   assign o_error = error_r;
+  assign o_tone  = tone_r;
 
   // SQUARED NORM
   logic [7:0][2*E_W-1:0] square_r;

@@ -37,6 +37,7 @@ name             value           meaning
 ``T_LIMIT``      1,297,784       ``round(T_NOM · 300e-6)``, clamp on ``T - T_NOM``
 ``D``            ``min(32, N)``  detector elements per output word
 ``BLOCK``        16              output words per detector block
+``AVERAGE``      see below       detector blocks per loop update
 ``LATENCY``      9               clocks from input word to gearbox output
 ===============  ==============  ================================================
 
@@ -122,25 +123,40 @@ entry        real part                            imaginary part
 ``M_yy``     ``A_yy``                             ``-L_yy``
 ===========  ===================================  ==================================
 
-The eight parts are shifted right together by the smallest ``r >= 0`` that
-brings all of them into 16-bit signed range. The determinant
-``M_xx M_yy - M_xy M_yx`` of the shifted entries is taken exactly, and a
-vectoring CORDIC gives its angle, bit for bit as follows.
+The loop does not take the angle of every block. The matrices of ``AVERAGE``
+consecutive blocks are summed as exact integers, with ``AVERAGE =
+2^max(0, 6 - ceil(log2 LANES))`` (16 at 4 lanes, 4 at 16 lanes, 1 from 33 lanes
+up), and one angle is taken per group. A group then spans between 1,024 and
+2,560 output samples at every lane count up to 80. One block of 512 detector
+samples is too short for a roll-off of 0.1 at 14 dB, where the angle of a single
+block is close to uniform. A longer group would let the phase drift by more than
+the half turn that the frequency term below can resolve at 100 ppm. Groups are
+counted from reset or restart, and a restart drops a partly summed group.
 
-* With ``x`` and ``y`` the real and imaginary parts, a negative ``x`` negates
-  both and starts the angle ``z`` at half a turn. Otherwise ``z`` starts at zero.
-* Iterations ``i = 0 .. 13`` each take the values before the iteration. When
+The eight parts of the group sum are shifted right together by the smallest
+``r >= 0`` that brings all of them into 16-bit signed range. The determinant
+``M_xx M_yy - M_xy M_yx`` of the shifted entries is taken exactly, and the
+shared vectoring CORDIC (pdsp_cordic_vec) gives its angle, bit for bit as
+follows.
+
+* With ``x`` and ``y`` four times the real and imaginary parts, a negative real
+  part negates both and starts the angle ``z`` at half a turn. Otherwise ``z``
+  starts at zero.
+* Iterations ``i = 0 .. 9`` each take the values before the iteration. When
   ``y >= 0``, ``x += y >> i``, ``y -= x >> i`` and ``z += a_i``, and otherwise
-  the three signs are reversed. ``a_i`` is ``atan(2^-i)`` in units of 2^-16 turn,
-  rounded to the nearest integer (8,192, 4,836, 2,555 and so on down to 1).
-* ``z`` is 16 bits and wraps, and ``x`` and ``y`` never overflow.
-* The timing error is ``e = (z + 8) >> 4``, 12 bits signed, in units of 2^-12
+  the three signs are reversed. ``a_i`` is ``atan(2^-i)`` in units of 2^-14
+  turn: 2,048, 1,209, 639, 324, 163, 81, 41, 20, 10 and 5.
+* ``z`` is 14 bits and wraps, and ``x`` and ``y`` never overflow.
+* The timing error is ``e = (z + 2) >> 2``, 12 bits signed, in units of 2^-12
   turn.
 
 One turn of ``e`` is one output sample of timing error, and a positive ``e``
-means the outputs are late. A zero determinant has no angle, and the rule above
-gives it ``e = 1,136``. The rule is also coarse for a determinant of a few LSB,
-which only a block with almost no clock tone produces.
+means the outputs are late. Ten iterations leave the angle within about 1.3 LSB
+of ``e`` of the exact angle. A zero determinant has no angle. Such a group has no
+clock tone (silence, or one polarization copied onto the other), gives
+``e = 0`` and is marked toneless, and the loop below skips it. The rule is
+coarse for a determinant of a few LSB, which only a group with almost no clock
+tone produces.
 ``e`` is zero with even output samples on symbol centres or on midpoints, and
 the equalizer absorbs which of the two it is.
 
@@ -151,28 +167,33 @@ polarization state.
 Loop
 ----
 
-The loop updates once per block. With ``E = e · 2^20``, ``I`` the 34-bit signed
-integrator and ``F`` the frequency term below:
+The loop updates once per group. With ``E = e · 2^20``, ``I`` the 34-bit signed
+integrator, ``F`` the frequency term below and ``G = log2 AVERAGE``:
 
 * ``I = clamp(I - (E >> ki_shift) - F, ±T_LIMIT)``,
-* ``T = T_NOM + clamp(I - (E >> kp_shift), ±T_LIMIT)``.
+* ``T = T_NOM + clamp(I - (E >> (kp_shift + G)), ±T_LIMIT)``.
 
 While ``lock`` is low, ``F = ((e - e_prev) · 2^20) >> FLL_SHIFT``, where
-``e_prev`` is the error of the previous block, the difference is taken in 12
-bits (so it wraps to half a turn) and ``FLL_SHIFT = ceil(log2(N · BLOCK)) + 3``.
-Once ``lock`` is set, and for the first block after reset, restart or hold,
-``F`` is zero. The difference measures the frequency error even while the
-phase still slips. At 80 lanes the phase drifts by 0.26 samples per block at
-100 ppm, which the proportional path alone cannot hold within the loop delay.
+``e_prev`` is the error of the previous update, the difference is taken in 12
+bits (so it wraps to half a turn) and ``FLL_SHIFT = ceil(log2(N · BLOCK)) + G + 3``.
+Once ``lock`` is set, and for the first update after reset, restart, hold or a
+toneless group, ``F`` is zero. The difference measures the frequency error even
+while the phase still slips. At 80 lanes the phase drifts by 0.26 samples per
+update at 100 ppm, which the proportional path alone cannot hold within the loop
+delay.
 
-A smaller shift is a larger gain, and the proportional gain per block scales with
-``N``. The proportional path corrects ``N · BLOCK · 2^-kp_shift`` of the timing error
-per block, so ``kp_shift`` resets to ``floor(log2(N · BLOCK)) + 3`` (14 at 80 lanes,
-12 at 16 and 10 at 4), which keeps that fraction between 1/8 and 1/4 at every lane
-count. ``ki_shift`` resets to 18.
+A smaller shift is a larger gain. The proportional path corrects
+``N · BLOCK · 2^-kp_shift`` of the timing error per update, so ``kp_shift``
+resets to ``floor(log2(N · BLOCK)) + 3`` (14 at 80 lanes, 12 at 16 and 10 at 4),
+which keeps that fraction between 1/8 and 1/4 at every lane count. ``ki_shift``
+resets to 18 and is not scaled with the group, which keeps the loop's damping
+near 0.7 at every lane count because a group spans about the same number of
+output samples everywhere.
 
-The error of a block is ready 19 clocks after its last word was on ``o_x``.
-``I`` and the proportional term take it at the end of that clock, and
+A toneless group leaves ``I``, ``T`` and ``e_prev`` as they were.
+
+The error of a group is ready 17 clocks after the last word of its last block was
+on ``o_x``. ``I`` and the proportional term take it at the end of that clock, and
 ``status.ratio_offset`` shows the new ``T`` five clocks later, when the NCO
 starts to use it.
 
@@ -185,13 +206,14 @@ gearbox or the output stream.
 Lock
 ----
 
-``|e|`` is summed over 16 loop updates. At the end of each 16, ``lock`` is
-set if the sum is below ``lock_thresh`` and cleared otherwise. A
+``|e|`` is summed over 16 loop updates, with 2,048 (half a sample) in place of
+``|e|`` for a toneless group. At the end of each 16, ``lock`` is set if the sum is
+below ``lock_thresh`` and cleared otherwise, so silence clears it. A
 ``lock_thresh`` of 3,277 is a mean ``|e|`` of 0.05 sample.
 
-The detector noise alone comes close to a mean ``|e|`` of 0.05 sample on a
-channel with a roll-off of 0.1 at 14 dB, so the lock would come and go there.
-The register resets to 6,554 (0.1 sample) for that reason.
+The detector noise alone comes close to a mean ``|e|`` of 0.05 sample per group
+on a channel with a roll-off of 0.1 at 14 dB, so the lock would come and go
+there. The register resets to 6,554 (0.1 sample) for that reason.
 
 Clock-tone metric
 -----------------

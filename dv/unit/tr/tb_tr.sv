@@ -66,7 +66,7 @@ module tb_tr;
       end
       if (cd != 0.0) begin
         // spectrum integral in symbol-rate units, phase pi·D·lambda^2/c·f^2
-        int  steps;
+        int steps;
         real band_edge;
         real k;
         real spectrum[];
@@ -376,7 +376,10 @@ module tb_tr;
   // L re, L im, and the determinant angle of each block in turns.
   localparam int DETECT = N < 32 ? N : 32;
   localparam int BLOCK = 16;
+  localparam int AVERAGE = LANES >= 64 ? 1 : 64 / (1 << $clog2(LANES));  // blocks per angle
   longint block_acc[8];
+  longint average_acc[8];
+  int average_blocks;
   int block_words;
   sample_t edge_x;
   sample_t edge_y;
@@ -412,6 +415,8 @@ module tb_tr;
     metric_blocks = 0;
     metric_q.delete();
     for (int s = 0; s < 8; s++) block_acc[s] = 0;
+    for (int s = 0; s < 8; s++) average_acc[s] = 0;
+    average_blocks = 0;
     block_words = 0;
     sums_q.delete();
     angle_q.delete();
@@ -442,21 +447,27 @@ module tb_tr;
     end
     block_words++;
     if (block_words == BLOCK) begin
-      real m_re [4];
-      real m_im [4];
-      real d_re;
-      real d_im;
-      m_re[0] = block_acc[0];
-      m_im[0] = -block_acc[2];
-      m_re[1] = block_acc[4] + block_acc[7];
-      m_im[1] = block_acc[5] - block_acc[6];
-      m_re[2] = block_acc[4] - block_acc[7];
-      m_im[2] = -block_acc[5] - block_acc[6];
-      m_re[3] = block_acc[1];
-      m_im[3] = -block_acc[3];
-      d_re = m_re[0] * m_re[3] - m_im[0] * m_im[3] - (m_re[1] * m_re[2] - m_im[1] * m_im[2]);
-      d_im = m_re[0] * m_im[3] + m_im[0] * m_re[3] - (m_re[1] * m_im[2] + m_im[1] * m_re[2]);
-      angle_q.push_back($atan2(d_im, d_re) / (2.0 * PI));
+      for (int s = 0; s < 8; s++) average_acc[s] += block_acc[s];
+      average_blocks++;
+      if (average_blocks == AVERAGE) begin
+        real m_re [4];
+        real m_im [4];
+        real d_re;
+        real d_im;
+        m_re[0] = average_acc[0];
+        m_im[0] = -average_acc[2];
+        m_re[1] = average_acc[4] + average_acc[7];
+        m_im[1] = average_acc[5] - average_acc[6];
+        m_re[2] = average_acc[4] - average_acc[7];
+        m_im[2] = -average_acc[5] - average_acc[6];
+        m_re[3] = average_acc[1];
+        m_im[3] = -average_acc[3];
+        d_re = m_re[0] * m_re[3] - m_im[0] * m_im[3] - (m_re[1] * m_re[2] - m_im[1] * m_im[2]);
+        d_im = m_re[0] * m_im[3] + m_im[0] * m_re[3] - (m_re[1] * m_im[2] + m_im[1] * m_re[2]);
+        angle_q.push_back($atan2(d_im, d_re) / (2.0 * PI));
+        for (int s = 0; s < 8; s++) average_acc[s] = 0;
+        average_blocks = 0;
+      end
       begin
         longint entry[8];
         int window_log;
@@ -713,7 +724,7 @@ module tb_tr;
     hold = 1'b1;
     sum  = 0.0;
     seen = 0;
-    for (int c = 0; c < (blocks + 20) * BLOCK + 200 && seen < blocks + 8; c++) begin
+    for (int c = 0; c < (blocks + 20) * BLOCK * AVERAGE + 200 && seen < blocks + 8; c++) begin
       clock_cycle(1'b1);
       if (u_dut.error_valid) begin
         if (seen >= 8) sum += real'(u_dut.error) / 4096.0;

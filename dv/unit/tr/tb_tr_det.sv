@@ -1,6 +1,8 @@
 // Unit testbench of pdsp_tr_det against a bit-exact model of the timing detector.
 module tb_tr_det;
 
+  parameter int AVERAGE = 1;
+
   localparam int SUM_W = 32;
   localparam int ERR_W = 12;
   localparam int NORM_W = 34;
@@ -16,13 +18,15 @@ module tb_tr_det;
   logic [NORM_W-1:0] norm;
   logic out_valid;
   logic signed [ERR_W-1:0] error;
+  logic tone;
 
   always #1 clk = ~clk;
 
   pdsp_tr_det #(
-      .SUM_W (SUM_W),
-      .ERR_W (ERR_W),
-      .NORM_W(NORM_W)
+      .SUM_W  (SUM_W),
+      .ERR_W  (ERR_W),
+      .NORM_W (NORM_W),
+      .AVERAGE(AVERAGE)
   ) u_dut (
       .i_clk       (clk),
       .i_rst_n     (rst_n),
@@ -32,13 +36,14 @@ module tb_tr_det;
       .o_norm_valid(norm_valid),
       .o_norm      (norm),
       .o_valid     (out_valid),
-      .o_error     (error)
+      .o_error     (error),
+      .o_tone      (tone)
   );
 
   // MODEL
   // Sum order: A_xx, A_yy, L_xx, L_yy, Z re, Z im, L re, L im. Matrix order: xx, xy, yx,
   // yy, real part then imaginary part.
-  int atan_table[14];
+  localparam int ATAN[10] = '{2048, 1209, 639, 324, 163, 81, 41, 20, 10, 5};  // 2^-14 turn
 
   function automatic void matrix(input longint s[8], output longint m[8]);
     m[0] = s[0];
@@ -69,30 +74,31 @@ module tb_tr_det;
     for (int k = 0; k < 8; k++) e[k] = m[k] >>> r;
     det_re = e[0] * e[6] - e[1] * e[7] - (e[2] * e[4] - e[3] * e[5]);
     det_im = e[0] * e[7] + e[1] * e[6] - (e[2] * e[5] + e[3] * e[4]);
+    if (det_re == 0 && det_im == 0) return 0;
     if (det_re < 0) begin
-      x = -det_re;
-      y = -det_im;
-      z = 32768;
+      x = -4 * det_re;
+      y = -4 * det_im;
+      z = 8192;
     end else begin
-      x = det_re;
-      y = det_im;
+      x = 4 * det_re;
+      y = 4 * det_im;
       z = 0;
     end
-    for (int i = 0; i < 14; i++) begin
+    for (int i = 0; i < 10; i++) begin
       longint x_old;
       x_old = x;
       if (y >= 0) begin
         x = x + (y >>> i);
         y = y - (x_old >>> i);
-        z = z + atan_table[i];
+        z = z + ATAN[i];
       end else begin
         x = x - (y >>> i);
         y = y + (x_old >>> i);
-        z = z - atan_table[i];
+        z = z - ATAN[i];
       end
     end
-    z = ((z % 65536) + 65536) % 65536;
-    z = ((z + 8) % 65536) >> 4;
+    z = ((z % 16384) + 16384) % 16384;
+    z = ((z + 2) % 16384) >> 2;
     return z >= 2048 ? z - 4096 : z;
   endfunction
 
@@ -113,6 +119,9 @@ module tb_tr_det;
 
   // STIMULUS AND SCOREBOARD
   int expected_error_q[$];
+  bit expected_tone_q[$];
+  longint group[8];  // sums of the blocks of the group in progress
+  int group_blocks;
   longint expected_norm_q[$];
   int errors;
   int checked;
@@ -142,28 +151,52 @@ module tb_tr_det;
         errors++;
       end else begin
         int expected;
+        bit expected_tone;
         expected = expected_error_q.pop_front();
+        expected_tone = expected_tone_q.pop_front();
         checked++;
-        if (int'(error) != expected) begin
-          if (errors < 20) $error("cycle %0d: timing error %0d, model %0d", cycle, error, expected);
+        if (int'(error) != expected || tone != expected_tone) begin
+          if (errors < 20)
+            $error(
+                "cycle %0d: timing error %0d tone %0b, model %0d tone %0b",
+                cycle,
+                error,
+                tone,
+                expected,
+                expected_tone
+            );
           errors++;
         end
       end
     end
   endtask
 
+  // Every block gives a norm, and every AVERAGE-th block an angle of the group's sum.
   task automatic send(input longint s[8]);
     longint det_re, det_im;
-    int expected;
-    expected = model_error(s, det_re, det_im);
-    if (det_re == 0) folded_zero++;
-    expected_error_q.push_back(expected);
+    for (int k = 0; k < 8; k++) group[k] += s[k];
+    group_blocks++;
+    if (group_blocks == AVERAGE) begin
+      expected_error_q.push_back(model_error(group, det_re, det_im));
+      expected_tone_q.push_back(det_re != 0 || det_im != 0);
+      if (det_re == 0) folded_zero++;
+      for (int k = 0; k < 8; k++) group[k] = 0;
+      group_blocks = 0;
+    end
     expected_norm_q.push_back(model_norm(s));
     for (int k = 0; k < 8; k++) sums[k] = SUM_W'(s[k]);
     in_valid = 1'b1;
     tick();
     in_valid = 1'b0;
     repeat ($urandom_range(0, 3)) tick();
+  endtask
+
+  // One block and then blocks of zero, so the group's sum is that block
+  task automatic send_alone(input longint s[8]);
+    longint zero[8];
+    for (int k = 0; k < 8; k++) zero[k] = 0;
+    send(s);
+    repeat (AVERAGE - 1) send(zero);
   endtask
 
   function automatic longint random_sum(int bits);
@@ -178,7 +211,7 @@ module tb_tr_det;
     for (int k = 0; k < 8; k++) s[k] = 0;
     s[0] = a;
     s[3] = -b;
-    send(s);
+    send_alone(s);
   endtask
 
   task automatic drain();
@@ -188,14 +221,15 @@ module tb_tr_det;
              expected_norm_q.size());
       errors++;
       expected_error_q.delete();
+      expected_tone_q.delete();
       expected_norm_q.delete();
     end
   endtask
 
   initial begin
     longint s[8];
-    for (int i = 0; i < 14; i++)
-    atan_table[i] = int'($atan(1.0 / (2.0 ** i)) / (2.0 * PI) * 65536.0);
+    for (int k = 0; k < 8; k++) group[k] = 0;
+    group_blocks = 0;
     errors = 0;
     checked = 0;
     folded_zero = 0;
@@ -207,9 +241,9 @@ module tb_tr_det;
 
     // zero determinant: no clock tone at all, and one polarization copied onto the other
     for (int k = 0; k < 8; k++) s[k] = 0;
-    send(s);
+    send_alone(s);
     s = '{5000, 5000, 1200, 1200, 5000, 0, 1200, 0};
-    send(s);
+    send_alone(s);
 
     // determinants on the imaginary axis, small and large, both signs
     for (int a = 1; a <= 40; a++) begin
@@ -231,11 +265,11 @@ module tb_tr_det;
     for (int n = 0; n < 200; n++) begin
       for (int k = 0; k < 8; k++)
       s[k] = $urandom_range(1) ? 32767 - $urandom_range(3) : -32768 + $urandom_range(3);
-      send(s);
+      send_alone(s);
     end
     drain();
 
-    // a clear drops the blocks in flight
+    // a clear drops the blocks in flight and a partly summed group
     for (int k = 0; k < 8; k++) s[k] = random_sum(20);
     for (int k = 0; k < 8; k++) sums[k] = SUM_W'(s[k]);
     in_valid = 1'b1;
@@ -257,7 +291,7 @@ module tb_tr_det;
 
     $display("blocks checked %0d, of which %0d with a determinant of zero real part", checked,
              folded_zero);
-    if (checked < 3000 || folded_zero < 400) begin
+    if (checked < 3000 / AVERAGE || folded_zero < 400) begin
       $error("too few blocks checked");
       errors++;
     end

@@ -3,6 +3,7 @@ rtl/pdsp_tr_nco.sv
 rtl/pdsp_tr_farrow.sv
 rtl/pdsp_tr_gearbox.sv
 rtl/pdsp_tr_ted.sv
+rtl/pdsp_cordic_vec.sv
 rtl/pdsp_tr_det.sv
 rtl/pdsp_tr.sv
 dv/unit/tr/tb_tr.sv
