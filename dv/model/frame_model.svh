@@ -57,11 +57,13 @@ class frame_model #(
     int min_key;
     int min_offset;
     int min_rel;
+    int other_rel;  // smallest rel of the symbols other than the candidate
     int weak_count;
     bit marked;  // a step mark on either polarization
   } interval_t;
 
   frame_cfg_t cfg;
+  int unsigned loc_margin;
 
   // KNOWN SYMBOLS
   logic [1:0] known[2][KNOWN_LEN];
@@ -99,6 +101,7 @@ class frame_model #(
   int e_last[2];
   bit lone[2];
   bit lone_before[2];  // the flag at the decision before
+  bit held[2];  // a localized change waits for its third reference
   interval_t current[2];
   interval_t previous[2];
   interval_t earlier[2];
@@ -119,15 +122,11 @@ class frame_model #(
   beat_t out_q[$];
   item_t next_q[$];
 
-  function new(frame_cfg_t frame_cfg);
-    logic [LFSR_W-1:0] lfsr;
+  function new(frame_cfg_t frame_cfg, int unsigned margin = 32);
     cfg = frame_cfg;
+    loc_margin = margin;
     for (int pol = 0; pol < 2; pol++) begin
-      lfsr = pol == 0 ? SEED_X : SEED_Y;
-      for (int i = 0; i < KNOWN_LEN; i++) begin
-        known[pol][i] = lfsr_symbol(lfsr);
-        lfsr = lfsr_advance(lfsr);
-      end
+      known_symbols(pol == 0 ? 15'h6E01 : 15'h5EED, known[pol]);
       for (int j = 0; j < HDR_LEN; j++) begin
         header_hi[pol][j] = known[pol][j][1];
         header_lo[pol][j] = known[pol][j][1] ^ known[pol][j][0];
@@ -142,6 +141,7 @@ class frame_model #(
     interval.min_key = 1 << 9;
     interval.min_offset = 0;
     interval.min_rel = 255;
+    interval.other_rel = 255;
     interval.weak_count = 0;
     interval.marked = 1'b0;
   endfunction
@@ -161,6 +161,7 @@ class frame_model #(
       e_last[port] = 0;
       lone[port] = 1'b0;
       lone_before[port] = 1'b0;
+      held[port] = 1'b0;
       clear_interval(current[port]);
       clear_interval(previous[port]);
       clear_interval(earlier[port]);
@@ -316,8 +317,16 @@ class frame_model #(
   endfunction
 
   // SLIP DECISIONS
+  function automatic bit is_weak(interval_t interval);
+    return interval.min_rel < int'(cfg.rel_thresh);
+  endfunction
+
+  function automatic bit is_single(interval_t interval);
+    return interval.weak_count == 1 && interval.other_rel >= interval.min_rel + int'(loc_margin);
+  endfunction
+
   function void decide(int pol, int e);
-    bit dis, conf, unc, whole, localized;
+    bit dis, conf, unc, late, whole, localized;
     int k, low, high, rotation;
     bit erase;
     interval_t interval;
@@ -325,10 +334,11 @@ class frame_model #(
     dis = e_last[pol] != accepted[pol];
     conf = dis && e == e_last[pol];
     unc = dis && !conf;
-    localized = conf && interval.min_rel < int'(cfg.rel_thresh) &&
-        !(current[pol].min_rel < int'(cfg.rel_thresh)) &&
-        !(earlier[pol].min_rel < int'(cfg.rel_thresh)) && !lone[pol] && !lone_before[pol];
-    whole = unc || lone[pol] || interval.weak_count >= 2 || interval.marked;
+    late = held[pol] && e != accepted[pol];
+    localized = conf && is_single(interval) && !is_weak(current[pol]) &&
+        !is_weak(earlier[pol]) && !lone[pol] && !lone_before[pol];
+    whole = unc || lone[pol] || late || (is_weak(interval) && !is_single(interval)) ||
+        interval.marked || (conf && !localized);
     k = interval.min_offset;
     low = k - int'(cfg.erase_half);
     high = k + int'(cfg.erase_half) - 1;
@@ -340,25 +350,24 @@ class frame_model #(
         erase = int'(interval.offset[i]) >= low && int'(interval.offset[i]) <= high;
       end else if (conf) begin
         rotation = e_last[pol];
-        erase = 1'b1;
       end
       if (whole) erase = 1'b1;
       decision[pol][interval.seq[i]] = {erase, 2'(rotation)};
     end
 
-    // a change that is not localized also erases the interval before
-    if (conf && !localized) begin
+    // A change that is not localized, or one localized before and now contradicted,
+    // also erases the interval before.
+    if ((conf && !localized) || late)
       foreach (earlier[pol].seq[i])
       if (decision[pol].exists(earlier[pol].seq[i])) decision[pol][earlier[pol].seq[i]][2] = 1'b1;
-      erased_events[pol]++;
-    end
     if (conf) begin
       accepted[pol] = e_last[pol];
       slip_events[pol]++;
     end
     if (whole) erased_events[pol]++;
     lone_before[pol] = lone[pol];
-    lone[pol] = unc || (conf && !localized);
+    lone[pol] = unc || (conf && !localized) || late;
+    held[pol] = localized;
     e_last[pol] = e;
   endfunction
 
@@ -368,9 +377,14 @@ class frame_model #(
     current[pol].seq.push_back(sym.seq);
     current[pol].offset.push_back(s % PILOT_PERIOD);
     if (key < current[pol].min_key) begin
+      if (current[pol].seq.size() > 1)
+        current[pol].other_rel = current[pol].min_rel < current[pol].other_rel ?
+            current[pol].min_rel : current[pol].other_rel;
       current[pol].min_key = key;
       current[pol].min_offset = s % PILOT_PERIOD;
       current[pol].min_rel = sym.sym.rel;
+    end else if (sym.sym.rel < current[pol].other_rel) begin
+      current[pol].other_rel = sym.sym.rel;
     end
     if (sym.sym.rel < cfg.rel_thresh) current[pol].weak_count++;
     if (s % PILOT_PERIOD != PILOT_PERIOD - 1) return;

@@ -98,3 +98,19 @@ function automatic void cos_sin(int unsigned angle, output int c, output int s);
     end
   endcase
 endfunction
+
+// KNOWN SYMBOLS
+// Header and pilot bits {b1, b0} in LFSR order from the seed, x^15 + x^14 + 1
+function automatic void known_symbols(logic [14:0] seed,
+                                      output logic [1:0] bits[HDR_LEN+PILOTS_PER_SF]);
+  logic [14:0] state;
+  logic b0, b1;
+  state = seed;
+  for (int i = 0; i < HDR_LEN + PILOTS_PER_SF; i++) begin
+    b0 = state[14];
+    state = {state[13:0], state[14] ^ state[13]};
+    b1 = state[14];
+    state = {state[13:0], state[14] ^ state[13]};
+    bits[i] = {b1, b0};
+  end
+endfunction

@@ -44,19 +44,6 @@ class unwrap_model #(
   longint gain;
   pending_t pending[$];
 
-  // SCALE LOOP VARIANTS
-  // Kept only to locate a disagreement in the scale. Bit 0 takes the deviation of the
-  // first beat of a block about the mean before that beat's update, bit 1 rounds the
-  // loop shifts toward zero.
-  localparam int VARIANTS = 4;
-  longint variant_mu[VARIANTS];
-  longint variant_mu_before[VARIANTS];
-  longint variant_nu[VARIANTS];
-  longint variant_gain[VARIANTS];
-  longint variant_dev[VARIANTS];
-  longint variant_mean_dev[VARIANTS][$];
-  longint gain_log[VARIANTS][int unsigned];
-
   beat_t out_q[$];
   fb_t fb_q[$];
   fb_t fb_next[$];
@@ -77,15 +64,6 @@ class unwrap_model #(
     nu = 0;
     gain = 4096;
     pending.delete();
-    for (int v = 0; v < VARIANTS; v++) begin
-      variant_mu[v] = 0;
-      variant_mu_before[v] = 0;
-      variant_nu[v] = 0;
-      variant_gain[v] = 4096;
-      variant_dev[v] = 0;
-      variant_mean_dev[v].delete();
-      gain_log[v].delete();
-    end
     out_q.delete();
     fb_q.delete();
     fb_next.delete();
@@ -102,34 +80,9 @@ class unwrap_model #(
     return value > 65535 ? 65535 : value;
   endfunction
 
-  function longint loop_shift(longint value, bit toward_zero);
-    if (toward_zero && value < 0) return -((-value) >> cfg.snr_shift);
-    return value >>> cfg.snr_shift;
-  endfunction
-
-  function void variant_start(int unsigned block);
-    longint p, q, s, mean_dev;
-    for (int v = 0; v < VARIANTS; v++) begin
-      variant_mu_before[v] = variant_mu[v];
-      if (pending.size() != 0 && pending[0].block == block) begin
-        mean_dev = variant_mean_dev[v].pop_front();
-        p = variant_gain[v] * variant_nu[v] * variant_nu[v];
-        q = variant_mu[v] * longint'(cfg.llr_target) * 65536;
-        s = variant_gain[v] >> cfg.snr_shift;
-        if (s < 1) s = 1;
-        if (p < q) variant_gain[v] = variant_gain[v] + s > 65535 ? 65535 : variant_gain[v] + s;
-        else if (p > q) variant_gain[v] = variant_gain[v] - s < 1 ? 1 : variant_gain[v] - s;
-        variant_mu[v] += loop_shift(pending[0].mean_amp - variant_mu[v], v[1]);
-        variant_nu[v] += loop_shift(mean_dev - variant_nu[v], v[1]);
-      end
-      gain_log[v][block] = variant_gain[v];
-    end
-  endfunction
-
   // SCALE UPDATE
   function void block_start(int unsigned block);
     longint p, q, s, next_mu, next_nu;
-    variant_start(block);
     if (pending.size() == 0 || pending[0].block != block) return;
     next_mu = mu + ((pending[0].mean_amp - mu) >>> cfg.snr_shift);
     next_nu = nu + ((pending[0].mean_dev - nu) >>> cfg.snr_shift);
@@ -166,11 +119,6 @@ class unwrap_model #(
     decided.llr1 = llr_t'(clamp_llr((a1 * gain + 32768) >>> 16));
     amp += abs_value(a0) + abs_value(a1);
     dev += abs_value(16 * abs_value(a0) - mu) + abs_value(16 * abs_value(a1) - mu);
-    for (int v = 0; v < VARIANTS; v++) begin
-      longint centre;
-      centre = v[0] && count % BLOCK_BEATS == 0 ? variant_mu_before[v] : variant_mu[v];
-      variant_dev[v] += abs_value(16 * abs_value(a0) - centre) + abs_value(16 * abs_value(a1) - centre);
-    end
     fb.theta = angle_t'(theta);
     fb.dec = decided.dec;
     pred_phi[pol] = in.phi;
@@ -196,10 +144,6 @@ class unwrap_model #(
                         limit16((sum_dev * RECIPROCAL + (64'sd1 <<< (RS - 1))) >> RS)});
       sum_amp = 0;
       sum_dev = 0;
-      for (int v = 0; v < VARIANTS; v++) begin
-        variant_mean_dev[v].push_back(limit16((variant_dev[v] * RECIPROCAL + (64'sd1 <<< (RS - 1))) >> RS));
-        variant_dev[v] = 0;
-      end
     end
     count++;
     out_q.push_back(out);

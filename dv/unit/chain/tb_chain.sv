@@ -21,6 +21,7 @@ module tb_chain #(
   localparam int EGRESS_INPUT_DELAY = FRAME_INPUT_DELAY + FRAME_LATENCY;
   localparam int EGRESS_READ_DELAY = 2;  // written beat to its first clock on the stream
   localparam int HISTORY = 64;
+  localparam rel_t LOC_MARGIN = rel_t'(32);  // reset value of the frame register field
 
   typedef chain_model#(LANES) model_t;
 
@@ -136,7 +137,7 @@ module tb_chain #(
       .i_clk       (clk),
       .i_rst_n     (rst_n),
       .i_cfg       (cfg.frame),
-      .i_loc_margin(FRAME_LOC_MARGIN),
+      .i_loc_margin(LOC_MARGIN),
       .i_restart   (frame_restart),
       .i_valid     (unwrap_valid),
       .i_side      (unwrap_side),
@@ -201,61 +202,15 @@ module tb_chain #(
   int unsigned count_foe, count_cpe, count_unwrap, count_fb, count_frame, count_stream;
 
   // REPORTING
-  function automatic bit is_skipped(string unit);
-    string name;
-    name = "";
-    for (int i = 0; i <= skip_units.len(); i++) begin
-      if (i == skip_units.len() || skip_units[i] == ",") begin
-        if (name == unit) return 1'b1;
-        name = "";
-      end else begin
-        name = {name, skip_units[i]};
-      end
-    end
-    return 1'b0;
-  endfunction
-
-  // Scale seen on the status while each unwrap beat leaves, for the dump below
-  int unsigned scale_seen[int unsigned];
-
-  function automatic void dump_scale();
-    int unsigned last_block;
-    last_block = count_unwrap / 16;
-    $display("block: status scale mid-block, then the model's scale in its four loop variants");
-    for (int unsigned block = last_block > 24 ? last_block - 24 : 0; block <= last_block; block++)
-    if (scale_seen.exists(16 * block + 8) && model.unwrap.gain_log[0].exists(block))
-      $display("block %0d: %0d | %0d %0d %0d %0d", block, scale_seen[16*block+8],
-               model.unwrap.gain_log[0][block], model.unwrap.gain_log[1][block],
-               model.unwrap.gain_log[2][block], model.unwrap.gain_log[3][block]);
-  endfunction
-
   function automatic void mismatch(string unit, int unsigned beat, int lane, string field,
                                    string expected, string seen);
-    if (unit == "unwrap") dump_scale();
     $error("%s beat %0d lane %0d %s: expected %s, seen %s (cycle %0d)", unit, beat, lane, field,
            expected, seen, cycle);
     $fatal(1, "chain mismatch in %s", unit);
   endfunction
 
-  // Units named in +skip=unit,unit are compared but never fail the test.
-  string skip_units;
-  int unsigned skipped;
-
   function automatic void check_field(string unit, int unsigned beat, int lane, string field,
                                       longint expected, longint seen);
-    if (expected !== seen && is_skipped(unit)) begin
-      if (skipped++ < 4)
-        $display(
-            "skipped %s beat %0d lane %0d %s: expected %0d, seen %0d",
-            unit,
-            beat,
-            lane,
-            field,
-            expected,
-            seen
-        );
-      return;
-    end
     if (expected !== seen)
       mismatch(unit, beat, lane, field, $sformatf("%0d", expected), $sformatf("%0d", seen));
   endfunction
@@ -343,7 +298,6 @@ module tb_chain #(
     if (model.unwrap.out_q.size() == 0)
       mismatch("unwrap", count_unwrap, -1, "valid", "no beat", "a beat");
     expected = model.unwrap.out_q.pop_front();
-    scale_seen[count_unwrap] = unwrap_status.snr_scale;
     check_side("unwrap", count_unwrap, expected.side, unwrap_side);
     for (int lane = 0; lane < LANES; lane++) begin
       compare_soft_lane(count_unwrap, lane, "x", expected.x[lane], unwrap_x[lane]);
@@ -709,7 +663,6 @@ module tb_chain #(
 
   // END OF TEST
   function automatic void final_checks();
-    if (skipped != 0) dump_scale();
     if (model.foe.out_q.size() != 0 || model.cpe.out_q.size() != 0 ||
         model.unwrap.out_q.size() != 0 || model.unwrap.fb_q.size() != 0 ||
         model.frame.out_q.size() != 0)
@@ -901,10 +854,9 @@ module tb_chain #(
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "basic";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     isolate = $test$plusargs("isolate");
-    if (!$value$plusargs("skip=%s", skip_units)) skip_units = "";
     cfg = reset_cfg();
     setup(scenario);
-    model = new(cfg);
+    model = new(cfg, LOC_MARGIN);
     model.linked = !isolate;
     $display("tb_chain: scenario %s, LANES %0d, seed %0d, %0d beats%s", scenario, LANES, seed,
              beats_to_send, isolate ? ", units isolated" : "");
