@@ -118,6 +118,7 @@ class frame_model #(
   int unsigned slip_events[2];
   int unsigned erased_events[2];
   int unsigned undecided;
+  longint lock_found_step;  // input beat of the latest lock found
 
   beat_t out_q[$];
   item_t next_q[$];
@@ -185,6 +186,7 @@ class frame_model #(
     lock_lost_events = 0;
     pol_same_events = 0;
     undecided = 0;
+    lock_found_step = -1;
     out_q.delete();
     next_q.delete();
   endfunction
@@ -296,6 +298,7 @@ class frame_model #(
         state  = LOCKED;
         misses = 0;
         lock_found_events++;
+        lock_found_step = steps;
       end else begin
         enter_hunt();
       end

@@ -421,8 +421,10 @@ module tb_chain #(
     if ($value$plusargs("bubble_permille=%d", permille)) stim.bubble_rate = permille / 1000.0;
     case (name)
       "basic": ;
-      "if_pos": stim.if_rs = 0.115;
-      "if_neg": stim.if_rs = -0.115;
+      "if_pos", "if_neg": begin
+        stim.if_rs = name == "if_pos" ? 0.115 : -0.115;
+        beats_to_send = int'(symbol_at(9, 1000) / LANES);
+      end
       "phase": begin
         if (!$value$plusargs("phase_eighths=%d", eighths)) eighths = 0;
         stim.phase = real'(eighths) * 3.14159265358979 / 8.0;
@@ -436,15 +438,16 @@ module tb_chain #(
       end
       "fast": begin
         cfg.foe.fast_thresh = 10'd8;
-        beats_to_send = int'(symbol_at(3, 2000) / LANES);
+        beats_to_send = int'(symbol_at(4, 2000) / LANES);
       end
       "aposteriori": begin
         cfg.foe.aposteriori = 1'b1;
-        beats_to_send = int'(symbol_at(3, 2000) / LANES);
+        beats_to_send = int'(symbol_at(4, 2000) / LANES);
       end
       "step": begin
         stim.step_at = symbol_at(3, 2000);
         stim.step_if_rs = -0.10;
+        beats_to_send = int'(symbol_at(9, 1000) / LANES);
       end
       "slip_pilot": begin
         stim.slip_at.push_back(symbol_at(3, HDR_LEN + 30 * PILOT_PERIOD + PILOT_PERIOD - 1));
@@ -474,13 +477,13 @@ module tb_chain #(
       "skew_neg": stim.skew = -8;
       "lock_loss", "reset", "reset_stall": begin
         event_at = symbol_at(3, 30_000);
-        beats_to_send = int'(symbol_at(6, 1000) / LANES);
+        beats_to_send = int'(symbol_at(7, 1000) / LANES);
       end
       "los": begin
         event_at = symbol_at(3, 30_000);
         stim.dark_from = event_at;
         stim.dark_to = event_at + 20_000;
-        beats_to_send = int'(symbol_at(6, 1000) / LANES);
+        beats_to_send = int'(symbol_at(7, 1000) / LANES);
       end
       default: $fatal(1, "unknown scenario %s", name);
     endcase
@@ -693,9 +696,10 @@ module tb_chain #(
 
     $display("beats compared: foe %0d, cpe %0d, unwrap %0d, feedback %0d, frame %0d, stream %0d",
              count_foe, count_cpe, count_unwrap, count_fb, count_frame, count_stream);
-    $display("model events: foe est %0d lock %0b bound restarts %0d, frame lock found %0d lost %0d",
+    $display("model events: foe est %0d lock %0b bound restarts %0d, frame lock found %0d lost %0d, latest found at input beat %0d",
              model.foe.est, model.foe.lock, model.foe.bound_restarts,
-             model.frame.lock_found_events, model.frame.lock_lost_events);
+             model.frame.lock_found_events, model.frame.lock_lost_events,
+             model.frame.lock_found_step);
     $display("stream: %0d complete superframes, %0d erased symbols; truth: %0d symbols, %0d rotated, %0d LLR sign errors",
              sf_complete, erased_delivered, truth_checked, rotation_errors, sign_errors);
     $display("model events: slips %0d/%0d, erased intervals %0d/%0d, undecided %0d",
