@@ -116,6 +116,8 @@ class frame_model #(
   // EVENTS
   int unsigned lock_found_events, lock_lost_events, pol_same_events;
   int unsigned slip_events[2];
+  int unsigned localized_events[2];  // counted while locked
+  int unsigned late_events[2];  // counted while locked
   int unsigned erased_events[2];
   int unsigned undecided;
   longint lock_found_step;  // input beat of the latest lock found
@@ -167,7 +169,9 @@ class frame_model #(
       clear_interval(previous[port]);
       clear_interval(earlier[port]);
       decision[port].delete();
-      slip_events[port]   = 0;
+      slip_events[port] = 0;
+      localized_events[port] = 0;
+      late_events[port] = 0;
       erased_events[port] = 0;
     end
     hits.delete();
@@ -338,8 +342,8 @@ class frame_model #(
     conf = dis && e == e_last[pol];
     unc = dis && !conf;
     late = held[pol] && e != accepted[pol];
-    localized = conf && is_single(interval) && !is_weak(current[pol]) &&
-        !is_weak(earlier[pol]) && !lone[pol] && !lone_before[pol];
+    localized = conf && is_single(interval) && !is_weak(current[pol]) && !is_weak(earlier[pol]) &&
+        !lone[pol] && !lone_before[pol];
     whole = unc || lone[pol] || late || (is_weak(interval) && !is_single(interval)) ||
         interval.marked || (conf && !localized);
     k = interval.min_offset;
@@ -368,6 +372,8 @@ class frame_model #(
       slip_events[pol]++;
     end
     if (whole) erased_events[pol]++;
+    if (localized && state == LOCKED) localized_events[pol]++;
+    if (late && state == LOCKED) late_events[pol]++;
     lone_before[pol] = lone[pol];
     lone[pol] = unc || (conf && !localized) || late;
     held[pol] = localized;

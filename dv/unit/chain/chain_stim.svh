@@ -16,6 +16,8 @@ class chain_stim #(
   real step_if_rs;
   longint unsigned slip_at[$];  // symbols where the carrier jumps by slip_quadrants
   int slip_quadrants[$];
+  longint unsigned turn_at[$];  // symbols where the carrier turns by turn_rad
+  real turn_rad[$];
   longint unsigned error_at[$];  // single symbols of both polarizations turned by 90 degrees
   bit swap;  // transmit X leaves on output Y
   int skew;  // symbols by which output Y lags output X
@@ -131,10 +133,11 @@ class chain_stim #(
     for (int lane = 0; lane < LANES; lane++) begin
       s = (sf_start + count) % SF_LEN;
       foreach (slip_at[i]) if (slip_at[i] == count) phase += slip_quadrants[i] * tau / 4.0;
+      foreach (turn_at[i]) if (turn_at[i] == count) phase += turn_rad[i];
       turn = 0.0;
       foreach (error_at[i]) if (error_at[i] == count) turn = tau / 4.0;
       scale = count >= dark_from && count < dark_to ? 0.0 : amplitude;
-      bits = next_bits(s, 1'b0);
+      bits  = next_bits(s, 1'b0);
       if (record) sent_x[count] = bits;
       tx_x = symbol(bits, phase + turn, sigma, scale);
       bits = next_bits(s, 1'b1);

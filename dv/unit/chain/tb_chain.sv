@@ -21,7 +21,6 @@ module tb_chain #(
   localparam int EGRESS_INPUT_DELAY = FRAME_INPUT_DELAY + FRAME_LATENCY;
   localparam int EGRESS_READ_DELAY = 2;  // written beat to its first clock on the stream
   localparam int HISTORY = 64;
-  localparam rel_t LOC_MARGIN = rel_t'(32);  // reset value of the frame register field
 
   typedef chain_model#(LANES) model_t;
 
@@ -137,7 +136,7 @@ module tb_chain #(
       .i_clk       (clk),
       .i_rst_n     (rst_n),
       .i_cfg       (cfg.frame),
-      .i_loc_margin(LOC_MARGIN),
+      .i_loc_margin(FRAME_LOC_MARGIN),
       .i_restart   (frame_restart),
       .i_valid     (unwrap_valid),
       .i_side      (unwrap_side),
@@ -286,8 +285,11 @@ module tb_chain #(
     if (seen.llr0 == 0 || seen.llr1 == 0) sign_errors++;
     count = longint'(count_unwrap) * LANES + lane;
     sent_bits = pol == 0 ? stim.sent_x[count] : stim.sent_y[count];
-    rotation = int'(modulo(longint'({seen.dec[1], seen.dec[1] ^ seen.dec[0]}) -
-                           longint'({sent_bits[1], sent_bits[1] ^ sent_bits[0]}), 4));
+    rotation = int'(modulo(
+        longint'({seen.dec[1], seen.dec[1] ^ seen.dec[0]}) -
+                           longint'({sent_bits[1], sent_bits[1] ^ sent_bits[0]}),
+        4
+    ));
     if (rotation_seen[pol] < 0) rotation_seen[pol] = rotation;
     else if (rotation != rotation_seen[pol]) rotation_errors++;
     truth_checked++;
@@ -460,6 +462,21 @@ module tb_chain #(
       "slip_beat": begin
         stim.slip_at.push_back(beat_start(symbol_at(3, HDR_LEN + 40 * PILOT_PERIOD + 20)));
         stim.slip_quadrants.push_back(1);
+      end
+      // A carrier turn just past 45 degrees flips the phase estimate the wrong way at
+      // one weak symbol, which frame must localize. Just short of 45 degrees the
+      // estimate follows, and two pilot errors around that weak symbol fake a
+      // localized change that the third reference contradicts.
+      "slip_weak", "slip_late": begin
+        stim.if_rs = 0.0;
+        stim.linewidth_rs = 0.0;
+        stim.snr_db = 30.0;
+        stim.turn_at.push_back(symbol_at(3, HDR_LEN + 20 * PILOT_PERIOD + 30));
+        stim.turn_rad.push_back((name == "slip_weak" ? 47.0 : 43.0) * 3.14159265358979 / 180.0);
+        if (name == "slip_late") begin
+          stim.error_at.push_back(symbol_at(3, HDR_LEN + 20 * PILOT_PERIOD + PILOT_PERIOD - 1));
+          stim.error_at.push_back(symbol_at(3, HDR_LEN + 21 * PILOT_PERIOD + PILOT_PERIOD - 1));
+        end
       end
       "slip_back": begin
         stim.slip_at.push_back(symbol_at(3, HDR_LEN + 50 * PILOT_PERIOD + 12));
@@ -696,15 +713,18 @@ module tb_chain #(
 
     $display("beats compared: foe %0d, cpe %0d, unwrap %0d, feedback %0d, frame %0d, stream %0d",
              count_foe, count_cpe, count_unwrap, count_fb, count_frame, count_stream);
-    $display("model events: foe est %0d lock %0b bound restarts %0d, frame lock found %0d lost %0d, latest found at input beat %0d",
-             model.foe.est, model.foe.lock, model.foe.bound_restarts,
-             model.frame.lock_found_events, model.frame.lock_lost_events,
-             model.frame.lock_found_step);
-    $display("stream: %0d complete superframes, %0d erased symbols; truth: %0d symbols, %0d rotated, %0d LLR sign errors",
-             sf_complete, erased_delivered, truth_checked, rotation_errors, sign_errors);
-    $display("model events: slips %0d/%0d, erased intervals %0d/%0d, undecided %0d",
-             model.frame.slip_events[0], model.frame.slip_events[1], model.frame.erased_events[0],
-             model.frame.erased_events[1], model.frame.undecided);
+    $display(
+        "model events: foe est %0d lock %0b bound restarts %0d, frame lock found %0d lost %0d, latest found at input beat %0d",
+        model.foe.est, model.foe.lock, model.foe.bound_restarts, model.frame.lock_found_events,
+        model.frame.lock_lost_events, model.frame.lock_found_step);
+    $display(
+        "stream: %0d complete superframes, %0d erased symbols; truth: %0d symbols, %0d rotated, %0d LLR sign errors",
+        sf_complete, erased_delivered, truth_checked, rotation_errors, sign_errors);
+    $display(
+        "model events: slips %0d/%0d, localized %0d/%0d, late %0d/%0d, erased intervals %0d/%0d, undecided %0d",
+        model.frame.slip_events[0], model.frame.slip_events[1], model.frame.localized_events[0],
+        model.frame.localized_events[1], model.frame.late_events[0], model.frame.late_events[1],
+        model.frame.erased_events[0], model.frame.erased_events[1], model.frame.undecided);
     check_scenario();
   endfunction
 
@@ -722,8 +742,8 @@ module tb_chain #(
     require(sign_errors == 0, "every nonzero LLR sign agreeing with its decision");
     require(sf_complete >= 1, "a complete superframe on the stream");
     if (if_target != 0.0)
-      require(abs_value(model.foe.est / 256 - longint'($rtoi(if_target * 65536.0))) <= 128 &&
-              model.foe.lock, "the estimate captured and locked");
+      require(abs_value(model.foe.est / 256 - longint'($rtoi(if_target * 65536.0))
+              ) <= 128 && model.foe.lock, "the estimate captured and locked");
     case (scenario)
       "phase": begin
         require(truth_checked > 0 && rotation_errors == 0, "decisions exact up to one rotation");
@@ -734,6 +754,12 @@ module tb_chain #(
       "slip_pilot", "slip_end", "slip_beat":
       require(model.frame.slip_events[0] + model.frame.slip_events[1] >= 1, "a corrected slip");
       "slip_back": require(model.frame.erased_events[0] >= 1, "an erased interval");
+      "slip_weak":
+      require(model.frame.localized_events[0] >= 1 && model.frame.localized_events[1] >= 1,
+              "a slip localized on both polarizations");
+      "slip_late":
+      require(model.frame.late_events[0] >= 1 && model.frame.late_events[1] >= 1,
+              "a localized change contradicted by its third reference");
       "pilot_errors":
       require(model.frame.erased_events[0] >= 2 && model.frame.erased_events[1] >= 2,
               "erased intervals around both pilot errors");
@@ -860,7 +886,7 @@ module tb_chain #(
     isolate = $test$plusargs("isolate");
     cfg = reset_cfg();
     setup(scenario);
-    model = new(cfg, LOC_MARGIN);
+    model = new(cfg);
     model.linked = !isolate;
     $display("tb_chain: scenario %s, LANES %0d, seed %0d, %0d beats%s", scenario, LANES, seed,
              beats_to_send, isolate ? ", units isolated" : "");
