@@ -95,6 +95,7 @@ class frame_model #(
   int skew[2];
   aligned_beat_t aligned[$];
   longint aligned_count;
+  logic [1:0][1:0] rotation_history[$];  // accepted rotations after each aligned beat
 
   // SLIP STATE PER TX POLARIZATION
   int accepted[2];
@@ -115,9 +116,11 @@ class frame_model #(
 
   // EVENTS
   int unsigned lock_found_events, lock_lost_events, pol_same_events;
+  // Decisions are counted while locked, because before lock the references are
+  // compared at an arbitrary alignment.
   int unsigned slip_events[2];
-  int unsigned localized_events[2];  // counted while locked
-  int unsigned late_events[2];  // counted while locked
+  int unsigned localized_events[2];
+  int unsigned late_events[2];
   int unsigned erased_events[2];
   int unsigned undecided;
   longint lock_found_step;  // input beat of the latest lock found
@@ -182,6 +185,7 @@ class frame_model #(
     next_index = 0;
     aligned.delete();
     aligned_count = 0;
+    rotation_history.delete();
     erase_step = 1'b0;
     marked_header = 1'b0;
     deliver = 1'b0;
@@ -367,13 +371,13 @@ class frame_model #(
     if ((conf && !localized) || late)
       foreach (earlier[pol].seq[i])
       if (decision[pol].exists(earlier[pol].seq[i])) decision[pol][earlier[pol].seq[i]][2] = 1'b1;
-    if (conf) begin
-      accepted[pol] = e_last[pol];
-      slip_events[pol]++;
+    if (conf) accepted[pol] = e_last[pol];
+    if (state == LOCKED) begin
+      slip_events[pol] += int'(conf);
+      erased_events[pol] += int'(whole);
+      localized_events[pol] += int'(localized);
+      late_events[pol] += int'(late);
     end
-    if (whole) erased_events[pol]++;
-    if (localized && state == LOCKED) localized_events[pol]++;
-    if (late && state == LOCKED) late_events[pol]++;
     lone_before[pol] = lone[pol];
     lone[pol] = unc || (conf && !localized) || late;
     held[pol] = localized;
@@ -434,6 +438,15 @@ class frame_model #(
     aligned_count += LANES;
     next_index = (next_index + LANES) % SF_LEN;
     aligned.push_back(out);
+    rotation_history.push_back({2'(accepted[1]), 2'(accepted[0])});
+    if (rotation_history.size() > 3) void'(rotation_history.pop_front());
+  endfunction
+
+  // The unit decides aligned beat b in step b + 3, two steps after the model, so its
+  // status shows the rotation of the aligned beat two before the latest.
+  function automatic int rotation_status(int pol);
+    if (rotation_history.size() < 3) return 0;
+    return int'(rotation_history[0][pol]);
   endfunction
 
   // OUTPUT

@@ -407,8 +407,14 @@ module tb_chain #(
     return longint'(LEAD_IN) + longint'(n - 1) * SF_LEN + s;
   endfunction
 
+  // At 80 lanes a block of the estimator spans five times the symbols, so the
+  // estimate settles and lock is found two superframes later. The events and the
+  // end of every scenario move by as much.
+  localparam int EVENT_SF = LANES > 16 ? 5 : 3;
+
   function automatic void setup(string name);
-    int permille, eighths;
+    int permille, eighths, event_sf;
+    event_sf = EVENT_SF;
     stim = new(seed);
     stim.if_rs = 0.03;
     stim.linewidth_rs = 0.001;
@@ -447,20 +453,20 @@ module tb_chain #(
         beats_to_send = int'(symbol_at(4, 2000) / LANES);
       end
       "step": begin
-        stim.step_at = symbol_at(3, 2000);
+        stim.step_at = symbol_at(event_sf, 2000);
         stim.step_if_rs = -0.10;
         beats_to_send = int'(symbol_at(9, 1000) / LANES);
       end
       "slip_pilot": begin
-        stim.slip_at.push_back(symbol_at(3, HDR_LEN + 30 * PILOT_PERIOD + PILOT_PERIOD - 1));
+        stim.slip_at.push_back(symbol_at(event_sf, HDR_LEN + 30 * PILOT_PERIOD + PILOT_PERIOD - 1));
         stim.slip_quadrants.push_back(1);
       end
       "slip_end": begin
-        stim.slip_at.push_back(symbol_at(3, 65_480));
+        stim.slip_at.push_back(symbol_at(event_sf, 65_480));
         stim.slip_quadrants.push_back(-1);
       end
       "slip_beat": begin
-        stim.slip_at.push_back(beat_start(symbol_at(3, HDR_LEN + 40 * PILOT_PERIOD + 20)));
+        stim.slip_at.push_back(beat_start(symbol_at(event_sf, HDR_LEN + 40 * PILOT_PERIOD + 20)));
         stim.slip_quadrants.push_back(1);
       end
       // A carrier turn just past 45 degrees flips the phase estimate the wrong way at
@@ -471,33 +477,38 @@ module tb_chain #(
         stim.if_rs = 0.0;
         stim.linewidth_rs = 0.0;
         stim.snr_db = 30.0;
-        stim.turn_at.push_back(symbol_at(3, HDR_LEN + 20 * PILOT_PERIOD + 30));
+        stim.turn_at.push_back(symbol_at(event_sf, HDR_LEN + 20 * PILOT_PERIOD + 30));
         stim.turn_rad.push_back((name == "slip_weak" ? 47.0 : 43.0) * 3.14159265358979 / 180.0);
         if (name == "slip_late") begin
-          stim.error_at.push_back(symbol_at(3, HDR_LEN + 20 * PILOT_PERIOD + PILOT_PERIOD - 1));
-          stim.error_at.push_back(symbol_at(3, HDR_LEN + 21 * PILOT_PERIOD + PILOT_PERIOD - 1));
+          stim.error_at.push_back(symbol_at(event_sf, HDR_LEN + 20 * PILOT_PERIOD + PILOT_PERIOD - 1
+                                  ));
+          stim.error_at.push_back(symbol_at(event_sf, HDR_LEN + 21 * PILOT_PERIOD + PILOT_PERIOD - 1
+                                  ));
         end
       end
       "slip_back": begin
-        stim.slip_at.push_back(symbol_at(3, HDR_LEN + 50 * PILOT_PERIOD + 12));
+        stim.slip_at.push_back(symbol_at(event_sf, HDR_LEN + 50 * PILOT_PERIOD + 12));
         stim.slip_quadrants.push_back(1);
-        stim.slip_at.push_back(symbol_at(3, HDR_LEN + 50 * PILOT_PERIOD + 40));
+        stim.slip_at.push_back(symbol_at(event_sf, HDR_LEN + 50 * PILOT_PERIOD + 40));
         stim.slip_quadrants.push_back(-1);
       end
       "pilot_errors": begin
-        stim.error_at.push_back(symbol_at(3, HDR_LEN + 60 * PILOT_PERIOD + PILOT_PERIOD - 1));
-        stim.error_at.push_back(symbol_at(3, HDR_LEN + 61 * PILOT_PERIOD + PILOT_PERIOD - 1));
-        stim.error_at.push_back(symbol_at(3, HDR_LEN + 300 * PILOT_PERIOD + PILOT_PERIOD - 1));
+        stim.error_at.push_back(symbol_at(event_sf, HDR_LEN + 60 * PILOT_PERIOD + PILOT_PERIOD - 1
+                                ));
+        stim.error_at.push_back(symbol_at(event_sf, HDR_LEN + 61 * PILOT_PERIOD + PILOT_PERIOD - 1
+                                ));
+        stim.error_at.push_back(symbol_at(event_sf, HDR_LEN + 300 * PILOT_PERIOD + PILOT_PERIOD - 1
+                                ));
       end
       "swap": stim.swap = 1'b1;
       "skew_pos": stim.skew = 8;
       "skew_neg": stim.skew = -8;
       "lock_loss", "reset", "reset_stall": begin
-        event_at = symbol_at(3, 30_000);
+        event_at = symbol_at(event_sf, 30_000);
         beats_to_send = int'(symbol_at(7, 1000) / LANES);
       end
       "los": begin
-        event_at = symbol_at(3, 30_000);
+        event_at = symbol_at(event_sf, 30_000);
         stim.dark_from = event_at;
         stim.dark_to = event_at + 20_000;
         beats_to_send = int'(symbol_at(7, 1000) / LANES);
@@ -506,6 +517,8 @@ module tb_chain #(
     endcase
     if (name == "if_pos" || name == "if_neg" || name == "fast" || name == "aposteriori")
       if_target = stim.if_rs;
+    // a restart at 80 lanes needs three more superframes before lock is found again
+    if (LANES > 16) beats_to_send += (event_at != '1 ? 5 : 2) * SF_LEN / LANES;
   endfunction
 
   // First symbol count at or after a given one that starts a beat and is no pilot
@@ -705,8 +718,8 @@ module tb_chain #(
     check_field("frame", count_frame, -1, "status.swapped", longint'(model.frame.swapped),
                 longint'(frame_status.swapped));
     for (int pol = 0; pol < 2; pol++) begin
-      check_field("frame", count_frame, pol, "status.rotation", longint'(model.frame.accepted[pol]),
-                  longint'(frame_status.rotation[pol]));
+      check_field("frame", count_frame, pol, "status.rotation",
+                  longint'(model.frame.rotation_status(pol)), longint'(frame_status.rotation[pol]));
       check_field("frame", count_frame, pol, "status.skew", {59'b0, 5'(model.frame.skew[pol])},
                   longint'(frame_status.skew[pol]));
     end
