@@ -57,11 +57,13 @@ class frame_model #(
     int min_key;
     int min_offset;
     int min_rel;
+    int other_rel;  // smallest rel of the symbols other than the candidate
     int weak_count;
     bit marked;  // a step mark on either polarization
   } interval_t;
 
   frame_cfg_t cfg;
+  int unsigned loc_margin;
 
   // KNOWN SYMBOLS
   logic [1:0] known[2][KNOWN_LEN];
@@ -93,12 +95,14 @@ class frame_model #(
   int skew[2];
   aligned_beat_t aligned[$];
   longint aligned_count;
+  logic [1:0][1:0] rotation_history[$];  // accepted rotations after each aligned beat
 
   // SLIP STATE PER TX POLARIZATION
   int accepted[2];
   int e_last[2];
   bit lone[2];
   bit lone_before[2];  // the flag at the decision before
+  bit held[2];  // a localized change waits for its third reference
   interval_t current[2];
   interval_t previous[2];
   interval_t earlier[2];
@@ -112,22 +116,23 @@ class frame_model #(
 
   // EVENTS
   int unsigned lock_found_events, lock_lost_events, pol_same_events;
+  // Decisions are counted while locked, because before lock the references are
+  // compared at an arbitrary alignment.
   int unsigned slip_events[2];
+  int unsigned localized_events[2];
+  int unsigned late_events[2];
   int unsigned erased_events[2];
   int unsigned undecided;
+  longint lock_found_step;  // input beat of the latest lock found
 
   beat_t out_q[$];
   item_t next_q[$];
 
-  function new(frame_cfg_t frame_cfg);
-    logic [LFSR_W-1:0] lfsr;
+  function new(frame_cfg_t frame_cfg, int unsigned margin = 32);
     cfg = frame_cfg;
+    loc_margin = margin;
     for (int pol = 0; pol < 2; pol++) begin
-      lfsr = pol == 0 ? SEED_X : SEED_Y;
-      for (int i = 0; i < KNOWN_LEN; i++) begin
-        known[pol][i] = lfsr_symbol(lfsr);
-        lfsr = lfsr_advance(lfsr);
-      end
+      known_symbols(pol == 0 ? 15'h6E01 : 15'h5EED, known[pol]);
       for (int j = 0; j < HDR_LEN; j++) begin
         header_hi[pol][j] = known[pol][j][1];
         header_lo[pol][j] = known[pol][j][1] ^ known[pol][j][0];
@@ -142,6 +147,7 @@ class frame_model #(
     interval.min_key = 1 << 9;
     interval.min_offset = 0;
     interval.min_rel = 255;
+    interval.other_rel = 255;
     interval.weak_count = 0;
     interval.marked = 1'b0;
   endfunction
@@ -161,11 +167,14 @@ class frame_model #(
       e_last[port] = 0;
       lone[port] = 1'b0;
       lone_before[port] = 1'b0;
+      held[port] = 1'b0;
       clear_interval(current[port]);
       clear_interval(previous[port]);
       clear_interval(earlier[port]);
       decision[port].delete();
-      slip_events[port]   = 0;
+      slip_events[port] = 0;
+      localized_events[port] = 0;
+      late_events[port] = 0;
       erased_events[port] = 0;
     end
     hits.delete();
@@ -176,6 +185,7 @@ class frame_model #(
     next_index = 0;
     aligned.delete();
     aligned_count = 0;
+    rotation_history.delete();
     erase_step = 1'b0;
     marked_header = 1'b0;
     deliver = 1'b0;
@@ -184,6 +194,7 @@ class frame_model #(
     lock_lost_events = 0;
     pol_same_events = 0;
     undecided = 0;
+    lock_found_step = -1;
     out_q.delete();
     next_q.delete();
   endfunction
@@ -295,6 +306,7 @@ class frame_model #(
         state  = LOCKED;
         misses = 0;
         lock_found_events++;
+        lock_found_step = steps;
       end else begin
         enter_hunt();
       end
@@ -316,8 +328,16 @@ class frame_model #(
   endfunction
 
   // SLIP DECISIONS
+  function automatic bit is_weak(interval_t interval);
+    return interval.min_rel < int'(cfg.rel_thresh);
+  endfunction
+
+  function automatic bit is_single(interval_t interval);
+    return interval.weak_count == 1 && interval.other_rel >= interval.min_rel + int'(loc_margin);
+  endfunction
+
   function void decide(int pol, int e);
-    bit dis, conf, unc, whole, localized;
+    bit dis, conf, unc, late, whole, localized;
     int k, low, high, rotation;
     bit erase;
     interval_t interval;
@@ -325,10 +345,11 @@ class frame_model #(
     dis = e_last[pol] != accepted[pol];
     conf = dis && e == e_last[pol];
     unc = dis && !conf;
-    localized = conf && interval.min_rel < int'(cfg.rel_thresh) &&
-        !(current[pol].min_rel < int'(cfg.rel_thresh)) &&
-        !(earlier[pol].min_rel < int'(cfg.rel_thresh)) && !lone[pol] && !lone_before[pol];
-    whole = unc || lone[pol] || interval.weak_count >= 2 || interval.marked;
+    late = held[pol] && e != accepted[pol];
+    localized = conf && is_single(interval) && !is_weak(current[pol]) && !is_weak(earlier[pol]) &&
+        !lone[pol] && !lone_before[pol];
+    whole = unc || lone[pol] || late || (is_weak(interval) && !is_single(interval)) ||
+        interval.marked || (conf && !localized);
     k = interval.min_offset;
     low = k - int'(cfg.erase_half);
     high = k + int'(cfg.erase_half) - 1;
@@ -340,25 +361,26 @@ class frame_model #(
         erase = int'(interval.offset[i]) >= low && int'(interval.offset[i]) <= high;
       end else if (conf) begin
         rotation = e_last[pol];
-        erase = 1'b1;
       end
       if (whole) erase = 1'b1;
       decision[pol][interval.seq[i]] = {erase, 2'(rotation)};
     end
 
-    // a change that is not localized also erases the interval before
-    if (conf && !localized) begin
+    // A change that is not localized, or one localized before and now contradicted,
+    // also erases the interval before.
+    if ((conf && !localized) || late)
       foreach (earlier[pol].seq[i])
       if (decision[pol].exists(earlier[pol].seq[i])) decision[pol][earlier[pol].seq[i]][2] = 1'b1;
-      erased_events[pol]++;
+    if (conf) accepted[pol] = e_last[pol];
+    if (state == LOCKED) begin
+      slip_events[pol] += int'(conf);
+      erased_events[pol] += int'(whole);
+      localized_events[pol] += int'(localized);
+      late_events[pol] += int'(late);
     end
-    if (conf) begin
-      accepted[pol] = e_last[pol];
-      slip_events[pol]++;
-    end
-    if (whole) erased_events[pol]++;
     lone_before[pol] = lone[pol];
-    lone[pol] = unc || (conf && !localized);
+    lone[pol] = unc || (conf && !localized) || late;
+    held[pol] = localized;
     e_last[pol] = e;
   endfunction
 
@@ -368,9 +390,14 @@ class frame_model #(
     current[pol].seq.push_back(sym.seq);
     current[pol].offset.push_back(s % PILOT_PERIOD);
     if (key < current[pol].min_key) begin
+      if (current[pol].seq.size() > 1)
+        current[pol].other_rel = current[pol].min_rel < current[pol].other_rel ?
+            current[pol].min_rel : current[pol].other_rel;
       current[pol].min_key = key;
       current[pol].min_offset = s % PILOT_PERIOD;
       current[pol].min_rel = sym.sym.rel;
+    end else if (sym.sym.rel < current[pol].other_rel) begin
+      current[pol].other_rel = sym.sym.rel;
     end
     if (sym.sym.rel < cfg.rel_thresh) current[pol].weak_count++;
     if (s % PILOT_PERIOD != PILOT_PERIOD - 1) return;
@@ -411,6 +438,15 @@ class frame_model #(
     aligned_count += LANES;
     next_index = (next_index + LANES) % SF_LEN;
     aligned.push_back(out);
+    rotation_history.push_back({2'(accepted[1]), 2'(accepted[0])});
+    if (rotation_history.size() > 3) void'(rotation_history.pop_front());
+  endfunction
+
+  // The unit decides aligned beat b in step b + 3, two steps after the model, so its
+  // status shows the rotation of the aligned beat two before the latest.
+  function automatic int rotation_status(int pol);
+    if (rotation_history.size() < 3) return 0;
+    return int'(rotation_history[0][pol]);
   endfunction
 
   // OUTPUT

@@ -201,61 +201,15 @@ module tb_chain #(
   int unsigned count_foe, count_cpe, count_unwrap, count_fb, count_frame, count_stream;
 
   // REPORTING
-  function automatic bit is_skipped(string unit);
-    string name;
-    name = "";
-    for (int i = 0; i <= skip_units.len(); i++) begin
-      if (i == skip_units.len() || skip_units[i] == ",") begin
-        if (name == unit) return 1'b1;
-        name = "";
-      end else begin
-        name = {name, skip_units[i]};
-      end
-    end
-    return 1'b0;
-  endfunction
-
-  // Scale seen on the status while each unwrap beat leaves, for the dump below
-  int unsigned scale_seen[int unsigned];
-
-  function automatic void dump_scale();
-    int unsigned last_block;
-    last_block = count_unwrap / 16;
-    $display("block: status scale mid-block, then the model's scale in its four loop variants");
-    for (int unsigned block = last_block > 24 ? last_block - 24 : 0; block <= last_block; block++)
-    if (scale_seen.exists(16 * block + 8) && model.unwrap.gain_log[0].exists(block))
-      $display("block %0d: %0d | %0d %0d %0d %0d", block, scale_seen[16*block+8],
-               model.unwrap.gain_log[0][block], model.unwrap.gain_log[1][block],
-               model.unwrap.gain_log[2][block], model.unwrap.gain_log[3][block]);
-  endfunction
-
   function automatic void mismatch(string unit, int unsigned beat, int lane, string field,
                                    string expected, string seen);
-    if (unit == "unwrap") dump_scale();
     $error("%s beat %0d lane %0d %s: expected %s, seen %s (cycle %0d)", unit, beat, lane, field,
            expected, seen, cycle);
     $fatal(1, "chain mismatch in %s", unit);
   endfunction
 
-  // Units named in +skip=unit,unit are compared but never fail the test.
-  string skip_units;
-  int unsigned skipped;
-
   function automatic void check_field(string unit, int unsigned beat, int lane, string field,
                                       longint expected, longint seen);
-    if (expected !== seen && is_skipped(unit)) begin
-      if (skipped++ < 4)
-        $display(
-            "skipped %s beat %0d lane %0d %s: expected %0d, seen %0d",
-            unit,
-            beat,
-            lane,
-            field,
-            expected,
-            seen
-        );
-      return;
-    end
     if (expected !== seen)
       mismatch(unit, beat, lane, field, $sformatf("%0d", expected), $sformatf("%0d", seen));
   endfunction
@@ -331,8 +285,11 @@ module tb_chain #(
     if (seen.llr0 == 0 || seen.llr1 == 0) sign_errors++;
     count = longint'(count_unwrap) * LANES + lane;
     sent_bits = pol == 0 ? stim.sent_x[count] : stim.sent_y[count];
-    rotation = int'(modulo(longint'({seen.dec[1], seen.dec[1] ^ seen.dec[0]}) -
-                           longint'({sent_bits[1], sent_bits[1] ^ sent_bits[0]}), 4));
+    rotation = int'(modulo(
+        longint'({seen.dec[1], seen.dec[1] ^ seen.dec[0]}) -
+                           longint'({sent_bits[1], sent_bits[1] ^ sent_bits[0]}),
+        4
+    ));
     if (rotation_seen[pol] < 0) rotation_seen[pol] = rotation;
     else if (rotation != rotation_seen[pol]) rotation_errors++;
     truth_checked++;
@@ -343,7 +300,6 @@ module tb_chain #(
     if (model.unwrap.out_q.size() == 0)
       mismatch("unwrap", count_unwrap, -1, "valid", "no beat", "a beat");
     expected = model.unwrap.out_q.pop_front();
-    scale_seen[count_unwrap] = unwrap_status.snr_scale;
     check_side("unwrap", count_unwrap, expected.side, unwrap_side);
     for (int lane = 0; lane < LANES; lane++) begin
       compare_soft_lane(count_unwrap, lane, "x", expected.x[lane], unwrap_x[lane]);
@@ -451,8 +407,14 @@ module tb_chain #(
     return longint'(LEAD_IN) + longint'(n - 1) * SF_LEN + s;
   endfunction
 
+  // At 80 lanes a block of the estimator spans five times the symbols, so the
+  // estimate settles and lock is found two superframes later. The events and the
+  // end of every scenario move by as much.
+  localparam int EVENT_SF = LANES > 16 ? 5 : 3;
+
   function automatic void setup(string name);
-    int permille, eighths;
+    int permille, eighths, event_sf;
+    event_sf = EVENT_SF;
     stim = new(seed);
     stim.if_rs = 0.03;
     stim.linewidth_rs = 0.001;
@@ -467,8 +429,10 @@ module tb_chain #(
     if ($value$plusargs("bubble_permille=%d", permille)) stim.bubble_rate = permille / 1000.0;
     case (name)
       "basic": ;
-      "if_pos": stim.if_rs = 0.115;
-      "if_neg": stim.if_rs = -0.115;
+      "if_pos", "if_neg": begin
+        stim.if_rs = name == "if_pos" ? 0.115 : -0.115;
+        beats_to_send = int'(symbol_at(9, 1000) / LANES);
+      end
       "phase": begin
         if (!$value$plusargs("phase_eighths=%d", eighths)) eighths = 0;
         stim.phase = real'(eighths) * 3.14159265358979 / 8.0;
@@ -482,56 +446,79 @@ module tb_chain #(
       end
       "fast": begin
         cfg.foe.fast_thresh = 10'd8;
-        beats_to_send = int'(symbol_at(3, 2000) / LANES);
+        beats_to_send = int'(symbol_at(4, 2000) / LANES);
       end
       "aposteriori": begin
         cfg.foe.aposteriori = 1'b1;
-        beats_to_send = int'(symbol_at(3, 2000) / LANES);
+        beats_to_send = int'(symbol_at(4, 2000) / LANES);
       end
       "step": begin
-        stim.step_at = symbol_at(3, 2000);
+        stim.step_at = symbol_at(event_sf, 2000);
         stim.step_if_rs = -0.10;
+        beats_to_send = int'(symbol_at(9, 1000) / LANES);
       end
       "slip_pilot": begin
-        stim.slip_at.push_back(symbol_at(3, HDR_LEN + 30 * PILOT_PERIOD + PILOT_PERIOD - 1));
+        stim.slip_at.push_back(symbol_at(event_sf, HDR_LEN + 30 * PILOT_PERIOD + PILOT_PERIOD - 1));
         stim.slip_quadrants.push_back(1);
       end
       "slip_end": begin
-        stim.slip_at.push_back(symbol_at(3, 65_480));
+        stim.slip_at.push_back(symbol_at(event_sf, 65_480));
         stim.slip_quadrants.push_back(-1);
       end
       "slip_beat": begin
-        stim.slip_at.push_back(beat_start(symbol_at(3, HDR_LEN + 40 * PILOT_PERIOD + 20)));
+        stim.slip_at.push_back(beat_start(symbol_at(event_sf, HDR_LEN + 40 * PILOT_PERIOD + 20)));
         stim.slip_quadrants.push_back(1);
       end
+      // A carrier turn just past 45 degrees flips the phase estimate the wrong way at
+      // one weak symbol, which frame must localize. Just short of 45 degrees the
+      // estimate follows, and two pilot errors around that weak symbol fake a
+      // localized change that the third reference contradicts.
+      "slip_weak", "slip_late": begin
+        stim.if_rs = 0.0;
+        stim.linewidth_rs = 0.0;
+        stim.snr_db = 30.0;
+        stim.turn_at.push_back(symbol_at(event_sf, HDR_LEN + 20 * PILOT_PERIOD + 30));
+        stim.turn_rad.push_back((name == "slip_weak" ? 47.0 : 43.0) * 3.14159265358979 / 180.0);
+        if (name == "slip_late") begin
+          stim.error_at.push_back(symbol_at(event_sf, HDR_LEN + 20 * PILOT_PERIOD + PILOT_PERIOD - 1
+                                  ));
+          stim.error_at.push_back(symbol_at(event_sf, HDR_LEN + 21 * PILOT_PERIOD + PILOT_PERIOD - 1
+                                  ));
+        end
+      end
       "slip_back": begin
-        stim.slip_at.push_back(symbol_at(3, HDR_LEN + 50 * PILOT_PERIOD + 12));
+        stim.slip_at.push_back(symbol_at(event_sf, HDR_LEN + 50 * PILOT_PERIOD + 12));
         stim.slip_quadrants.push_back(1);
-        stim.slip_at.push_back(symbol_at(3, HDR_LEN + 50 * PILOT_PERIOD + 40));
+        stim.slip_at.push_back(symbol_at(event_sf, HDR_LEN + 50 * PILOT_PERIOD + 40));
         stim.slip_quadrants.push_back(-1);
       end
       "pilot_errors": begin
-        stim.error_at.push_back(symbol_at(3, HDR_LEN + 60 * PILOT_PERIOD + PILOT_PERIOD - 1));
-        stim.error_at.push_back(symbol_at(3, HDR_LEN + 61 * PILOT_PERIOD + PILOT_PERIOD - 1));
-        stim.error_at.push_back(symbol_at(3, HDR_LEN + 300 * PILOT_PERIOD + PILOT_PERIOD - 1));
+        stim.error_at.push_back(symbol_at(event_sf, HDR_LEN + 60 * PILOT_PERIOD + PILOT_PERIOD - 1
+                                ));
+        stim.error_at.push_back(symbol_at(event_sf, HDR_LEN + 61 * PILOT_PERIOD + PILOT_PERIOD - 1
+                                ));
+        stim.error_at.push_back(symbol_at(event_sf, HDR_LEN + 300 * PILOT_PERIOD + PILOT_PERIOD - 1
+                                ));
       end
       "swap": stim.swap = 1'b1;
       "skew_pos": stim.skew = 8;
       "skew_neg": stim.skew = -8;
       "lock_loss", "reset", "reset_stall": begin
-        event_at = symbol_at(3, 30_000);
-        beats_to_send = int'(symbol_at(6, 1000) / LANES);
+        event_at = symbol_at(event_sf, 30_000);
+        beats_to_send = int'(symbol_at(7, 1000) / LANES);
       end
       "los": begin
-        event_at = symbol_at(3, 30_000);
+        event_at = symbol_at(event_sf, 30_000);
         stim.dark_from = event_at;
         stim.dark_to = event_at + 20_000;
-        beats_to_send = int'(symbol_at(6, 1000) / LANES);
+        beats_to_send = int'(symbol_at(7, 1000) / LANES);
       end
       default: $fatal(1, "unknown scenario %s", name);
     endcase
     if (name == "if_pos" || name == "if_neg" || name == "fast" || name == "aposteriori")
       if_target = stim.if_rs;
+    // a restart at 80 lanes needs three more superframes before lock is found again
+    if (LANES > 16) beats_to_send += (event_at != '1 ? 5 : 2) * SF_LEN / LANES;
   endfunction
 
   // First symbol count at or after a given one that starts a beat and is no pilot
@@ -709,7 +696,6 @@ module tb_chain #(
 
   // END OF TEST
   function automatic void final_checks();
-    if (skipped != 0) dump_scale();
     if (model.foe.out_q.size() != 0 || model.cpe.out_q.size() != 0 ||
         model.unwrap.out_q.size() != 0 || model.unwrap.fb_q.size() != 0 ||
         model.frame.out_q.size() != 0)
@@ -732,22 +718,26 @@ module tb_chain #(
     check_field("frame", count_frame, -1, "status.swapped", longint'(model.frame.swapped),
                 longint'(frame_status.swapped));
     for (int pol = 0; pol < 2; pol++) begin
-      check_field("frame", count_frame, pol, "status.rotation", longint'(model.frame.accepted[pol]),
-                  longint'(frame_status.rotation[pol]));
+      check_field("frame", count_frame, pol, "status.rotation",
+                  longint'(model.frame.rotation_status(pol)), longint'(frame_status.rotation[pol]));
       check_field("frame", count_frame, pol, "status.skew", {59'b0, 5'(model.frame.skew[pol])},
                   longint'(frame_status.skew[pol]));
     end
 
     $display("beats compared: foe %0d, cpe %0d, unwrap %0d, feedback %0d, frame %0d, stream %0d",
              count_foe, count_cpe, count_unwrap, count_fb, count_frame, count_stream);
-    $display("model events: foe est %0d lock %0b bound restarts %0d, frame lock found %0d lost %0d",
-             model.foe.est, model.foe.lock, model.foe.bound_restarts,
-             model.frame.lock_found_events, model.frame.lock_lost_events);
-    $display("stream: %0d complete superframes, %0d erased symbols; truth: %0d symbols, %0d rotated, %0d LLR sign errors",
-             sf_complete, erased_delivered, truth_checked, rotation_errors, sign_errors);
-    $display("model events: slips %0d/%0d, erased intervals %0d/%0d, undecided %0d",
-             model.frame.slip_events[0], model.frame.slip_events[1], model.frame.erased_events[0],
-             model.frame.erased_events[1], model.frame.undecided);
+    $display(
+        "model events: foe est %0d lock %0b bound restarts %0d, frame lock found %0d lost %0d, latest found at input beat %0d",
+        model.foe.est, model.foe.lock, model.foe.bound_restarts, model.frame.lock_found_events,
+        model.frame.lock_lost_events, model.frame.lock_found_step);
+    $display(
+        "stream: %0d complete superframes, %0d erased symbols; truth: %0d symbols, %0d rotated, %0d LLR sign errors",
+        sf_complete, erased_delivered, truth_checked, rotation_errors, sign_errors);
+    $display(
+        "model events: slips %0d/%0d, localized %0d/%0d, late %0d/%0d, erased intervals %0d/%0d, undecided %0d",
+        model.frame.slip_events[0], model.frame.slip_events[1], model.frame.localized_events[0],
+        model.frame.localized_events[1], model.frame.late_events[0], model.frame.late_events[1],
+        model.frame.erased_events[0], model.frame.erased_events[1], model.frame.undecided);
     check_scenario();
   endfunction
 
@@ -765,8 +755,8 @@ module tb_chain #(
     require(sign_errors == 0, "every nonzero LLR sign agreeing with its decision");
     require(sf_complete >= 1, "a complete superframe on the stream");
     if (if_target != 0.0)
-      require(abs_value(model.foe.est / 256 - longint'($rtoi(if_target * 65536.0))) <= 128 &&
-              model.foe.lock, "the estimate captured and locked");
+      require(abs_value(model.foe.est / 256 - longint'($rtoi(if_target * 65536.0))
+              ) <= 128 && model.foe.lock, "the estimate captured and locked");
     case (scenario)
       "phase": begin
         require(truth_checked > 0 && rotation_errors == 0, "decisions exact up to one rotation");
@@ -777,6 +767,12 @@ module tb_chain #(
       "slip_pilot", "slip_end", "slip_beat":
       require(model.frame.slip_events[0] + model.frame.slip_events[1] >= 1, "a corrected slip");
       "slip_back": require(model.frame.erased_events[0] >= 1, "an erased interval");
+      "slip_weak":
+      require(model.frame.localized_events[0] >= 1 && model.frame.localized_events[1] >= 1,
+              "a slip localized on both polarizations");
+      "slip_late":
+      require(model.frame.late_events[0] >= 1 && model.frame.late_events[1] >= 1,
+              "a localized change contradicted by its third reference");
       "pilot_errors":
       require(model.frame.erased_events[0] >= 2 && model.frame.erased_events[1] >= 2,
               "erased intervals around both pilot errors");
@@ -901,7 +897,6 @@ module tb_chain #(
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "basic";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     isolate = $test$plusargs("isolate");
-    if (!$value$plusargs("skip=%s", skip_units)) skip_units = "";
     cfg = reset_cfg();
     setup(scenario);
     model = new(cfg);
