@@ -49,6 +49,7 @@ module pdsp_mon
   localparam int ACC_W = 48;
   localparam int ACC_SHIFT = 16;
   localparam int AMP_FRAC = 4;  // fraction bits of the running amplitude
+  localparam int TRIG_W = 8;  // quarter-wave table entries, 255 at zero angle
   localparam int AMP_W = MAG_W + AMP_FRAC;
   localparam int DEV_W = AMP_W + 2;
   localparam int DEV_SUM_W = DEV_W + $clog2(SYMBOLS);
@@ -67,8 +68,8 @@ module pdsp_mon
   // cpe output, psi - phi - pi/4 folded into [-pi/4, pi/4).
   cpe_sym_t [SYMBOLS-1:0] evm_in;
   logic [2:0] evm_valid_r;
-  logic [SYMBOLS-1:0][11:0] cos_r;
-  logic [SYMBOLS-1:0][11:0] sin_r;
+  logic [SYMBOLS-1:0][TRIG_W-1:0] cos_r;
+  logic [SYMBOLS-1:0][TRIG_W-1:0] sin_r;
   logic [SYMBOLS-1:0] negative_r;
   mag_t [SYMBOLS-1:0] mag_r;
   logic signed [SYMBOLS-1:0][DEV_W-1:0] in_phase_r;
@@ -84,30 +85,32 @@ module pdsp_mon
     logic [7:0] offset;
     logic signed [7:0] folded;
     logic [7:0] magnitude;
-    logic [11:0] cos_value;
-    logic [11:0] sin_value;
+    /* verilator lint_off UNUSEDSIGNAL */  // the sign bits are zero in the first octant
+    logic signed [TRIG_W:0] cos_value;
+    logic signed [TRIG_W:0] sin_value;
+    /* verilator lint_on UNUSEDSIGNAL */
     logic signed [DEV_W-1:0] error_in_phase;
 
     assign offset = evm_in[s].psi[7:0] - evm_in[s].phi - 8'(ANGLE_QUARTER_PI);
     assign folded = $signed(offset);
     assign magnitude = folded[7] ? 8'(-folded) : 8'(folded);
 
-    pdsp_mon_trig_table u_trig (
-        .i_angle(magnitude),
+    pdsp_sincos u_trig (
+        .i_angle({2'b00, magnitude}),
         .o_cos  (cos_value),
         .o_sin  (sin_value)
     );
 
     assign error_in_phase = $signed(in_phase_r[s]) - $signed(DEV_W'(amplitude_r));
 
-    logic [MAG_W+11:0] in_phase_product;
-    logic [MAG_W+11:0] quadrature_product;
+    logic [MAG_W+TRIG_W-1:0] in_phase_product;
+    logic [MAG_W+TRIG_W-1:0] quadrature_product;
     logic signed [DEV_W-1:0] quadrature;
     logic signed [2*DEV_W:0] error_power;
     logic signed [2*DEV_W:0] signal_power;
 
-    assign in_phase_product = (MAG_W + 12)'(mag_r[s]) * (MAG_W + 12)'(cos_r[s]);
-    assign quadrature_product = (MAG_W + 12)'(mag_r[s]) * (MAG_W + 12)'(sin_r[s]);
+    assign in_phase_product = (MAG_W + TRIG_W)'(mag_r[s]) * (MAG_W + TRIG_W)'(cos_r[s]);
+    assign quadrature_product = (MAG_W + TRIG_W)'(mag_r[s]) * (MAG_W + TRIG_W)'(sin_r[s]);
     assign quadrature = $signed(quadrature_r[s]);
     assign error_power = (2 * DEV_W + 1)'(error_in_phase * error_in_phase) +
         (2 * DEV_W + 1)'(quadrature * quadrature);
@@ -118,15 +121,15 @@ module pdsp_mon
     )) + (2 * DEV_W + 1)'(quadrature * quadrature);
 
     always_ff @(posedge i_clk) begin
-      cos_r[s] <= cos_value;
-      sin_r[s] <= sin_value;
+      cos_r[s] <= cos_value[TRIG_W-1:0];
+      sin_r[s] <= sin_value[TRIG_W-1:0];
       negative_r[s] <= folded[7];
       mag_r[s] <= evm_in[s].mag;
 
       // projection on the decided point, amplitude with AMP_FRAC fraction bits
-      in_phase_r[s] <= DEV_W'(in_phase_product >> (11 - AMP_FRAC));
-      quadrature_r[s] <= negative_r[s] ? -DEV_W'(quadrature_product >> (11 - AMP_FRAC)) :
-          DEV_W'(quadrature_product >> (11 - AMP_FRAC));
+      in_phase_r[s] <= DEV_W'(in_phase_product >> (TRIG_W - AMP_FRAC));
+      quadrature_r[s] <= negative_r[s] ? -DEV_W'(quadrature_product >> (TRIG_W - AMP_FRAC)) :
+          DEV_W'(quadrature_product >> (TRIG_W - AMP_FRAC));
 
       err_term_r[s] <= EVM_TERM_W'(error_power >>> (2 * AMP_FRAC));
       sig_term_r[s] <= EVM_TERM_W'(signal_power >>> (2 * AMP_FRAC));

@@ -36,6 +36,5 @@ rtl/pdsp_frame.sv
 rtl/pdsp_egress_compact.sv
 rtl/pdsp_egress.sv
 rtl/pdsp_acq.sv
-rtl/pdsp_mon_trig_table.sv
 rtl/pdsp_mon.sv
 rtl/pdsp_top.sv

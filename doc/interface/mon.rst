@@ -17,13 +17,16 @@ The angle from that point is
 
    \Delta = ((\psi - \hat\varphi - 128) \bmod 256) - 256 \cdot [\,\ge 128\,]
 
-in 10-bit angle units, so Δ lies in [−128, 127]. A table gives
-c = round(2048·cos(2π|Δ|/1024)) and s = round(2048·sin(2π|Δ|/1024)). With the
-magnitude m from the symbol record, the in-phase and quadrature parts carry four
-fraction bits:
+in 10-bit angle units, so Δ lies in [−128, 127]. The quarter-wave table that
+pdsp_sincos shares with the carrier path gives c = round(255·cos(2π|Δ|/1024)) and
+s = round(255·sin(2π|Δ|/1024)). With the magnitude m from the symbol record, the
+in-phase and quadrature parts carry four fraction bits:
 
-- I = ⌊m·c / 128⌋
-- Q = ⌊m·s / 128⌋, negated when Δ < 0
+- I = ⌊m·c / 16⌋
+- Q = ⌊m·s / 16⌋, negated when Δ < 0
+
+The table's scale of 255 puts a gain of 255/256 on both parts. The amplitude
+below absorbs it, and the ratio of the two powers does not depend on it.
 
 A running amplitude A (16 bits, four fraction bits, reset 0) gives the error
 e = I − A. Per symbol the error term is ⌊(e² + Q²) / 256⌋ and the signal term is
