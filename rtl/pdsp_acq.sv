@@ -42,7 +42,8 @@ module pdsp_acq
   logic [1:0] cma_expired_r, cma_expired_nxt;
   logic [1:0] frame_expired_r, frame_expired_nxt;
   acq_ctrl_t ctrl_r, ctrl_nxt;
-  logic armed_r, armed_nxt;
+  logic [STAGE_FRAME:STAGE_TIMING]
+      seen_low_r, seen_low_nxt;  // exit status low since its unit restarted
   logic watchdog_event_r, watchdog_event_nxt;
   logic restart_event_r, restart_event_nxt;
 
@@ -56,7 +57,10 @@ module pdsp_acq
   logic signed [CAND_W-1:0] fine_step;
   logic swap_seen;
   logic exit_status;
-  logic stage_restarted;
+  logic armed;
+  logic [STAGE_FRAME:STAGE_TIMING] stage_status;
+  logic [STAGE_FRAME:STAGE_TIMING] restart_issued;
+  logic [STAGE_FRAME:STAGE_TIMING] restart_pending;
 
   assign skip_scan = i_cfg.skip_scan || !ENABLE_CDC;
   assign watchdog_expired = (watchdog_r >= i_cfg.watchdog) && (i_cfg.watchdog != '0);
@@ -67,17 +71,27 @@ module pdsp_acq
   assign fine_step = $signed({2'b00, i_cfg.fine_step});
   assign swap_seen = i_status.cdc.swap && (i_status.cdc.active_disp == disp_t'(cand_r));
 
+  // EXIT STATUS
   // A stage is left on its unit's status only after that status has been seen low
-  // since the unit was restarted, because a restarted unit may still report the
-  // old lock for a few clocks.
+  // since the unit was last restarted, because a restarted unit may still report
+  // the old lock for a few clocks. The restart may come from an earlier stage, such
+  // as the restart of every unit when LOS clears.
+  assign stage_status[STAGE_TIMING] = i_status.tr.lock;
+  assign stage_status[STAGE_CMA] = i_status.eq.converged;
+  assign stage_status[STAGE_FREQ] = i_status.foe.lock;
+  assign stage_status[STAGE_DD] = i_status.eq.dd;
+  assign stage_status[STAGE_FRAME] = i_status.frame.lock;
+
   always_comb begin
     unique case (stage_r)
-      STAGE_TIMING: exit_status = i_status.tr.lock;
-      STAGE_CMA: exit_status = i_status.eq.converged;
-      STAGE_FREQ: exit_status = i_status.foe.lock;
-      STAGE_DD: exit_status = i_status.eq.dd;
-      STAGE_FRAME: exit_status = i_status.frame.lock;
-      default: exit_status = 1'b1;
+      STAGE_TIMING, STAGE_CMA, STAGE_FREQ, STAGE_DD, STAGE_FRAME: begin
+        exit_status = stage_status[stage_r];
+        armed = seen_low_r[stage_r];
+      end
+      default: begin
+        exit_status = 1'b1;
+        armed = 1'b1;
+      end
     endcase
   end
 
@@ -153,6 +167,9 @@ module pdsp_acq
             if (!stage_held) begin
               stage_nxt = STAGE_TIMING;
               watchdog_nxt = '0;
+            end else if (watchdog_expired) begin
+              watchdog_event_nxt = 1'b1;
+              watchdog_nxt = '0;
             end
           end else begin
             ctrl_nxt.use_scan = 1'b1;
@@ -222,11 +239,9 @@ module pdsp_acq
               end
               SCAN_DONE: begin
                 ctrl_nxt.scan_disp = result_r;
-                if (i_status.cdc.active_disp == result_r) begin
-                  if (!stage_held) begin
-                    stage_nxt = STAGE_TIMING;
-                    watchdog_nxt = '0;
-                  end
+                if (i_status.cdc.active_disp == result_r && !stage_held) begin
+                  stage_nxt = STAGE_TIMING;
+                  watchdog_nxt = '0;
                 end else if (watchdog_expired) begin
                   watchdog_event_nxt = 1'b1;
                   scan_nxt = SCAN_IDLE;
@@ -241,7 +256,7 @@ module pdsp_acq
           ctrl_nxt.tr_hold = 1'b0;
           ctrl_nxt.eq_freeze = 1'b1;
           ctrl_nxt.eq_dd = 1'b0;
-          if (armed_r && exit_status && !stage_held) begin
+          if (armed && exit_status && !stage_held) begin
             stage_nxt = STAGE_CMA;
             ctrl_nxt.eq_restart = 1'b1;
             ctrl_nxt.eq_freeze = 1'b0;
@@ -256,7 +271,7 @@ module pdsp_acq
         STAGE_CMA: begin
           ctrl_nxt.eq_freeze = 1'b0;
           ctrl_nxt.eq_dd = 1'b0;
-          if (armed_r && exit_status && !stage_held) begin
+          if (armed && exit_status && !stage_held) begin
             stage_nxt = STAGE_FREQ;
             ctrl_nxt.foe_restart = 1'b1;
             watchdog_nxt = '0;
@@ -278,7 +293,7 @@ module pdsp_acq
         end
 
         STAGE_FREQ: begin
-          if (armed_r && exit_status && !stage_held) begin
+          if (armed && exit_status && !stage_held) begin
             stage_nxt = STAGE_DD;
             ctrl_nxt.eq_dd = 1'b1;
             watchdog_nxt = '0;
@@ -291,20 +306,21 @@ module pdsp_acq
 
         STAGE_DD: begin
           ctrl_nxt.eq_dd = 1'b1;
-          if (armed_r && exit_status && !stage_held) begin
+          if (armed && exit_status && !stage_held) begin
             stage_nxt = STAGE_FRAME;
             ctrl_nxt.frame_restart = 1'b1;
             watchdog_nxt = '0;
           end else if (watchdog_expired) begin
             watchdog_event_nxt = 1'b1;
             ctrl_nxt.eq_dd = 1'b0;
+            ctrl_nxt.eq_restart = 1'b1;
             stage_nxt = STAGE_CMA;
             watchdog_nxt = '0;
           end
         end
 
         STAGE_FRAME: begin
-          if (armed_r && exit_status && !stage_held) begin
+          if (armed && exit_status && !stage_held) begin
             stage_nxt = STAGE_TRACK;
             cma_expired_nxt = '0;
             frame_expired_nxt = '0;
@@ -327,6 +343,7 @@ module pdsp_acq
           if (i_status.eq.diverged) begin
             stage_nxt = STAGE_CMA;
             ctrl_nxt.eq_dd = 1'b0;
+            ctrl_nxt.eq_restart = 1'b1;
             ctrl_nxt.foe_restart = 1'b1;
             ctrl_nxt.frame_restart = 1'b1;
             restart_event_nxt = 1'b1;
@@ -348,6 +365,7 @@ module pdsp_acq
       if (i_status.eq.diverged && stage_r inside {STAGE_FREQ, STAGE_DD, STAGE_FRAME}) begin
         stage_nxt = STAGE_CMA;
         ctrl_nxt.eq_dd = 1'b0;
+        ctrl_nxt.eq_restart = 1'b1;
         ctrl_nxt.foe_restart = 1'b1;
         ctrl_nxt.frame_restart = 1'b1;
         restart_event_nxt = 1'b1;
@@ -357,11 +375,24 @@ module pdsp_acq
 
     if (skip_scan) ctrl_nxt.use_scan = 1'b0;
 
-    stage_restarted = ctrl_nxt.tr_restart || ctrl_nxt.eq_restart || ctrl_nxt.foe_restart ||
-        ctrl_nxt.frame_restart || (i_status.eq.diverged && stage_nxt == STAGE_CMA);
-    if (stage_nxt != stage_r || stage_restarted) armed_nxt = !stage_restarted;
-    else armed_nxt = armed_r || !exit_status;
   end
+
+  // SEEN LOW SINCE RESTART
+  // A status counts as low only in a clock after the restart reached its unit. The
+  // equalizer also restarts itself on divergence.
+  assign restart_issued[STAGE_TIMING] = ctrl_nxt.tr_restart;
+  assign restart_issued[STAGE_CMA] = ctrl_nxt.eq_restart || i_status.eq.diverged;
+  assign restart_issued[STAGE_FREQ] = ctrl_nxt.foe_restart;
+  assign restart_issued[STAGE_DD] = ctrl_nxt.eq_restart || i_status.eq.diverged;
+  assign restart_issued[STAGE_FRAME] = ctrl_nxt.frame_restart;
+
+  assign restart_pending[STAGE_TIMING] = ctrl_r.tr_restart;
+  assign restart_pending[STAGE_CMA] = ctrl_r.eq_restart;
+  assign restart_pending[STAGE_FREQ] = ctrl_r.foe_restart;
+  assign restart_pending[STAGE_DD] = ctrl_r.eq_restart;
+  assign restart_pending[STAGE_FRAME] = ctrl_r.frame_restart;
+
+  assign seen_low_nxt = ~restart_issued & (seen_low_r | (~restart_pending & ~stage_status));
 
   // REGISTERS
   always_ff @(posedge i_clk) begin
@@ -382,7 +413,7 @@ module pdsp_acq
       cma_expired_r <= '0;
       frame_expired_r <= '0;
       ctrl_r <= '{tr_hold: 1'b1, eq_freeze: 1'b1, default: '0};
-      armed_r <= 1'b0;
+      seen_low_r <= '0;
       watchdog_event_r <= 1'b0;
       restart_event_r <= 1'b0;
     end else begin
@@ -402,7 +433,7 @@ module pdsp_acq
       cma_expired_r <= cma_expired_nxt;
       frame_expired_r <= frame_expired_nxt;
       ctrl_r <= ctrl_nxt;
-      armed_r <= armed_nxt;
+      seen_low_r <= seen_low_nxt;
       watchdog_event_r <= watchdog_event_nxt;
       restart_event_r <= restart_event_nxt;
     end

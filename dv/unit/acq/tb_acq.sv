@@ -38,12 +38,14 @@ module tb_acq;
   int metric_shift;  // the signal power halves once the scan steps back for its fine pass
   int metric_timer;
   int tr_timer;
+  int tr_stale;
   int eq_timer;
   int foe_timer;
   int frame_timer;
   bit block_eq;
   bit block_frame;
   bit block_swap;
+  bit block_dd;
   int restarts_tr, restarts_eq, restarts_foe, restarts_frame;
 
   function automatic logic [31:0] metric_of(input disp_t disp);
@@ -77,10 +79,20 @@ module tb_acq;
       status.tr.metric_valid <= 1'b1;
       status.tr.metric <= metric_of(active_disp) >> metric_shift;
     end
-    if (ctrl.tr_restart) restarts_tr++;
-    if (ctrl.tr_hold || ctrl.tr_restart) begin
+    // A hold keeps the lock as it is, and a restart clears it three clocks late.
+    if (!rst_n) begin
       tr_timer <= 200;
+      tr_stale <= 0;
       status.tr.lock <= 1'b0;
+    end else if (ctrl.tr_restart) begin
+      restarts_tr++;
+      tr_timer <= 200;
+      tr_stale <= 3;
+    end else if (tr_stale > 0) begin
+      tr_stale <= tr_stale - 1;
+      if (tr_stale == 1) status.tr.lock <= 1'b0;
+    end else if (ctrl.tr_hold) begin
+      tr_timer <= 200;
     end else if (tr_timer > 0) begin
       tr_timer <= tr_timer - 1;
     end else begin
@@ -99,7 +111,7 @@ module tb_acq;
       eq_timer <= eq_timer - 1;
     end else begin
       status.eq.converged <= 1'b1;
-      status.eq.dd <= ctrl.eq_dd;
+      status.eq.dd <= ctrl.eq_dd && !block_dd;
     end
 
     // foe: lock 150 clocks after a restart
@@ -153,6 +165,37 @@ module tb_acq;
     if (rst_n && acq_status.restart) restart_pulses++;
   end
 
+  // EXIT RULE
+  // A stage is left on its unit's status only once that status has been low since
+  // the unit's last restart.
+  bit [STAGE_FRAME:STAGE_TIMING] low_since_restart;
+  int stage_before;
+  int early_exits;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      low_since_restart <= '0;
+      stage_before <= int'(STAGE_SCAN);
+    end else begin
+      if (int'(acq_status.stage) == stage_before + 1 && stage_before != int'(STAGE_SCAN) &&
+          !low_since_restart[stage_before]) begin
+        early_exits++;
+        $error("stage %0d left before its status was seen low after a restart", stage_before);
+      end
+      stage_before <= int'(acq_status.stage);
+      low_since_restart[STAGE_TIMING] <= ctrl.tr_restart ? 1'b0 :
+          low_since_restart[STAGE_TIMING] || !status.tr.lock;
+      low_since_restart[STAGE_CMA] <= (ctrl.eq_restart || status.eq.diverged) ? 1'b0 :
+          low_since_restart[STAGE_CMA] || !status.eq.converged;
+      low_since_restart[STAGE_FREQ] <= ctrl.foe_restart ? 1'b0 :
+          low_since_restart[STAGE_FREQ] || !status.foe.lock;
+      low_since_restart[STAGE_DD] <= (ctrl.eq_restart || status.eq.diverged) ? 1'b0 :
+          low_since_restart[STAGE_DD] || !status.eq.dd;
+      low_since_restart[STAGE_FRAME] <= ctrl.frame_restart ? 1'b0 :
+          low_since_restart[STAGE_FRAME] || !status.frame.lock;
+    end
+  end
+
   task automatic check(input bit condition, input string what);
     if (!condition) begin
       failures++;
@@ -197,6 +240,7 @@ module tb_acq;
     block_eq = 1'b0;
     block_frame = 1'b0;
     block_swap = 1'b0;
+    block_dd = 1'b0;
     repeat (4) @(posedge clk);
     rst_n = 1'b1;
   endtask
@@ -402,6 +446,33 @@ module tb_acq;
       wait_stage(STAGE_TRACK, 5000);
     end
 
+    // A DD watchdog expiry goes back to CMA and restarts the equalizer
+    begin
+      int eq_before, pulses_before;
+      block_dd = 1'b1;
+      pulse_diverged();
+      wait_stage(STAGE_DD, 5000);
+      eq_before = restarts_eq;
+      pulses_before = watchdog_pulses;
+      wait_stage(STAGE_CMA, WATCHDOG_LIMIT + 10);
+      repeat (2) @(posedge clk);
+      check(watchdog_pulses == pulses_before + 1, "watchdog expiry in DD");
+      check(restarts_eq == eq_before + 1, "equalizer restarted on entering CMA from DD");
+      block_dd = 1'b0;
+      wait_stage(STAGE_TRACK, 5000);
+    end
+
+    // LOS cleared with the scan skipped: timing waits for the restarted lock to drop
+    begin
+      cfg.skip_scan = 1'b1;
+      @(negedge clk) status.ingress.los = 1'b1;
+      repeat (100) @(posedge clk);
+      @(negedge clk) status.ingress.los = 1'b0;
+      wait_stage(STAGE_CMA, 1000);
+      wait_stage(STAGE_TRACK, 5000);
+      cfg.skip_scan = 1'b0;
+    end
+
     // Skipping the scan hands the programmed dispersion back to cdc
     begin
       cfg.skip_scan = 1'b1;
@@ -410,6 +481,27 @@ module tb_acq;
       check(!ctrl.use_scan, "programmed dispersion in use when the scan is skipped");
       wait_stage(STAGE_TRACK, 20000);
     end
+
+    // A held scan stage keeps expiring, with the scan run or skipped
+    for (int skip = 0; skip < 2; skip++) begin
+      int pulses_before, waited;
+      cfg.skip_scan = 1'(skip);
+      cfg.hold[STAGE_TIMING] = 1'b1;
+      reset_dut();
+      pulses_before = watchdog_pulses_scan;
+      waited = 0;
+      while (watchdog_pulses_scan < pulses_before + 2 && waited < 3 * WATCHDOG_LIMIT + 20000) begin
+        @(posedge clk);
+        waited++;
+      end
+      check(watchdog_pulses_scan >= pulses_before + 2, $sformatf(
+            "held scan stage expired twice (skip_scan %0d)", skip));
+      check(acq_status.stage == STAGE_SCAN, "held in the scan stage");
+      cfg.hold = '0;
+      wait_stage(STAGE_TRACK, 200000);
+    end
+
+    check(early_exits == 0, "every stage left only after its status was seen low");
 
     if (failures == 0) $display("TEST PASSED");
     else $fatal(1, "%0d checks failed", failures);
