@@ -42,17 +42,19 @@ readable in ``status.acq.stage``.
      - DD allowed
      - only on a fault
 
-Every transition into a stage is registered, so outputs change one clock after
-the status that caused them. Entering CMA pulses ``eq_restart``, entering
-frequency pulses ``foe_restart`` and entering frame pulses ``frame_restart``.
-After any restart of the unit that a stage waits on, the stage is left only once
-its exit status has been seen low, because a restarted unit can still show its
-old status for a few clocks. Timing and DD are entered without a restart and can
-be left in the clock after entry. Bit
-*i* of the ``hold`` field keeps the sequencer out of stage *i*: the stage before
-it is not left even when its exit condition holds. Bit 0 has no effect. A hold
-does not stop the watchdog, so a held stage keeps expiring with the action of the
-table below.
+Every transition into a stage is registered, so outputs change one clock after the
+status that caused them. Entering CMA pulses ``eq_restart``, entering frequency
+pulses ``foe_restart`` and entering frame pulses ``frame_restart``. After any
+restart of the unit that a stage waits on, the stage is left only once its exit
+status has been seen low in a clock after the restart, because a restarted unit can
+still show its old status for a few clocks. This holds when the restart came in an
+earlier stage too, so timing waits for ``tr.lock`` to drop after LOS clears even
+when the scan is skipped. A divergence restart of the equalizer counts as a restart
+of it. Timing and DD are entered without a restart and can be left in the clock
+after entry. Bit *i* of the ``hold`` field keeps the sequencer out of stage *i*: the
+stage before it is not left even when its exit condition holds. Bit 0 has no effect.
+A hold does not stop the watchdog, so a held stage keeps expiring with the action of
+the table below.
 
 CD scan
 ~~~~~~~
@@ -148,7 +150,7 @@ condition to wait for, and its faults arrive as the events of the table.
      - ``foe_restart``
    * - watchdog expiry
      - DD
-     - back to CMA
+     - back to CMA with ``eq_restart``
    * - watchdog expiry
      - frame
      - ``frame_restart``, and on the second counted expiry also ``foe_restart``
@@ -161,7 +163,7 @@ condition to wait for, and its faults arrive as the events of the table.
      - every unit is restarted and the sequencer starts from the scan
    * - ``eq.diverged``
      - frequency, DD, frame, tracking
-     - back to CMA with ``foe_restart`` and ``frame_restart``
+     - back to CMA with ``eq_restart``, ``foe_restart`` and ``frame_restart``
    * - ``frame.lock_lost``
      - tracking
      - back to frame with ``frame_restart``
