@@ -116,6 +116,22 @@ dispersion lies on the coarse grid, ``scan_min`` plus a multiple of
 ``coarse_step``. These figures come from the form of the metric and were not
 measured.
 
+The metric is flat at its peak, which limits the fine pass. From the half-sine
+form, a residual of 250 ps/nm lowers the metric by about 6% and one of 500 ps/nm
+by about 23%. The scored value is a mean of ``2^(W−4)`` block values, and when the
+tone is weak against the noise its relative spread approaches ``2^(−(W−4)/2)``,
+about 18% at ``W`` = 9. A window of ``2^9`` words is therefore not long enough for
+the rule above with a fine step of 250 ps/nm.
+
+We have one measurement. With ``W`` = 9, a coarse step of 2,500 and a fine step of
+250 ps/nm, the scan ended at 19,500 ps/nm for a channel of 20,000 ps/nm and at
+−19,500 ps/nm for −20,000 ps/nm (``make regress``, ``top_acq_scan_pos`` and
+``top_acq_scan_neg``, seed 1). Both results lie two fine steps on the side of
+smaller magnitude. Whether that comes from the spread above or from a bias of the
+metric has not been found. In both runs the receiver still acquired and kept the
+BER of the test's bound (1.2e-5 and 1.7e-5 against 3.4e-5), because the equalizer
+absorbs such a residual.
+
 Watchdogs and restarts
 ~~~~~~~~~~~~~~~~~~~~~~
 
