@@ -42,17 +42,19 @@ readable in ``status.acq.stage``.
      - DD allowed
      - only on a fault
 
-Every transition into a stage is registered, so outputs change one clock after
-the status that caused them. Entering CMA pulses ``eq_restart``, entering
-frequency pulses ``foe_restart`` and entering frame pulses ``frame_restart``.
-After any restart of the unit that a stage waits on, the stage is left only once
-its exit status has been seen low, because a restarted unit can still show its
-old status for a few clocks. Timing and DD are entered without a restart and can
-be left in the clock after entry. Bit
-*i* of the ``hold`` field keeps the sequencer out of stage *i*: the stage before
-it is not left even when its exit condition holds. Bit 0 has no effect. A hold
-does not stop the watchdog, so a held stage keeps expiring with the action of the
-table below.
+Every transition into a stage is registered, so outputs change one clock after the
+status that caused them. Entering CMA pulses ``eq_restart``, entering frequency
+pulses ``foe_restart`` and entering frame pulses ``frame_restart``. After any
+restart of the unit that a stage waits on, the stage is left only once its exit
+status has been seen low in a clock after the restart, because a restarted unit can
+still show its old status for a few clocks. This holds when the restart came in an
+earlier stage too, so timing waits for ``tr.lock`` to drop after LOS clears even
+when the scan is skipped. A divergence restart of the equalizer counts as a restart
+of it. Timing and DD are entered without a restart and can be left in the clock
+after entry. Bit *i* of the ``hold`` field keeps the sequencer out of stage *i*: the
+stage before it is not left even when its exit condition holds. Bit 0 has no effect.
+A hold does not stop the watchdog, so a held stage keeps expiring with the action of
+the table below.
 
 CD scan
 ~~~~~~~
@@ -114,6 +116,22 @@ dispersion lies on the coarse grid, ``scan_min`` plus a multiple of
 ``coarse_step``. These figures come from the form of the metric and were not
 measured.
 
+The metric is flat at its peak, which limits the fine pass. From the half-sine
+form, a residual of 250 ps/nm lowers the metric by about 6% and one of 500 ps/nm
+by about 23%. The scored value is a mean of ``2^(W−4)`` block values, and when the
+tone is weak against the noise its relative spread approaches ``2^(−(W−4)/2)``,
+about 18% at ``W`` = 9. A window of ``2^9`` words is therefore not long enough for
+the rule above with a fine step of 250 ps/nm.
+
+We have one measurement. With ``W`` = 9, a coarse step of 2,500 and a fine step of
+250 ps/nm, the scan ended at 19,500 ps/nm for a channel of 20,000 ps/nm and at
+−19,500 ps/nm for −20,000 ps/nm (``make regress``, ``top_acq_scan_pos`` and
+``top_acq_scan_neg``, seed 1). Both results lie two fine steps on the side of
+smaller magnitude. Whether that comes from the spread above or from a bias of the
+metric has not been found. In both runs the receiver still acquired and kept the
+BER of the test's bound (1.2e-5 and 1.7e-5 against 3.4e-5), because the equalizer
+absorbs such a residual.
+
 Watchdogs and restarts
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -148,7 +166,7 @@ condition to wait for, and its faults arrive as the events of the table.
      - ``foe_restart``
    * - watchdog expiry
      - DD
-     - back to CMA
+     - back to CMA with ``eq_restart``
    * - watchdog expiry
      - frame
      - ``frame_restart``, and on the second counted expiry also ``foe_restart``
@@ -161,7 +179,7 @@ condition to wait for, and its faults arrive as the events of the table.
      - every unit is restarted and the sequencer starts from the scan
    * - ``eq.diverged``
      - frequency, DD, frame, tracking
-     - back to CMA with ``foe_restart`` and ``frame_restart``
+     - back to CMA with ``eq_restart``, ``foe_restart`` and ``frame_restart``
    * - ``frame.lock_lost``
      - tracking
      - back to frame with ``frame_restart``
