@@ -146,8 +146,8 @@ module pdsp_cdc
     );
 
     // BIN PRODUCT
-    product_t bin_product_r[PAR];
-    cpx_t product_r[PAR];
+    product_t [PAR-1:0] bin_product_r;
+    cpx_t [PAR-1:0] product_r;
 
     always_ff @(posedge i_clk) begin
       bin_data_r <= fft_data[pol];
@@ -157,9 +157,7 @@ module pdsp_cdc
       end
     end
 
-    for (genvar p = 0; p < PAR; p++) begin : g_bin
-      assign product[p] = product_r[p];
-    end
+    assign product = product_r;
 
     pdsp_cdc_ifft #(
         .PAR   (PAR),

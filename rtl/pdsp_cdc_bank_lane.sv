@@ -18,14 +18,23 @@ module pdsp_cdc_bank_lane
     output coef_t                                        o_rd_data
 );
 
-  coef_t store_r[2*SLOTS];
+  localparam int ENTRIES = 2 * SLOTS;
 
-  always_ff @(posedge i_clk) begin
-    for (int w = 0; w < WRITERS; w++) begin
-      if (i_wr_valid[w] && i_wr_lane[w] == i_lane) begin
-        store_r[{i_wr_bank, i_wr_word[w]}] <= i_wr_data[w];
+  // One decoder per entry keeps the store as plain registers. A variable write address on
+  // an unpacked array made a memory with a write port per writer.
+  coef_t [ENTRIES-1:0] store_r;
+
+  for (genvar e = 0; e < ENTRIES; e++) begin : g_entry
+    always_ff @(posedge i_clk) begin
+      for (int w = 0; w < WRITERS; w++) begin
+        if (i_wr_valid[w] && i_wr_lane[w] == i_lane && {i_wr_bank, i_wr_word[w]} == e) begin
+          store_r[e] <= i_wr_data[w];
+        end
       end
     end
+  end
+
+  always_ff @(posedge i_clk) begin
     o_rd_data <= store_r[{i_rd_bank, i_rd_word}];
   end
 

@@ -18,28 +18,23 @@ module pdsp_cdc_block
   localparam int S = 2 * LANES;
 
   // WINDOW
-  // Position 0 holds the oldest sample.
-  sample_t window_r  [POINTS];
-  sample_t window_nxt[POINTS];
+  // Packed, with element 0 the oldest sample, so that the window and the feed stay plain
+  // registers. As unpacked arrays they became memories with a write port per element.
+  sample_t [POINTS-S-1:0] window_r;
+  sample_t [  POINTS-1:0] window_nxt;
 
-  always_comb begin
-    for (int n = 0; n < POINTS - S; n++) window_nxt[n] = window_r[n+S];
-    for (int l = 0; l < S; l++) window_nxt[POINTS-S+l] = i_x[l];
-  end
+  assign window_nxt = {i_x, window_r};
 
   always_ff @(posedge i_clk) begin
-    if (i_shift) window_r <= window_nxt;
+    if (i_shift) window_r <= window_nxt[POINTS-1:S];
   end
 
   // FEED
-  sample_t feed_r[POINTS];
+  sample_t [POINTS-1:0] feed_r;
 
   always_ff @(posedge i_clk) begin
-    if (i_load) begin
-      feed_r <= window_nxt;
-    end else if (i_feed) begin
-      for (int n = 0; n < POINTS - PAR; n++) feed_r[n] <= feed_r[n+PAR];
-    end
+    if (i_load) feed_r <= window_nxt;
+    else if (i_feed) feed_r[POINTS-PAR-1:0] <= feed_r[POINTS-1:PAR];
   end
 
   for (genvar p = 0; p < PAR; p++) begin : g_out

@@ -53,26 +53,25 @@ module pdsp_cdc_fft
   logic [1:0][SLOT_BITS-1:0] mid_slot_r;
   cpx_t [PAR-1:0] mid_data;
 
-  twiddle_t table_w[PAR][SLOTS];
-  product_t product_r[PAR];
-  cpx_t mid_r[PAR];
+  product_t [PAR-1:0] product_r;
+  cpx_t [PAR-1:0] mid_r;
 
   for (genvar p = 0; p < PAR; p++) begin : g_mid
+    twiddle_t [SLOTS-1:0] table_w;
+
     for (genvar t = 0; t < SLOTS; t++) begin : g_table
       localparam twiddle_t W = twiddle(p * bitrev(t, SLOT_BITS), POINTS, 1'b0);
-      assign table_w[p][t] = W;
+      assign table_w[t] = W;
     end
 
-    assign mid_data[p] = mid_r[p];
-  end
-
-  always_ff @(posedge i_clk) begin
-    for (int p = 0; p < PAR; p++) begin
+    always_ff @(posedge i_clk) begin
       product_r[p] <= multiply(
-          data[TIME_STAGES][p], table_w[p][slot[TIME_STAGES]].re, table_w[p][slot[TIME_STAGES]].im
+          data[TIME_STAGES][p], table_w[slot[TIME_STAGES]].re, table_w[slot[TIME_STAGES]].im
       );
       mid_r[p] <= accumulate(product_r[p], TW_SHIFT);
     end
+
+    assign mid_data[p] = mid_r[p];
   end
 
   always_ff @(posedge i_clk) begin

@@ -48,24 +48,23 @@ module pdsp_cdc_ifft
   logic [1:0] mid_valid_r;
   logic [1:0][SLOT_BITS-1:0] mid_slot_r;
 
-  twiddle_t table_w[PAR][SLOTS];
-  product_t product_r[PAR];
-  cpx_t mid_r[PAR];
+  product_t [PAR-1:0] product_r;
+  cpx_t [PAR-1:0] mid_r;
 
   for (genvar p = 0; p < PAR; p++) begin : g_mid
+    twiddle_t [SLOTS-1:0] table_w;
+
     for (genvar t = 0; t < SLOTS; t++) begin : g_table
       localparam twiddle_t W = twiddle(p * bitrev(t, SLOT_BITS), POINTS, 1'b1);
-      assign table_w[p][t] = W;
+      assign table_w[t] = W;
+    end
+
+    always_ff @(posedge i_clk) begin
+      product_r[p] <= multiply(lane_data[p], table_w[lane_slot].re, table_w[lane_slot].im);
+      mid_r[p] <= accumulate(product_r[p], TW_SHIFT);
     end
 
     assign data[0][p] = mid_r[p];
-  end
-
-  always_ff @(posedge i_clk) begin
-    for (int p = 0; p < PAR; p++) begin
-      product_r[p] <= multiply(lane_data[p], table_w[p][lane_slot].re, table_w[p][lane_slot].im);
-      mid_r[p] <= accumulate(product_r[p], TW_SHIFT);
-    end
   end
 
   always_ff @(posedge i_clk) begin

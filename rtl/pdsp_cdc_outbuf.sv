@@ -35,19 +35,22 @@ module pdsp_cdc_outbuf
   endfunction
 
   // PING-PONG STORE
-  // Kept position q comes from block position OVERLAP + q, a fixed slot and lane.
-  sample_t store_r[2][NEW];
+  // Kept position q comes from block position OVERLAP + q, a fixed slot and lane, and leaves
+  // in beat q / S at lane q % S.
+  sample_t [1:0][BEATS-1:0][S-1:0] store_r;
   logic write_sel_r;
   logic read_sel_r;
   logic complete;
 
   assign complete = i_valid && i_slot == SLOT_BITS'(SLOTS - 1);
 
-  always_ff @(posedge i_clk) begin
-    for (int q = 0; q < NEW; q++) begin
-      if (i_valid && i_slot == SLOT_BITS'((OVERLAP + q) / PAR)) begin
-        store_r[write_sel_r][q].re <= to_sample(i_data[(OVERLAP+q)%PAR].re);
-        store_r[write_sel_r][q].im <= to_sample(i_data[(OVERLAP+q)%PAR].im);
+  for (genvar bank = 0; bank < 2; bank++) begin : g_bank
+    for (genvar q = 0; q < NEW; q++) begin : g_kept
+      always_ff @(posedge i_clk) begin
+        if (i_valid && write_sel_r == bank && i_slot == SLOT_BITS'((OVERLAP + q) / PAR)) begin
+          store_r[bank][q/S][q%S].re <= to_sample(i_data[(OVERLAP+q)%PAR].re);
+          store_r[bank][q/S][q%S].im <= to_sample(i_data[(OVERLAP+q)%PAR].im);
+        end
       end
     end
   end
@@ -84,7 +87,7 @@ module pdsp_cdc_outbuf
   end
 
   always_ff @(posedge i_clk) begin
-    for (int l = 0; l < S; l++) data_r[l] <= store_r[read_sel_r][int'(beat_r)*S+l];
+    data_r <= store_r[read_sel_r][beat_r];
   end
 
   assign o_valid = valid_r;

@@ -127,6 +127,20 @@ package pdsp_cdc_pkg;
     return result;
   endfunction
 
+  // Product with the twiddle -j (forward) or +j (inverse), equal to multiply and accumulate
+  // with that table entry, including the clip of a negated -2^15
+  function automatic cpx_t quarter_turn(input cpx_t a, input bit inverse);
+    cpx_t result;
+    if (inverse) begin
+      result.re = saturate(-(FFT_W + 2)'(a.im));
+      result.im = a.re;
+    end else begin
+      result.re = a.im;
+      result.im = saturate(-(FFT_W + 2)'(a.re));
+    end
+    return result;
+  endfunction
+
   // Complex multiply, first stage: the four partial products
   function automatic product_t multiply(input cpx_t a, input logic signed [FFT_W-1:0] b_re,
                                         input logic signed [FFT_W-1:0] b_im);

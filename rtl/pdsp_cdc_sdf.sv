@@ -22,38 +22,59 @@ module pdsp_cdc_sdf
   localparam int INDEX_W = DELAY > 1 ? $clog2(DELAY) : 1;
   localparam int MUL_DEPTH = 2;
 
-  // TWIDDLE TABLE
+  // TWIDDLE INDEX
   // Position DELAY + m of a group of 2*DELAY takes exp(-j*pi*m/DELAY), the first half takes 1.
-  twiddle_t table_w[DELAY];
-
-  for (genvar m = 0; m < DELAY; m++) begin : g_table
-    localparam twiddle_t W = twiddle(m, 2 * DELAY, INVERSE);
-    assign table_w[m] = W;
-  end
-
   function automatic logic [INDEX_W-1:0] twiddle_index(input logic [SLOT_BITS-1:0] slot);
     if (DELAY == 1 || (int'(slot) & DELAY) == 0) return '0;
     return INDEX_W'(int'(slot) & (DELAY - 1));
   endfunction
 
   // MULTIPLY STAGE
-  // The same two-clock multiply sits before the butterfly (DIT) or after it (DIF).
+  // The same two-clock multiply sits before the butterfly (DIT) or after it (DIF). With at
+  // most two table entries every twiddle is 1 or -j, and the product is exact in the first
+  // clock, so no multiplier is built.
+  localparam bit TRIVIAL = DELAY <= 2;
+
   logic mul_valid;
   logic [SLOT_BITS-1:0] mul_slot;
-  cpx_t mul_data[PAR];
-  twiddle_t mul_w;
-  product_t product_r[PAR];
-  cpx_t mul_out_r[PAR];
+  cpx_t [PAR-1:0] mul_data;
+  cpx_t [PAR-1:0] mul_out_r;
   logic [MUL_DEPTH-1:0] mul_valid_r;
   logic [MUL_DEPTH-1:0][SLOT_BITS-1:0] mul_slot_r;
 
-  assign mul_w = table_w[twiddle_index(mul_slot)];
+  if (TRIVIAL) begin : g_trivial
+    logic rotate;
+    cpx_t [PAR-1:0] rotated_r;
+
+    assign rotate = DELAY == 2 && twiddle_index(mul_slot) != '0;
+
+    always_ff @(posedge i_clk) begin
+      for (int p = 0; p < PAR; p++) begin
+        rotated_r[p] <= rotate ? quarter_turn(mul_data[p], INVERSE) : mul_data[p];
+      end
+      mul_out_r <= rotated_r;
+    end
+  end else begin : g_multiply
+    twiddle_t [DELAY-1:0] table_w;
+    twiddle_t mul_w;
+    product_t [PAR-1:0] product_r;
+
+    for (genvar m = 0; m < DELAY; m++) begin : g_table
+      localparam twiddle_t W = twiddle(m, 2 * DELAY, INVERSE);
+      assign table_w[m] = W;
+    end
+
+    assign mul_w = table_w[twiddle_index(mul_slot)];
+
+    always_ff @(posedge i_clk) begin
+      for (int p = 0; p < PAR; p++) begin
+        product_r[p] <= multiply(mul_data[p], mul_w.re, mul_w.im);
+        mul_out_r[p] <= accumulate(product_r[p], TW_SHIFT);
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
-    for (int p = 0; p < PAR; p++) begin
-      product_r[p] <= multiply(mul_data[p], mul_w.re, mul_w.im);
-      mul_out_r[p] <= accumulate(product_r[p], TW_SHIFT);
-    end
     if (!i_rst_n) mul_valid_r <= '0;
     else mul_valid_r <= {mul_valid_r[MUL_DEPTH-2:0], mul_valid};
     mul_slot_r <= {mul_slot_r[MUL_DEPTH-2:0], mul_slot};
@@ -63,14 +84,14 @@ module pdsp_cdc_sdf
   // The line runs every clock, so a block's last differences leave in the clocks after it.
   logic bf_valid;
   logic [SLOT_BITS-1:0] bf_slot;
-  cpx_t bf_data[PAR];
-  cpx_t line_r[DELAY][PAR];
+  cpx_t [PAR-1:0] bf_data;
+  cpx_t [DELAY-1:0][PAR-1:0] line_r;
   logic [DELAY-1:0] line_valid_r;
   logic [DELAY-1:0][SLOT_BITS-1:0] line_slot_r;
   logic second;
   logic out_valid_r;
   logic [SLOT_BITS-1:0] out_slot_r;
-  cpx_t out_r[PAR];
+  cpx_t [PAR-1:0] out_r;
 
   assign second = bf_valid && ((int'(bf_slot) & DELAY) != 0);
 
@@ -84,9 +105,6 @@ module pdsp_cdc_sdf
         out_r[p] <= line_r[DELAY-1][p];
       end
     end
-    for (int n = PAR; n < DELAY * PAR; n++) begin
-      line_r[n>>$clog2(PAR)][n&(PAR-1)] <= line_r[(n>>$clog2(PAR))-1][n&(PAR-1)];
-    end
   end
 
   if (DELAY == 1) begin : g_line_one
@@ -97,6 +115,7 @@ module pdsp_cdc_sdf
     end
   end else begin : g_line
     always_ff @(posedge i_clk) begin
+      line_r[DELAY-1:1] <= line_r[DELAY-2:0];
       line_slot_r <= {line_slot_r[DELAY-2:0], bf_slot};
       if (!i_rst_n) line_valid_r <= '0;
       else line_valid_r <= {line_valid_r[DELAY-2:0], bf_valid};

@@ -20,50 +20,54 @@ module pdsp_cdc_spatial
   localparam int STAGES = $clog2(PAR);
   localparam int DEPTH = 3 * STAGES;
 
-  // TWIDDLES
-  // Lane i of stage s takes the difference when bit (STAGES-1-s) of i is set.
-  twiddle_t table_w[STAGES][PAR];
+  // NETWORK
+  // Every stage is a butterfly register and a two-clock twiddle multiply. Lanes whose twiddle
+  // is 1 or -j (+j inverse) take the exact product in the first of the two clocks instead.
+  cpx_t [STAGES-1:0][PAR-1:0] bf_r;
+  cpx_t [STAGES-1:0][PAR-1:0] stage_r;
 
   for (genvar s = 0; s < STAGES; s++) begin : g_stage
+    localparam int HALF = PAR >> (s + 1);
+    localparam bit SHIFT = ((STAGE0 + s) % 2) == 1;
+    cpx_t [PAR-1:0] stage_in;
+
+    if (s == 0) begin : g_first
+      assign stage_in = i_data;
+    end else begin : g_next
+      assign stage_in = stage_r[s-1];
+    end
+
     for (genvar i = 0; i < PAR; i++) begin : g_lane
-      localparam int HALF = PAR >> (s + 1);
       localparam bit LOWER = (i % (2 * HALF)) >= HALF;
       localparam twiddle_t W = LOWER ? twiddle(
           i % HALF, 2 * HALF, INVERSE
       ) : twiddle(
           0, 1, INVERSE
       );
-      assign table_w[s][i] = W;
-    end
-  end
+      localparam bit ONE = W.re == TW_W'(1 << TW_SHIFT) && W.im == '0;
+      localparam bit MINUS_J = W.re == '0 && W.im == -TW_W'(1 << TW_SHIFT);
+      localparam bit PLUS_J = W.re == '0 && W.im == TW_W'(1 << TW_SHIFT);
 
-  // NETWORK
-  // Every stage is a butterfly register and a two-clock twiddle multiply.
-  cpx_t bf_r[STAGES][PAR];
-  product_t product_r[STAGES][PAR];
-  cpx_t stage_r[STAGES][PAR];
+      always_ff @(posedge i_clk) begin
+        if (LOWER) bf_r[s][i] <= butterfly(stage_in[i-HALF], stage_in[i], 1'b1, SHIFT);
+        else bf_r[s][i] <= butterfly(stage_in[i], stage_in[i+HALF], 1'b0, SHIFT);
+      end
 
-  function automatic cpx_t stage_in(input int s, input int i);
-    if (s == 0) return i_data[i];
-    return stage_r[s-1][i];
-  endfunction
+      if (ONE || MINUS_J || PLUS_J) begin : g_trivial
+        cpx_t rotated_r;
 
-  always_ff @(posedge i_clk) begin
-    for (int n = 0; n < STAGES * PAR; n++) begin
-      int s;
-      int i;
-      int half;
-      bit lower;
-      bit shift;
-      s = n >> $clog2(PAR);
-      i = n & (PAR - 1);
-      half = PAR >> (s + 1);
-      lower = (i & half) != 0;
-      shift = ((STAGE0 + s) % 2) == 1;
-      if (lower) bf_r[s][i] <= butterfly(stage_in(s, i - half), stage_in(s, i), 1'b1, shift);
-      else bf_r[s][i] <= butterfly(stage_in(s, i), stage_in(s, i + half), 1'b0, shift);
-      product_r[s][i] <= multiply(bf_r[s][i], table_w[s][i].re, table_w[s][i].im);
-      stage_r[s][i]   <= accumulate(product_r[s][i], TW_SHIFT);
+        always_ff @(posedge i_clk) begin
+          rotated_r <= ONE ? bf_r[s][i] : quarter_turn(bf_r[s][i], PLUS_J);
+          stage_r[s][i] <= rotated_r;
+        end
+      end else begin : g_multiply
+        product_t product_r;
+
+        always_ff @(posedge i_clk) begin
+          product_r <= multiply(bf_r[s][i], W.re, W.im);
+          stage_r[s][i] <= accumulate(product_r, TW_SHIFT);
+        end
+      end
     end
   end
 
