@@ -74,6 +74,7 @@ module pdsp_eq_adapt
   );
 
   // CMA ERRORS AND OUTPUT STORE
+  logic [15:0] radius_r;
   logic [2:0] out_valid_r;
   logic [2:0][TAG_W-1:0] out_tag_r;
   eq_sample_t [2:0][UPDATE_LANES-1:0][1:0] out_delay_r;
@@ -85,6 +86,7 @@ module pdsp_eq_adapt
     else out_valid_r <= {out_valid_r[1:0], i_out_valid};
     out_tag_r   <= {out_tag_r[1:0], i_out_tag};
     out_delay_r <= {out_delay_r[1:0], i_out};
+    radius_r    <= i_cfg.cma_radius;
   end
 
   for (genvar u = 0; u < UPDATE_LANES; u++) begin : g_cma_lane
@@ -95,7 +97,7 @@ module pdsp_eq_adapt
       pdsp_eq_cma u_cma (
           .i_clk   (i_clk),
           .i_y     (i_out[u][p]),
-          .i_radius(i_cfg.cma_radius),
+          .i_radius(radius_r),
           .o_err_re(cma_re),
           .o_err_im(cma_im)
       );
@@ -232,7 +234,7 @@ module pdsp_eq_adapt
   end
 
   // ERROR POWER
-  logic [ESQ_W-1:0] err_sq_r[2*UPDATE_LANES];
+  logic [2*UPDATE_LANES-1:0][ESQ_W-1:0] err_sq_r;
   logic signed [ESUM_W-1:0] err_sum;
 
   for (genvar u = 0; u < UPDATE_LANES; u++) begin : g_esq_lane
@@ -248,10 +250,11 @@ module pdsp_eq_adapt
     end
   end
 
-  pdsp_eq_sum #(
-      .TERMS (2 * UPDATE_LANES),
+  pdsp_adder_tree #(
+      .N     (2 * UPDATE_LANES),
       .IN_W  (ESQ_W),
       .OUT_W (ESUM_W),
+      .GROUP (4),
       .STAGES(2)
   ) u_err_sum (
       .i_clk  (i_clk),
@@ -285,24 +288,35 @@ module pdsp_eq_adapt
   logic last6_r;
   logic [3:0] shift6_r;
   tag_t tag6_r;
+  logic [5:0] step_cma_r;
+  logic [5:0] step_dd_r;
   logic [5:0] step_shift;
-  logic [5:0] step_raw;
   logic [EACC_W-1:0] err_mean;
 
+  function automatic logic [5:0] step_of(input logic [3:0] shift, input logic [4:0] mu);
+    logic [5:0] raw;
+    raw = 6'(shift) + 6'(mu);
+    return (raw > 6'd8) ? raw - 6'd8 : 6'd0;
+  endfunction
+
+  // Both steps are registered a clock ahead, so that the configuration port and the mode
+  // reach the wide shift of the taps through a 6-bit mux only.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) last6_r <= 1'b0;
     else last6_r <= v5_r && last && !reseed;
-    shift6_r <= block_shift;
-    tag6_r   <= tag5_r;
+    shift6_r   <= block_shift;
+    tag6_r     <= tag5_r;
+    step_cma_r <= step_of(block_shift, i_cfg.mu_cma_shift);
+    step_dd_r  <= step_of(block_shift, i_cfg.mu_dd_shift);
   end
 
-  assign step_raw   = 6'(shift6_r) + 6'(dd_r ? i_cfg.mu_dd_shift : i_cfg.mu_cma_shift);
-  assign step_shift = (step_raw > 6'd8) ? step_raw - 6'd8 : 6'd0;
+  assign step_shift = dd_r ? step_dd_r : step_cma_r;
   assign err_mean   = err_acc_r >> (5'(shift6_r) + 5'(LANE_LOG) + 5'd1);
 
   logic last7_r;
   tag_t tag7_r;
   logic [15:0] err_power7_r;
+  logic [4:0] leak_shift_r;
   logic write;
 
   always_ff @(posedge i_clk) begin
@@ -310,6 +324,7 @@ module pdsp_eq_adapt
     else last7_r <= last6_r && !reseed;
     tag7_r <= tag6_r;
     err_power7_r <= (err_mean > EACC_W'(16'hFFFF)) ? 16'hFFFF : 16'(err_mean);
+    leak_shift_r <= i_cfg.leak_shift;
   end
 
   assign write = last7_r && !i_freeze && !reseed;
@@ -368,7 +383,7 @@ module pdsp_eq_adapt
           .i_acc_first (first),
           .i_shift     (step_shift),
           .i_write     (write),
-          .i_leak_shift(i_cfg.leak_shift),
+          .i_leak_shift(leak_shift_r),
           .i_seed      (seed_en[f]),
           .i_seed_re   (seed_re[f][n]),
           .i_seed_im   (seed_im[f][n]),

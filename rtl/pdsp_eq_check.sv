@@ -51,7 +51,7 @@ module pdsp_eq_check
   assign o_err_power = err_power_r[DEPTH-1];
 
   // TAP ENERGY
-  logic [SQ_W-1:0] squares_r[TERMS];
+  logic [TERMS-1:0][SQ_W-1:0] squares_r;
 
   for (genvar f = 0; f < 4; f++) begin : g_sq_filter
     for (genvar n = 0; n < TAPS; n++) begin : g_sq_tap
@@ -64,10 +64,11 @@ module pdsp_eq_check
 
   logic signed [ENERGY_W-1:0] energy;
 
-  pdsp_eq_sum #(
-      .TERMS (TERMS),
+  pdsp_adder_tree #(
+      .N     (TERMS),
       .IN_W  (SQ_W),
       .OUT_W (ENERGY_W),
+      .GROUP (4),
       .STAGES(4)
   ) u_energy (
       .i_clk  (i_clk),
@@ -88,18 +89,19 @@ module pdsp_eq_check
   logic signed [SUM_W-1:0] dc_sum[4][2];
 
   for (genvar f = 0; f < 4; f++) begin : g_dc
-    logic [TAP_W-1:0] taps_re[TAPS];
-    logic [TAP_W-1:0] taps_im[TAPS];
+    logic [TAPS-1:0][TAP_W-1:0] taps_re;
+    logic [TAPS-1:0][TAP_W-1:0] taps_im;
 
     for (genvar n = 0; n < TAPS; n++) begin : g_tap
       assign taps_re[n] = i_taps[f][n].re;
       assign taps_im[n] = i_taps[f][n].im;
     end
 
-    pdsp_eq_sum #(
-        .TERMS (TAPS),
+    pdsp_adder_tree #(
+        .N     (TAPS),
         .IN_W  (TAP_W),
         .OUT_W (SUM_W),
+        .GROUP (4),
         .STAGES(2)
     ) u_dc_re (
         .i_clk  (i_clk),
@@ -107,10 +109,11 @@ module pdsp_eq_check
         .o_sum  (dc_sum[f][0])
     );
 
-    pdsp_eq_sum #(
-        .TERMS (TAPS),
+    pdsp_adder_tree #(
+        .N     (TAPS),
         .IN_W  (TAP_W),
         .OUT_W (SUM_W),
+        .GROUP (4),
         .STAGES(2)
     ) u_dc_im (
         .i_clk  (i_clk),
@@ -201,6 +204,7 @@ module pdsp_eq_check
   end
 
   // THRESHOLD
+  logic [15:0] sing_thresh_r;
   logic [31:0] thresh_prod_r;
   logic [15:0] thresh_r;
   logic [31:0] thresh_sq_r;
@@ -208,7 +212,8 @@ module pdsp_eq_check
   logic [2:0][15:0] tap_energy_delay_r;
 
   always_ff @(posedge i_clk) begin
-    thresh_prod_r <= i_sing_thresh * tap_energy_r;
+    sing_thresh_r <= i_sing_thresh;
+    thresh_prod_r <= sing_thresh_r * tap_energy_r;
     thresh_r <= 16'(thresh_prod_r >> 18);
     thresh_sq_r <= thresh_r * thresh_r;
     det_power_delay_r <= {det_power_delay_r[1:0], det_power_r};

@@ -39,10 +39,10 @@ module pdsp_eq_slice
   end
 
   // TERMS PER OUTPUT COMPONENT
-  logic [PROD_W-1:0] terms_xr[TERMS];
-  logic [PROD_W-1:0] terms_xi[TERMS];
-  logic [PROD_W-1:0] terms_yr[TERMS];
-  logic [PROD_W-1:0] terms_yi[TERMS];
+  logic [TERMS-1:0][PROD_W-1:0] terms_xr;
+  logic [TERMS-1:0][PROD_W-1:0] terms_xi;
+  logic [TERMS-1:0][PROD_W-1:0] terms_yr;
+  logic [TERMS-1:0][PROD_W-1:0] terms_yi;
 
   for (genvar n = 0; n < TAPS; n++) begin : g_terms
     assign terms_xr[4*n+0] = prod_rr_r[FILTER_XX][n];
@@ -69,10 +69,11 @@ module pdsp_eq_slice
   logic signed [ACC_W-1:0] acc_yr;
   logic signed [ACC_W-1:0] acc_yi;
 
-  pdsp_eq_sum #(
-      .TERMS (TERMS),
+  pdsp_adder_tree #(
+      .N     (TERMS),
       .IN_W  (PROD_W),
       .OUT_W (ACC_W),
+      .GROUP (4),
       .STAGES(3)
   ) u_sum_xr (
       .i_clk  (i_clk),
@@ -80,10 +81,11 @@ module pdsp_eq_slice
       .o_sum  (acc_xr)
   );
 
-  pdsp_eq_sum #(
-      .TERMS (TERMS),
+  pdsp_adder_tree #(
+      .N     (TERMS),
       .IN_W  (PROD_W),
       .OUT_W (ACC_W),
+      .GROUP (4),
       .STAGES(3)
   ) u_sum_xi (
       .i_clk  (i_clk),
@@ -91,10 +93,11 @@ module pdsp_eq_slice
       .o_sum  (acc_xi)
   );
 
-  pdsp_eq_sum #(
-      .TERMS (TERMS),
+  pdsp_adder_tree #(
+      .N     (TERMS),
       .IN_W  (PROD_W),
       .OUT_W (ACC_W),
+      .GROUP (4),
       .STAGES(3)
   ) u_sum_yr (
       .i_clk  (i_clk),
@@ -102,10 +105,11 @@ module pdsp_eq_slice
       .o_sum  (acc_yr)
   );
 
-  pdsp_eq_sum #(
-      .TERMS (TERMS),
+  pdsp_adder_tree #(
+      .N     (TERMS),
       .IN_W  (PROD_W),
       .OUT_W (ACC_W),
+      .GROUP (4),
       .STAGES(3)
   ) u_sum_yi (
       .i_clk  (i_clk),

@@ -40,8 +40,8 @@ module pdsp_eq_tap
   localparam logic signed [W_W-1:0] W_ONE = W_W'(1 << (W_W - 2));
 
   // PRODUCTS WITH THE CONJUGATE SAMPLE
-  logic [PROD_W-1:0] terms_re_r[TERMS];
-  logic [PROD_W-1:0] terms_im_r[TERMS];
+  logic [TERMS-1:0][PROD_W-1:0] terms_re_r;
+  logic [TERMS-1:0][PROD_W-1:0] terms_im_r;
 
   for (genvar u = 0; u < UPDATE_LANES; u++) begin : g_lane
     always_ff @(posedge i_clk) begin
@@ -56,10 +56,11 @@ module pdsp_eq_tap
   logic signed [GRAD_W-1:0] grad_re;
   logic signed [GRAD_W-1:0] grad_im;
 
-  pdsp_eq_sum #(
-      .TERMS (TERMS),
+  pdsp_adder_tree #(
+      .N     (TERMS),
       .IN_W  (PROD_W),
       .OUT_W (GRAD_W),
+      .GROUP (4),
       .STAGES(2)
   ) u_sum_re (
       .i_clk  (i_clk),
@@ -67,10 +68,11 @@ module pdsp_eq_tap
       .o_sum  (grad_re)
   );
 
-  pdsp_eq_sum #(
-      .TERMS (TERMS),
+  pdsp_adder_tree #(
+      .N     (TERMS),
       .IN_W  (PROD_W),
       .OUT_W (GRAD_W),
+      .GROUP (4),
       .STAGES(2)
   ) u_sum_im (
       .i_clk  (i_clk),

@@ -13,7 +13,6 @@ rtl/pdsp_tr_gearbox.sv
 rtl/pdsp_tr_ted.sv
 rtl/pdsp_tr_det.sv
 rtl/pdsp_tr.sv
-rtl/pdsp_eq_sum.sv
 rtl/pdsp_eq_slice.sv
 rtl/pdsp_eq_ref_rom.sv
 rtl/pdsp_eq_cma.sv

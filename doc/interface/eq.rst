@@ -297,7 +297,10 @@ Configuration
      - 8
 
 Every field may change in any clock. ``block_shift`` is taken at a block start
-and the rest when it is used.
+and the rest when it is used. The fields that feed a wide shift or a multiply
+(``mu_cma_shift``, ``mu_dd_shift``, ``leak_shift``, ``cma_radius`` and
+``sing_thresh``) pass a register first, so a new value is used from one clock
+after it is presented.
 
 Unit tests
 ~~~~~~~~~~

@@ -1,7 +1,7 @@
 dv/unit/eq/eq.vlt
 rtl/pdsp_pkg.sv
 rtl/pdsp_ram_1r1w.sv
-rtl/pdsp_eq_sum.sv
+rtl/pdsp_adder_tree.sv
 rtl/pdsp_eq_slice.sv
 rtl/pdsp_eq_ref_rom.sv
 rtl/pdsp_eq_cma.sv
