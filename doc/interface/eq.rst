@@ -118,7 +118,7 @@ symbol rotated by ``θ̂``. The angle ``φ = θ̂ + 128 + 256·q`` (mod 1,024) w
 
    e\ :sub:`DD` = y − r(φ)  (13-bit, never saturates)
 
-``r`` comes from a constant table that ``syn/gen_eq_ref_table.py`` generates.
+``r`` comes from a constant table that ``syn/gen/eq_ref_table.py`` generates.
 The error of a beat is ``e_CMA`` in CMA mode and ``e_DD`` in DD mode, taking the
 mode in force when the feedback arrives.
 
