@@ -274,6 +274,42 @@ which is -2.95 samples (earlier) for +300 MHz at 20,000 ps/nm. The
 sequencer and frame lock must tolerate this step in timing. cdc does
 nothing about it.
 
+Stores and size
+---------------
+
+================================  ============================  ==========  ==========
+store                             size                          80 lanes,   2 lanes,
+                                                                1,024       64
+================================  ============================  ==========  ==========
+window, per polarization          ``POINTS - S`` samples        17,280      1,200
+feed, per polarization            ``POINTS`` samples            20,480      1,280
+delay lines, per transform        ``(T - 1) * FFT_PAR`` values  24,576      1,792
+coefficient banks, shared         ``2 * POINTS`` coefficients   49,152      3,072
+output buffer, per polarization   ``2 * NEW`` samples           25,600      1,600
+================================  ============================  ==========  ==========
+
+Sizes are in bits, with 20 bits per sample, 32 per transform value and 24
+per coefficient. Every store is in flip-flops, because none is a single read
+and a single write per clock. The window shifts by a whole beat, the feed is
+loaded at once and shifts ``FFT_PAR`` values per clock, the delay lines move
+``FFT_PAR`` values per clock, a bank is written by eight generator lanes and
+read a slot at a time, and the output buffer is written by slot and read by
+beat. The window and the feed are separate because the feed hands a block to
+the FFT while the window collects the next one.
+
+The size of the unit is set by its multipliers. Each transform has a general
+complex multiplier per lane in every time stage with more than two twiddles
+and in the twiddle step between the time and lane stages, and the bin product
+has one per lane, all at one block per ``C`` clocks. At 2 lanes and 64 points
+(``FFT_PAR`` 8) that is 40 complex multipliers per polarization, 320 real
+products of 16 by 16 or 16 by 12 bits in all, besides the constant twiddles
+of the lane stages and the coefficient generator. That alone is well over the
+40,000 cells aimed at for the reduced layout runs.
+
+The coefficient generator keeps its own rotation CORDIC. ``pdsp_sincos``
+takes a 10-bit angle and gives 9-bit values, which cannot meet the 4 LSB
+bound on 12-bit coefficients, and ``pdsp_cordic_vec`` only vectors.
+
 Verification
 ------------
 

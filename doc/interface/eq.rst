@@ -302,6 +302,54 @@ and the rest when it is used. The fields that feed a wide shift or a multiply
 ``sing_thresh``) pass a register first, so a new value is used from one clock
 after it is presented.
 
+Stores and size
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - store
+     - size
+     - at 80 lanes, 15 taps
+     - kept in
+   * - input history
+     - 2·(N−1) ``sample_t``
+     - 560 bits
+     - flip-flops
+   * - input windows of the update lanes
+     - 64 × 2·U·N ``sample_t``
+     - 64 × 4,800 bits
+     - RAM wrapper
+   * - outputs and CMA errors of the update lanes
+     - 64 × 100·U bits
+     - 64 × 800 bits
+     - RAM wrapper
+   * - taps
+     - 4·N × 2 × 24 bits
+     - 2,880 bits
+     - flip-flops
+   * - block sums
+     - 4·N × 2 × 42 bits
+     - 5,040 bits
+     - flip-flops
+
+The history holds the last N−1 samples of each polarization, because the
+window of lane 0 reaches back into the previous valid beat. The two stores
+have one entry per beat tag, so feedback may arrive up to 56 beats late. Each
+is written once and read once per clock, so the RAM wrapper holds them (eight
+64x64 register-file macros at 2 lanes and 3 taps). Taps and block sums are
+used by every lane in every clock and stay in flip-flops.
+
+The size of the unit is set by its multipliers. A clock can carry both a new
+beat and a feedback beat, and a block can be a single beat whose taps must be
+in use within 32 clocks. The filter, the gradient, the step and write of every
+tap and the checks therefore all work at full width in every clock, and none
+of them can be shared over a block. There are 16·L·N real products in the
+filter (16 by 10 bits), 16·U·N in the gradient (13 by 10), 8·U in the CMA
+errors, 4·U in the error power and 8·N + 12 in the checks. At the reduced
+layout size (2 lanes, 3 taps, U of 2) that is 252 multipliers, which alone are
+well over the 40,000 cells aimed at for the reduced layout runs.
+
 Unit tests
 ~~~~~~~~~~
 
