@@ -432,7 +432,16 @@ package pdsp_tb_pkg;
     bit cut_pending;  // a reset cut the stream since the last superframe
     bit flag_due;  // the next superframe must carry tuser[1]
     bit flag_seen;
-    bit lock_lost;  // frame lock was lost since the last superframe
+
+    // Frame lock losses, in monitor clocks. A loss explains a gap after the superframe
+    // during which it was reported. It can be reported while the superframe before is
+    // still in the elastic buffer, so a loss up to LOSS_LEAD clocks ahead of the first
+    // beat still counts.
+    localparam int LOSS_LEAD = SF_LEN / (4 * LANES);
+    longint now;
+    longint lock_loss_at[$];
+    longint start_at;  // first beat of the superframe being received
+    longint last_start_at;  // first beat of the last superframe scored
 
     // injected events, absolute transmit symbol index
     int event_symbol[$];
@@ -462,6 +471,8 @@ package pdsp_tb_pkg;
     longint symbols;
     int superframes;
     int failures;
+    bit collect;  // failures are expected, print them without $error
+    string failure_text[$];
     int silent_runs;
     int truncated_seen;
     int closed_by_overflow;
@@ -486,14 +497,18 @@ package pdsp_tb_pkg;
       fail_on_miss = 1;
     endfunction
 
-    function void load(string path, int superframes);
-      int fd;
-      int c;
+    function void init(int superframes);
       tx_superframes = superframes;
       tx = new[superframes * 2 * PAYLOAD_PER_SF];
       symbol_error = new[superframes * 2 * PAYLOAD_PER_SF];
       symbol_rotated = new[superframes * 2 * PAYLOAD_PER_SF];
       foreach (symbol_error[i]) symbol_error[i] = ERROR_ABSENT;
+    endfunction
+
+    function void load(string path, int superframes);
+      int fd;
+      int c;
+      init(superframes);
       fd = $fopen(path, "rb");
       if (fd == 0) $fatal(1, "cannot open %s", path);
       foreach (tx[i]) begin
@@ -513,7 +528,19 @@ package pdsp_tb_pkg;
 
     function void fail(string text);
       failures++;
-      $error("%s", text);
+      failure_text.push_back(text);
+      if (collect) $display("scoreboard failure: %s", text);
+      else $error("%s", text);
+    endfunction
+
+    function void note_lock_loss();
+      lock_loss_at.push_back(now);
+    endfunction
+
+    function bit loss_explains_gap();
+      foreach (lock_loss_at[i])
+      if (lock_loss_at[i] >= last_start_at - LOSS_LEAD && lock_loss_at[i] < start_at) return 1;
+      return 0;
     endfunction
 
     function byte unsigned tx_bits(int sf, int pol, int p);
@@ -590,6 +617,7 @@ package pdsp_tb_pkg;
           $display("scoreboard: superframe truncated after %0d symbols", count);
         in_superframe = 1;
         count = 0;
+        start_at = now;
         flag_seen = user[1];
         if (user[1]) truncated_seen++;
       end else begin
@@ -715,16 +743,17 @@ package pdsp_tb_pkg;
       end
       if (last_tx >= 0 && r.tx_index <= last_tx)
         fail($sformatf("superframe %0d delivered again after %0d", r.tx_index, last_tx));
-      if (last_tx >= 0 && r.tx_index != last_tx + 1 && !flag_seen && !cut_pending && !lock_lost)
+      if (last_tx >= 0 && r.tx_index > last_tx + 1 && !flag_seen && !cut_pending &&
+          !loss_explains_gap())
         fail($sformatf("superframe %0d follows %0d with no truncation flag", r.tx_index, last_tx));
       if (last_tx >= 0 && r.tx_index == last_tx + 1 && flag_seen && !cut_pending)
         fail($sformatf("superframe %0d flags a truncation but none was lost", r.tx_index));
       if (flag_due && !flag_seen)
         fail($sformatf("superframe %0d after a cut by the datapath reset lacks tuser[1]", r.tx_index
              ));
-      flag_due  = 0;
-      lock_lost = 0;
-      last_tx   = r.tx_index;
+      flag_due = 0;
+      last_tx = r.tx_index;
+      last_start_at = start_at;
 
       // errors and rotation per reference interval, each polarization on its own
       foreach (rotated[m]) begin
@@ -1095,6 +1124,7 @@ package pdsp_tb_pkg;
       ready = !want_stall();
       vif.tready = ready;
       clocks++;
+      sb.now = clocks;
       bucket = ((bucket > 0) ? bucket : 0) + (ready ? 0 : 1000) - 24;
       if (!ready) stalled++;
       if (bucket > max_bucket) max_bucket = bucket;

@@ -222,7 +222,7 @@ module tb_top #(
 
   // Lock losses explain superframes that were never delivered.
   always @(posedge clk) begin
-    if (bus.rst_n && dut.status.frame.lock_lost && sb != null) sb.lock_lost = 1;
+    if (bus.rst_n && dut.status.frame.lock_lost && sb != null) sb.note_lock_loss();
   end
 
   // The run ends once every event has a delivered superframe after it.

@@ -1,0 +1,234 @@
+// Scoreboard self-test on synthetic streams with known rotations, erasures and gaps.
+`timescale 1ps / 1ps
+module tb_scoreboard;
+  import pdsp_pkg::*;
+  import pdsp_tb_pkg::*;
+
+  localparam int LANES = 16;
+  localparam int SUPERFRAMES = 4;
+  localparam int TOTAL = SUPERFRAMES * SF_LEN;
+  localparam logic signed [OLLR_W-1:0] LLR_ONE = 8;
+
+  pdsp_scoreboard #(LANES) sb;
+  byte unsigned turn[2][TOTAL];  // quadrants each symbol is turned by, by transmit position
+  bit blank[2][TOTAL];  // erased
+  int cases;
+  int wrong;
+
+  // STIMULUS
+  function automatic void start_case();
+    sb = new();
+    sb.collect = 1;
+    sb.init(SUPERFRAMES);
+    foreach (sb.tx[i]) sb.tx[i] = byte'($urandom_range(0, 3));
+    foreach (turn[pol, i]) begin
+      turn[pol][i]  = 0;
+      blank[pol][i] = 0;
+    end
+  endfunction
+
+  function automatic void rotate_span(int pol, longint first, longint last, int q);
+    for (longint at = first; at <= last; at++) turn[pol][at] = byte'(q);
+  endfunction
+
+  function automatic void erase_span(int pol, longint first, longint last);
+    for (longint at = first; at <= last; at++) blank[pol][at] = 1;
+  endfunction
+
+  // Symbol errors of random quadrant at the given rate, in parts per thousand.
+  function automatic void add_noise(int per_mille);
+    foreach (turn[pol, i])
+    if ($urandom_range(0, 999) < per_mille) turn[pol][i] = byte'($urandom_range(1, 3));
+  endfunction
+
+  // Delivers superframe sf as the stream carries it, with payload symbols dropped from
+  // its end when short is set.
+  function automatic void deliver(int sf, bit flag = 0, int short = 0);
+    logic [2*LANES*SLOT_W-1:0] data;
+    logic [2*LANES*2-1:0] keep;
+    logic [SLOT_W-1:0] slot;
+    byte unsigned bits;
+    longint at;
+    int p;
+    int last_p;
+    int k;
+    bit first;
+    last_p = PAYLOAD_PER_SF - short;
+    p = 0;
+    first = 1;
+    while (p < last_p) begin
+      data = '0;
+      keep = '0;
+      for (k = 0; k < LANES && p + k < last_p; k++) begin
+        at = longint'(sf) * SF_LEN + sb.payload_s[p+k];
+        for (int pol = 0; pol < 2; pol++) begin
+          slot = '0;
+          if (blank[pol][at]) slot[SLOT_ERASE_BIT] = 1'b1;
+          else begin
+            bits = sb.rotate(sb.tx_bits(sf, pol, p + k), turn[pol][at]);
+            slot[SLOT_LLR0_LSB+:OLLR_W] = bits[0] ? -LLR_ONE : LLR_ONE;
+            slot[SLOT_LLR1_LSB+:OLLR_W] = bits[1] ? -LLR_ONE : LLR_ONE;
+          end
+          data[(pol*LANES+k)*SLOT_W+:SLOT_W] = slot;
+          keep[2*(pol*LANES+k)+:2] = 2'b11;
+        end
+      end
+      p += k;
+      sb.now++;
+      sb.beat(data, keep, p == last_p, {first && flag, first});
+      first = 0;
+    end
+  endfunction
+
+  function automatic void idle(int clocks);
+    sb.now += clocks;
+  endfunction
+
+  // CHECKING
+  function automatic void expect_result(string name, int failures, int runs, int long_runs,
+                                        int outcome = -1);
+    bit ok;
+    sb.finish();
+    ok = sb.failures == failures && sb.runs == runs && sb.long_runs == long_runs;
+    if (outcome >= 0) ok = ok && sb.event_outcome.size() == 1 && sb.event_outcome[0] == outcome;
+    cases++;
+    $display(
+        "case %-24s %0d failures (%0d expected), %0d runs (%0d), %0d long (%0d), outcome %0d (%0d): %s",
+        name, sb.failures, failures, sb.runs, runs, sb.long_runs, long_runs,
+        sb.event_outcome.size() ? sb.event_outcome[0] : -1, outcome, ok ? "as expected" : "WRONG");
+    if (!ok) wrong++;
+  endfunction
+
+  // Transmit position of payload symbol p of superframe sf.
+  function automatic longint position(int sf, int p);
+    return longint'(sf) * SF_LEN + sb.payload_s[p];
+  endfunction
+
+  // CASES
+  initial begin
+    longint event_at;
+    longint pilot2;
+    longint first;
+    process::self().srandom(11);
+
+    // clean stream with symbol errors at 1e-2 and an event it leaves alone
+    start_case();
+    add_noise(10);
+    event_at = 1 * SF_LEN + 64 * 300 + 17;
+    sb.add_event(int'(event_at), "slip");
+    for (int sf = 0; sf < 3; sf++) deliver(sf);
+    expect_result("noise", 0, 0, 0, 1);
+
+    // slip turned back at its first pilot, both polarizations
+    start_case();
+    event_at = 1 * SF_LEN + 64 * 300 + 17;
+    sb.add_event(int'(event_at), "slip");
+    rotate_span(0, event_at, (event_at / 64) * 64 + 63, 1);
+    rotate_span(1, event_at, (event_at / 64) * 64 + 63, 1);
+    for (int sf = 0; sf < 3; sf++) deliver(sf);
+    expect_result("corrected", 0, 2, 0, 1);
+
+    // rotated to the first pilot, the two intervals after it erased
+    start_case();
+    sb.add_event(int'(event_at), "slip");
+    rotate_span(0, event_at, (event_at / 64) * 64 + 63, 3);
+    erase_span(0, (event_at / 64) * 64 + 64, (event_at / 64) * 64 + 191);
+    for (int sf = 0; sf < 3; sf++) deliver(sf);
+    expect_result("flagged", 0, 1, 0, 2);
+
+    // 60 rotated symbols after the second pilot: a miss, though the run is short
+    start_case();
+    sb.add_event(int'(event_at), "tx step");
+    pilot2 = (event_at / 64) * 64 + 127;
+    rotate_span(1, pilot2 + 1, pilot2 + 60, 2);
+    for (int sf = 0; sf < 3; sf++) deliver(sf);
+    expect_result("missed", 1, 1, 0, 3);
+
+    // receiver slips without an event, exactly at and just past the limit of 128 symbols
+    start_case();
+    first = position(2, 5000);
+    rotate_span(0, first, first + 127, 1);
+    for (int sf = 0; sf < 3; sf++) deliver(sf);
+    expect_result("run of 128", 0, 1, 0);
+    start_case();
+    rotate_span(0, first, first + 128, 1);
+    for (int sf = 0; sf < 3; sf++) deliver(sf);
+    expect_result("run of 129", 1, 1, 1);
+
+    // 6 of every 8 symbols rotated form a run, 5 of every 8 do not (40 symbols, no pilot)
+    start_case();
+    for (longint at = first; at < first + 40; at++) if ((at - first) % 8 < 6) turn[0][at] = 1;
+    for (int sf = 0; sf < 3; sf++) deliver(sf);
+    expect_result("six of eight", 0, 1, 0);
+    start_case();
+    for (longint at = first; at < first + 40; at++) if ((at - first) % 8 < 5) turn[0][at] = 1;
+    for (int sf = 0; sf < 3; sf++) deliver(sf);
+    expect_result("five of eight", 0, 0, 0);
+
+    // a run across 30 erased symbols stays one run, 130 symbols long
+    start_case();
+    rotate_span(1, first, first + 49, 2);
+    erase_span(1, first + 50, first + 79);
+    rotate_span(1, first + 80, first + 129, 2);
+    for (int sf = 0; sf < 3; sf++) deliver(sf);
+    expect_result("across erasures", 1, 1, 1);
+
+    // a run through a header, 181 symbols long
+    start_case();
+    rotate_span(0, 2 * SF_LEN - 40, 2 * SF_LEN + 140, 1);
+    for (int sf = 0; sf < 3; sf++) deliver(sf);
+    expect_result("across a header", 1, 1, 1);
+
+    // gap after a lock loss reported during the last superframe delivered
+    start_case();
+    deliver(0);
+    deliver(1);
+    idle(200);
+    sb.note_lock_loss();
+    idle(9000);
+    deliver(3);
+    expect_result("gap after a loss", 0, 0, 0);
+
+    // the same loss reported while superframe 1 still left the buffer
+    start_case();
+    deliver(0);
+    sb.now -= 300;
+    sb.note_lock_loss();
+    sb.now += 300;
+    deliver(1);
+    idle(9000);
+    deliver(3);
+    expect_result("loss just before", 0, 0, 0);
+
+    // gaps with no loss, or with a loss long before, are failures
+    start_case();
+    deliver(0);
+    deliver(1);
+    idle(9000);
+    deliver(3);
+    expect_result("gap without loss", 1, 0, 0);
+    start_case();
+    sb.note_lock_loss();
+    idle(5000);
+    deliver(0);
+    deliver(1);
+    idle(9000);
+    deliver(3);
+    expect_result("gap after old loss", 1, 0, 0);
+
+    // truncation flag and count
+    start_case();
+    deliver(0);
+    deliver(1, 1);
+    expect_result("flag with no loss", 1, 0, 0);
+    start_case();
+    deliver(0, 0, 1);
+    expect_result("short superframe", 1, 0, 0);
+
+    $display("%0d of %0d cases as expected", cases - wrong, cases);
+    if (wrong != 0) $fatal(1, "%0d scoreboard cases came out wrong", wrong);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
