@@ -3,6 +3,7 @@ import argparse
 import concurrent.futures
 import math
 import os
+import random
 import re
 import subprocess
 import sys
@@ -124,16 +125,43 @@ def split(args, sim, snr):
           f"RTL BER {fmt(rtl)}")
 
 
+def float_only(args, folder, snr, if_mhz):
+    """BER of the float model alone, from the generator, for the scenario of the target test."""
+    command = [sys.executable, "-B", os.path.join(ROOT, "dv", "chan", "run.py"), "--out", folder,
+               "--lanes", str(args.lanes), "--superframes", "8", "--seed", str(args.seed), "--start-symbol", "20000",
+               "--snr-db", f"{snr:.2f}", "--tx-mhz", str(if_mhz), "--linewidth-khz", "30500", "--cd", "20000",
+               "--lo-share", f"{args.lo_share / 100:.2f}", "--float-model"]
+    os.makedirs(folder, exist_ok=True)
+    with open(f"{folder}.log", "w") as log:
+        code = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT, timeout=args.timeout).returncode
+    values = {}
+    if code == 0 and os.path.exists(f"{folder}/meta.txt"):
+        for line in open(f"{folder}/meta.txt"):
+            key, value = line.split()
+            values[key] = int(value)
+    if not values.get("float_bits"):
+        return None
+    return values["float_errors"] / values["float_bits"]
+
+
 def target2(args, sim):
+    # The operating point needs the float model alone, so the generator runs without the
+    # RTL. The RTL run takes the same IF.
+    if_mhz = random.Random(args.seed).randint(-3500, 3500)
     snr = args.snr
     if snr is None:
-        results = sweep(args, sim, "target2_float", args.snrs, [], True)
-        snr = float_curve(results)
+        with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+            jobs = {s: pool.submit(float_only, args, f"{args.build}/target2_float_{int(s * 100)}", s, if_mhz)
+                    for s in args.snrs}
+        bers = {s: job.result() for s, job in jobs.items()}
+        for s, ber in bers.items():
+            print(f"  float model at {s:5.2f} dB, IF {if_mhz} MHz: BER {fmt(ber)}")
+        snr = crossing(list(bers), list(bers.values()))
         if snr is None:
             print("target 2: operating point not found, float BER 1e-3 not bracketed: FAIL")
             return False
     r = simulate(sim, f"{args.build}/target2", [f"+seed={args.seed}", f"+lo_share={args.lo_share}",
-                                                 f"+snr_centi={int(round(snr * 100))}",
+                                                 f"+snr_centi={int(round(snr * 100))}", f"+if_mhz={if_mhz}",
                                                  f"+slips={args.slips}", f"+steps={args.steps}",
                                                  f"+superframes={8 + args.steps + 2}"], args.timeout)
     delivered = [e for e in r["events"] if e[2] != "not delivered"]
