@@ -64,6 +64,7 @@ module pdsp_csr
   localparam logic [PADDR_W-1:0] ADDR_FOE_LOCK = 12'h158;
   localparam logic [PADDR_W-1:0] ADDR_UNWRAP = 12'h160;
   localparam logic [PADDR_W-1:0] ADDR_FRAME = 12'h170;
+  localparam logic [PADDR_W-1:0] ADDR_FRAME_LOC = 12'h174;
   localparam logic [PADDR_W-1:0] ADDR_EGRESS = 12'h180;
   localparam logic [PADDR_W-1:0] ADDR_ACQ_CTRL = 12'h190;
   localparam logic [PADDR_W-1:0] ADDR_ACQ_SCAN_RANGE = 12'h194;
@@ -189,6 +190,7 @@ module pdsp_csr
     value.frame.miss_limit = 4'd3;
     value.frame.rel_thresh = rel_t'(40);
     value.frame.erase_half = 4'd4;
+    value.frame.loc_margin = FRAME_LOC_MARGIN;
     value.egress.llr_shift = 3'd3;
     value.acq.settle = 16'd256;
     value.acq.watchdog = 20'd1_000_000;
@@ -329,6 +331,7 @@ module pdsp_csr
         rd_word[23:16] = shadow_r.frame.rel_thresh;
         rd_word[27:24] = shadow_r.frame.erase_half;
       end
+      ADDR_FRAME_LOC:      rd_word[7:0] = shadow_r.frame.loc_margin;
       ADDR_EGRESS:         rd_word[2:0] = shadow_r.egress.llr_shift;
       ADDR_ACQ_CTRL: begin
         rd_word[0]    = shadow_r.acq.skip_scan;
@@ -497,6 +500,7 @@ module pdsp_csr
           shadow_nxt.frame.rel_thresh = wr_word[23:16];
           shadow_nxt.frame.erase_half = wr_word[27:24];
         end
+        ADDR_FRAME_LOC: shadow_nxt.frame.loc_margin = wr_word[7:0];
         ADDR_EGRESS: shadow_nxt.egress.llr_shift = wr_word[2:0];
         ADDR_ACQ_CTRL: begin
           shadow_nxt.acq.skip_scan = wr_word[0];

@@ -7,7 +7,6 @@ module pdsp_frame
     input  logic                      i_clk,
     input  logic                      i_rst_n,
     input  frame_cfg_t                i_cfg,
-    input  rel_t                      i_loc_margin,  // runner-up rel over the weakest to localize
     input  logic                      i_restart,
     input  logic                      i_valid,
     input  beat_side_t                i_side,
@@ -184,7 +183,7 @@ module pdsp_frame
         .i_clk       (i_clk),
         .i_rst_n     (i_rst_n),
         .i_rel_thresh(i_cfg.rel_thresh),
-        .i_loc_margin(i_loc_margin),
+        .i_loc_margin(i_cfg.loc_margin),
         .i_erase_half(i_cfg.erase_half),
         .i_step      (i_valid),
         .i_index     (aligned_index_r),

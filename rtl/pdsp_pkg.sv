@@ -184,10 +184,10 @@ package pdsp_pkg;
     logic [3:0] miss_limit;  // missed headers before loss
     rel_t rel_thresh;  // least reliable jump must be below this to localize
     logic [3:0] erase_half;  // symbols erased each side of a localized slip
+    rel_t loc_margin;  // runner-up rel over the candidate's to localize
   } frame_cfg_t;
 
-  // Reset value of the frame localization margin, driven as a constant until csr has the field
-  localparam rel_t FRAME_LOC_MARGIN = rel_t'(32);
+  localparam rel_t FRAME_LOC_MARGIN = rel_t'(32);  // reset value of loc_margin
 
   typedef struct packed {
     logic [2:0] llr_shift;  // internal to stream LLR shift

@@ -281,20 +281,19 @@ module pdsp_top
   pdsp_frame #(
       .LANES(LANES)
   ) u_frame (
-      .i_clk       (i_clk),
-      .i_rst_n     (unit_rst_n),
-      .i_cfg       (cfg.frame),
-      .i_loc_margin(FRAME_LOC_MARGIN),
-      .i_restart   (acq_ctrl.frame_restart),
-      .i_valid     (unwrap_valid),
-      .i_side      (unwrap_side),
-      .i_x         (unwrap_x),
-      .i_y         (unwrap_y),
-      .o_valid     (frame_valid),
-      .o_index     (frame_index),
-      .o_x         (frame_x),
-      .o_y         (frame_y),
-      .o_status    (status.frame)
+      .i_clk    (i_clk),
+      .i_rst_n  (unit_rst_n),
+      .i_cfg    (cfg.frame),
+      .i_restart(acq_ctrl.frame_restart),
+      .i_valid  (unwrap_valid),
+      .i_side   (unwrap_side),
+      .i_x      (unwrap_x),
+      .i_y      (unwrap_y),
+      .o_valid  (frame_valid),
+      .o_index  (frame_index),
+      .o_x      (frame_x),
+      .o_y      (frame_y),
+      .o_status (status.frame)
   );
 
   // EGRESS

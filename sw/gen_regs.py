@@ -89,6 +89,7 @@ REGS = [
         ("REL_THRESH", 16, 8, 40, "RW"),
         ("ERASE_HALF", 24, 4, 4, "RW"),
     ]),
+    ("FRAME_LOC", 0x174, None, [("LOC_MARGIN", 0, 8, 32, "RW")]),
     ("EGRESS", 0x180, None, [("LLR_SHIFT", 0, 3, 3, "RW")]),
     ("ACQ_CTRL", 0x190, None, [("SKIP_SCAN", 0, 1, 0, "RW"), ("HOLD", 8, 7, 0, "RW")]),
     ("ACQ_SCAN_RANGE", 0x194, "cdc", [("SCAN_MIN", 0, 16, 0xB1E0, "RW"), ("SCAN_MAX", 16, 16, 0x4E20, "RW")]),

@@ -125,6 +125,12 @@ unless one of the three cuts above happened as well. The gap is seen at the stre
 only as a missing run of transmitted superframes, and it falls after the
 superframe during which the loss was reported, not before it.
 
+We keep ``tuser[1]`` for a superframe that ended short, because the FEC must throw
+away what it holds of that superframe. Every superframe around a gap is whole and
+carries its own ``tuser[0]`` and ``tlast``, so the FEC needs no flag to stay
+aligned. Software learns of the gap from the FRAME_LOSS interrupt and
+CNT_FRAME_LOSS, and of a loss of signal from LOS_ON.
+
 Elastic buffer and stall contract
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

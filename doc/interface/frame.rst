@@ -30,10 +30,6 @@ Ports
      - in
      - ``frame_cfg_t``
      - live configuration, read in every clock
-   * - ``i_loc_margin``
-     - in
-     - ``rel_t``
-     - localization margin, read in every clock (see below)
    * - ``i_restart``
      - in
      - logic
@@ -80,16 +76,18 @@ Configuration
    * - ``erase_half``
      - 4
      - symbols erased on each side of a localized slip
+   * - ``loc_margin``
+     - 8
+     - a weak symbol is taken as the slip position only when every other symbol of
+       its interval has a ``rel`` at least this far above its own
 
-The localization margin ``loc_margin`` (8 bits, reset value 32, ``FRAME_LOC_MARGIN``
-in the package) belongs in the frame configuration register beside ``rel_thresh``.
-Until the register has the field, pdsp_top drives ``i_loc_margin`` with the reset
-value. A weak symbol is taken as the slip position only when every other symbol of
-its interval has a ``rel`` at least ``loc_margin`` above its own, and 255 turns
-localization off.
+Software sets ``loc_margin`` in the register FRAME_LOC, whose reset value 32 is
+``FRAME_LOC_MARGIN`` in the package. A larger margin erases more intervals whole and
+localizes fewer slips. At 255 a slip is localized only at a symbol with ``rel`` 0
+in an interval whose other symbols all have ``rel`` 255.
 
 The unit tests run with ``hdr_thresh`` 96, ``rel_thresh`` 40, ``erase_half`` 4 and
-``loc_margin`` 32.
+``loc_margin`` 32, except where a test names another value.
 
 Known symbols and quadrant error
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -445,4 +443,7 @@ edge of these limits and checks that every symbol they would leave rotated is
 erased: a slip at ``rel = rel_thresh + 1`` with a weak symbol at ``rel`` 10 in its
 interval, two alike reference errors closing an interval with one weak symbol,
 and a slip and slip back at ``rel`` 10 and ``rel_thresh + 1``. It checks a weak
-slip beside them that is still localized.
+slip beside them that is still localized. The same test then sets ``loc_margin`` to
+45 and places two weak slips, at ``rel`` 5 and 6, each in an interval whose
+runner-up has ``rel`` 50. The first must be localized and the second erased with
+its whole interval.

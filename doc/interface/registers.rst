@@ -421,6 +421,11 @@ field of ``cfg_t``. Signed fields are two's complement.
      - 27:24
      - ``frame.erase_half``
      - 4
+   * - 0x174
+     - FRAME_LOC
+     - 7:0
+     - ``frame.loc_margin``
+     - 32
    * - 0x180
      - EGRESS
      - 2:0
@@ -562,7 +567,8 @@ rather than by reading them.
    * -
      -
      - 9:8, 13:12
-     - ``frame.slip`` (pulse), ``frame.erased`` (pulse), bit 0 X and bit 1 Y
+     - ``frame.slip``, ``frame.erased``, bit 0 X and bit 1 Y, each set in a clock
+       with one or two decisions of its kind
    * -
      -
      - 17:16, 19:18
@@ -598,8 +604,9 @@ pdsp_csr counts the events below itself, so every counter exists in every build.
 Each counter is 32 bits and saturates at 0xFFFFFFFF. Software reads the snapshot
 registers, which CTRL.SNAPSHOT loads: in one clock every snapshot takes the
 counter's value and every counter is cleared. Snapshots reset to zero. A counter
-counts one per clock in which its event input is high, and the two per-polarization
-counters of a kind count bit 0 (X) and bit 1 (Y) of their status field.
+counts one per clock in which its event input is high. The slip and erasure counters
+add the number of decisions of their polarization in the clock (0 to 2), because
+above 64 lanes one beat can close two intervals.
 
 .. list-table::
    :header-rows: 1

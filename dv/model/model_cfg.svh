@@ -16,6 +16,7 @@ function automatic cfg_t reset_cfg();
   cfg.frame.miss_limit = 4'd3;
   cfg.frame.rel_thresh = 8'd40;
   cfg.frame.erase_half = 4'd4;
+  cfg.frame.loc_margin = 8'd32;
   cfg.egress.llr_shift = 3'd3;
   return cfg;
 endfunction

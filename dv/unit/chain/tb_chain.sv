@@ -136,7 +136,6 @@ module tb_chain #(
       .i_clk       (clk),
       .i_rst_n     (rst_n),
       .i_cfg       (cfg.frame),
-      .i_loc_margin(FRAME_LOC_MARGIN),
       .i_restart   (frame_restart),
       .i_valid     (unwrap_valid),
       .i_side      (unwrap_side),

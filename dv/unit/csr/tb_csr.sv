@@ -290,6 +290,8 @@ module tb_csr
     c.frame.miss_limit = w[11:8];
     c.frame.rel_thresh = w[23:16];
     c.frame.erase_half = w[27:24];
+    w = active_of(12'h174);
+    c.frame.loc_margin = w[7:0];
     c.egress.llr_shift = active_of(12'h180);
     w = active_of(12'h190);
     c.acq.skip_scan = w[0];
@@ -521,6 +523,8 @@ module tb_csr
     check(data[4:0] == kp_shift_reset(), $sformatf("TR_LOOP.KP_SHIFT resets to %0d at %0d lanes",
                                                      data[4:0], LANES));
     check(cfg == expected_cfg(), "o_cfg after reset");
+    check(cfg.frame.loc_margin == FRAME_LOC_MARGIN, $sformatf(
+          "FRAME_LOC.LOC_MARGIN drives %0d after reset", cfg.frame.loc_margin));
   endtask
 
   task automatic test_unmapped();

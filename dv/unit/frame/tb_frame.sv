@@ -326,7 +326,6 @@ module tb_frame;
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   frame_cfg_t cfg;
-  rel_t loc_margin;
   logic restart;
   logic in_valid = 1'b0;
   beat_side_t side;
@@ -341,20 +340,19 @@ module tb_frame;
   pdsp_frame #(
       .LANES(LANES)
   ) dut (
-      .i_clk       (clk),
-      .i_rst_n     (rst_n),
-      .i_cfg       (cfg),
-      .i_loc_margin(loc_margin),
-      .i_restart   (restart),
-      .i_valid     (in_valid),
-      .i_side      (side),
-      .i_x         (in_x),
-      .i_y         (in_y),
-      .o_valid     (out_valid),
-      .o_index     (out_index),
-      .o_x         (out_x),
-      .o_y         (out_y),
-      .o_status    (status)
+      .i_clk    (clk),
+      .i_rst_n  (rst_n),
+      .i_cfg    (cfg),
+      .i_restart(restart),
+      .i_valid  (in_valid),
+      .i_side   (side),
+      .i_x      (in_x),
+      .i_y      (in_y),
+      .o_valid  (out_valid),
+      .o_index  (out_index),
+      .o_x      (out_x),
+      .o_y      (out_y),
+      .o_status (status)
   );
 
   always #1 clk = ~clk;
@@ -664,7 +662,7 @@ module tb_frame;
     cfg.miss_limit = 4'd2;
     cfg.rel_thresh = rel_t'(next.rel_thresh);
     cfg.erase_half = 4'd4;
-    if (!$value$plusargs("loc_margin=%d", loc_margin)) loc_margin = FRAME_LOC_MARGIN;
+    if (!$value$plusargs("loc_margin=%d", cfg.loc_margin)) cfg.loc_margin = FRAME_LOC_MARGIN;
     count_check = 1'b0;
 
     case (name)
@@ -737,6 +735,24 @@ module tb_frame;
         next.slip_c.push_back(c2 + 64 * 400 + 25);
         next.slip_d.push_back(2);
         next.slip_rel.push_back(2);
+      end
+      "margin": begin
+        int c2;
+        c2 = next.sf_start(2);
+        next.weak_from = next.sf_start(4);
+        bubble_percent = 5;
+        want = 3;
+        limit = 6;
+        count_check = 1'b1;
+        // A weak slip whose runner-up is exactly the margin above it, and one a step short
+        cfg.loc_margin = rel_t'(45);
+        next.slip_k = {0, 0};
+        next.slip_c = {c2 + 64 * 100 + 25, c2 + 64 * 200 + 25};
+        next.slip_d = {1, 1};
+        next.slip_rel = {5, 6};
+        next.weak_k = {0, 0};
+        next.weak_c = {c2 + 64 * 100 + 50, c2 + 64 * 200 + 50};
+        next.weak_rel = {50, 50};
       end
       "foe_restart": begin
         int c_restart;
@@ -880,7 +896,7 @@ module tb_frame;
           ),
           5 * SF,
           int'(cfg.erase_half),
-          int'(loc_margin),
+          int'(cfg.loc_margin),
           chan.sf_start(
               1
           ) + SF / 2,
@@ -1029,6 +1045,19 @@ module tb_frame;
                 1, chan.sf_start(2) + 64 * 400 + 40
             ))
           fail("the weak slip was not localized");
+      end
+      "margin": begin
+        int unerased[2];
+        wait_delivered(want);
+        unerased = '{0, 0};
+        for (int j = 0; j < 64; j++) begin
+          if (!erased_at(0, chan.sf_start(2) + 64 * 100 + j)) unerased[0]++;
+          if (!erased_at(0, chan.sf_start(2) + 64 * 200 + j)) unerased[1]++;
+        end
+        $display("margin: %0d and %0d of 64 symbols left unerased", unerased[0], unerased[1]);
+        if (unerased[0] != 64 - 2 * int'(cfg.erase_half))
+          fail("the slip with its runner-up at the margin was not localized");
+        if (unerased[1] != 0) fail("the slip with its runner-up below the margin was localized");
       end
       "foe_restart": begin
         int first_flag;
