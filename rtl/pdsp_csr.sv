@@ -162,7 +162,7 @@ module pdsp_csr
     value.ingress.iq_shift = 4'd10;
     value.ingress.los_on = 16'd64;
     value.ingress.los_off = 16'd128;
-    value.ingress.los_window = 4'd10;
+    value.ingress.los_window = 4'd4;
     value.tr.kp_shift = 5'(TR_KP_SHIFT);
     value.tr.ki_shift = 5'd18;
     value.tr.metric_window = 5'd12;

@@ -51,7 +51,7 @@ REGS = [
         ("DC_SHIFT", 0, 4, 10, "RW"),
         ("GAIN_SHIFT", 4, 4, 8, "RW"),
         ("IQ_SHIFT", 8, 4, 10, "RW"),
-        ("LOS_WINDOW", 12, 4, 10, "RW"),
+        ("LOS_WINDOW", 12, 4, 4, "RW"),
         ("FREEZE", 16, 1, 0, "RW"),
     ]),
     ("ING_GAIN", 0x104, None, [("GAIN_TARGET", 0, 16, 0x1000, "RW")]),

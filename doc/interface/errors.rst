@@ -87,9 +87,15 @@ where the data is unusable, or is followed by a superframe whose first beat has
      - none
      - none
 
-LOS is judged at the end of each ``2^los_window``-clock window, so a dark stretch
-is seen up to two windows after it starts. The symbols of that time that have
-already left frame, and the beats waiting in the elastic buffer, are delivered
-without erasure. At the reset window of 2^10 clocks that is up to about 2,000
-clocks of noise, less the latency from ingress to the frame output. This is a known
-limit of the design and a smaller ``los_window`` shortens it.
+LOS is judged at the end of each ``2^los_window``-clock window, so it is asserted
+up to two windows after a dark stretch reaches ingress. The sequencer then restarts
+frame, and frame erases every symbol it delivers from then to the end of the
+superframe. A dark symbol is erased when it is still on its way to the frame output
+at that moment, that is when the latency from ingress to the frame output is longer
+than ``2^(los_window+1)`` clocks plus about 8 clocks for the power sum, the
+sequencer and the restart. Summed from the unit sections, that latency is about 56
+clocks without pdsp_cdc at 80 lanes and over 140 clocks with it. The reset window
+of 16 clocks (``los_window`` 4) therefore covers every build, a window of 64 clocks
+covers the builds with pdsp_cdc, and at the longest windows the first
+``2^(los_window+1) + 8`` clocks of noise, less that latency, leave unerased. These
+latencies have not been measured at the top level.

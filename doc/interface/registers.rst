@@ -494,7 +494,9 @@ shift that grows with the block keeps the proportional correction per block near
 ``PDSP_TR_LOOP_KP_SHIFT_RESET(lanes)``. The
 ingress gain target sets 64 LSB rms per component, the level that pdsp_cdc and the
 equalizer's CMA radius and step sizes are specified for. A change of a reset value
-changes this table, the RTL and the register header together.
+changes this table, the RTL and the register header together. The LOS window
+resets to 16 clocks so that LOS is asserted while the first dark symbols are still
+on their way to the frame output, as the error section explains.
 
 Live status
 ~~~~~~~~~~~
