@@ -156,8 +156,8 @@ aligned beat ``n − K`` with
 
 ``K = floor((LANES + 190) / LANES) + 6``
 
-that is 17 beats (272 symbols) at 16 lanes, 9 beats (720 symbols) at 80 lanes and
-53 beats at 4 lanes. The delay covers two intervals, one more interval for the
+that is 18 beats (288 symbols) at 16 lanes, 9 beats (720 symbols) at 80 lanes and
+54 beats at 4 lanes. The delay covers two intervals, one more interval for the
 erasure of the interval before a change, and the pipeline. The table lists which
 beat each part of step ``n`` works on. A register written in step ``n`` is seen
 from step ``n + 1`` on.
