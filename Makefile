@@ -21,7 +21,7 @@ RTL := $(wildcard rtl/*.sv)
 .PHONY: all lint lint-verilator lint-slang lint-format test elab formal mutants mutants-equiv mutants-draw pnr synth target1 target2 target3 clean
 
 # Units whose mutants run in CI: those whose rows were last run on RTL this tree still holds.
-MUTANT_UNITS ?= acq mon egress tr eq cdc cpe
+MUTANT_UNITS ?= acq mon egress tr eq cdc cpe csr frame
 
 all: lint elab test
 
