@@ -94,8 +94,9 @@ superframe. A dark symbol is erased when it is still on its way to the frame out
 at that moment, that is when the latency from ingress to the frame output is longer
 than ``2^(los_window+1)`` clocks plus about 8 clocks for the power sum, the
 sequencer and the restart. Summed from the unit sections, that latency is about 56
-clocks without pdsp_cdc at 80 lanes and over 140 clocks with it. The reset window
-of 16 clocks (``los_window`` 4) therefore covers every build, a window of 64 clocks
-covers the builds with pdsp_cdc, and at the longest windows the first
-``2^(los_window+1) + 8`` clocks of noise, less that latency, leave unerased. These
-latencies have not been measured at the top level.
+clocks without pdsp_cdc at 80 lanes, about 140 clocks with it at 80 lanes and about
+205 clocks with it at 16 lanes. The reset window of 16 clocks (``los_window`` 4)
+therefore covers every build, and a window of 32 clocks covers the builds with
+pdsp_cdc. With a longer window the first ``2^(los_window+1) + 8`` clocks of noise,
+less that latency, leave unerased. These latencies have not been measured at the
+top level.
