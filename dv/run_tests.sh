@@ -11,8 +11,8 @@ unset MAKEFLAGS MFLAGS MAKELEVEL
 
 # BUILDS
 # The build's own make runs BUILD_THREADS compiler jobs, TOP_BUILD_THREADS for the
-# top-level testbench. The model is compiled one generated file at a time, at OPT_FAST
-# (-O1), because these tests spend far longer in the compiler than in simulation.
+# top-level testbench. Every generated file is compiled on its own, at OPT_FAST (-O1),
+# because these tests spend far longer in the compiler than in simulation.
 # Where ccache is installed it keeps every object, so a rebuild with one changed module,
 # such as a mutant, compiles only the files that changed. KEEP_BUILDS reuses a finished
 # build, which is safe only while the sources stay as they were.
