@@ -537,7 +537,7 @@ The unit tests at 80, 4, 2 and 1 lanes run cases of the tests above at another l
 count, each in a Verilator build of its own, so they run in ``make regress`` only.
 ``make regress`` runs every line of the list and keeps the last result of each test
 in the table below, with the commit it ran on. A commit with a trailing + ran with
-changes that were not committed.
+changes that were not committed, and a test without a row has no recorded result.
 
 Tests with the same file list, top and parameters share one Verilator build. The
 runner keeps ``JOBS`` builds and runs going. A free slot takes the first test in the
@@ -565,7 +565,37 @@ tests simulate for seconds. The builds are set up for that:
 
 .. results table begin
 
-No regression has been recorded.
+=========================  ====================  ========
+test                       result                commit
+=========================  ====================  ========
+top_random_1               known failure         13e5508
+top_random_2               known failure         13e5508
+top_random_3               known failure         13e5508
+top_nocdc                  known failure         13e5508
+top_freq_step              known failure         13e5508
+top_slip_pilot             pass                  13e5508
+top_y_onto_x               pass                  13e5508
+top_stall_wrap             pass                  13e5508
+top_overflow               pass                  13e5508
+top_rst                    pass                  13e5508
+top_rst_stall              pass                  13e5508
+top_dprst                  pass                  13e5508
+top_acq_los                known failure         13e5508
+top_acq_diverge            known failure         13e5508
+top_acq_frame_loss         known failure         13e5508
+top_acq_cma_watchdog       pass                  13e5508
+top_acq_alias              known failure         13e5508
+top_mon_capture            pass                  13e5508
+top_random_far_4           known failure         13e5508
+top_random_far_5           known failure         13e5508
+top_random_far_6           known failure         13e5508
+top_random_far_7           known failure         13e5508
+top_foe_restart            known failure         13e5508
+top_foe_alias              known failure         13e5508
+top_lo_step_pos            known failure         13e5508
+top_lo_step_neg            known failure         13e5508
+top_tx_step_cd             pass                  13e5508
+=========================  ====================  ========
 
 .. results table end
 
@@ -616,6 +646,17 @@ shares.
 
 Status
 ------
+
+On commit 13e5508 the top-level tests of the results table were run one at a time
+with the regression's builds of that commit. ``top_slip_pilot``, ``top_y_onto_x``,
+``top_stall_wrap``, ``top_overflow``, ``top_rst``, ``top_rst_stall``, ``top_dprst``,
+``top_acq_cma_watchdog``, ``top_mon_capture`` and ``top_tx_step_cd`` pass and are no
+longer marked known. ``top_nocdc`` fails its stage check although the sequencer
+reached tracking. The testbench logs the stage at the clock edge, before the new
+value is visible there, and the check runs half a clock after the wait for tracking
+ends, so the last stage is not yet in the log. The 80-lane top-level build of that
+regression did not finish because its compiler ran out of memory, so
+``top_lanes80`` and ``top_random_far_80`` have no result on that commit.
 
 ``top_basic_nocdc``, ``top_basic`` and ``top_lanes80`` pass through the test runner,
 the last with every register at its reset value. They reach the tracking stage
