@@ -58,6 +58,8 @@ module pdsp_foe
   logic [2:0] block_index_r;
   logic signed [EST_W-1:0] est_r;
   logic [7:0] bound_count_r;
+  logic fast_last_r;  // previous update taken in fast mode
+  logic fast_sign_r;
   logic lock_r;
 
   // MEASUREMENT QUEUE
@@ -73,6 +75,9 @@ module pdsp_foe
   logic [7:0] cand_bound_r;
   logic cand_restart_r;
   logic cand_settled_r;
+  logic cand_fast_r;
+  logic cand_sign_r;
+  logic cand_step_r;
   logic cand_valid_r;
   logic fifo_push_to_empty;
 
@@ -100,18 +105,21 @@ module pdsp_foe
       block_index_r <= '0;
       est_r <= '0;
       bound_count_r <= '0;
+      fast_last_r <= 1'b0;
     end else if (i_restart) begin
       aposteriori_r <= i_cfg.aposteriori;
       beat_index_r <= '0;
       block_index_r <= '0;
       est_r <= '0;
       bound_count_r <= '0;
+      fast_last_r <= 1'b0;
     end else if (bound_restart) begin
       aposteriori_r <= i_cfg.aposteriori;
       beat_index_r <= 4'd1;
       block_index_r <= '0;
       est_r <= '0;
       bound_count_r <= '0;
+      fast_last_r <= 1'b0;
     end else if (i_valid) begin
       beat_index_r <= beat_index_r + 1'b1;
       if (beat_index_r == 4'(BEATS_PER_BLOCK - 1) && block_index_r != 3'd7)
@@ -119,16 +127,21 @@ module pdsp_foe
       if (commit) begin
         est_r <= cand_est_r;
         bound_count_r <= cand_bound_r;
+        fast_last_r <= cand_fast_r;
+        fast_sign_r <= cand_sign_r;
       end
     end
   end
 
-  // RESTART FLAG
+  // SETTLING FLAG
   // The beat of an i_restart clock still carries the old estimate, so it stays unflagged.
+  // Two fast updates of one sign in a row mark a step, which at full dispersion also
+  // moves the symbols in time.
   logic settling_r;
   logic settling_beat;
 
-  assign settling_beat = bound_restart || settling_r && !(commit && cand_settled_r);
+  assign settling_beat = bound_restart || commit && cand_step_r
+      || settling_r && !(commit && cand_settled_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) settling_r <= 1'b1;
@@ -534,6 +547,9 @@ module pdsp_foe
     cand_bound_r <= bound ? (bound_count_r == 8'hFF ? bound_count_r : bound_count_r + 1'b1) : '0;
     cand_restart_r <= bound && i_cfg.bound_updates != 0 && bound_count_r + 9'd1 >= 9'(i_cfg.bound_updates);
     cand_settled_r <= !fast && !bound;
+    cand_fast_r <= fast;
+    cand_sign_r <= innovation[EST_W-1];
+    cand_step_r <= fast && fast_last_r && innovation[EST_W-1] == fast_sign_r;
     if (!i_rst_n) cand_valid_r <= 1'b0;
     else cand_valid_r <= fifo_count_r != 0 && !commit && !any_restart && !fifo_push_to_empty;
   end

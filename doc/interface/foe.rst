@@ -176,26 +176,31 @@ truncated):
 with the same predecessor rule as δ. The mean-difference condition holds when
 4·\|Σ δ8\| > step_thresh·2·LANES, the sum running over both polarizations of the beat.
 
-The estimate is settling from reset and from every restart until the first update
-that is taken at gain 2^−m with est' inside the bound, that is with
-\|D\| ≤ fast_thresh·2^10 and \|est'\| < 8191·256. The beat at which that update takes
-effect is the first one not flagged for settling. A bound restart makes the estimate
-settling from its own beat on. The beat accepted in the clock of i_restart still
-carries the old estimate and is not flagged for settling, and every beat accepted
-after that clock is.
+The estimate is settling from reset, from every restart and from every detected
+step, until the first update that is taken at gain 2^−m with est' inside the bound,
+that is with \|D\| ≤ fast_thresh·2^10 and \|est'\| < 8191·256. The beat at which
+that update takes effect is the first one not flagged for settling.
+
+* A bound restart makes the estimate settling from its own beat on.
+* The beat accepted in the clock of i_restart still carries the old estimate and is
+  not flagged for settling, and every beat accepted after that clock is.
+* A step is detected at an update taken in fast mode when the update before it, since
+  reset or the last restart, was also taken in fast mode and both D have the same
+  sign. The estimate is settling from the beat at which that update takes effect.
 
 pdsp_frame erases from the first flagged beat until it finds a header again at the
 locked position, so no symbol decided with an estimate that is restarting leaves
-unerased. At the top
-level a loss of frequency lock by the detector makes pdsp_acq restart foe, which
-raises the flag through i_restart.
+unerased. At the top level a loss of frequency lock by the detector makes pdsp_acq
+restart foe, which raises the flag through i_restart.
 
-A step that the loop follows, such as the ±300 MHz above, raises no flag of its own.
-The slips it can cause while the estimate catches up are single slips, which the
-pilots correct, and an erasure up to the next header would turn a corrected step
-into a flagged one. The beat condition cannot tell such a step from noise either,
-because a single difference wrapped by π/2 moves the mean of a 16-lane beat by
-8 angle steps.
+A ±300 MHz step is detected at the second update that sees it, which is two to
+three blocks after the step. We flag it because at full dispersion such a step also
+moves the compensated symbols in time by about 1.5 symbols, which the references
+cannot tell from slips. A single fast update is not enough, because at 16 lanes and
+10 dB noise alone takes about one block in 170 into fast mode (by calculation for
+QPSK with a linewidth of 0.001 of the symbol rate). The beat condition
+cannot see such a step either, because a single difference wrapped by π/2 moves the
+mean of a 16-lane beat by 8 angle steps.
 
 Lock detector
 ~~~~~~~~~~~~~

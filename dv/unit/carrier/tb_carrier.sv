@@ -147,6 +147,7 @@ module tb_carrier;
   bit restart_clear[8];
   int unflagged_off;  // unflagged beats with an estimate off by more than the fast threshold
   int off_last;  // last beat whose estimate is off by more than the fast threshold
+  int flag_last;  // last flagged beat
   int checked_foe, checked_cpe, checked_unwrap, checked_fb;
 
   function automatic void fail(input string message);
@@ -380,6 +381,7 @@ module tb_carrier;
     if (step_beat > 0 && index >= step_beat && step_flag_beat < 0 && flag) step_flag_beat = index;
 
     // Capture of a small step, against the true offset after it
+    if (flag) flag_last = index;
     if (scenario == "step_small" && index >= step_beat) begin
       int error_units;
       error_units = freq - $rtoi(freq_b * 65536.0);
@@ -523,6 +525,7 @@ module tb_carrier;
         foe_cfg.lock_on = 10'd40;
         foe_cfg.lock_off = 10'd56;
         foe_cfg.step_thresh = 10'd64;
+        flag_settle = 200;
         settle_beats = 1000000;
         expected_rotation = -1;
       end
@@ -602,6 +605,7 @@ module tb_carrier;
     restart_clear = '{default: 1'b0};
     unflagged_off = 0;
     off_last = 0;
+    flag_last = -1;
     model.bound_restarts = 0;
     model.lock_losses = 0;
     checked_foe = 0;
@@ -745,9 +749,16 @@ module tb_carrier;
       "step_small": begin
         $display("estimate within the fast threshold of the new offset from beat %0d on",
                  off_last + 1);
+        $display("step flag from beat %0d to %0d, %0d flagged beats before the step",
+                 step_flag_beat, flag_last, step_flags_before);
         if (off_last + 1 - step_beat > 384)
           fail($sformatf("step followed %0d beats after it, more than 24 blocks",
                          off_last + 1 - step_beat));
+        if (step_flags_before != 0) fail("step flag raised before the step");
+        if (step_flag_beat < step_beat || step_flag_beat > step_beat + 64)
+          fail($sformatf("step flag first at beat %0d, step at %0d", step_flag_beat, step_beat));
+        // the measurement that ends the flag is two to three blocks old
+        if (flag_last > off_last + 128) fail("step flag held after the estimate settled");
         if (foe_status.lock != 1'b1) fail("foe unlocked at the end");
       end
       "fast": begin
