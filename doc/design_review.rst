@@ -145,11 +145,14 @@ Findings
        window loses coherent gain.
      - medium
      - fast_thresh counts in 1/16 of an angle step, so the reset value of 64 is
-       119 MHz and such a step is followed at the fast gain.
+       119 MHz and such a step is followed at the fast gain. Two fast updates of
+       one sign in a row raise the step flag until the estimate settles, because
+       at full dispersion the step also moves the symbols in time.
      - ``carrier_step_small`` (±300 MHz with every foe field at its reset value,
-       estimate within the threshold of the new offset 24 blocks after the step),
-       ``top_freq_step``
-     - pass
+       estimate within the threshold of the new offset 24 blocks after the step,
+       flag within 4 blocks of the step and none before it), ``top_freq_step``,
+       ``top_lo_step_pos``, ``top_lo_step_neg``
+     - ``carrier_step_small`` passes
    * - A local-oscillator step at full dispersion shifts the compensated signal by
        about 1.5 symbols, decisions fail, and pilots match by chance.
      - high
