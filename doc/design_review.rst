@@ -64,7 +64,8 @@ Findings
      - An estimate held at the bound for a programmed number of updates restarts
        foe, and a frame watchdog that expires twice restarts foe.
      - ``carrier_step``, ``acq_sequence``, ``top_foe_alias``
-     - pass
+     - ``carrier_step`` passes. ``top_foe_alias`` passed before fast updates could
+       raise the step flag and has not run since.
    * - 50 ps DGD is 1.525 T, so a Gardner detector summed over X and Y fades by
        22 dB in every polarization state.
      - high
@@ -110,7 +111,8 @@ Findings
      - Loss of frequency lock restarts only foe, and a fast mode uses a smaller
        gain shift while the mean δ is large.
      - ``carrier_fast``, ``acq_sequence``, ``top_freq_step``
-     - pass
+     - ``carrier_fast`` passes. ``top_freq_step`` passed before fast updates could
+       raise the step flag and has not run since.
    * - The stream fills at 0.976 beats per clock, so 10% random backpressure
        overflows a 64-beat buffer after 847 clocks.
      - medium
@@ -137,8 +139,9 @@ Findings
      - ``carrier_restart_flag`` (restarts, a noise burst that loses lock and a step
        to the bound, every unflagged beat within the fast threshold of the true
        offset, lock_lost pulses against the reference), ``top_foe_restart``
-     - ``carrier_restart_flag`` passes. ``top_foe_restart`` meets every check but
-       the erased fraction, because the restart erases up to one superframe.
+     - ``carrier_restart_flag`` passes. ``top_foe_restart`` met every check but
+       the erased fraction, because the restart erases up to one superframe, before
+       fast updates could raise the step flag, and has not run since.
    * - A ±300 MHz laser step leaves an innovation of 10 angle steps, far below a fast
        threshold counted in whole angle steps (64 at reset, 1.9 GHz), so the
        estimate takes about a superframe to follow at the normal gain while the
