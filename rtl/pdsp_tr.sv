@@ -36,6 +36,7 @@ module pdsp_tr
   // Blocks per loop update, so that an update spans at most 2,560 output samples.
   localparam int AVERAGE_LOG = $clog2(LANES) < 6 ? 6 - $clog2(LANES) : 0;
   localparam int FLL_SHIFT = $clog2(N * BLOCK) + AVERAGE_LOG + 3;
+  localparam int FLL_UPDATES = 32;
 
   typedef sample_t [1:0] pair_t;
 
@@ -251,6 +252,8 @@ module pdsp_tr
   logic signed [ERR_W-1:0] error_step;
   logic signed [LOOP_W-1:0] frequency_term;
   logic lock_r;
+  logic frequency_done_r;
+  logic [$clog2(FLL_UPDATES)-1:0] frequency_updates_r;
   logic update;
   logic [5:0] kp_total;
 
@@ -267,7 +270,19 @@ module pdsp_tr
   always_comb begin
     error_step = error - last_error_r;
     frequency_term = (LOOP_W'(error_step) <<< 20) >>> FLL_SHIFT;
-    if (!last_valid_r || lock_r) frequency_term = '0;
+    if (!last_valid_r || lock_r || frequency_done_r) frequency_term = '0;
+  end
+
+  // The frequency term stops after its first FLL_UPDATES updates. Left on, it acts
+  // against the integrator while the phase error decays and delays the lock.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_restart || i_hold) begin
+      frequency_updates_r <= '0;
+      frequency_done_r <= 1'b0;
+    end else if (update && !frequency_done_r) begin
+      frequency_updates_r <= frequency_updates_r + 1'b1;
+      if (frequency_updates_r == '1) frequency_done_r <= 1'b1;
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -378,6 +393,8 @@ module pdsp_tr
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_hold |=> step_r == STEP_W'(T_NOM));
   a_idle_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !fire |-> count == '0);
+  a_frequency_term_off :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) frequency_done_r |-> frequency_term == '0);
 `endif
 
 endmodule

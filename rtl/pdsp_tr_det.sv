@@ -230,4 +230,9 @@ module pdsp_tr_det #(
   assign o_norm_valid = valid_r[3];
   assign o_norm = norm_r;
 
+`ifndef SYNTHESIS
+  a_toneless_error :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid && !o_tone |-> o_error == '0);
+`endif
+
 endmodule

@@ -173,14 +173,18 @@ integrator, ``F`` the frequency term below and ``G = log2 AVERAGE``:
 * ``I = clamp(I - (E >> ki_shift) - F, ±T_LIMIT)``,
 * ``T = T_NOM + clamp(I - (E >> (kp_shift + G)), ±T_LIMIT)``.
 
-While ``lock`` is low, ``F = ((e - e_prev) · 2^20) >> FLL_SHIFT``, where
-``e_prev`` is the error of the previous update, the difference is taken in 12
-bits (so it wraps to half a turn) and ``FLL_SHIFT = ceil(log2(N · BLOCK)) + G + 3``.
-Once ``lock`` is set, and for the first update after reset, restart, hold or a
-toneless group, ``F`` is zero. The difference measures the frequency error even
-while the phase still slips. At 80 lanes the phase drifts by 0.26 samples per
-update at 100 ppm, which the proportional path alone cannot hold within the loop
-delay.
+In the first 32 updates after reset, restart or hold, and only while ``lock`` is
+low, ``F = ((e - e_prev) · 2^20) >> FLL_SHIFT``, where ``e_prev`` is the error of
+the previous update, the difference is taken in 12 bits (so it wraps to half a
+turn) and ``FLL_SHIFT = ceil(log2(N · BLOCK)) + G + 3``. ``F`` is zero in every
+other update, and in the first update after reset, restart, hold or a toneless
+group. The difference measures the frequency error even while the phase still
+slips. At 80 lanes the phase drifts by 0.26 samples per update at 100 ppm, which
+the proportional path alone cannot hold within the loop delay. The term removes
+about 1/8 of the frequency error per update, so 32 updates leave a few ppm to the
+integrator. Left on longer, it reads the decaying phase error as a frequency
+error and works against the integrator, which delays the lock by thousands of
+clocks at 16 lanes.
 
 A smaller shift is a larger gain. The proportional path corrects
 ``N · BLOCK · 2^-kp_shift`` of the timing error per update, so ``kp_shift``

@@ -224,6 +224,7 @@ module tb_tr;
   );
 
   // STIMULUS STORE AND MODEL STATE
+  bit silent;  // converters deliver zeros
   channel chan;
   sample_t stored_x[$];  // every valid input sample since reset
   sample_t stored_y[$];
@@ -322,6 +323,10 @@ module tb_tr;
         in_x[i].im = chan.quantize(xi);
         in_y[i].re = chan.quantize(yr);
         in_y[i].im = chan.quantize(yi);
+        if (silent) begin
+          in_x[i] = '0;
+          in_y[i] = '0;
+        end
         stored_x.push_back(in_x[i]);
         stored_y.push_back(in_y[i]);
       end
@@ -789,7 +794,37 @@ module tb_tr;
     run_track();
   endtask
 
+  // Lock, then silence at the input, then the signal again. Without a clock tone the
+  // step must stay where it was and the lock must drop.
+  task automatic run_silence();
+    int held_offset;
+    for (int c = 0; c < clocks / 2; c++) clock_cycle(1'b1);
+    if (!status.lock) begin
+      $error("no lock before the silence");
+      errors++;
+    end
+    silent = 1;
+    for (int c = 0; c < 3000; c++) begin
+      clock_cycle(1'b1);
+      if (c == 200) held_offset = status.ratio_offset;
+      if (c > 200 && status.ratio_offset != held_offset) begin
+        $error("cycle %0d: ratio offset moved from %0d to %0d in silence", cycle, held_offset,
+               status.ratio_offset);
+        errors++;
+        break;
+      end
+    end
+    $display("ratio offset held at %0d in silence, lock %0b", held_offset, status.lock);
+    if (status.lock) begin
+      $error("lock still set after 3,000 clocks of silence");
+      errors++;
+    end
+    silent = 0;
+    run_track();
+  endtask
+
   initial begin
+    silent = 0;
     if (!$value$plusargs("mode=%s", mode)) mode = "track";
     if (!$value$plusargs("ppm=%f", ppm)) ppm = 100.0;
     if (!$value$plusargs("clocks=%d", clocks)) clocks = 20000;
@@ -838,13 +873,14 @@ module tb_tr;
              chan.dgd * 1e12, chan.sigma);
     apply_reset(5);
     case (mode)
-      "track": run_track();
+      "track":   run_track();
       "dgd": begin
         chan.ppm   = 0.0;
         chan.sigma = 0.0;
         run_dgd();
       end
-      "reset": run_reset();
+      "reset":   run_reset();
+      "silence": run_silence();
       default: begin
         $error("unknown mode %s", mode);
         errors++;
