@@ -7,10 +7,7 @@ export VERILOG_TOP_PARAMS = $(PDSP_PARAMS)
 export SDC_FILE = $(PDSP_ROOT)/syn/constraint.sdc
 
 export SYNTH_HDL_FRONTEND = slang
-# Booth multipliers, because multipliers set the size of every unit. The area script of
-# abc, because the speed script ran over ten minutes on a single equalizer module.
-export SYNTH_ARGS = -noabc -booth
-export ABC_AREA = 1
+export SYNTH_ARGS = -noabc
 export SYNTH_HIERARCHICAL = 1
 export ADDER_MAP_FILE :=
 
