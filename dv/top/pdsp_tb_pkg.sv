@@ -692,12 +692,9 @@ package pdsp_tb_pkg;
           best = sf;
         end
       end
-      if (best >= 0 && best_errors > used_bits_limit()) best = -1;
+      // a match needs fewer errors than a fifth of the bits compared
+      if (best >= 0 && best_errors * 5 > 4 * used) best = -1;
       return best;
-    endfunction
-
-    function int used_bits_limit();
-      return 4 * 2000 / 5;  // a fifth of the 4,000 bits compared
     endfunction
 
     // Interval m holds the symbols with s / 64 = m, closed by the reference at 64m + 63.

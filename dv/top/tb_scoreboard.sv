@@ -216,6 +216,23 @@ module tb_scoreboard;
     deliver(3);
     expect_result("gap after old loss", 1, 0, 0);
 
+    // a mostly erased superframe of noise matches no transmitted one and counts on
+    start_case();
+    for (longint at = 3 * SF_LEN; at < 4 * SF_LEN; at++) begin
+      turn[0][at]  = byte'($urandom_range(0, 3));
+      turn[1][at]  = byte'($urandom_range(0, 3));
+      blank[0][at] = at % 256 != 0;
+      blank[1][at] = at % 256 != 0;
+    end
+    deliver(0);
+    deliver(1);
+    deliver(3);
+    expect_result("noise superframe", 0, 0, 0);
+    if (sb.last_tx != 2) begin
+      $display("case noise superframe scored as superframe %0d, not 2: WRONG", sb.last_tx);
+      wrong++;
+    end
+
     // truncation flag and count
     start_case();
     deliver(0);
