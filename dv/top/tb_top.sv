@@ -643,7 +643,9 @@ module tb_top #(
     watchdog_limit = sc.clocks + 2000;
     if (sc.los_symbol.size() != 0 || sc.tx_step_symbol.size() != 0 || sc.lo_step_symbol.size() != 0)
       sb.erase_limit = 0.5;
-    if (test_name == "y_onto_x") sb.erase_limit = 0.5;
+    // A forced foe restart, and the frame restart that comes with a divergence, erase up
+    // to one superframe, so these tests get the limit of the step tests.
+    if (test_name inside {"y_onto_x", "foe_restart", "acq_diverge"}) sb.erase_limit = 0.5;
     adc.open({sc.folder, "/samples.bin"});
 
     fork
