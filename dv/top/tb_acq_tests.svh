@@ -229,6 +229,10 @@
     if (int'(dut.status.acq.stage) != stage)
       $error("sequencer not in stage %0d within %0d clocks, in %0d", stage, clocks, int'(
              dut.status.acq.stage));
+
+    // The stage log samples at the rising edge after the change, half a clock after this
+    // wait sees it.
+    @(negedge clk);
   endtask
 
   task automatic acq_wait_scored(int count);
@@ -335,7 +339,7 @@
     longint clear_at;
     los_sf = sc.los_symbol[0] / SF_LEN;
 
-    // The dark stretch is noise stop_at lock is lost, so it and the rest of its
+    // The dark stretch is noise until lock is lost, so it and the rest of its
     // superframe are left out of the error count.
     sb.skip_from.push_back(sc.los_symbol[0]);
     sb.skip_to.push_back((los_sf + 1) * SF_LEN);
@@ -363,6 +367,10 @@
       sb.fail("not every unit was restarted when LOS cleared");
     acq_wait_scored(sb.superframes + 1);
 
+    // The monitor scores a beat at the falling edge before its handshake, and the tail
+    // recorder takes it at that handshake.
+    repeat (2) @(negedge clk);
+
     // the superframe of the LOS, delivered whole with its rest erased
     found = 0;
     if (acq_tail_start.size() < sb.results.size())
@@ -371,18 +379,20 @@
       if (sb.results[i].tx_index != los_sf) continue;
       found = 1;
       position = acq_tail_start[i];
-      // LOS clears within two windows of 64 clocks, 64 symbols of slack each side
-      bound = (sc.los_symbol[0] + sc.los_length[0]) % SF_LEN + 3 * 64 * LANES + 1024;
+      // LOS is asserted within two windows of 64 clocks of the dark stretch and frame is
+      // restarted in the next clock, so the tail starts within three windows and the
+      // pipeline of the start of the dark stretch
+      bound = sc.los_symbol[0] % SF_LEN + 3 * 64 * LANES + 1024;
       $display("acq: superframe %0d of the LOS is erased from payload symbol %0d", los_sf,
                position);
       if (position >= PAYLOAD_PER_SF)
         sb.fail($sformatf("superframe %0d of the LOS ends with unerased symbols", los_sf));
       else if (sb.payload_s[position] > bound)
         sb.fail($sformatf(
-                "superframe %0d erased only from symbol %0d, LOS ended at %0d",
+                "superframe %0d erased only from symbol %0d, LOS began at %0d",
                 los_sf,
                 sb.payload_s[position],
-                (sc.los_symbol[0] + sc.los_length[0]) % SF_LEN
+                sc.los_symbol[0] % SF_LEN
                 ));
     end
     if (!found) sb.fail($sformatf("superframe %0d of the LOS was not delivered", los_sf));
@@ -448,7 +458,7 @@
     freq_before = int'(dut.status.foe.freq);
     step_at = cycle;
 
-    // the run goes on stop_at the superframe after the step is delivered
+    // the run goes on until the superframe after the step is delivered
     while (sb.last_tx <= sc.tx_step_symbol[0] / SF_LEN + 1 && !adc.exhausted) @(negedge clk);
     freq_after = int'(dut.status.foe.freq);
     // the sign convention is taken from the estimate before the step
