@@ -13,7 +13,7 @@ K_Q = 1039429302
 # register defaults of the carrier path
 FOE_M = 8
 FOE_M_FAST = 4
-FOE_FAST = np.pi / 8  # fast_thresh 64, 2^20 units of 2^-24 turn
+FOE_FAST = np.pi / 128  # fast_thresh 64, 2^16 units of 2^-24 turn
 FOE_LIMIT = 8191 / 65536 * 2 * np.pi
 WEIGHTS = np.array([1, 1, 2, 3, 4, 8, 4, 3, 2, 1, 1], dtype=float)
 
