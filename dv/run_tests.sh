@@ -16,7 +16,9 @@ unset MAKEFLAGS MFLAGS MAKELEVEL
 # Where ccache is installed it keeps every object, so a rebuild with one changed module,
 # such as a mutant, compiles only the files that changed. KEEP_BUILDS reuses a finished
 # build, which is safe only while the sources stay as they were.
+# The locale is left out of the cache key, because the mutants run with a bare environment.
 export CCACHE_DIR=${CCACHE_DIR:-${TMPDIR:-/tmp}/pdsp-ccache}
+export CCACHE_SLOPPINESS=pch_defines,time_macros,locale
 build_one() {
   local key=$1 filelist=$2 top=$3
   shift 3
