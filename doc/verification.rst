@@ -580,12 +580,15 @@ top_overflow               pass                  13e5508
 top_rst                    pass                  13e5508
 top_rst_stall              pass                  13e5508
 top_dprst                  pass                  13e5508
+top_dprst_stall            pass                  13e5508
+top_acq_scan_pos           known failure         13e5508
 top_acq_los                known failure         13e5508
 top_acq_diverge            known failure         13e5508
 top_acq_frame_loss         known failure         13e5508
 top_acq_cma_watchdog       pass                  13e5508
 top_acq_alias              known failure         13e5508
 top_mon_capture            pass                  13e5508
+top_acq_scan_neg           known failure         13e5508
 top_random_far_4           known failure         13e5508
 top_random_far_5           known failure         13e5508
 top_random_far_6           known failure         13e5508
@@ -647,9 +650,10 @@ shares.
 Status
 ------
 
-On commit 13e5508 the top-level tests of the results table were run one at a time
-with the regression's builds of that commit. ``top_slip_pilot``, ``top_y_onto_x``,
-``top_stall_wrap``, ``top_overflow``, ``top_rst``, ``top_rst_stall``, ``top_dprst``,
+On commit 13e5508 the top-level tests of the results table were run outside the
+runner, with the regression's builds of that commit and the runner's seeds.
+``top_slip_pilot``, ``top_y_onto_x``, ``top_stall_wrap``, ``top_overflow``,
+``top_rst``, ``top_rst_stall``, ``top_dprst``, ``top_dprst_stall``,
 ``top_acq_cma_watchdog``, ``top_mon_capture`` and ``top_tx_step_cd`` pass and are no
 longer marked known. ``top_nocdc`` fails its stage check although the sequencer
 reached tracking. The testbench logs the stage at the clock edge, before the new
