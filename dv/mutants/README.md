@@ -34,16 +34,13 @@ the changed module are compiled again.
 | id | outcome as last run | note |
 | --- | --- | --- |
 | 1 | removed | its line changed when the scan condition was rewritten, no replacement drawn yet |
-| 2 to 4, 8, 9, 13, 14, 16 to 18, 21, 28 to 30 | killed | on this tree's RTL |
-| 5, 6, 12, 19, 23, 25 to 27 | killed | on earlier RTL. The rows of csr (5 to 7), ingress (12), unwrap (23) and frame (25 to 27) have not been run since their units changed, so those units are out of CI for now |
-| 7 | killed | by `csr_regs_nomon`, added to the row after the row survived `csr_regs` |
+| 2 to 6, 8, 9, 13, 14, 16 to 18, 21, 25 to 30 | killed | on this tree's RTL. Row 27 is killed by the cycle watchdog |
+| 12, 19, 23 | killed | on earlier RTL. The rows of ingress (12) and unwrap (23) have not been run since their units changed, so those units are out of CI for now |
+| 7 | killed | by `csr_regs_nomon` on this tree's RTL, added to the row after the row survived `csr_regs` |
 | 10 | killed | by `egress_lanes_80` on this tree's RTL, added after the row survived the 16-lane tests, where the fill counter wraps at a power of two |
 | 11 | proved equivalent | saturating at equality stores the same value |
 | 15 | killed | by `tr_det_exact` on this tree's RTL, added to the row after the row survived |
-| 20 | survived, foe out of CI | a reset value in foe's a-posteriori feedback path, survived `carrier_aposteriori_reset` too, which was added to the row after it survived, and its equivalence proof did not finish in 20 minutes |
+| 20 | killed | by `carrier_aposteriori_reset` on this tree's RTL. The test was added to the row after the row survived the others, and on earlier RTL the row survived it too |
 | 22 | removed | does not build: slang rejects the out-of-range port connection |
 | 24 | waived | see the row |
 | 31 | waived | drawn to replace 22. Like row 24 its extra loop iteration writes past the per-lane array, and the elaborated netlists are identical (see the row) |
-
-Row 20 has no killing test yet, so foe's rows stay out of `MUTANT_UNITS` until one
-is added to the row.
