@@ -99,9 +99,15 @@ Scoreboard checks
      - exactly 64,386 payload symbols per polarization between ``tuser[0]`` and
        ``tlast``
    * - order
-     - each delivered superframe is matched to a transmitted one by its bits. It
-       must follow the previous one, unless a truncation flag, a reset or a frame
-       lock loss explains the gap, and it is never delivered twice
+     - each delivered superframe is matched to a transmitted one by its bits,
+       with fewer bit errors than a fifth of the bits compared. It must follow
+       the previous one, unless a truncation flag, a reset or a frame lock loss
+       explains the gap, and it is never delivered twice. A lock loss explains a
+       gap when it is reported while the superframe before the gap leaves,
+       counted from SF_LEN/(4·LANES) clocks (1,024 at 16 lanes) before that
+       superframe's first beat, because a restart while frame's output is still
+       in the header is reported before the first payload beat reaches the
+       stream
    * - truncation
      - after a datapath reset cut a superframe or an overflow closed one, the next
        superframe has ``tuser[1]``
@@ -161,8 +167,9 @@ on its own there, because the stream cannot tell the two apart. Every miss is
 printed, and any miss fails the test.
 
 The CI tests bound the BER by that of ideal QPSK at the set SNR less 2 dB, and the
-erased fraction by 2% (50% in tests with LOS, laser steps or a late Y). These
-limits catch a broken path. The penalty figures are the targets below.
+erased fraction by 2% (50% in tests with LOS, laser steps, a late Y or a forced
+foe or divergence restart, because the step erasure of the frame section costs up
+to one superframe per restart). These limits catch a broken path. The penalty figures are the targets below.
 
 Protocol assertions
 -------------------
@@ -199,6 +206,14 @@ and scores two superframes.
    * - test
      - build or change
      - checks beyond the scoreboard
+   * - ``top_scoreboard``
+     - the scoreboard alone, without RTL (``dv/top/tb_scoreboard.f``), fed 17
+       synthetic cases
+     - each case gives its known outcome: noise at a symbol error ratio of 1e-2
+       forms no run, a slip corrected at its pilot, a flagged and a missed event,
+       runs of 128 and 129 symbols, windows with 6 and 5 of 8, runs across 30
+       erased symbols and across a header, gaps with and without a lock loss, a
+       noise superframe, a stray truncation flag and a short superframe
    * - ``top_basic_nocdc``
      - ``ENABLE_CDC`` 0
      - first light of the whole chain
@@ -308,8 +323,8 @@ and the loss of lock.
        clocks
      - LOS rises and falls, frame lock is lost, every unit is restarted, the scan
        stage is entered after LOS clears, the superframe of the LOS is delivered
-       whole and erased to its end from at most 4,096 symbols past the dark
-       stretch, tracking again
+       whole and erased to its end from at most 3·64·LANES + 1,024 symbols past
+       the start of the dark stretch, tracking again
    * - ``top_acq_diverge``
      - tap limit 1 committed in tracking until the first ``eq.diverged``, then
        restored
@@ -640,7 +655,9 @@ shares.
      - at most 0.3 dB
      - ``python3 dv/chan/targets.py 1``
    * - slips and frequency steps (±300 MHz) corrected by the second following
-       pilot, 40 slips and two steps, at the float model's SNR for BER 1e-3
+       pilot, 40 slips and two steps, at the SNR where the generator's float
+       model alone reaches BER 1e-3 (8 superframes, seed 7, with the IF drawn
+       from the seed and passed to the RTL run)
      - at least 99%, the rest flagged, misses printed
      - ``python3 dv/chan/targets.py 2``
    * - added penalty at 100 krad/s with 50 ps DGD
