@@ -564,9 +564,9 @@ user and system seconds) in ``build/tests/<name>``, and each build its
 ``build.log`` and ``time`` in ``build/tests/build_<key>``.
 
 Nearly all of the test time goes into compiling the Verilator models. A 16-lane
-top-level test simulates for 15 to 20 CPU seconds and its channel generator takes
-about 10, while its model takes about ten CPU minutes to compile, and most unit
-tests simulate for seconds. The builds are set up for that:
+top-level test takes 25 to 90 CPU seconds with its channel generator, while its
+model takes 10 to 20 CPU minutes to compile, and most unit tests simulate for
+seconds. The builds are set up for that:
 
 - The generated model is compiled at ``-O1`` (``OPT_FAST``) in place of Verilator's
   ``-Os``. ``-O0`` compiles faster still but simulates several times slower.
