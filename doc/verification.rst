@@ -576,7 +576,8 @@ seconds. The builds are set up for that:
 - Where ccache is installed (``.ci/run`` installs it), every object is kept in
   ``$TMPDIR/pdsp-ccache`` unless ``CCACHE_DIR`` names another folder. The runtime
   library is then compiled once per machine, an unchanged testbench is not compiled
-  again, and a mutant recompiles only the files that hold its changed module.
+  again, and a mutant recompiles only the generated files that its change alters.
+  That is one file for most rows, but a changed loop bound can alter most of them.
 
 .. results table begin
 

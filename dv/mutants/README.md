@@ -28,8 +28,9 @@ nearest line that still holds its old text. A row whose old text is found nowher
 in its file fails as "line gone", which is not a kill.
 
 Where ccache is installed, a row's build takes the objects of the unchanged
-testbench that `make test` compiled before it, so only the generated files that hold
-the changed module are compiled again.
+testbench that `make test` compiled before it, so only the generated files that the
+change alters are compiled again. For row 21 that was one file of 25, and for row
+31, whose loop bound changes the unrolled code, 22 of them.
 
 | id | outcome as last run | note |
 | --- | --- | --- |
