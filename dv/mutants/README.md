@@ -29,8 +29,9 @@ in its file fails as "line gone", which is not a kill.
 
 Where ccache is installed, a row's build takes the objects of the unchanged
 testbench that `make test` compiled before it, so only the generated files that the
-change alters are compiled again. For row 21 that was one file of 25, and for row
-31, whose loop bound changes the unrolled code, 22 of them.
+change alters are compiled again. Row 21's build took 8 CPU seconds against 75 for
+the unchanged testbench, while row 31, whose loop bound changes the unrolled code,
+took 95.
 
 | id | outcome as last run | note |
 | --- | --- | --- |
