@@ -224,8 +224,16 @@ module pdsp_ingress
   logic [CONVERTERS-1:0][WIN_ACC_W-1:0] window_total;
   logic [17:0] mean_power;
   logic los_r;
+  logic [3:0] los_window_r;
+  logic window_restart;
 
   assign window_end = (window_count_r == 16'((1 << i_cfg.los_window) - 1));
+
+  // A new window length restarts the window, because a count already past the new
+  // end would otherwise run on until it wraps.
+  assign window_restart = i_cfg.los_window != los_window_r;
+
+  always_ff @(posedge i_clk) los_window_r <= i_cfg.los_window;
 
   always_comb begin
     mean_power = '0;
@@ -248,6 +256,9 @@ module pdsp_ingress
       los_r <= 1'b1;
     end else if (!window_ready) begin
       window_count_r <= '0;
+    end else if (window_restart) begin
+      window_count_r <= '0;
+      window_acc_r   <= '0;
     end else if (window_end) begin
       window_count_r <= '0;
       window_acc_r   <= '0;

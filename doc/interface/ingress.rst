@@ -131,7 +131,9 @@ summed over a window of ``2^los_window`` clocks. At the end of each window
   it, and in between ``los`` holds.
 
 ``los_on`` must be below ``los_off`` for the hysteresis to work. Windows run back
-to back from reset. ``los`` resets to 1, so LOS is reported until the first
+to back from reset. A change of ``los_window`` discards the window in progress,
+and a window of the new length starts in the next clock. ``power`` and ``los``
+keep their values until that window ends. ``los`` resets to 1, so LOS is reported until the first
 window has shown power above ``los_off``. The power registers reset to zero.
 
 Reset

@@ -508,6 +508,14 @@ module tb_ingress;
     check_los(9.0, 1'b1, "between thresholds from below");
     check_los(30.0, 1'b0, "above los_off");
 
+    // a shorter window committed while the count is past its end
+    cfg.los_window = 4'd10;
+    for (int c = 0; c < 300; c++) clock_cycle();
+    cfg.los_window = 4'd4;
+    check_los(1.0, 1'b1, "after the window shrank");
+    cfg.los_window = 4'd6;
+    check_los(30.0, 1'b0, "after the window grew back");
+
     // reset in mid-traffic, then recover
     apply_reset(3);
     for (int c = 0; c < LATENCY; c++) begin
