@@ -151,12 +151,12 @@ follows.
   turn.
 
 One turn of ``e`` is one output sample of timing error, and a positive ``e``
-means the outputs are late. Ten iterations leave the angle within about 1.3 LSB
-of ``e`` of the exact angle. A zero determinant has no angle. Such a group has no
+means the outputs are late. With a determinant magnitude of 512 or more, ``e`` is
+within 2.3 LSB of the exact angle. A zero determinant has no angle. Such a group has no
 clock tone (silence, or one polarization copied onto the other), gives
 ``e = 0`` and is marked toneless, and the loop below skips it. The rule is
-coarse for a determinant of a few LSB, which only a group with almost no clock
-tone produces.
+coarse below a magnitude of 512 (up to 111 LSB off for a magnitude of 1), which
+only a group with almost no clock tone produces.
 ``e`` is zero with even output samples on symbol centres or on midpoints, and
 the equalizer absorbs which of the two it is.
 
@@ -218,6 +218,13 @@ below ``lock_thresh`` and cleared otherwise, so silence clears it. A
 The detector noise alone comes close to a mean ``|e|`` of 0.05 sample per group
 on a channel with a roll-off of 0.1 at 14 dB, so the lock would come and go
 there. The register resets to 6,554 (0.1 sample) for that reason.
+
+A group of four blocks is not enough for every channel at 16 lanes. With a
+roll-off of 0.05, 12 dB, 40 ps DGD and 300 ps/nm (``tr_channel_neg``), the noise
+of the groups alone keeps the mean ``|e|`` above 0.1 sample, so ``lock`` is never
+set and the loop does not settle. A longer group would lower the noise, but 16
+blocks span 8,192 output samples, in which the phase drifts by 0.8 sample at
+100 ppm, beyond the range of the frequency term.
 
 Clock-tone metric
 -----------------
