@@ -806,8 +806,9 @@ module tb_tr;
     silent = 1;
     for (int c = 0; c < 3000; c++) begin
       clock_cycle(1'b1);
-      if (c == 200) held_offset = status.ratio_offset;
-      if (c > 200 && status.ratio_offset != held_offset) begin
+      // The last group with signal reaches the step within about 96 clocks.
+      if (c == 100) held_offset = status.ratio_offset;
+      if (c > 100 && status.ratio_offset != held_offset) begin
         $error("cycle %0d: ratio offset moved from %0d to %0d in silence", cycle, held_offset,
                status.ratio_offset);
         errors++;
