@@ -486,6 +486,17 @@ module tb_chain #(
                                   ));
         end
       end
+      // Two such turns inside one interval leave two weak symbols and agreeing
+      // references, so the interval must be erased whole.
+      "slip_back_weak": begin
+        stim.if_rs = 0.0;
+        stim.linewidth_rs = 0.0;
+        stim.snr_db = 30.0;
+        stim.turn_at.push_back(symbol_at(event_sf, HDR_LEN + 50 * PILOT_PERIOD + 12));
+        stim.turn_rad.push_back(47.0 * 3.14159265358979 / 180.0);
+        stim.turn_at.push_back(symbol_at(event_sf, HDR_LEN + 50 * PILOT_PERIOD + 40));
+        stim.turn_rad.push_back(-47.0 * 3.14159265358979 / 180.0);
+      end
       "slip_back": begin
         stim.slip_at.push_back(symbol_at(event_sf, HDR_LEN + 50 * PILOT_PERIOD + 12));
         stim.slip_quadrants.push_back(1);
@@ -767,6 +778,9 @@ module tb_chain #(
       "slip_pilot", "slip_end", "slip_beat":
       require(model.frame.slip_events[0] + model.frame.slip_events[1] >= 1, "a corrected slip");
       "slip_back": require(model.frame.erased_events[0] >= 1, "an erased interval");
+      "slip_back_weak":
+      require(model.frame.erased_events[0] >= 1 && model.frame.erased_events[1] >= 1,
+              "an erased interval on both polarizations");
       "slip_weak":
       require(model.frame.localized_events[0] >= 1 && model.frame.localized_events[1] >= 1,
               "a slip localized on both polarizations");
