@@ -304,7 +304,9 @@ has one per lane, all at one block per ``C`` clocks. At 2 lanes and 64 points
 (``FFT_PAR`` 8) that is 40 complex multipliers per polarization, 320 real
 products of 16 by 16 or 16 by 12 bits in all, besides the constant twiddles
 of the lane stages and the coefficient generator. That alone is well over the
-40,000 cells aimed at for the reduced layout runs.
+40,000 cells aimed at for the reduced layout runs. The coefficient banks come
+next, because every entry compares the word, lane and bank of all eight
+generator lanes.
 
 The coefficient generator keeps its own rotation CORDIC. ``pdsp_sincos``
 takes a 10-bit angle and gives 9-bit values, which cannot meet the 4 LSB
