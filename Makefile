@@ -21,7 +21,7 @@ RTL := $(wildcard rtl/*.sv)
 .PHONY: all lint lint-verilator lint-slang lint-format test elab formal mutants mutants-equiv mutants-draw pnr synth target1 target2 target3 clean
 
 # Units whose mutants run in CI: those whose rows were last run on RTL this tree still holds.
-MUTANT_UNITS ?= acq mon egress tr eq cdc cpe foe unwrap csr frame
+MUTANT_UNITS ?= acq mon egress ingress tr eq cdc foe cpe unwrap frame csr
 
 all: lint elab test
 
