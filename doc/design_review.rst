@@ -64,8 +64,7 @@ Findings
      - An estimate held at the bound for a programmed number of updates restarts
        foe, and a frame watchdog that expires twice restarts foe.
      - ``carrier_step``, ``acq_sequence``, ``top_foe_alias``
-     - ``carrier_step`` passes. ``top_foe_alias`` passed before fast updates could
-       raise the step flag and has not run since.
+     - ``carrier_step`` and ``top_foe_alias`` pass
    * - 50 ps DGD is 1.525 T, so a Gardner detector summed over X and Y fades by
        22 dB in every polarization state.
      - high
@@ -88,7 +87,8 @@ Findings
      - Egress holds the presented beat until accepted, then resets, and csr keeps
        the truncation flag across the reset.
      - ``egress_resets``, ``top_dprst_stall``
-     - ``egress_resets`` passes, ``top_dprst_stall`` is a known failure
+     - ``egress_resets`` passes, ``top_dprst_stall`` passed on the earlier tree and
+       is still marked known
    * - Without pdsp_mon the overflow counter is gone, and without pdsp_cdc the scan
        waits forever for a bank swap.
      - medium
@@ -96,23 +96,25 @@ Findings
        skipped without cdc.
      - ``csr_regs_nomon``, ``acq_sequence_nocdc``, ``top_basic_nocdc``,
        ``top_nocdc``, ``top_nomon``
-     - unit tests and ``top_basic_nocdc`` pass, ``top_nocdc`` and ``top_nomon``
-       (with an overflow and a full acquisition) are known failures
+     - unit tests and ``top_basic_nocdc`` pass. ``top_nocdc`` reached tracking on
+       the earlier tree but failed a testbench race in its stage check, since
+       fixed, and ``top_nomon`` has not run; both are still marked known
    * - Full size is 15 to 18 million cells, and even one lane leaves a
        180,000-cell equalizer.
      - high
      - ``EQ_TAPS`` and ``CDC_POINTS`` reduce the layout runs, and lane logic sits
        in small modules for hierarchical synthesis.
      - ``make pnr``, ``make synth``
-     - missed: pdsp_eq at the reduced size is 359,795 cells
+     - missed: pdsp_eq at the reduced size is about 360,000 cells, pdsp_cdc runs
+       Yosys out of memory, and neither can reach 40,000 cells at the specified
+       throughput
    * - A 300 MHz to 1 GHz laser step: foe settles slowly while the window loses
        coherent gain, and restarting DD and frame would take two headers.
      - high
      - Loss of frequency lock restarts only foe, and a fast mode uses a smaller
        gain shift while the mean δ is large.
      - ``carrier_fast``, ``acq_sequence``, ``top_freq_step``
-     - ``carrier_fast`` passes. ``top_freq_step`` passed before fast updates could
-       raise the step flag and has not run since.
+     - ``carrier_fast`` and ``top_freq_step`` pass
    * - The stream fills at 0.976 beats per clock, so 10% random backpressure
        overflows a 64-beat buffer after 847 clocks.
      - medium
@@ -139,9 +141,7 @@ Findings
      - ``carrier_restart_flag`` (restarts, a noise burst that loses lock and a step
        to the bound, every unflagged beat within the fast threshold of the true
        offset, lock_lost pulses against the reference), ``top_foe_restart``
-     - ``carrier_restart_flag`` passes. ``top_foe_restart`` met every check but
-       the erased fraction, because the restart erases up to one superframe, before
-       fast updates could raise the step flag, and has not run since.
+     - ``carrier_restart_flag`` and ``top_foe_restart`` pass
    * - A ±300 MHz laser step leaves an innovation of 10 angle steps, far below a fast
        threshold counted in whole angle steps (64 at reset, 1.9 GHz), so the
        estimate takes about a superframe to follow at the normal gain while the
@@ -162,7 +162,9 @@ Findings
      - The same step flag erases until known symbols confirm position.
      - ``frame_events`` (flagged step with chance pilot matches), top-level
        oscillator-step test at full CD
-     - ``frame_events`` passes, the top-level test is not yet written
+     - ``frame_events`` passes. ``top_lo_step_pos`` and ``top_lo_step_neg`` leave
+       nothing rotated and unflagged but fail their relock check, because no
+       superframe after the step is delivered whole before the run ends
    * - A slip at s = 65,480 is seen at the last pilot, but the next pilot is 192
        symbols later, beyond the frame delay, so up to 54 payload symbols leave
        rotated and unflagged.
@@ -177,7 +179,8 @@ Findings
      - csr holds the datapath reset, with the bit reading 1, until egress reports
        that its own reset is done.
      - ``csr_regs``, ``egress_resets``, ``top_dprst_stall``
-     - unit tests pass, ``top_dprst_stall`` is a known failure
+     - unit tests pass, ``top_dprst_stall`` passed on the earlier tree and
+       is still marked known
    * - The contract allows 66 consecutive stalls, which complete 65 output beats
        with one already presented, so a 64-beat buffer overflows within the
        contract.
@@ -207,28 +210,30 @@ Findings
        and the csr counters and the monitor add it.
      - ``frame_lanes80`` (slips scenario, counts against the reference of the slip
        rules, at least one clock with two decisions), ``frame_patterns_80``
-     - ``frame_lanes80`` passes (three clocks with two decisions)
+     - ``frame_lanes80`` and ``frame_patterns_80`` pass (three clocks with two
+       decisions in ``frame_lanes80``)
    * - A restart of foe during traffic restarts its estimate from zero, and the
        quadrant slips it causes reach payload before any pilot has confirmed the
        new rotation.
      - high
      - frame erases from the first flagged beat to the first header received wholly
        after the last one. foe flags a beat whose mean difference shows a step or
-       whose estimate sits at the bound, but not yet every beat after a restart by
-       the sequencer or after a loss of lock, so that part is still open.
+       whose estimate sits at the bound, and every beat from a restart by the
+       sequencer or a loss of lock until its estimate settles.
      - ``frame_patterns`` (a flagged restart with slips at reliable jumps),
        ``top_foe_restart``
-     - ``frame_patterns`` passes, ``top_foe_restart`` is known
+     - ``frame_patterns`` and ``top_foe_restart`` pass
    * - A dark stretch in tracking leaves frame locked until ``miss_limit`` headers
        are missed, so at the reset window up to a superframe of noise is delivered
        without erasure.
      - high
      - The sequencer restarts the frame search in the clock after LOS is seen, so
-       the rest of the superframe is erased. The dark symbols that leave frame
-       before LOS is seen (up to two LOS windows) are a known limit.
+       the rest of the superframe is erased. The LOS window resets to 16 clocks, so
+       LOS is asserted before the first dark symbols leave frame in every build.
      - ``acq_sequence`` (frame restart and lock drop at the LOS edge),
        ``top_acq_los``
-     - the unit test passes, ``top_acq_los`` is known, not yet run
+     - the unit test passes. ``top_acq_los`` passed on the earlier tree with the
+       corrected testbench and has not run on this tree
    * - A commit that lowers the sequencer watchdog below its running count would
        read literally as no expiry until the 20-bit count wraps.
      - low
