@@ -18,7 +18,7 @@ class chain_model #(
 
   // Each record is copied to a variable of its own type first, because Verilator
   // passes a member of a wider packed struct to a constructor with its upper bits.
-  function new(cfg_t cfg, int unsigned loc_margin = 32);
+  function new(cfg_t cfg);
     foe_cfg_t foe_cfg;
     unwrap_cfg_t unwrap_cfg;
     frame_cfg_t frame_cfg;
@@ -30,7 +30,7 @@ class chain_model #(
     foe = new(foe_cfg);
     cpe = new();
     unwrap = new(unwrap_cfg);
-    frame = new(frame_cfg, loc_margin);
+    frame = new(frame_cfg);
     egress = new(egress_cfg);
     linked = 1'b1;
   endfunction

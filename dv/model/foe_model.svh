@@ -43,6 +43,9 @@ class foe_model #(
   pending_t pending[$];
   fb_expect_t fb_expect[$];
   bit lock;
+  bit settling;
+  bit fast_last;  // previous update since reset or restart was fast
+  bit fast_negative;  // sign of that update's D
 
   // PREDECESSORS
   bit has_pred;
@@ -93,6 +96,9 @@ class foe_model #(
     sum_post = 0;
     pending.delete();
     lock = 1'b0;
+    settling = 1'b1;
+    fast_last = 1'b0;
+    fast_negative = 1'b0;
     generation++;
   endfunction
 
@@ -110,11 +116,13 @@ class foe_model #(
     longint difference, next_est;
     int unsigned shift;
     bit at_bound;
+    bit fast;
     if (pending.size() == 0 || pending[0].block != block) return;
     difference = pending[0].measurement - est;
     void'(pending.pop_front());
-    shift = abs_value(difference) > longint'(cfg.fast_thresh) * 16384 ? cfg.m_fast : cfg.m;
-    if (abs_value(difference) > longint'(cfg.fast_thresh) * 16384) fast_updates++;
+    fast = abs_value(difference) > longint'(cfg.fast_thresh) * 1024;
+    shift = fast ? cfg.m_fast : cfg.m;
+    if (fast) fast_updates++;
     next_est = est + (difference >>> shift);
     if (next_est > EST_LIMIT) next_est = EST_LIMIT;
     if (next_est < -EST_LIMIT) next_est = -EST_LIMIT;
@@ -127,6 +135,12 @@ class foe_model #(
       return;
     end
     est = next_est;
+
+    // settling and step detection
+    if (!fast && !at_bound) settling = 1'b0;
+    if (fast && fast_last && (difference < 0) == fast_negative) settling = 1'b1;
+    fast_last = fast;
+    fast_negative = difference < 0;
   endfunction
 
   // BEAT
@@ -175,7 +189,7 @@ class foe_model #(
     beat.side.tag = tag;
     beat.side.freq = freq_t'(w);
     beat.side.step = 4 * abs_value(coarse_sum) > longint'(cfg.step_thresh) * 2 * LANES ||
-        abs_value(w) == FREQ_LIMIT;
+        abs_value(w) == FREQ_LIMIT || settling;
 
     // block sums
     sum_delta += beat_sum;

@@ -63,7 +63,6 @@ class frame_model #(
   } interval_t;
 
   frame_cfg_t cfg;
-  int unsigned loc_margin;
 
   // KNOWN SYMBOLS
   logic [1:0] known[2][KNOWN_LEN];
@@ -128,9 +127,8 @@ class frame_model #(
   beat_t out_q[$];
   item_t next_q[$];
 
-  function new(frame_cfg_t frame_cfg, int unsigned margin = 32);
+  function new(frame_cfg_t frame_cfg);
     cfg = frame_cfg;
-    loc_margin = margin;
     for (int pol = 0; pol < 2; pol++) begin
       known_symbols(pol == 0 ? 15'h6E01 : 15'h5EED, known[pol]);
       for (int j = 0; j < HDR_LEN; j++) begin
@@ -333,7 +331,7 @@ class frame_model #(
   endfunction
 
   function automatic bit is_single(interval_t interval);
-    return interval.weak_count == 1 && interval.other_rel >= interval.min_rel + int'(loc_margin);
+    return interval.weak_count == 1 && interval.other_rel >= interval.min_rel + int'(cfg.loc_margin);
   endfunction
 
   function void decide(int pol, int e);
