@@ -59,6 +59,7 @@ class foe_model #(
   int unsigned bound_restarts;
   int unsigned lock_found_events;
   int unsigned fast_updates;
+  int unsigned step_detections;  // steps detected after the estimate settled
 
   beat_t out_q[$];
   item_t next_q[$];
@@ -80,6 +81,7 @@ class foe_model #(
     lock_found_events = 0;
     bound_restarts = 0;
     fast_updates = 0;
+    step_detections = 0;
     lock = 1'b0;
     restart_state();
     out_q.delete();
@@ -120,7 +122,7 @@ class foe_model #(
     if (pending.size() == 0 || pending[0].block != block) return;
     difference = pending[0].measurement - est;
     void'(pending.pop_front());
-    fast = abs_value(difference) > longint'(cfg.fast_thresh) * 1024;
+    fast  = abs_value(difference) > longint'(cfg.fast_thresh) * 1024;
     shift = fast ? cfg.m_fast : cfg.m;
     if (fast) fast_updates++;
     next_est = est + (difference >>> shift);
@@ -138,7 +140,10 @@ class foe_model #(
 
     // settling and step detection
     if (!fast && !at_bound) settling = 1'b0;
-    if (fast && fast_last && (difference < 0) == fast_negative) settling = 1'b1;
+    if (fast && fast_last && (difference < 0) == fast_negative) begin
+      if (!settling) step_detections++;
+      settling = 1'b1;
+    end
     fast_last = fast;
     fast_negative = difference < 0;
   endfunction

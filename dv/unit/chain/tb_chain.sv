@@ -133,19 +133,19 @@ module tb_chain #(
   pdsp_frame #(
       .LANES(LANES)
   ) u_frame (
-      .i_clk       (clk),
-      .i_rst_n     (rst_n),
-      .i_cfg       (cfg.frame),
-      .i_restart   (frame_restart),
-      .i_valid     (unwrap_valid),
-      .i_side      (unwrap_side),
-      .i_x         (unwrap_x),
-      .i_y         (unwrap_y),
-      .o_valid     (frame_valid),
-      .o_index     (frame_index),
-      .o_x         (frame_x),
-      .o_y         (frame_y),
-      .o_status    (frame_status)
+      .i_clk    (clk),
+      .i_rst_n  (rst_n),
+      .i_cfg    (cfg.frame),
+      .i_restart(frame_restart),
+      .i_valid  (unwrap_valid),
+      .i_side   (unwrap_side),
+      .i_x      (unwrap_x),
+      .i_y      (unwrap_y),
+      .o_valid  (frame_valid),
+      .o_index  (frame_index),
+      .o_x      (frame_x),
+      .o_y      (frame_y),
+      .o_status (frame_status)
   );
 
   logic tvalid;
@@ -198,6 +198,7 @@ module tb_chain #(
   model_t::frame_beat_t frame_seen;
   model_t::stream_beat_t stream_seen;
   int unsigned count_foe, count_cpe, count_unwrap, count_fb, count_frame, count_stream;
+  int unsigned foe_flagged;  // foe beats with the step flag
 
   // REPORTING
   function automatic void mismatch(string unit, int unsigned beat, int lane, string field,
@@ -226,6 +227,7 @@ module tb_chain #(
     if (model.foe.out_q.size() == 0) mismatch("foe", count_foe, -1, "valid", "no beat", "a beat");
     expected = model.foe.out_q.pop_front();
     check_side("foe", count_foe, expected.side, foe_side);
+    if (foe_side.step) foe_flagged++;
     if (foe_side.freq > FREQ_LIMIT || foe_side.freq < -FREQ_LIMIT)
       mismatch("foe", count_foe, -1, "freq", "within the limit", $sformatf("%0d", foe_side.freq));
     for (int lane = 0; lane < LANES; lane++) begin
@@ -736,6 +738,8 @@ module tb_chain #(
 
     $display("beats compared: foe %0d, cpe %0d, unwrap %0d, feedback %0d, frame %0d, stream %0d",
              count_foe, count_cpe, count_unwrap, count_fb, count_frame, count_stream);
+    $display("foe step flags: %0d of %0d beats, steps detected after settling %0d", foe_flagged,
+             count_foe, model.foe.step_detections);
     $display(
         "model events: foe est %0d lock %0b bound restarts %0d, frame lock found %0d lost %0d, latest found at input beat %0d",
         model.foe.est, model.foe.lock, model.foe.bound_restarts, model.frame.lock_found_events,
@@ -761,6 +765,7 @@ module tb_chain #(
 
   function automatic void check_scenario();
     require(model.frame.lock_found_events >= 1, "frame lock");
+    require(foe_flagged >= 1, "the foe step flag while settling from reset");
     require(model.frame.undecided == 0, "every kept symbol covered by a slip decision");
     require(sign_errors == 0, "every nonzero LLR sign agreeing with its decision");
     require(sf_complete >= 1, "a complete superframe on the stream");
