@@ -17,7 +17,7 @@ module tb_model_truth #(
   egress_model #(LANES)::beat_t stream;
   int superframes, compared, errors, erased, stream_beats, stream_last, symbols;
   int unsigned s;
-  longint unsigned count;
+  longint unsigned count, latest;
   logic [1:0] sent;
 
   // The model alone, scored against the transmitted bits of output X.
@@ -57,7 +57,10 @@ module tb_model_truth #(
             erased++;
             continue;
           end
-          count = LEAD_IN + longint'(superframes + 1) * SF_LEN + s;
+          // Take the latest symbol sent at this position, because the model lags by far less
+          // than a superframe.
+          latest = stim.count - 1;
+          count  = latest - (latest + stim.sf_start + SF_LEN - s) % SF_LEN;
           if (!stim.sent_x.exists(count)) $fatal(1, "no transmitted symbol at count %0d", count);
           sent = stim.sent_x[count];
           compared++;
