@@ -43,6 +43,9 @@ class foe_model #(
   pending_t pending[$];
   fb_expect_t fb_expect[$];
   bit lock;
+  bit settling;
+  bit fast_last;  // previous update since reset or restart was fast
+  bit fast_negative;  // sign of that update's D
 
   // PREDECESSORS
   bit has_pred;
@@ -56,6 +59,7 @@ class foe_model #(
   int unsigned bound_restarts;
   int unsigned lock_found_events;
   int unsigned fast_updates;
+  int unsigned step_detections;  // steps detected after the estimate settled
 
   beat_t out_q[$];
   item_t next_q[$];
@@ -77,6 +81,7 @@ class foe_model #(
     lock_found_events = 0;
     bound_restarts = 0;
     fast_updates = 0;
+    step_detections = 0;
     lock = 1'b0;
     restart_state();
     out_q.delete();
@@ -93,6 +98,9 @@ class foe_model #(
     sum_post = 0;
     pending.delete();
     lock = 1'b0;
+    settling = 1'b1;
+    fast_last = 1'b0;
+    fast_negative = 1'b0;
     generation++;
   endfunction
 
@@ -110,11 +118,13 @@ class foe_model #(
     longint difference, next_est;
     int unsigned shift;
     bit at_bound;
+    bit fast;
     if (pending.size() == 0 || pending[0].block != block) return;
     difference = pending[0].measurement - est;
     void'(pending.pop_front());
-    shift = abs_value(difference) > longint'(cfg.fast_thresh) * 16384 ? cfg.m_fast : cfg.m;
-    if (abs_value(difference) > longint'(cfg.fast_thresh) * 16384) fast_updates++;
+    fast  = abs_value(difference) > longint'(cfg.fast_thresh) * 1024;
+    shift = fast ? cfg.m_fast : cfg.m;
+    if (fast) fast_updates++;
     next_est = est + (difference >>> shift);
     if (next_est > EST_LIMIT) next_est = EST_LIMIT;
     if (next_est < -EST_LIMIT) next_est = -EST_LIMIT;
@@ -127,6 +137,15 @@ class foe_model #(
       return;
     end
     est = next_est;
+
+    // settling and step detection
+    if (!fast && !at_bound) settling = 1'b0;
+    if (fast && fast_last && (difference < 0) == fast_negative) begin
+      if (!settling) step_detections++;
+      settling = 1'b1;
+    end
+    fast_last = fast;
+    fast_negative = difference < 0;
   endfunction
 
   // BEAT
@@ -175,7 +194,7 @@ class foe_model #(
     beat.side.tag = tag;
     beat.side.freq = freq_t'(w);
     beat.side.step = 4 * abs_value(coarse_sum) > longint'(cfg.step_thresh) * 2 * LANES ||
-        abs_value(w) == FREQ_LIMIT;
+        abs_value(w) == FREQ_LIMIT || settling;
 
     // block sums
     sum_delta += beat_sum;
