@@ -506,14 +506,23 @@ The model implements them as follows.
 Status of the chain tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every chain test is marked known. In ``chain_basic`` every unit agrees with the
-model up to beat 4,256 at 16 lanes, where pdsp_unwrap gives LLRs one count
-smaller than the model. The model's scale in all four readings of its loop agrees
-with the unit's status up to block 265. From there the unit's scale keeps rising
-and reads 28,691 at block 1,039, against 21,016 by the rules above. With
-``+isolate +skip=unwrap`` the same stimulus passes through frame and egress with
-every beat equal to the model. The tests added with the scenarios above have been
-built but not yet run to the end.
+Every chain test at 16 lanes passes against the model beat for beat and runs in
+CI, and the five 80-lane chain tests pass in the regression list. The model
+follows the step flag of pdsp_foe (settling from reset and from every restart, and
+a step seen on two fast updates of one sign) and reads frame's localization margin
+from the configuration. Every scenario must see at least one flagged beat after
+reset, and a copy of the model without the settling term fails ``chain_basic`` at
+its first beat. Scenario checks count slips, erasures and localizations only while
+frame is locked, because before lock the slip state runs at an arbitrary alignment.
+
+``chain_slip_back_iso`` stays known. Its slip and return are whole-quadrant jumps
+with no weak symbol inside one interval, which frame's limits list as left rotated
+and unflagged, so the erased interval it asks for cannot occur.
+``chain_slip_back_weak`` covers the pattern that the ambiguity rule does catch.
+
+With the step rule of fast updates the flag also rises during an ordinary capture
+of the IF after the estimate first settles (two detections in ``chain_basic``, 528
+of 16,634 beats flagged), which costs erasures after start-up.
 
 Cover points
 ------------
