@@ -153,7 +153,9 @@ or a feature or check not yet built. Tests marked `known` in `dv/tests.list` run
   flagged rather than corrected, which counts against target 2's share of corrected
   events, and up to about 48 beats between the step and the flag leave unflagged.
   At 16 lanes and 10 dB about one block in 170 enters fast mode on noise alone, so
-  a false flag needs two such blocks in a row.
+  a false flag needs two such blocks in a row. The rule also fires during an ordinary
+  capture of the IF after the estimate first settles (528 of 16,634 beats flagged
+  in `chain_basic`), which costs erasures after start-up.
 - `top_acq_alias`: after the +3.9 GHz step foe converged too slowly on the earlier
   tree, and no whole superframe was delivered after the step. It has not run on
   this tree, where `top_foe_alias` passes.
