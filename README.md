@@ -78,6 +78,7 @@ tree unless the row says otherwise.
 | --- | --- | --- |
 | unit tests and chain tests of the CI set | all pass | `make test` |
 | end to end, 16 lanes, CD 0, 14 dB, IF 200 MHz, 3.05 MHz linewidth | 3 bit errors in 515,088 with cdc, 1 without, no erasures, exact superframe counts | `make test` (`top_basic`, `top_basic_nocdc`) |
+| end to end, 80 lanes, every register at reset | 7 bit errors in 515,088 bits, no erasures | `make test` (`top_lanes80`) |
 | end to end at ±100 ppm, 16 lanes | 1 and 3 bit errors in 515,088 bits, no erasures | `make test` (`top_ppm_pos`, `top_ppm_neg`) |
 | end to end at an IF of ±3.507 GHz (±0.115 of the symbol rate), 16 lanes | 1 and 2 bit errors in 515,088 bits, no erasures | `make test` (`top_if_pos`, `top_if_neg`) |
 | laser steps of the corner case, 16 lanes | both steps corrected, no rotated run | `make regress` (`top_freq_step`) |
@@ -179,8 +180,10 @@ or a feature or check not yet built. Tests marked `known` in `dv/tests.list` run
   linewidth of 0.001 of the symbol rate on the transmit laser, because with half of
   it in the local oscillator the float model itself stays above BER 1e-3 at
   20,000 ps/nm.
-- `make test` takes longer than the aim of 15 minutes on eight cores. Its CPU time
-  is about 7,500 to 8,500 seconds, most of it in the three top-level builds.
+- `make test` takes longer than the aim of 15 minutes on eight cores: 30 minutes
+  here with JOBS 6 and a warm compiler cache, on a machine shared with other runs.
+  Its CPU time from a cold cache is estimated at 7,500 to 8,500 seconds, most of it
+  in the three top-level builds.
 - Mutants: rows 1, 15 and 16 left the table because their lines are gone, and no
   replacements have been drawn, so the table holds 27 rows. Rows 24 and 31 are
   waived.
