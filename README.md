@@ -85,6 +85,7 @@ tree unless the row says otherwise.
 | forced restart of foe in tracking, 16 lanes | no rotated run, the restart's superframe erased, frame lock held | `make regress` (`top_foe_restart`) |
 | random channels at 16 lanes with LOS | seeds 1 and 3 pass, no rotated run | `make regress` (`top_random_1`, `top_random_3`) |
 | foe on a ±300 MHz step at reset configuration | flagged 48 beats after the step, estimate within the fast threshold of the new offset 320 beats after it | `make test` (`carrier_step_small`) |
+| mutant table, every unit in CI | 25 of 27 rows killed or proved equivalent, rows 24 and 31 waived | `make mutants` |
 | unwrap prefix against the serial recursion | proved at four lanes, unbounded (abc pdr) | `make formal` |
 | elastic buffer depth within the FEC stall contract | 70 beats at 80 lanes, 75 at 16 lanes by worst-case analysis, default max(80, 72 + 96/LANES) | `dv/unit/egress/egress_depth.py`, `make test` (`egress_stall_limit`) |
 | equalizer update latency | at most 30 clocks against the 32-clock budget, with the feedback path modelled | `make test` (`eq_adapt`) |
