@@ -181,10 +181,11 @@ or a feature or check not yet built. Tests marked `known` in `dv/tests.list` run
   linewidth of 0.001 of the symbol rate on the transmit laser, because with half of
   it in the local oscillator the float model itself stays above BER 1e-3 at
   20,000 ps/nm.
-- `make test` takes longer than the aim of 15 minutes on eight cores: 30 minutes
-  here with JOBS 6 and a warm compiler cache, on a machine shared with other runs.
-  Its CPU time from a cold cache is estimated at 7,500 to 8,500 seconds, most of it
-  in the three top-level builds.
+- `make test` meets the aim of 15 minutes on eight cores only with a warm compiler
+  cache: `bash .ci/run` on a clean clone here took 514 s for `make test` with JOBS 7
+  and the cache of earlier builds (lint 193 s, elab 198 s, mutants 159 s). From a
+  cold cache it has not been timed, and its CPU time is estimated at 7,500 to 8,500
+  seconds, most of it in the three top-level builds.
 - Mutants: rows 1, 15 and 16 left the table because their lines are gone, and no
   replacements have been drawn, so the table holds 27 rows. Rows 24 and 31 are
   waived.
