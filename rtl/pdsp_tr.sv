@@ -25,9 +25,10 @@ module pdsp_tr
   localparam longint T_LIMIT = 64'd1297784;  // 300 ppm of T_NOM
   localparam int SEL_W = 2;
   localparam int MU_W = 10;
-  localparam int DETECT = N < 32 ? N : 32;
+  localparam int DETECT = N < 128 ? N : 128;
   localparam int BLOCK = 16;
-  localparam int SUM_W = 32;
+  localparam int HISTORY = 31;  // reach of the detector prefilter
+  localparam int SUM_W = 33;  // up to 2,048 products of at most 2^20 in a block
   localparam int ERR_W = 12;
   localparam int NORM_W = 34;
   localparam int LOOP_W = 34;
@@ -182,33 +183,48 @@ module pdsp_tr
   end
 
   // TIMING DETECTOR
-  pair_t last_r;
+  // The prefilter of the detector reaches HISTORY samples back from element 0, across
+  // as many earlier words as that takes.
+  pair_t [HISTORY-1:0] history_r;
   pair_t [DETECT-1:0] detect_data;
+  pair_t [HISTORY-1:0] detect_history;
   logic block_valid;
   logic signed [7:0][SUM_W-1:0] block_sums;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) last_r <= '0;
-    else if (word_valid) last_r <= word[N-1];
+  for (genvar i = 0; i < HISTORY; i++) begin : g_history
+    pair_t next;
+
+    if (i + N < HISTORY) begin : g_older
+      assign next = history_r[i+N];
+    end else begin : g_word
+      assign next = word[i+N-HISTORY];
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) history_r[i] <= '0;
+      else if (word_valid) history_r[i] <= next;
+    end
   end
 
   always_comb begin
     for (int m = 0; m < DETECT; m++) detect_data[m] = {word[m][0], word[m][1]};
+    for (int i = 0; i < HISTORY; i++) detect_history[i] = {history_r[i][0], history_r[i][1]};
   end
 
   pdsp_tr_ted #(
-      .DETECT(DETECT),
-      .BLOCK (BLOCK),
-      .SUM_W (SUM_W)
+      .DETECT (DETECT),
+      .BLOCK  (BLOCK),
+      .SUM_W  (SUM_W),
+      .HISTORY(HISTORY)
   ) u_ted (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_clear(i_restart),
-      .i_valid(word_valid),
-      .i_data (detect_data),
-      .i_edge ({last_r[0], last_r[1]}),
-      .o_valid(block_valid),
-      .o_sums (block_sums)
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_clear  (i_restart),
+      .i_valid  (word_valid),
+      .i_data   (detect_data),
+      .i_history(detect_history),
+      .o_valid  (block_valid),
+      .o_sums   (block_sums)
   );
 
   logic norm_valid;

@@ -2,18 +2,19 @@
 module pdsp_tr_ted
   import pdsp_pkg::*;
 #(
-    parameter int DETECT = 16,  // elements per word
-    parameter int BLOCK  = 8,   // words per block
-    parameter int SUM_W  = 32
+    parameter int DETECT  = 16,  // elements per word
+    parameter int BLOCK   = 8,   // words per block
+    parameter int SUM_W   = 32,
+    parameter int HISTORY = 31   // 2 * EDGE_TAPS - 1
 ) (
-    input  logic                                i_clk,
-    input  logic                                i_rst_n,
-    input  logic                                i_clear,
-    input  logic                                i_valid,
-    input  sample_t     [DETECT-1:0][      1:0] i_data,   // elements 0 .. DETECT-1
-    input  sample_t     [       1:0]            i_edge,   // last element of the previous word
-    output logic                                o_valid,
-    output logic signed [       7:0][SUM_W-1:0] o_sums
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_clear,
+    input logic i_valid,
+    input sample_t [DETECT-1:0][1:0] i_data,  // elements 0 .. DETECT-1
+    input sample_t [HISTORY-1:0][1:0] i_history,  // samples before element 0, newest last
+    output logic o_valid,
+    output logic signed [7:0][SUM_W-1:0] o_sums
 );
 
   localparam int PROD_W = 2 * SAMPLE_W + 2;
@@ -40,6 +41,66 @@ module pdsp_tr_ted
     return PROD_W'(a * b);
   endfunction
 
+  // BAND-EDGE PREFILTER
+  // The clock tone comes only from the roll-off band, so the detector first weights the
+  // band edges at a quarter of the sample rate. That removes most of the noise and pattern
+  // noise of the band centre, which otherwise swamps the tone at a roll-off of 0.05.
+  localparam int EDGE_TAPS = 16;
+  localparam int EDGE_SHIFT = 7;  // the weights sum to 2^7
+  localparam int EDGE_W = SAMPLE_W + EDGE_SHIFT + 2;
+  localparam int SEQUENCE = HISTORY + DETECT;
+  localparam int WEIGHT[EDGE_TAPS/2] = '{1, 2, 4, 7, 10, 12, 14, 14};
+
+  typedef logic signed [EDGE_W-1:0] edge_t;
+
+  if (HISTORY != 2 * EDGE_TAPS - 1) begin : g_history_check
+    $error("HISTORY must be %0d", 2 * EDGE_TAPS - 1);
+  end
+
+  // Taps at offsets 0, -2 .. -30 from the newest sample carry alternating signs, and the
+  // weights are symmetric, so tap k and tap 15-k pair with opposite signs.
+  function automatic logic signed [SAMPLE_W-1:0] band_edge(
+      input logic signed [2*EDGE_TAPS-2:0][SAMPLE_W-1:0] raw
+  );  // raw[j] is the sample j back
+    edge_t acc;
+    edge_t rounded;
+    acc = '0;
+    for (int k = 0; k < EDGE_TAPS / 2; k++) begin
+      edge_t pair;
+      pair = edge_t'($signed(raw[2*k])) - edge_t'($signed(raw[2*EDGE_TAPS-2-2*k]));
+      if (k % 2 == 0) acc += edge_t'(WEIGHT[k]) * pair;
+      else acc -= edge_t'(WEIGHT[k]) * pair;
+    end
+    rounded = (acc + edge_t'(1 << (EDGE_SHIFT - 1))) >>> EDGE_SHIFT;
+    if (rounded > edge_t'((1 << (SAMPLE_W - 1)) - 1)) return SAMPLE_W'((1 << (SAMPLE_W - 1)) - 1);
+    if (rounded < -edge_t'(1 << (SAMPLE_W - 1))) return SAMPLE_W'(-(1 << (SAMPLE_W - 1)));
+    return rounded[SAMPLE_W-1:0];
+  endfunction
+
+  sample_t [SEQUENCE-1:0][1:0] sequence_in;
+  logic valid0_r;
+  sample_t [DETECT:0][1:0] filtered_r;  // element m at index m + 1
+
+  always_comb begin
+    for (int i = 0; i < HISTORY; i++) sequence_in[i] = i_history[i];
+    for (int m = 0; m < DETECT; m++) sequence_in[HISTORY+m] = i_data[m];
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int m = 0; m <= DETECT; m++) begin
+      for (int p = 0; p < 2; p++) begin
+        logic signed [2*EDGE_TAPS-2:0][SAMPLE_W-1:0] re_taps;
+        logic signed [2*EDGE_TAPS-2:0][SAMPLE_W-1:0] im_taps;
+        for (int j = 0; j < 2 * EDGE_TAPS - 1; j++) begin
+          re_taps[j] = sequence_in[HISTORY-1+m-j][p].re;
+          im_taps[j] = sequence_in[HISTORY-1+m-j][p].im;
+        end
+        filtered_r[m][p].re <= band_edge(re_taps);
+        filtered_r[m][p].im <= band_edge(im_taps);
+      end
+    end
+  end
+
   // PRODUCTS
   logic valid1_r;
   prod_t [DETECT-1:0][PARTS-1:0] prod_r;
@@ -50,10 +111,10 @@ module pdsp_tr_ted
       sample_t y;
       sample_t ax;
       sample_t ay;
-      x  = i_data[m][0];
-      y  = i_data[m][1];
-      ax = (m == 0) ? i_edge[0] : i_data[m-1][0];
-      ay = (m == 0) ? i_edge[1] : i_data[m-1][1];
+      x  = filtered_r[m+1][0];
+      y  = filtered_r[m+1][1];
+      ax = filtered_r[m][0];
+      ay = filtered_r[m][1];
       prod_r[m][A_XX] <= (mul(x.re, x.re) + mul(x.im, x.im)) <<< 1;
       prod_r[m][A_YY] <= (mul(y.re, y.re) + mul(y.im, y.im)) <<< 1;
       prod_r[m][Z_RE] <= (mul(x.re, y.re) + mul(x.im, y.im)) <<< 1;
@@ -128,6 +189,7 @@ module pdsp_tr_ted
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
+      valid0_r <= 1'b0;
       valid1_r <= 1'b0;
       valid2_r <= 1'b0;
       valid3_r <= 1'b0;
@@ -136,7 +198,8 @@ module pdsp_tr_ted
       block_r <= '0;
       sums_valid_r <= 1'b0;
     end else begin
-      valid1_r <= i_valid;
+      valid0_r <= i_valid;
+      valid1_r <= valid0_r;
       valid2_r <= valid1_r;
       valid3_r <= valid2_r;
       valid4_r <= valid3_r;

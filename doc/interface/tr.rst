@@ -35,7 +35,7 @@ name             value           meaning
 ===============  ==============  ================================================
 ``T_NOM``        4,325,947,388   ``round(2^32 · 61.44/61.0)``
 ``T_LIMIT``      1,297,784       ``round(T_NOM · 300e-6)``, clamp on ``T - T_NOM``
-``D``            ``min(32, N)``  detector elements per output word
+``D``            ``min(128, N)`` detector elements per output word
 ``BLOCK``        16              output words per detector block
 ``AVERAGE``      see below       detector blocks per loop update
 ``LATENCY``      9               clocks from input word to gearbox output
@@ -102,10 +102,24 @@ leaves ``LATENCY`` clocks after word ``w + 1`` arrived.
 Timing detector
 ---------------
 
-The detector reads the gearbox output. In every valid word it uses elements
-0 to ``D - 1`` and the last element of the previous valid word, which counts as
-element -1 (zero for the first word after reset). With ``s(m) = (-1)^m`` and ``x(m)``, ``y(m)`` the X and Y samples,
-it sums over ``BLOCK`` valid words
+The detector reads the gearbox output. The clock tone comes only from the
+roll-off band, so every component of every sample first passes a band-edge
+prefilter, a bandpass centred on a quarter of the output rate. The rest of the
+band carries noise and pattern noise but no tone, and at a roll-off of 0.05 that
+noise would otherwise swamp the tone. With ``r(n)`` the gearbox output samples in
+time order across valid words (zero before the first word after reset), the
+filtered sample is
+
+* ``f(n) = sat_10(round_7(Σ_k (-1)^k · w_k · r(n - 2k)))`` over ``k = 0 .. 15``,
+* with the weights ``w`` = 1, 2, 4, 7, 10, 12, 14, 14, 14, 14, 12, 10, 7, 4, 2, 1,
+  which sum to 128, so the gain at the band edge is one.
+
+The prefilter delays by 15 samples. That changes the sign of every sum below and
+leaves the determinant and its angle as they were. In every valid word the
+detector uses the filtered elements 0 to ``D - 1`` and the filtered element before
+element 0, which counts as element -1. Restart does not clear the samples that the
+prefilter holds. With ``s(m) = (-1)^m`` and ``x(m)``, ``y(m)`` the filtered X and Y
+samples, it sums over ``BLOCK`` valid words
 
 * ``A_xx = Σ s(m)·2|x(m)|²`` and ``A_yy`` likewise, over ``m = 0 .. D-1``,
 * ``Z = Σ s(m)·2 x(m) y*(m)``, over ``m = 0 .. D-1``,
@@ -126,12 +140,13 @@ entry        real part                            imaginary part
 The loop does not take the angle of every block. The matrices of ``AVERAGE``
 consecutive blocks are summed as exact integers, with ``AVERAGE =
 2^max(0, 6 - ceil(log2 LANES))`` (16 at 4 lanes, 4 at 16 lanes, 1 from 33 lanes
-up), and one angle is taken per group. A group then spans between 1,024 and
-2,560 output samples at every lane count up to 80. One block of 512 detector
-samples is too short for a roll-off of 0.1 at 14 dB, where the angle of a single
-block is close to uniform. A longer group would let the phase drift by more than
-the half turn that the frequency term below can resolve at 100 ppm. Groups are
-counted from reset or restart, and a restart drops a partly summed group.
+up), and one angle is taken per group. A group then holds 2,048 detector samples
+at 4, 16, 64 and 80 lanes, and spans between 1,024 and 2,560 output samples at
+every lane count up to 80. A single block is too short at a roll-off of 0.05,
+where its angle is close to uniform. A longer group would let the phase drift by
+more than the half turn that the frequency term below can resolve at 100 ppm.
+Groups are counted from reset or restart, and a restart drops a partly summed
+group.
 
 The eight parts of the group sum are shifted right together by the smallest
 ``r >= 0`` that brings all of them into 16-bit signed range. The determinant
@@ -196,7 +211,7 @@ output samples everywhere.
 
 A toneless group leaves ``I``, ``T`` and ``e_prev`` as they were.
 
-The error of a group is ready 17 clocks after the last word of its last block was
+The error of a group is ready 18 clocks after the last word of its last block was
 on ``o_x``. ``I`` and the proportional term take it at the end of that clock, and
 ``status.ratio_offset`` shows the new ``T`` five clocks later, when the NCO
 starts to use it.
@@ -215,26 +230,21 @@ Lock
 below ``lock_thresh`` and cleared otherwise, so silence clears it. A
 ``lock_thresh`` of 3,277 is a mean ``|e|`` of 0.05 sample.
 
-The detector noise alone comes close to a mean ``|e|`` of 0.05 sample per group
-on a channel with a roll-off of 0.1 at 14 dB, so the lock would come and go
-there. The register resets to 6,554 (0.1 sample) for that reason.
-
-A group of four blocks is not enough for every channel at 16 lanes. With a
-roll-off of 0.05, 12 dB, 40 ps DGD and 300 ps/nm (``tr_channel_neg``), the noise
-of the groups alone keeps the mean ``|e|`` above 0.1 sample, so ``lock`` is never
-set and the loop does not settle. A longer group would lower the noise, but 16
-blocks span 8,192 output samples, in which the phase drifts by 0.8 sample at
-100 ppm, beyond the range of the frequency term.
+The register resets to 6,554 (0.1 sample), which leaves room for the detector
+noise of a weak tone. The unit test at a roll-off of 0.05, 12 dB, 40 ps DGD and
+300 ps/nm locks with it at 16 lanes (``tr_channel_neg``, -83 ppm). Its channel
+has a raised-cosine spectrum, whose roll-off band carries less tone than the
+root-raised-cosine spectrum of the transmitter that reaches tr in the receiver.
 
 Clock-tone metric
 -----------------
 
 For each block the metric takes every one of the eight real parts of ``M``,
-shifts it right by 10, saturates it to 16 bits signed, and adds the squares.
-This is the squared Frobenius norm of ``M`` at a fixed scale. The block values
-are summed over ``2^(W-4)`` blocks with ``W = max(metric_window, 4)``, which is
-``2^W`` valid words, in a 48-bit register that saturates. At the end of the
-window ``status.metric`` is the sum shifted right by ``W - 4`` (the mean per
+which come from the prefiltered samples, shifts it right by 10, saturates it to
+16 bits signed, and adds the squares. This is the squared Frobenius norm of ``M``
+at a fixed scale. The block values are summed over ``2^(W-4)`` blocks with
+``W = max(metric_window, 4)``, which is ``2^W`` valid words, in a 48-bit register
+that saturates. At the end of the window ``status.metric`` is the sum shifted right by ``W - 4`` (the mean per
 block), saturated to 32 bits, and ``metric_valid`` pulses for one clock. Windows
 run back to back. The norm is squared because the sequencer only compares
 metrics.
@@ -244,5 +254,5 @@ Reset
 
 Reset clears ``p``, ``o``, ``I``, the detector sums, the lock and metric windows
 and all status, sets ``T`` to ``T_NOM`` and holds ``o_valid`` low. The sample
-pipeline is not reset. Input sample -1 and detector element -1 are zero after
-reset.
+pipeline is not reset. Input sample -1 and the output samples that the detector
+prefilter reaches before the first word are zero after reset.

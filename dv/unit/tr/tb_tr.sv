@@ -379,15 +379,17 @@ module tb_tr;
   // DETECTOR MODEL
   // Exact block sums from the output words, in the order A_xx, A_yy, L_xx, L_yy, Z re, Z im,
   // L re, L im, and the determinant angle of each block in turns.
-  localparam int DETECT = N < 32 ? N : 32;
+  localparam int DETECT = N < 128 ? N : 128;
   localparam int BLOCK = 16;
   localparam int AVERAGE = LANES >= 64 ? 1 : 64 / (1 << $clog2(LANES));  // blocks per angle
   longint block_acc[8];
   longint average_acc[8];
   int average_blocks;
   int block_words;
-  sample_t edge_x;
-  sample_t edge_y;
+  localparam int HISTORY = 31;  // reach of the detector prefilter
+  localparam int EDGE_WEIGHT[16] = '{1, 2, 4, 7, 10, 12, 14, 14, 14, 14, 12, 10, 7, 4, 2, 1};
+  sample_t history_x[HISTORY];  // output samples before the pending word, newest last
+  sample_t history_y[HISTORY];
   longint sums_q[$];  // eight per block
   real angle_q[$];
   int detector_errors;
@@ -427,18 +429,55 @@ module tb_tr;
     angle_q.delete();
   endfunction
 
-  // A word seen after one band_edge enters the detector at the next, where a restart drops it
+  // Band-edge prefilter of one component: taps at 0, -2 .. -30 samples with alternating
+  // signs, weights summing to 128, rounded and saturated to a sample
+  function automatic longint edge_filter(longint raw[HISTORY]);  // raw[j] is j samples back
+    longint acc;
+    longint rounded;
+    acc = 0;
+    for (int k = 0; k < 16; k++) acc += (k % 2 == 0 ? 1 : -1) * EDGE_WEIGHT[k] * raw[2*k];
+    rounded = (acc + 64) >>> 7;
+    if (rounded > 511) rounded = 511;
+    if (rounded < -512) rounded = -512;
+    return rounded;
+  endfunction
+
+  // Filtered element m of the pending word, m from -1 up, component 0 to 3 (x re, x im,
+  // y re, y im)
+  function automatic longint filtered(int m, int component);
+    longint raw[HISTORY];
+    for (int j = 0; j < HISTORY; j++) begin
+      int index;
+      sample_t s;
+      index = m - j;
+      if (index >= 0) s = component < 2 ? pending_x[index] : pending_y[index];
+      else s = component < 2 ? history_x[HISTORY+index] : history_y[HISTORY+index];
+      raw[j] = component % 2 == 0 ? longint'(s.re) : longint'(s.im);
+    end
+    return edge_filter(raw);
+  endfunction
+
+  function void history_push();
+    for (int i = 0; i < HISTORY; i++) begin
+      history_x[i] = i + N < HISTORY ? history_x[i+N] : pending_x[i+N-HISTORY];
+      history_y[i] = i + N < HISTORY ? history_y[i+N] : pending_y[i+N-HISTORY];
+    end
+  endfunction
+
+  // A word seen after one clock enters the detector at the next, where a restart drops it
   function void detector_word();
+    longint f[DETECT+1][4];  // element m at index m + 1
+    for (int m = -1; m < DETECT; m++) for (int c = 0; c < 4; c++) f[m+1][c] = filtered(m, c);
     for (int m = 0; m < DETECT; m++) begin
       longint xr, xi, yr, yi, axr, axi, ayr, ayi, sign;
-      xr   = pending_x[m].re;
-      xi   = pending_x[m].im;
-      yr   = pending_y[m].re;
-      yi   = pending_y[m].im;
-      axr  = m == 0 ? edge_x.re : pending_x[m-1].re;
-      axi  = m == 0 ? edge_x.im : pending_x[m-1].im;
-      ayr  = m == 0 ? edge_y.re : pending_y[m-1].re;
-      ayi  = m == 0 ? edge_y.im : pending_y[m-1].im;
+      xr   = f[m+1][0];
+      xi   = f[m+1][1];
+      yr   = f[m+1][2];
+      yi   = f[m+1][3];
+      axr  = f[m][0];
+      axi  = f[m][1];
+      ayr  = f[m][2];
+      ayi  = f[m][3];
       sign = (m % 2 == 0) ? 1 : -1;
       block_acc[0] += sign * 2 * (xr * xr + xi * xi);
       block_acc[1] += sign * 2 * (yr * yr + yi * yi);
@@ -577,7 +616,7 @@ module tb_tr;
       $fatal(1, "TEST FAILED");
     end
 
-    // outputs of the previous band_edge
+    // outputs of the previous clock
     if (rst_n) begin
       expected_count = count_line[LATENCY-1];
       if (occupancy == N - 1 && expected_count > 0) full_wraps++;
@@ -591,8 +630,7 @@ module tb_tr;
       detector_check();
       if (pending_valid) begin
         if (!restart_edge) detector_word();
-        edge_x = pending_x[N-1];
-        edge_y = pending_y[N-1];
+        history_push();
         pending_valid = 0;
       end
       if (restart_edge) detector_reset();
@@ -623,7 +661,7 @@ module tb_tr;
       end
     end
 
-    // inputs for the next band_edge
+    // inputs for the next clock
     step = T_NOM + longint'(status.ratio_offset);
     for (int i = LATENCY - 1; i > 0; i--) count_line[i] = count_line[i-1];
     drive_word(valid);
@@ -640,8 +678,10 @@ module tb_tr;
     end
     model_reset();
     detector_reset();
-    edge_x = '0;
-    edge_y = '0;
+    for (int i = 0; i < HISTORY; i++) begin
+      history_x[i] = '0;
+      history_y[i] = '0;
+    end
     in_valid = 1'b0;
     rst_n = 1'b1;
   endtask
