@@ -271,14 +271,18 @@ module pdsp_tr
   logic frequency_done_r;
   logic [$clog2(FLL_UPDATES)-1:0] frequency_updates_r;
   logic update;
-  logic [5:0] kp_total;
+  logic [5:0] kp_total_r;
 
   assign scaled_error = LOOP_W'(error) <<< 20;
   assign update = error_valid && tone;
 
   // kp_shift counts per block and an update spans 2^AVERAGE_LOG blocks. ki_shift is
-  // applied as it is, which keeps the damping near 0.7 at every lane count.
-  assign kp_total = 6'(i_cfg.kp_shift) + 6'(AVERAGE_LOG);
+  // applied as it is, which keeps the damping near 0.7 at every lane count. Once locked
+  // the proportional gain halves, which halves the detector noise on the step. The sum
+  // is registered so that it never shares a clock with the wide shift it feeds.
+  always_ff @(posedge i_clk) begin
+    kp_total_r <= 6'(i_cfg.kp_shift) + 6'(AVERAGE_LOG) + 6'(lock_r);
+  end
 
   // Until lock the step between consecutive errors, wrapped to half a turn, also
   // drives the integrator. It measures the frequency error while the phase still
@@ -313,7 +317,7 @@ module pdsp_tr
       update_r <= update;
       if (update) begin
         integral_r <= clamp(integral_r - (scaled_error >>> i_cfg.ki_shift) - frequency_term);
-        proportional_r <= scaled_error >>> kp_total;
+        proportional_r <= scaled_error >>> kp_total_r;
         last_error_r <= error;
         last_valid_r <= 1'b1;
       end else if (error_valid) begin

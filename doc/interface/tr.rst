@@ -186,7 +186,13 @@ The loop updates once per group. With ``E = e · 2^20``, ``I`` the 34-bit signed
 integrator, ``F`` the frequency term below and ``G = log2 AVERAGE``:
 
 * ``I = clamp(I - (E >> ki_shift) - F, ±T_LIMIT)``,
-* ``T = T_NOM + clamp(I - (E >> (kp_shift + G)), ±T_LIMIT)``.
+* ``T = T_NOM + clamp(I - (E >> (kp_shift + G + lock)), ±T_LIMIT)``,
+
+where ``lock`` is the lock flag below (0 or 1) as it was in the clock before the
+update. Once locked the proportional gain halves. That halves the detector noise
+that the proportional term puts on ``T``, and it lowers the damping from about 0.7
+to about 0.35. The sum ``kp_shift + G + lock`` is registered, so a change of
+``kp_shift`` takes effect one clock later.
 
 In the first 32 updates after reset, restart or hold, and only while ``lock`` is
 low, ``F = ((e - e_prev) · 2^20) >> FLL_SHIFT``, where ``e_prev`` is the error of
@@ -231,9 +237,10 @@ below ``lock_thresh`` and cleared otherwise, so silence clears it. A
 ``lock_thresh`` of 3,277 is a mean ``|e|`` of 0.05 sample.
 
 The register resets to 6,554 (0.1 sample), which leaves room for the detector
-noise of a weak tone. The unit test at a roll-off of 0.05, 12 dB, 40 ps DGD and
-300 ps/nm locks with it at 16 lanes (``tr_channel_neg``, -83 ppm). Its channel
-has a raised-cosine spectrum, whose roll-off band carries less tone than the
+noise of a weak tone. The unit tests at a roll-off of 0.05, 12 dB, 40 ps DGD and
+300 ps/nm lock with it at 16 lanes (``tr_channel_neg``, -83 ppm) and at 80 lanes
+(``tr_lanes80_rolloff_pos`` and ``tr_lanes80_rolloff_neg``, ±100 ppm). Their
+channel has a raised-cosine spectrum, whose roll-off band carries less tone than the
 root-raised-cosine spectrum of the transmitter that reaches tr in the receiver.
 
 Clock-tone metric
