@@ -27,7 +27,7 @@ module pdsp_tr
   localparam int MU_W = 10;
   localparam int DETECT = N < 128 ? N : 128;
   localparam int BLOCK = 16;
-  localparam int HISTORY = 31;  // reach of the detector prefilter
+  localparam int HISTORY = 5;  // reach of the detector prefilter
   localparam int SUM_W = 33;  // up to 2,048 products of at most 2^20 in a block
   localparam int ERR_W = 12;
   localparam int NORM_W = 34;

@@ -5,7 +5,7 @@ module pdsp_tr_ted
     parameter int DETECT  = 16,  // elements per word
     parameter int BLOCK   = 8,   // words per block
     parameter int SUM_W   = 32,
-    parameter int HISTORY = 31   // 2 * EDGE_TAPS - 1
+    parameter int HISTORY = 5    // 2 * EDGE_TAPS - 1
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -43,13 +43,13 @@ module pdsp_tr_ted
 
   // BAND-EDGE PREFILTER
   // The clock tone comes only from the roll-off band, so the detector first weights the
-  // band edges at a quarter of the sample rate. That removes most of the noise and pattern
-  // noise of the band centre, which otherwise swamps the tone at a roll-off of 0.05.
-  localparam int EDGE_TAPS = 16;
-  localparam int EDGE_SHIFT = 7;  // the weights sum to 2^7
+  // band edges, which lowers the noise of the band centre. The filter is kept wide
+  // because a carrier offset of up to 3.5 GHz still shifts the band edges at this point.
+  localparam int EDGE_TAPS = 3;
+  localparam int EDGE_SHIFT = 2;  // the weights sum to 2^2
   localparam int EDGE_W = SAMPLE_W + EDGE_SHIFT + 2;
   localparam int SEQUENCE = HISTORY + DETECT;
-  localparam int WEIGHT[EDGE_TAPS/2] = '{1, 2, 4, 7, 10, 12, 14, 14};
+  localparam int WEIGHT[EDGE_TAPS] = '{1, 2, 1};
 
   typedef logic signed [EDGE_W-1:0] edge_t;
 
@@ -57,19 +57,16 @@ module pdsp_tr_ted
     $error("HISTORY must be %0d", 2 * EDGE_TAPS - 1);
   end
 
-  // Taps at offsets 0, -2 .. -30 from the newest sample carry alternating signs, and the
-  // weights are symmetric, so tap k and tap 15-k pair with opposite signs.
+  // Taps at offsets 0, -2 and -4 from the newest sample with alternating signs
   function automatic logic signed [SAMPLE_W-1:0] band_edge(
-      input logic signed [2*EDGE_TAPS-2:0][SAMPLE_W-1:0] raw
-  );  // raw[j] is the sample j back
+      input logic signed [EDGE_TAPS-1:0][SAMPLE_W-1:0] taps
+  );  // taps[k] is 2k samples back
     edge_t acc;
     edge_t rounded;
     acc = '0;
-    for (int k = 0; k < EDGE_TAPS / 2; k++) begin
-      edge_t pair;
-      pair = edge_t'($signed(raw[2*k])) - edge_t'($signed(raw[2*EDGE_TAPS-2-2*k]));
-      if (k % 2 == 0) acc += edge_t'(WEIGHT[k]) * pair;
-      else acc -= edge_t'(WEIGHT[k]) * pair;
+    for (int k = 0; k < EDGE_TAPS; k++) begin
+      if (k % 2 == 0) acc += edge_t'(WEIGHT[k]) * edge_t'($signed(taps[k]));
+      else acc -= edge_t'(WEIGHT[k]) * edge_t'($signed(taps[k]));
     end
     rounded = (acc + edge_t'(1 << (EDGE_SHIFT - 1))) >>> EDGE_SHIFT;
     if (rounded > edge_t'((1 << (SAMPLE_W - 1)) - 1)) return SAMPLE_W'((1 << (SAMPLE_W - 1)) - 1);
@@ -89,11 +86,11 @@ module pdsp_tr_ted
   always_ff @(posedge i_clk) begin
     for (int m = 0; m <= DETECT; m++) begin
       for (int p = 0; p < 2; p++) begin
-        logic signed [2*EDGE_TAPS-2:0][SAMPLE_W-1:0] re_taps;
-        logic signed [2*EDGE_TAPS-2:0][SAMPLE_W-1:0] im_taps;
-        for (int j = 0; j < 2 * EDGE_TAPS - 1; j++) begin
-          re_taps[j] = sequence_in[HISTORY-1+m-j][p].re;
-          im_taps[j] = sequence_in[HISTORY-1+m-j][p].im;
+        logic signed [EDGE_TAPS-1:0][SAMPLE_W-1:0] re_taps;
+        logic signed [EDGE_TAPS-1:0][SAMPLE_W-1:0] im_taps;
+        for (int k = 0; k < EDGE_TAPS; k++) begin
+          re_taps[k] = sequence_in[HISTORY-1+m-2*k][p].re;
+          im_taps[k] = sequence_in[HISTORY-1+m-2*k][p].im;
         end
         filtered_r[m][p].re <= band_edge(re_taps);
         filtered_r[m][p].im <= band_edge(im_taps);

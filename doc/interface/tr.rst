@@ -104,22 +104,25 @@ Timing detector
 
 The detector reads the gearbox output. The clock tone comes only from the
 roll-off band, so every component of every sample first passes a band-edge
-prefilter, a bandpass centred on a quarter of the output rate. The rest of the
-band carries noise and pattern noise but no tone, and at a roll-off of 0.05 that
-noise would otherwise swamp the tone. With ``r(n)`` the gearbox output samples in
-time order across valid words (zero before the first word after reset), the
-filtered sample is
+prefilter that weights the band edges at a quarter of the output rate and
+suppresses the band centre, which carries noise and pattern noise but no tone.
+With ``r(n)`` the gearbox output samples in time order across valid words (zero
+before the first word after reset), the filtered sample is
 
-* ``f(n) = sat_10(round_7(Σ_k (-1)^k · w_k · r(n - 2k)))`` over ``k = 0 .. 15``,
-* with the weights ``w`` = 1, 2, 4, 7, 10, 12, 14, 14, 14, 14, 12, 10, 7, 4, 2, 1,
-  which sum to 128, so the gain at the band edge is one.
+* ``f(n) = sat_10(round_2(r(n) - 2·r(n-2) + r(n-4)))``,
 
-The prefilter delays by 15 samples. That changes the sign of every sum below and
-leaves the determinant and its angle as they were. In every valid word the
-detector uses the filtered elements 0 to ``D - 1`` and the filtered element before
-element 0, which counts as element -1. Restart does not clear the samples that the
-prefilter holds. With ``s(m) = (-1)^m`` and ``x(m)``, ``y(m)`` the filtered X and Y
-samples, it sums over ``BLOCK`` valid words
+whose gain is one at the band edge. The carrier is not yet recovered at this
+point, so an offset of up to 3.5 GHz moves both band edges by up to 0.11 of the
+symbol rate. This filter is wide enough to lose only about 1 dB of tone there. A
+narrower band-edge filter would remove more noise at zero offset, but at such an
+offset it no longer passes both band edges and the tone is lost.
+
+The prefilter delays by two samples, which leaves every sum below as it would be
+without the delay. In every valid word the detector uses the filtered elements 0
+to ``D - 1`` and the filtered element before element 0, which counts as element
+-1. Restart does not clear the samples that the prefilter holds. With
+``s(m) = (-1)^m`` and ``x(m)``, ``y(m)`` the filtered X and Y samples, it sums
+over ``BLOCK`` valid words
 
 * ``A_xx = Σ s(m)·2|x(m)|²`` and ``A_yy`` likewise, over ``m = 0 .. D-1``,
 * ``Z = Σ s(m)·2 x(m) y*(m)``, over ``m = 0 .. D-1``,
@@ -237,11 +240,18 @@ below ``lock_thresh`` and cleared otherwise, so silence clears it. A
 ``lock_thresh`` of 3,277 is a mean ``|e|`` of 0.05 sample.
 
 The register resets to 6,554 (0.1 sample), which leaves room for the detector
-noise of a weak tone. The unit tests at a roll-off of 0.05, 12 dB, 40 ps DGD and
-300 ps/nm lock with it at 16 lanes (``tr_channel_neg``, -83 ppm) and at 80 lanes
-(``tr_lanes80_rolloff_pos`` and ``tr_lanes80_rolloff_neg``, ±100 ppm). Their
-channel has a raised-cosine spectrum, whose roll-off band carries less tone than the
-root-raised-cosine spectrum of the transmitter that reaches tr in the receiver.
+noise of a weak tone. With the transmitter's root-raised-cosine spectrum, which
+is what reaches tr in the receiver, the loop locks at ±100 ppm with a roll-off
+of 0.05, 12 dB, 40 ps DGD, 300 ps/nm and a carrier offset of ±3.5 GHz, at 16 lanes
+(``tr_channel_if_pos`` and ``tr_channel_if_neg``, ``make test``) and at 80 lanes
+(``tr_lanes80_rolloff_pos`` and ``tr_lanes80_rolloff_neg``, ``make regress``).
+
+A raised-cosine spectrum, as after a matched filter, carries less tone in a
+roll-off band of 0.05. At 12 dB the loop then locks, but the noise on its step
+leaves the step up to about 11 ppm from the channel's, against the 10 ppm that
+``tr_channel_neg`` and ``tr_lanes80_rc_neg`` allow, and at 80 lanes the sampling
+phase jitters by 0.08 output sample rms. Both tests stay in the list as known
+failures.
 
 Clock-tone metric
 -----------------

@@ -26,6 +26,7 @@ module tb_tr;
     real ppm;
     real delay;  // seconds, added to every symbol time
     real dgd;  // seconds, principal states at 45 degrees
+    real carrier;  // carrier offset in Hz
     real sigma;  // noise per component, in LSB
     real pulse[];
     real pulse_im[];  // imaginary part of the pulse once dispersion is added
@@ -44,14 +45,16 @@ module tb_tr;
           sym_im[p][k] = $urandom_range(1) ? 1.0 : -1.0;
         end
       end
-      ppm   = 0.0;
-      delay = 0.0;
-      dgd   = 0.0;
-      sigma = 0.0;
+      ppm     = 0.0;
+      delay   = 0.0;
+      dgd     = 0.0;
+      carrier = 0.0;
+      sigma   = 0.0;
     endfunction
 
-    // Raised-cosine pulse of roll-off beta with the given dispersion in ps/nm
-    function void make_pulse(real beta, real cd);
+    // Raised-cosine pulse of roll-off beta with the given dispersion in ps/nm, or with
+    // root the root-raised-cosine pulse of the transmitter as the receiver sees it
+    function void make_pulse(real beta, real cd, bit root = 0);
       pulse = new[2 * SPAN * PULSE_STEPS + 2];
       pulse_im = new[2 * SPAN * PULSE_STEPS + 2];
       for (int i = 0; i < pulse.size(); i++) begin
@@ -64,7 +67,7 @@ module tb_tr;
         else if (fabs(den) < 1e-9) pulse[i] = PI / 4.0 * sinc(1.0 / (2.0 * beta));
         else pulse[i] = sinc(u) * $cos(PI * beta * u) / den;
       end
-      if (cd != 0.0) begin
+      if (cd != 0.0 || root) begin
         // spectrum integral in symbol-rate units, phase pi·D·lambda^2/c·f^2
         int steps;
         real band_edge;
@@ -83,6 +86,7 @@ module tb_tr;
           a = fabs(f);
           if (a <= (1.0 - beta) / 2.0) spectrum[s] = 1.0;
           else spectrum[s] = 0.5 * (1.0 + $cos(PI / beta * (a - (1.0 - beta) / 2.0)));
+          if (root) spectrum[s] = $sqrt(spectrum[s]);
           spectrum[s] = spectrum[s] * 2.0 * band_edge / steps;
           phase[s] = k * f * f;
         end
@@ -166,6 +170,19 @@ module tb_tr;
         x_im  = c * (p1_im - p2_im);
         y_re  = c * (p1_re + p2_re);
         y_im  = c * (p1_im + p2_im);
+      end
+      if (carrier != 0.0) begin
+        real c;
+        real s;
+        real re;
+        c = $cos(2.0 * PI * carrier * t);
+        s = $sin(2.0 * PI * carrier * t);
+        re = x_re * c - x_im * s;
+        x_im = x_re * s + x_im * c;
+        x_re = re;
+        re = y_re * c - y_im * s;
+        y_im = y_re * s + y_im * c;
+        y_re = re;
       end
       x_re *= AMPLITUDE;
       x_im *= AMPLITUDE;
@@ -386,8 +403,8 @@ module tb_tr;
   longint average_acc[8];
   int average_blocks;
   int block_words;
-  localparam int HISTORY = 31;  // reach of the detector prefilter
-  localparam int EDGE_WEIGHT[16] = '{1, 2, 4, 7, 10, 12, 14, 14, 14, 14, 12, 10, 7, 4, 2, 1};
+  localparam int HISTORY = 5;  // reach of the detector prefilter
+  localparam int EDGE_WEIGHT[3] = '{1, 2, 1};
   sample_t history_x[HISTORY];  // output samples before the pending word, newest last
   sample_t history_y[HISTORY];
   longint sums_q[$];  // eight per block
@@ -429,14 +446,14 @@ module tb_tr;
     angle_q.delete();
   endfunction
 
-  // Band-edge prefilter of one component: taps at 0, -2 .. -30 samples with alternating
-  // signs, weights summing to 128, rounded and saturated to a sample
+  // Band-edge prefilter of one component: taps at 0, -2 and -4 samples with alternating
+  // signs, weights summing to 4, rounded and saturated to a sample
   function automatic longint edge_filter(longint raw[HISTORY]);  // raw[j] is j samples back
     longint acc;
     longint rounded;
     acc = 0;
-    for (int k = 0; k < 16; k++) acc += (k % 2 == 0 ? 1 : -1) * EDGE_WEIGHT[k] * raw[2*k];
-    rounded = (acc + 64) >>> 7;
+    for (int k = 0; k < 3; k++) acc += (k % 2 == 0 ? 1 : -1) * EDGE_WEIGHT[k] * raw[2*k];
+    rounded = (acc + 2) >>> 2;
     if (rounded > 511) rounded = 511;
     if (rounded < -512) rounded = -512;
     return rounded;
@@ -594,6 +611,8 @@ module tb_tr;
   real cd = 0.0;
   real dgd_ps = 0.0;
   real snr_db = 0.0;
+  bit rrc;
+  real carrier_mhz = 0.0;
   int gap_percent;
   int lock_clock;
   int metric_pulses;
@@ -884,7 +903,12 @@ module tb_tr;
     chan.delay = 0.3 / BAUD;
     // A channel of the random scenarios: roll-off, residual dispersion in ps/nm, DGD in
     // ps at 45 degrees, and Es/N0 in dB, noise white over the converter band.
-    if ($value$plusargs("beta=%f", beta) | $value$plusargs("cd=%f", cd)) chan.make_pulse(beta, cd);
+    // +rrc gives the transmitter's root-raised-cosine spectrum and +carrier_mhz a carrier
+    // offset, as pdsp_tr sees them in the receiver.
+    rrc = $test$plusargs("rrc");
+    if ($value$plusargs("beta=%f", beta) | $value$plusargs("cd=%f", cd) | rrc)
+      chan.make_pulse(beta, cd, rrc);
+    if ($value$plusargs("carrier_mhz=%f", carrier_mhz)) chan.carrier = carrier_mhz * 1e6;
     if ($value$plusargs("dgd=%f", dgd_ps)) chan.dgd = dgd_ps * 1e-12;
     if ($value$plusargs("snr=%f", snr_db)) begin
       chan.sigma = AMPLITUDE * $sqrt((1.0 - beta / 4.0) * FS / BAUD / (10.0 ** (snr_db / 10.0)));
@@ -910,8 +934,9 @@ module tb_tr;
     window_outputs = 0;
     $display("mode %s, LANES %0d, ppm %.1f, clocks %0d, kp %0d, ki %0d", mode, LANES, ppm, clocks,
              kp, ki);
-    $display("roll-off %.2f, dispersion %.0f ps/nm, DGD %.1f ps, noise %.2f LSB", beta, cd,
-             chan.dgd * 1e12, chan.sigma);
+    $display(
+        "roll-off %.2f%s, dispersion %.0f ps/nm, DGD %.1f ps, noise %.2f LSB, carrier %.0f MHz",
+        beta, rrc ? " root" : "", cd, chan.dgd * 1e12, chan.sigma, carrier_mhz);
     apply_reset(5);
     case (mode)
       "track":   run_track();
