@@ -49,6 +49,7 @@ module pdsp_foe
   localparam int COARSE_SUM_W = COARSE_DELTA_W + $clog2(SYMBOLS);
   localparam int TREE_STAGES = 3;
   localparam int FIFO_DEPTH = 4;
+  localparam int STEP_SHIFT = 12;  // innovation step level, a quarter of the beat level
   localparam int COUNT_W = 8;
   localparam logic signed [EST_W-1:0] EST_LIMIT = EST_W'(FREQ_LIMIT) <<< EST_FRAC_W;
 
@@ -58,8 +59,6 @@ module pdsp_foe
   logic [2:0] block_index_r;
   logic signed [EST_W-1:0] est_r;
   logic [7:0] bound_count_r;
-  logic fast_last_r;  // previous update taken in fast mode
-  logic fast_sign_r;
   logic lock_r;
 
   // MEASUREMENT QUEUE
@@ -75,8 +74,6 @@ module pdsp_foe
   logic [7:0] cand_bound_r;
   logic cand_restart_r;
   logic cand_settled_r;
-  logic cand_fast_r;
-  logic cand_sign_r;
   logic cand_step_r;
   logic cand_valid_r;
   logic fifo_push_to_empty;
@@ -105,21 +102,18 @@ module pdsp_foe
       block_index_r <= '0;
       est_r <= '0;
       bound_count_r <= '0;
-      fast_last_r <= 1'b0;
     end else if (i_restart) begin
       aposteriori_r <= i_cfg.aposteriori;
       beat_index_r <= '0;
       block_index_r <= '0;
       est_r <= '0;
       bound_count_r <= '0;
-      fast_last_r <= 1'b0;
     end else if (bound_restart) begin
       aposteriori_r <= i_cfg.aposteriori;
       beat_index_r <= 4'd1;
       block_index_r <= '0;
       est_r <= '0;
       bound_count_r <= '0;
-      fast_last_r <= 1'b0;
     end else if (i_valid) begin
       beat_index_r <= beat_index_r + 1'b1;
       if (beat_index_r == 4'(BEATS_PER_BLOCK - 1) && block_index_r != 3'd7)
@@ -127,16 +121,14 @@ module pdsp_foe
       if (commit) begin
         est_r <= cand_est_r;
         bound_count_r <= cand_bound_r;
-        fast_last_r <= cand_fast_r;
-        fast_sign_r <= cand_sign_r;
       end
     end
   end
 
   // SETTLING FLAG
   // The beat of an i_restart clock still carries the old estimate, so it stays unflagged.
-  // Two fast updates of one sign in a row mark a step, which at full dispersion also
-  // moves the symbols in time.
+  // An innovation above the step level cannot be told from the alias of a step beyond
+  // the range, so the estimate is held as settling until it is followed at normal gain.
   logic settling_r;
   logic settling_beat;
 
@@ -534,10 +526,12 @@ module pdsp_foe
     logic signed [EST_W-1:0] next;
     logic [3:0] shift;
     logic fast;
+    logic stepped;
     logic bound;
     innovation = fifo_r[fifo_rd_r] - est_r;
     magnitude = innovation[EST_W-1] ? -innovation : innovation;
     fast = magnitude > (EST_W'(i_cfg.fast_thresh) <<< 10);
+    stepped = magnitude > (EST_W'(i_cfg.step_thresh) <<< STEP_SHIFT);
     shift = fast ? i_cfg.m_fast : i_cfg.m;
     next = est_r + (innovation >>> shift);
     if (next > EST_LIMIT) next = EST_LIMIT;
@@ -547,9 +541,7 @@ module pdsp_foe
     cand_bound_r <= bound ? (bound_count_r == 8'hFF ? bound_count_r : bound_count_r + 1'b1) : '0;
     cand_restart_r <= bound && i_cfg.bound_updates != 0 && bound_count_r + 9'd1 >= 9'(i_cfg.bound_updates);
     cand_settled_r <= !fast && !bound;
-    cand_fast_r <= fast;
-    cand_sign_r <= innovation[EST_W-1];
-    cand_step_r <= fast && fast_last_r && innovation[EST_W-1] == fast_sign_r;
+    cand_step_r <= stepped;
     if (!i_rst_n) cand_valid_r <= 1'b0;
     else cand_valid_r <= fifo_count_r != 0 && !commit && !any_restart && !fifo_push_to_empty;
   end

@@ -7,7 +7,7 @@ beat, and runs the recursive angle-difference estimator of the reference paper
 ("Frequency and Phase Estimation for Coherent QPSK Transmission With Unlocked DFB
 Lasers", Section II) over both polarizations. Each beat leaves with the estimate ω̂T
 that pdsp_cpe and pdsp_unwrap apply to it, and with a step flag that tells pdsp_frame
-to erase until a pilot confirms the rotation.
+which beats carry an estimate that foe cannot vouch for.
 
 Ports
 ~~~~~
@@ -62,7 +62,7 @@ The configuration fields are used as follows. Angles are in units of 2π/1024.
    * - lock_on, lock_off
      - mean \|δ\| below lock_on locks, above lock_off unlocks
    * - step_thresh
-     - beat mean δ above this in magnitude raises the step flag
+     - step level of the step flag, for one beat's mean δ and for the innovation
    * - aposteriori
      - take the measurement from the fed-back θ̂ instead of ψ
 
@@ -153,15 +153,17 @@ The beat at which the update takes effect carries the new freq. The configuratio
 is read one clock before that beat.
 
 Frequency steps up to ±300 MHz must be followed in fast mode at the reset
-configuration. Such a step is 10.1 angle steps per symbol, so D exceeds the reset
-threshold of 4 angle steps (119 MHz) from the first block that holds the step. At
-m_fast = 4 the estimate is then within the threshold of the new offset after about
-15 updates, and the normal gain removes the rest.
+configuration, without the step flag. Such a step is 10.1 angle steps per symbol, so
+D exceeds the reset threshold of 4 angle steps (119 MHz) from the first block that
+holds the step. At m_fast = 4 the estimate is then within the threshold of the new
+offset after about 15 updates, and the normal gain removes the rest.
 
 Step flag
 ~~~~~~~~~
 
-o_side.step is raised on a beat when any of the following holds:
+o_side.step marks a beat whose rotation the carrier path cannot vouch for. A step that
+foe can follow is not flagged, and cpe, unwrap and the pilots of pdsp_frame correct
+what it does to the phase. The flag is raised on a beat when any of the following holds:
 
 * the beat's own mean difference exceeds step_thresh in magnitude,
 * its freq is ±FREQ_LIMIT,
@@ -176,31 +178,43 @@ truncated):
 with the same predecessor rule as δ. The mean-difference condition holds when
 4·\|Σ δ8\| > step_thresh·2·LANES, the sum running over both polarizations of the beat.
 
-The estimate is settling from reset, from every restart and from every detected
-step, until the first update that is taken at gain 2^−m with est' inside the bound,
-that is with \|D\| ≤ fast_thresh·2^10 and \|est'\| < 8191·256. The beat at which
-that update takes effect is the first one not flagged for settling.
+The estimate is settling from reset, from every restart and from every update whose
+innovation is above the step level, \|D\| > step_thresh·2^12, until the first update
+that is taken at gain 2^−m with est' inside the bound, that is with
+\|D\| ≤ fast_thresh·2^10 and \|est'\| < 8191·256. The beat at which that update
+takes effect is the first one not flagged for settling. An update above the step
+level makes the estimate settling from its own beat, whatever its gain.
 
 * A bound restart makes the estimate settling from its own beat on.
 * The beat accepted in the clock of i_restart still carries the old estimate and is
   not flagged for settling, and every beat accepted after that clock is.
-* A step is detected at an update taken in fast mode when the update before it, since
-  reset or the last restart, was also taken in fast mode and both D have the same
-  sign. The estimate is settling from the beat at which that update takes effect.
 
-pdsp_frame erases from the first flagged beat until it finds a header again at the
-locked position, so no symbol decided with an estimate that is restarting leaves
-unerased. At the top level a loss of frequency lock by the detector makes pdsp_acq
-restart foe, which raises the flag through i_restart.
+The step level of the innovation is a quarter of the beat level, so at the reset
+value of 64 a beat is flagged by its own mean above 64 angle steps per symbol
+(1.9 GHz at 30.5 GBaud), and an update by an innovation above 16 angle steps
+(477 MHz). The beat level is high because a single difference wrapped by π/2 moves
+the mean of a 16-lane beat by 8 angle steps, so noise alone must not reach it. The
+mean of 16 beats is far quieter, and its level sits between the ±300 MHz that foe
+must follow unflagged and 625 MHz, the smallest offset at which a step across the
+whole capture range (−3.5 GHz to +3.5 GHz) shows its alias. A step larger than π/4T
+drives the estimate towards its alias, 90° per symbol away, which references 64
+symbols apart cannot see. Such a step is flagged from the update that sees it until
+the bound restart and the new capture have settled, so no beat with an aliased
+estimate after that update leaves unflagged. fast_thresh must stay below
+4·step_thresh, or an estimate that has settled can still be off by more than the step
+level.
 
-A ±300 MHz step is detected at the second update that sees it, which is two to
-three blocks after the step. We flag it because at full dispersion such a step also
-moves the compensated symbols in time by about 1.5 symbols, which the references
-cannot tell from slips. A single fast update is not enough, because at 16 lanes and
-10 dB noise alone takes about one block in 170 into fast mode (by calculation for
-QPSK with a linewidth of 0.001 of the symbol rate). The beat condition
-cannot see such a step either, because a single difference wrapped by π/2 moves the
-mean of a 16-lane beat by 8 angle steps.
+The update that sees a step takes effect two to three blocks after it, so up to 47
+beats after a step are flagged only where their own mean is above step_thresh. At
+12 dB a step of 2.5 GHz is still mostly missed by the beat condition, because the
+wrap of noisy differences pulls the mean towards zero, and the beats it does flag
+can alternate with unflagged ones. For a step within the range the pilots see every
+rotation of those beats. For a step that aliases, they leave rotated by a multiple
+of 90° per symbol, which is a limit of this rule.
+
+pdsp_frame erases from the first flagged beat until its pilots confirm the rotation
+after the last flagged beat. At the top level a loss of frequency lock by the
+detector makes pdsp_acq restart foe, which raises the flag through i_restart.
 
 Lock detector
 ~~~~~~~~~~~~~

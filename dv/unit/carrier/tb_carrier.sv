@@ -148,6 +148,9 @@ module tb_carrier;
   int unflagged_off;  // unflagged beats with an estimate off by more than the fast threshold
   int off_last;  // last beat whose estimate is off by more than the fast threshold
   int flag_last;  // last flagged beat
+  int settled_beat;  // first unflagged beat after reset
+  int flags_after_settle;  // flagged beats after it, before any step
+  int late_beats;  // unflagged beats between a step and its first flag
   int checked_foe, checked_cpe, checked_unwrap, checked_fb;
 
   function automatic void fail(input string message);
@@ -389,6 +392,28 @@ module tb_carrier;
       if (error_units > 4 * int'(foe_cfg.fast_thresh)) off_last = index;
     end
 
+    // Once the estimate first settled, only a step above the step level may raise the flag
+    if (!flag && settled_beat < 0) settled_beat = index;
+    if (flag && settled_beat >= 0 && (scenario != "step_large" || index < step_beat))
+      flags_after_settle++;
+
+    // Large step at the reset configuration. The update that sees it takes effect within
+    // three blocks, and from then on every unflagged beat must carry an estimate within the
+    // fast threshold of the true offset.
+    if (scenario == "step_large" && index >= step_beat) begin
+      int error_units;
+      error_units = freq - $rtoi(freq_b * 65536.0);
+      if (error_units < 0) error_units = -error_units;
+      if (!flag && error_units > 4 * int'(foe_cfg.fast_thresh) + 128) begin
+        if (index < step_beat + 48) late_beats++;
+        else begin
+          unflagged_off++;
+          $display("unflagged beat %0d with freq %0d, offset %0d", index, freq,
+                   $rtoi(freq_b * 65536.0));
+        end
+      end
+    end
+
     // Restart rule, checked against the true offset. An unflagged beat must carry an
     // estimate within the fast threshold of the offset, except between the step and the
     // bound restart it causes, where the step detector and the bound flag take over.
@@ -430,6 +455,17 @@ module tb_carrier;
   end
 
   // MAIN
+  // foe fields at their register reset values
+  function automatic void reset_foe_cfg();
+    foe_cfg.m = 4'd8;
+    foe_cfg.m_fast = 4'd4;
+    foe_cfg.fast_thresh = 10'd64;
+    foe_cfg.bound_updates = 8'd16;
+    foe_cfg.lock_on = 10'd40;
+    foe_cfg.lock_off = 10'd56;
+    foe_cfg.step_thresh = 10'd64;
+  endfunction
+
   function automatic void configure(input string name, input real value);
     int shift;
     phase0 = 0.0;
@@ -518,14 +554,31 @@ module tb_carrier;
         linewidth = 1.0e-3;
         noise = amplitude / $pow(10.0, 12.0 / 20.0);
         bubble_percent = 0;
-        foe_cfg.m = 4'd8;
-        foe_cfg.m_fast = 4'd4;
-        foe_cfg.fast_thresh = 10'd64;
-        foe_cfg.bound_updates = 8'd16;
-        foe_cfg.lock_on = 10'd40;
-        foe_cfg.lock_off = 10'd56;
-        foe_cfg.step_thresh = 10'd64;
+        reset_foe_cfg();
         flag_settle = 200;
+        settle_beats = 1000000;
+        expected_rotation = -1;
+      end
+      "capture": begin
+        // value is the offset in cycles per symbol, every foe field at its reset value
+        freq_a = value;
+        freq_b = value;
+        linewidth = 1.0e-3;
+        noise = amplitude / $pow(10.0, 12.0 / 20.0);
+        bubble_percent = 0;
+        reset_foe_cfg();
+        settle_beats = 1000000;
+        expected_rotation = -1;
+      end
+      "step_large": begin
+        // value is the step in cycles per symbol, taken symmetrically about zero
+        freq_a = -value / 2.0;
+        freq_b = value / 2.0;
+        step_beat = 1600;
+        linewidth = 1.0e-3;
+        noise = amplitude / $pow(10.0, 12.0 / 20.0);
+        bubble_percent = 0;
+        reset_foe_cfg();
         settle_beats = 1000000;
         expected_rotation = -1;
       end
@@ -606,6 +659,9 @@ module tb_carrier;
     unflagged_off = 0;
     off_last = 0;
     flag_last = -1;
+    settled_beat = -1;
+    flags_after_settle = 0;
+    late_beats = 0;
     model.bound_restarts = 0;
     model.lock_losses = 0;
     checked_foe = 0;
@@ -749,16 +805,47 @@ module tb_carrier;
       "step_small": begin
         $display("estimate within the fast threshold of the new offset from beat %0d on",
                  off_last + 1);
-        $display("step flag from beat %0d to %0d, %0d flagged beats before the step",
-                 step_flag_beat, flag_last, step_flags_before);
+        $display("settled from beat %0d, %0d flagged beats after it, last flagged beat %0d",
+                 settled_beat, flags_after_settle, flag_last);
         if (off_last + 1 - step_beat > 384)
           fail($sformatf("step followed %0d beats after it, more than 24 blocks",
                          off_last + 1 - step_beat));
-        if (step_flags_before != 0) fail("step flag raised before the step");
-        if (step_flag_beat < step_beat || step_flag_beat > step_beat + 64)
-          fail($sformatf("step flag first at beat %0d, step at %0d", step_flag_beat, step_beat));
-        // the measurement that ends the flag is two to three blocks old
-        if (flag_last > off_last + 128) fail("step flag held after the estimate settled");
+        if (settled_beat < 0 || settled_beat > flag_settle)
+          fail("estimate not settled before the step");
+        if (flags_after_settle != 0) fail("step flag raised after the estimate settled");
+        if (bound_pulses != 0) fail("bound restart on a step inside the range");
+        if (foe_status.lock != 1'b1) fail("foe unlocked at the end");
+      end
+      "capture": begin
+        int target, error_units;
+        target = $rtoi(freq_b * 65536.0);
+        error_units = foe_status.freq - target;
+        if (error_units < 0) error_units = -error_units;
+        $display("settled from beat %0d, %0d flagged beats after it", settled_beat,
+                 flags_after_settle);
+        if (settled_beat < 0) fail("estimate never settled");
+        if (flags_after_settle != 0) fail("step flag raised after the estimate settled");
+        if (error_units > 4 * int'(foe_cfg.fast_thresh)) fail("estimate not captured");
+        if (bound_pulses != 0) fail("bound restart during capture");
+        if (foe_status.lock != 1'b1) fail("foe unlocked at the end");
+      end
+      "step_large": begin
+        int target, error_units;
+        target = $rtoi(freq_b * 65536.0);
+        error_units = foe_status.freq - target;
+        if (error_units < 0) error_units = -error_units;
+        $display("step flag first at beat %0d (step at %0d), %0d unflagged beats off before it",
+                 step_flag_beat, step_beat, late_beats);
+        $display("last flagged beat %0d, unflagged beats off by more than the fast threshold %0d",
+                 flag_last, unflagged_off);
+        if (settled_beat < 0 || settled_beat >= step_beat)
+          fail("estimate not settled before the step");
+        if (flags_after_settle != 0) fail("step flag raised before the step");
+        if (step_flag_beat < 0 || step_flag_beat >= step_beat + 48)
+          fail("step not flagged within three blocks");
+        if (unflagged_off != 0) fail("unflagged beats with a wrong estimate after the flag");
+        if (flag_last >= beats - 100) fail("step flag still raised at the end");
+        if (error_units > 4 * int'(foe_cfg.fast_thresh)) fail("estimate not captured");
         if (foe_status.lock != 1'b1) fail("foe unlocked at the end");
       end
       "fast": begin
@@ -793,6 +880,16 @@ module tb_carrier;
       "step_small": begin
         names  = '{"step_small", "step_small"};
         values = '{300.0 / 30500.0, -300.0 / 30500.0};
+      end
+      "capture": begin
+        names  = '{"capture", "capture", "capture"};
+        values = '{200.0 / 30500.0, 3500.0 / 30500.0, -3500.0 / 30500.0};
+      end
+      "step_large": begin
+        // above the beat level, between the two levels, and a step across the whole range
+        // whose alias lies inside it
+        names  = '{"step_large", "step_large", "step_large"};
+        values = '{2500.0 / 30500.0, -1000.0 / 30500.0, 7000.0 / 30500.0};
       end
       default: begin
         names  = '{scenario};
