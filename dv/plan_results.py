@@ -50,15 +50,17 @@ def main():
     here = args.commit or commit()
     selected = results / "selected"
     ran = [line.split()[0] for line in selected.read_text().splitlines()] if selected.exists() else []
+    # a test that was selected but left no result failed to run
     for name in filter(lambda n: n in names, ran):
         result = results / name / "result"
-        if result.exists() and result.read_text().strip():
-            rows[name] = (outcome(result.read_text()), here)
+        recorded = result.read_text().strip() if result.exists() else ""
+        rows[name] = (outcome(recorded) if recorded else "fail, no result", here)
 
     width = max(len(n) for n in names + ["test"])
-    rule = f"{'=' * width}  {'=' * 20}  {'=' * 8}"
-    table = [rule, f"{'test':<{width}}  {'result':<20}  commit", rule]
-    table += [f"{n:<{width}}  {rows[n][0]:<20}  {rows[n][1]}" for n in names if n in rows]
+    column = max(len(r[0]) for r in rows.values()) if rows else 6
+    rule = f"{'=' * width}  {'=' * column}  {'=' * 8}"
+    table = [rule, f"{'test':<{width}}  {'result':<{column}}  commit", rule]
+    table += [f"{n:<{width}}  {rows[n][0]:<{column}}  {rows[n][1]}" for n in names if n in rows]
     table.append(rule)
     if not rows:
         table = ["No regression has been recorded."]
