@@ -156,11 +156,16 @@ second is P2 = P1 + 64. Symbols from E to P2 may leave rotated. The event is the
 
 - missed when a rotated symbol of either polarization lies after P2 and before the
   next injected event, looking at most 65,536 symbols past E;
-- flagged when it is not missed and more than half of the payload symbols of the
-  interval after P2 are erased on either polarization, so the receiver still
-  covers the event by erasure after the second pilot;
-- corrected otherwise, whatever was erased up to P2, and not delivered when the
-  superframe of E was not delivered.
+- flagged when it is not missed and any payload symbol of the first interval after
+  P2 that holds payload (header intervals are skipped) is erased or was not
+  delivered, on either polarization, so the receiver still covers the event by
+  erasure after the second pilot;
+- corrected when that interval is delivered whole and unerased on both
+  polarizations and nothing is missed, whatever was erased up to P2;
+- not delivered when the superframe of E was not delivered.
+
+Each event line prints how many of the 126 payload symbols of that interval were
+erased or absent.
 
 A rotated symbol after P2 counts against the event even when the receiver slipped
 on its own there, because the stream cannot tell the two apart. Every miss is
@@ -207,13 +212,16 @@ and scores two superframes.
      - build or change
      - checks beyond the scoreboard
    * - ``top_scoreboard``
-     - the scoreboard alone, without RTL (``dv/top/tb_scoreboard.f``), fed 17
+     - the scoreboard alone, without RTL (``dv/top/tb_scoreboard.f``), fed 21
        synthetic cases
      - each case gives its known outcome: noise at a symbol error ratio of 1e-2
        forms no run, a slip corrected at its pilot, a flagged and a missed event,
-       runs of 128 and 129 symbols, windows with 6 and 5 of 8, runs across 30
-       erased symbols and across a header, gaps with and without a lock loss, a
-       noise superframe, a stray truncation flag and a short superframe
+       an event partly erased after its second pilot, an event in the last
+       interval of a superframe with the next superframe delivered, not
+       delivered, and with one symbol erased after the header, runs of 128 and
+       129 symbols, windows with 6 and 5 of 8, runs across 30 erased symbols and
+       across a header, gaps with and without a lock loss, a noise superframe, a
+       stray truncation flag and a short superframe
    * - ``top_basic_nocdc``
      - ``ENABLE_CDC`` 0
      - first light of the whole chain
