@@ -35,24 +35,34 @@ build_one() {
 }
 
 # RUNS
-# A test passes when it exits 0 and prints "TEST PASSED". A wall-clock time-out is reported apart from a failure, because mutants count only
-# failures as kills.
+# A test passes when it exits 0 and prints "TEST PASSED". Each simulation and the
+# channel generator it starts may use TEST_CPU_LIMIT seconds of CPU, and the run may
+# take TEST_TIMEOUT seconds of wall time. The CPU limit is the one that should end a
+# runaway test, because on a machine shared with other work a healthy test can take
+# many times its CPU time on the wall clock. A time-out of either kind is reported
+# apart from a failure, because mutants count only failures as kills.
 run_one() {
   local name=$1 key=$2 known=$3
   shift 3
-  local dir=$out/$name rc
+  local dir=$out/$name rc cpu=${TEST_CPU_LIMIT:-1200} wall=${TEST_TIMEOUT:-7200}
   rm -rf "$dir"
   mkdir -p "$dir"
   if [ ! -f "$out/build_$key/ok" ]; then
     echo "FAIL $name (build, see $out/build_$key/build.log)" >"$dir/result"
   else
-    { time (cd "$dir" && timeout "${TEST_TIMEOUT:-1200}" "$out/build_$key/obj/sim" \
+    { time (cd "$dir" && ulimit -S -t "$cpu" && timeout "$wall" "$out/build_$key/obj/sim" \
       +verilator+rand+reset+2 +verilator+seed+1 "$@" >"$dir/run.log" 2>&1); } 2>"$dir/time"
     rc=$?
+    # The shell reports a signal that ended the run ahead of the times, so that line
+    # moves to the log.
+    sed '$d' "$dir/time" >>"$dir/run.log"
+    sed -i '$!d' "$dir/time"
     if [ $rc -eq 0 ] && grep -q "TEST PASSED" "$dir/run.log"; then
       echo "PASS $name" >"$dir/result"
     elif [ $rc -eq 124 ]; then
-      echo "FAIL $name (time-out after ${TEST_TIMEOUT:-1200} s, see $dir/run.log)" >"$dir/result"
+      echo "FAIL $name (time-out after $wall s, see $dir/run.log)" >"$dir/result"
+    elif [ $rc -eq 152 ]; then
+      echo "FAIL $name (time-out after $cpu CPU s, see $dir/run.log)" >"$dir/result"
     else
       echo "FAIL $name (exit $rc, see $dir/run.log)" >"$dir/result"
     fi

@@ -226,7 +226,7 @@ def run_one(row, build):
     lines[index] = lines[index].replace(row["old"], row["new"], 1)
     target.write_text("".join(lines))
     env = {"BUILD": str(work / "build"), "JOBS": "1", "BUILD_THREADS": "1", "KEEP_BUILDS": "1",
-           "TEST_TIMEOUT": os.environ.get("MUTANT_TIMEOUT", "600"), "PATH": os.environ["PATH"],
+           "TEST_CPU_LIMIT": os.environ.get("MUTANT_TIMEOUT", "600"), "PATH": os.environ["PATH"],
            "HOME": "/tmp", "TMPDIR": "/tmp"}
     outcomes = []
     for test in row["test"].split(","):

@@ -13,7 +13,7 @@ operator list.
 - A row leaves the table only when it does not build or its line is gone. Later
   draws only add rows.
 - A row is killed when one of its tests fails, the testbench's cycle watchdog
-  included. A build error or a wall-clock time-out is no kill.
+  included. A build error or a time-out, of CPU or wall time, is no kill.
 - A survivor gets a new test or is proved equivalent (`make mutants-equiv`, with
   eqy). At most two rows are waived, each with its reason in the row.
 - Tests were added to rows 7, 10, 15 and 20 after those rows survived. The tests are
@@ -21,11 +21,12 @@ operator list.
 
 ## Running
 
-`make mutants` runs the rows of every unit whose own tests pass, and CI runs it
-after `make test`. Each row's tests run in the order of the row and stop at the
-first kill. When the designers have moved a line, the row is applied to the
-nearest line that still holds its old text. A row whose old text is found nowhere
-in its file fails as "line gone", which is not a kill.
+`make mutants` runs the rows of every unit whose own tests pass. CI starts it as
+soon as the unit testbenches of `make test` are built, and its outcomes count only
+when `make test` passes. Each row's tests run in the order of the row and stop at
+the first kill. When the designers have moved a line, the row is applied to the
+nearest line that still holds its old text. A row whose old text is found nowhere in
+its file fails as "line gone", which is not a kill.
 
 Where ccache is installed, a row's build takes the objects of the unchanged
 testbench that `make test` compiled before it, so only the generated files that the
