@@ -555,8 +555,7 @@ Verilator reports coverage only through its coverage data file, because
 Test runs
 ---------
 
-``make test`` runs the tests marked ``ci`` in ``dv/tests.list``, and CI runs it after
-``make lint`` and ``make elab`` and before ``make mutants``. The set is:
+``make test`` runs the tests marked ``ci`` in ``dv/tests.list``. The set is:
 
 - every unit's own tests at 16 lanes, in each build option the unit has, and
   ``egress_lanes_80``, where the fill counter wraps at a count that is not a power
@@ -579,6 +578,13 @@ time of the last run, otherwise top-level tests ahead of unit tests and wide bui
 ahead of narrow ones. Each test leaves ``run.log``, ``result`` and ``time`` (wall,
 user and system seconds) in ``build/tests/<name>``, and each build its
 ``build.log`` and ``time`` in ``build/tests/build_<key>``.
+
+A simulation may use 1,200 seconds of CPU time (``TEST_CPU_LIMIT``), and so may the
+channel generator it starts, and the whole run 7,200 seconds of wall time
+(``TEST_TIMEOUT``). The CPU limit is the one meant to end a runaway test, because on
+a machine shared with other work a healthy top-level test has taken up to seven
+times its CPU time on the wall clock. Either time-out is reported as such, and the
+mutant runner does not count it as a kill.
 
 Nearly all of the test time goes into compiling the Verilator models. A 16-lane
 top-level test takes 25 to 90 CPU seconds with its channel generator, while its
@@ -634,6 +640,85 @@ top_tx_step_cd             pass                  13e5508
 =========================  ====================  ========
 
 .. results table end
+
+CI
+--
+
+CI runs ``bash .ci/run``, which installs what the checks need and then runs
+``make lint``, ``make elab``, ``make test`` and ``make mutants``. The requirements
+give it 15 minutes on eight cores. The length of ``make test`` is set by the 80-lane
+top-level testbench. Verilator converts it on one thread for about seven minutes,
+even when every object then comes from the compiler cache, and ``top_lanes80`` runs
+after it. In a clean run with a warm cache every other test of ``make test`` had
+finished after 289 seconds, and one core then worked alone for another 222. So
+``.ci/run`` places the other steps beside it:
+
+- ``make lint`` and ``make elab`` start with ``make test`` at a lower priority,
+  three recipes at a time, so that together they stay within about 5 GB.
+- ``make mutants`` starts once every unit testbench of ``make test`` is built,
+  because its rows take those objects from the compiler cache, and runs beside the
+  rest of ``make test``.
+- The mutant outcomes count only when ``make test`` passes, because a test that
+  fails on the unmutated tree kills every row. After a failed ``make test`` the
+  mutants do not run.
+
+``.ci/run`` fails when any step fails. Each step leaves its log, exit status and
+time (wall, user and system seconds) in ``build/ci_<step>.*``, and the script prints
+them at the end. A ``JOBS`` set by the caller replaces the default of one job per
+core and at most one per 3 GB.
+
+We estimate the length of a run from the CPU time of every build, test, lint and
+elab recipe and mutant row, with the cores shared evenly among whatever runs and
+the runner's own order. For a cold compiler cache we take 6.1 CPU seconds per MB
+of generated C++, the rate of a cold build of the chain testbench, which puts
+``make test`` at about 8,600 CPU seconds against 2,080 with a warm cache.
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - CPU seconds, warm cache
+     - measured by
+   * - ``make lint``
+     - 194
+     - each recipe alone, on this tree
+   * - ``make elab``
+     - 248
+     - each recipe alone, on this tree
+   * - ``make test``
+     - 2,080 (1,167 in 31 builds, 913 in 79 tests)
+     - ``bash .ci/run`` on a clean clone, steps in sequence, on this tree's RTL
+   * - ``make mutants``
+     - 565 in the builds and tests of 26 rows
+     - the same run
+
+.. list-table::
+   :header-rows: 1
+
+   * - machine and cache
+     - steps in sequence
+     - steps overlapped, as ``.ci/run`` runs them
+   * - eight cores, warm cache
+     - 1,064 s measured (lint 193, elab 198, test 514, mutants 159)
+     - about 520 s, estimated
+   * - eight cores, cold cache
+     - about 1,970 s, estimated
+     - about 1,440 s, estimated
+   * - two cores, warm cache
+     - about 1,690 s, estimated
+     - about 1,640 s, estimated
+   * - two cores, cold cache
+     - about 4,950 s, estimated
+     - about 4,880 s, estimated
+
+With a cold cache the CPU time alone is over 15 minutes on eight cores, whatever the
+order, so CI meets its 15 minutes only when it keeps ``$TMPDIR/pdsp-ccache`` from
+one run to the next. The overlapped ``.ci/run`` has not been timed on an idle
+eight-core machine. Its exit status on a failing lint, elab, test or mutant step and
+the early start of the mutants were checked with stand-in recipes, and with
+``JOBS=1`` it passed every step on a clone whose test list held four tests and
+whose mutants were the acq rows. With three recipes at a time, ``make lint`` and
+``make elab`` together took 436 CPU seconds.
 
 Targets
 -------
