@@ -645,8 +645,8 @@ CI
 --
 
 CI runs ``bash .ci/run``, which installs what the checks need and then runs
-``make lint``, ``make elab``, ``make test`` and ``make mutants``. The requirements
-give it 15 minutes on eight cores. The length of ``make test`` is set by the 80-lane
+``make lint``, ``make elab``, ``make test`` and ``make mutants``. We hold the whole
+run to 15 minutes on eight cores. The length of ``make test`` is set by the 80-lane
 top-level testbench. Verilator converts it on one thread for about seven minutes,
 even when every object then comes from the compiler cache, and ``top_lanes80`` runs
 after it. In a clean run with a warm cache every other test of ``make test`` had
