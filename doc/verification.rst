@@ -516,8 +516,8 @@ Status of the chain tests
 
 Every chain test at 16 lanes passes against the model beat for beat and runs in
 CI, and the five 80-lane chain tests pass in the regression list. The model
-follows the step flag of pdsp_foe (settling from reset and from every restart, and
-a step seen on two fast updates of one sign) and reads frame's localization margin
+follows the step flag of pdsp_foe (settling from reset, from every restart and from
+every update above the step level) and reads frame's localization margin
 from the configuration. Every scenario must see at least one flagged beat after
 reset, and a copy of the model without the settling term fails ``chain_basic`` at
 its first beat. Scenario checks count slips, erasures and localizations only while
@@ -528,9 +528,11 @@ with no weak symbol inside one interval, which frame's limits list as left rotat
 and unflagged, so the erased interval it asks for cannot occur.
 ``chain_slip_back_weak`` covers the pattern that the ambiguity rule does catch.
 
-With the step rule of fast updates the flag also rises during an ordinary capture
-of the IF after the estimate first settles (two detections in ``chain_basic``, 528
-of 16,634 beats flagged), which costs erasures after start-up.
+Under the earlier step rule of two fast updates of one sign the flag also rose
+during an ordinary capture of the IF after the estimate first settled (528 of 16,634
+beats flagged in ``chain_basic``). ``carrier_capture`` checks that the present rule
+raises no flag after the estimate first settles, at an IF of 200 MHz and ±3.5 GHz.
+The flagged beats of ``chain_basic`` have not been counted again.
 
 Cover points
 ------------
