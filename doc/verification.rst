@@ -320,8 +320,10 @@ and the loss of lock.
      - build or change
      - checks beyond the scoreboard
    * - ``top_acq_scan_pos``, ``top_acq_scan_neg``
-     - CD ±20,000 ps/nm, scan enabled from reset with the programmed dispersion
-       at 0, coarse step 2,500, fine step 250, clock-tone window 2^9 words
+     - CD ±20,000 ps/nm, scan enabled with the programmed dispersion at 0 over
+       11,000 to 23,000 ps/nm of the channel's sign, coarse step 2,000 (the
+       metric's null distance), fine step 500, clock-tone window 2^12 words,
+       committed while the datapath reset holds the sequencer
      - ACQ_SCAN_RESULT equals ``status.acq.scan_result`` and lies within the fine
        step of the channel's dispersion, cdc uses it, and after a commit of
        MON_CTRL the result, the dispersion in use, the stage and frame lock stay
@@ -354,13 +356,74 @@ and the loss of lock.
      - scan skipped, ``hold`` bit 3 and a watchdog of 4,000 clocks from reset,
        then released
      - the first CMA expiry restarts the equalizer and the second one in a row
-       enters the scan stage, tracking once released
+       enters the scan stage, tracking once released. The BER and erasure
+       figures start with the first superframe that begins in tracking
+   * - ``top_acq_timing_watchdog``
+     - scan skipped, ``hold`` bit 2, watchdog 6,000 clocks
+     - three expiries in timing 6,000 or 6,001 clocks apart, each with
+       ``tr_restart`` and no other restart, the stage kept, CNT_ACQ_WATCHDOG
+       equal to the expiries seen, IRQ_STATUS.ACQ_WATCHDOG set, tracking once
+       released
+   * - ``top_acq_freq_watchdog``
+     - as above with ``hold`` bit 4
+     - as above, each expiry with ``foe_restart`` only
+   * - ``top_acq_dd_watchdog``
+     - scan skipped, ``hold`` bit 5, watchdog 6,000 clocks
+     - two expiries in DD, each followed within 3 clocks by CMA with
+       ``eq_restart``, no stage below CMA, no timing or frame restart, counter
+       and interrupt, tracking once released
+   * - ``top_acq_frame_escalation``
+     - scan skipped, ``hold`` bit 6, watchdog 6,000 clocks
+     - four expiries in frame, each with ``frame_restart``, the second and fourth
+       also with ``foe_restart``, the stage kept, no equalizer or timing restart,
+       counter and interrupt, tracking once released
+   * - ``top_acq_cma_escalation``
+     - scan enabled over −1,000 to 0 ps/nm (coarse step 1,000, fine step 500,
+       window 2^9), ``hold`` bit 3, watchdog 4,000 clocks
+     - the first CMA expiry restarts the equalizer alone, the second returns to
+       the scan within 3 clocks with ``acq.restart``, the new scan moves the
+       dispersion in use and ends within the fine step of 0, the next CMA expiry
+       restarts the equalizer alone, tracking once released
+   * - ``top_acq_scan_hold``
+     - scan as in the row above, ``hold`` bit 1, watchdog 4,000 clocks
+     - three expiries in the scan stage, each but the last followed by a return
+       of the dispersion in use to ``scan_min`` before the next, timing never
+       entered, no unit restarted, counter and interrupt, tracking and the scan
+       result once released
+   * - ``top_acq_los_skip``
+     - scan skipped, 3,000 dark symbols in superframe 4, then 60,000 in
+       superframe 9 with a watchdog of 2,000 clocks
+     - for each LOS: ``frame_restart`` in the clock after LOS rises,
+       ``acq.restart`` as it rises and falls, every unit restarted and the scan
+       entered and left at once as it falls, timing held, the equalizer frozen
+       and DD off while it is asserted, frame lock lost, tracking again. After
+       the short LOS, CMA is entered only after ``tr.lock`` was seen low after
+       the ``tr_restart``. No expiry during the long LOS
+   * - ``top_acq_commit``
+     - CD 10,000 ps/nm, scan over 9,000 to 11,000 ps/nm at the scan tests'
+       steps and window, programmed dispersion 0, FOE_GAIN.BOUND_UPDATES written
+       and committed in tracking
+     - the scan result lies within the fine step, and after the commit the scan
+       result and the dispersion in use stay, frame keeps lock, tracking is kept
+       and the next two superframes carry no erasure and stay within the BER
+       bound
    * - ``top_mon_capture``
      - capture armed before the first lock with trigger 3 (frame lock found) at
        tap point 1, then armed by CTRL.CAP_ARM with trigger 0 at tap point 0
      - the 4,096 symbols of each polarization, read over APB, equal 256
        consecutive valid beats of the tap point starting at most 8 beats after
        the trigger, and bits 31:20 read zero
+   * - ``top_mon_figures``
+     - DGD 16 ps, slips on two pilots in superframes 7 and 8, the programmed
+       dispersion moved by 300 ps/nm in tracking
+     - err_power and sig_power equal the testbench's own arithmetic of the
+       monitor section in every window, cd_num, cd_den and dgd_num equal its tap
+       moments at one fixed latency, the tap spread grows with the residual
+       dispersion, FOE_FREQ lies within 4·fast_thresh of the channel's offset,
+       MON_SLIPS and CNT_SLIP_X/Y equal frame's slip decisions, and MON_ERASED
+       equals the erased symbols with keep that left frame. The EVM SNR and the
+       DGD figure are printed against the channel only, because the monitor
+       section gives them no tolerance
    * - ``top_nocdc``
      - ACQ_CTRL written 0, so the build alone skips the scan
      - every stage from the scan to tracking entered, ACQ_SCAN_RESULT reads 0
@@ -371,14 +434,11 @@ and the loss of lock.
 
 Every test with an injected event also fails when a pilot interval leaves
 rotated and unflagged after the event, counted as in the scoreboard's slip
-rule. The scan tests use shorter scan steps and a shorter clock-tone window
-than the register defaults, because the defaults take about 130 superframes of
-simulation at 16 lanes.
-
-None of these tests has been run yet, so they are listed as known in
-``dv/tests.list`` until their first results are triaged. Only their compile has
-been checked, with ``verilator --lint-only`` on the default, no-cdc and no-mon
-builds.
+rule. The scan tests cover 12,000 ps/nm rather than the whole range, because
+the whole range at their settings takes about 60 superframes at 16 lanes. A test
+that holds a stage starts its BER and erasure figures with the first superframe
+that begins in tracking, because frame can lock on its own and deliver while an
+earlier stage is held or the scan runs.
 
 Run options
 -----------
