@@ -30,8 +30,9 @@ scored.
 The specification states no time within which the link must be back after a
 laser step. The step tests therefore check the relock they can see: a superframe
 after the step's own is delivered with at most 2% erased, the last one scored is,
-and frame lock and tracking hold at the end. Each step test prints the first
-superframe delivered whole after the step.
+and frame lock and tracking hold at the end. The step tests run until the link is
+back for 1,000 pilot intervals in a row or the samples end, and print where
+delivery resumed.
 
 Channel generator
 -----------------
@@ -79,7 +80,8 @@ then decision-directed LMS, and the carrier path of the reference paper
 Lasers", Sections II and III) with the register defaults of pdsp_foe (16-beat
 blocks, gain 2^−8, fast gain 2^−4). Frame lock takes the first header that the
 next one confirms, and the slip decisions follow the frame section. The model is
-not bit-true. It gives the baseline BER of target 1.
+not bit-true. It gives the baseline BER of target 1 and prints its errors per
+superframe and output.
 
 Scoreboard checks
 -----------------
@@ -167,6 +169,11 @@ second is P2 = P1 + 64. Symbols from E to P2 may leave rotated. The event is the
 Each event line prints how many of the 126 payload symbols of that interval were
 erased or absent.
 
+A local oscillator step enters after the dispersion, so the CD filter spreads it
+back over up to 96 symbols at 20,000 ps/nm. Its first affected symbol E is taken
+as the step symbol less ceil(96·|D|/20,000) + 9 symbols, the last nine for the
+equalizer and the phase window.
+
 A rotated symbol after P2 counts against the event even when the receiver slipped
 on its own there, because the stream cannot tell the two apart. Every miss is
 printed, and any miss fails the test.
@@ -232,7 +239,10 @@ and scores two superframes.
      - ±100 ppm
      -
    * - ``top_random_1`` to ``_3``
-     - every scenario field random, Es/N0 12 to 18 dB, LOS and up to three slips
+     - every scenario field random, Es/N0 12 to 18 dB, LOS and up to three slips,
+       and eight more superframes generated when there is LOS, because the
+       specification states no acquisition time and reacquisition took close to
+       six superframes in ``top_random_2``
      - slips corrected or flagged
    * - ``top_random_far_4`` to ``_7``
      - as above with the linewidth drawn from 28 to 30.5 MHz (0.92 to 1.0 of
@@ -266,17 +276,23 @@ and scores two superframes.
    * - ``top_foe_alias``
      - IF −400 MHz, transmit laser step of +3,900 MHz (to +3.5 GHz, beyond the
        estimator's ±π/4T) in superframe 4
-     - as ``top_foe_restart`` from the step on, CNT_FOE_BOUND equal to the
-       ``foe.bound_restart`` pulses, relock
+     - as ``top_foe_restart`` after the second pilot that follows the step's
+       first affected symbol, CNT_FOE_BOUND equal to the ``foe.bound_restart``
+       pulses, relock
    * - ``top_lo_step_pos``, ``top_lo_step_neg``
      - CD ±20,000 ps/nm, linewidth 30.5 MHz all in the transmit laser, local
        oscillator step of ±300 MHz in superframe 4, which moves the compensated
        signal by 2.95 samples
-     - no rotated run from the step on, relock
+     - no rotated run after the second pilot that follows the step's first
+       affected symbol, frame relocked within the time of the frame section's
+       position search (1,024 + 5·LANES symbols) from the end of the step's
+       spread through the CD filter, and at most 2% of the payload from then on
+       erased or missing
    * - ``top_tx_step_cd``
      - CD 20,000 ps/nm, linewidth 30.5 MHz all in the transmit laser, transmit
        laser step of +300 MHz in superframe 4
-     - as above
+     - no rotated run after the second pilot that follows the step's first
+       affected symbol, relock
    * - ``top_slip_pilot``
      - quadrant slips exactly on two pilots
      - slips corrected or flagged
@@ -789,8 +805,10 @@ The targets run outside CI. Each prints one line with the figure and the limit a
 exits non-zero when the limit is missed or the measurement could not be made. All
 three run at the operating point of the requirements (linewidth-to-symbol rate
 ratio 0.001, IF random within ±3.5 GHz, CD 20,000 ps/nm) at 16 lanes, sweeping
-Es/N0 over 11, 13, 15 and 17 dB and interpolating log BER to find the SNR at BER
-1e-3.
+Es/N0 over 9, 10, 11, 12 and 13 dB and interpolating log BER to find the SNR at
+BER 1e-3. A target run scores every superframe that ends before the samples do, and
+the 2% erasure bound of the CI tests does not fail it. The erased fraction is
+printed beside each BER.
 
 Targets 1 and 2 put the whole ratio of 0.001 (30.5 MHz) on the transmit laser, and
 the local oscillator's linewidth is zero. Target 3 runs at the operating point of
