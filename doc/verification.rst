@@ -682,40 +682,150 @@ seconds. The builds are set up for that:
 
 .. results table begin
 
-=========================  ====================  ========
-test                       result                commit
-=========================  ====================  ========
-top_random_1               known failure         13e5508
-top_random_2               known failure         13e5508
-top_random_3               known failure         13e5508
-top_nocdc                  known failure         13e5508
-top_freq_step              known failure         13e5508
-top_slip_pilot             pass                  13e5508
-top_y_onto_x               pass                  13e5508
-top_stall_wrap             pass                  13e5508
-top_overflow               pass                  13e5508
-top_rst                    pass                  13e5508
-top_rst_stall              pass                  13e5508
-top_dprst                  pass                  13e5508
-top_dprst_stall            pass                  13e5508
-top_acq_scan_pos           known failure         13e5508
-top_acq_los                known failure         13e5508
-top_acq_diverge            known failure         13e5508
-top_acq_frame_loss         known failure         13e5508
-top_acq_cma_watchdog       pass                  13e5508
-top_acq_alias              known failure         13e5508
-top_mon_capture            pass                  13e5508
-top_acq_scan_neg           known failure         13e5508
-top_random_far_4           known failure         13e5508
-top_random_far_5           known failure         13e5508
-top_random_far_6           known failure         13e5508
-top_random_far_7           known failure         13e5508
-top_foe_restart            known failure         13e5508
-top_foe_alias              known failure         13e5508
-top_lo_step_pos            known failure         13e5508
-top_lo_step_neg            known failure         13e5508
-top_tx_step_cd             pass                  13e5508
-=========================  ====================  ========
+===============================  =============  ========
+test                             result         commit
+===============================  =============  ========
+acq_sequence                     pass           5abcbf7
+acq_sequence_nocdc               pass           5abcbf7
+mon_unit                         pass           5abcbf7
+mon_unit_80                      pass           5abcbf7
+csr_regs                         pass           5abcbf7
+csr_regs_nocdc                   pass           5abcbf7
+csr_regs_nomon                   pass           5abcbf7
+top_basic_nocdc                  pass           5abcbf7
+top_basic                        pass           5abcbf7
+top_ppm_pos                      pass           5abcbf7
+top_ppm_neg                      pass           5abcbf7
+top_random_1                     pass           5abcbf7
+top_random_2                     known failure  5abcbf7
+top_random_3                     pass           5abcbf7
+top_lanes80                      pass           5abcbf7
+top_nocdc                        pass           5abcbf7
+top_nomon                        pass           5abcbf7
+top_if_pos                       pass           5abcbf7
+top_if_neg                       pass           5abcbf7
+top_freq_step                    pass           5abcbf7
+top_slip_pilot                   pass           5abcbf7
+top_y_onto_x                     pass           5abcbf7
+top_stall_wrap                   pass           5abcbf7
+top_overflow                     pass           5abcbf7
+top_rst                          pass           5abcbf7
+top_rst_stall                    pass           5abcbf7
+top_dprst                        pass           5abcbf7
+top_dprst_stall                  pass           5abcbf7
+top_scoreboard                   pass           5abcbf7
+egress_lanes_16                  pass           5abcbf7
+frame_slips                      pass           5abcbf7
+frame_events                     pass           5abcbf7
+frame_start_lanes                pass           5abcbf7
+frame_lanes80                    pass           5abcbf7
+frame_patterns                   pass           5abcbf7
+frame_patterns_80                pass           5abcbf7
+frame_seeds                      pass           5abcbf7
+egress_lanes_80                  pass           5abcbf7
+egress_stall_limit               pass           5abcbf7
+egress_overflow                  pass           5abcbf7
+egress_resets                    pass           5abcbf7
+eq_adapt                         pass           5abcbf7
+eq_lanes80                       pass           5abcbf7
+ingress_impair                   pass           5abcbf7
+ingress_lanes80                  pass           5abcbf7
+tr_ppm_pos                       pass           5abcbf7
+tr_ppm_neg                       pass           5abcbf7
+tr_dgd                           pass           5abcbf7
+tr_reset                         pass           5abcbf7
+tr_silence                       pass           5abcbf7
+tr_lanes80                       pass           5abcbf7
+cdc_transform_16                 pass           5abcbf7
+cdc_coef_16                      pass           5abcbf7
+cdc_unit_16                      pass           5abcbf7
+cdc_unit_80                      pass           5abcbf7
+cdc_transform_4_p64              pass           5abcbf7
+cdc_coef_4_p64                   pass           5abcbf7
+cdc_unit_4_p64                   pass           5abcbf7
+cdc_unit_2_p64                   pass           5abcbf7
+cdc_unit_1_p64                   pass           5abcbf7
+carrier_phases                   pass           5abcbf7
+carrier_if                       pass           5abcbf7
+carrier_step                     pass           5abcbf7
+carrier_fast                     pass           5abcbf7
+carrier_aposteriori              pass           5abcbf7
+carrier_aposteriori_reset        pass           5abcbf7
+carrier_reset                    pass           5abcbf7
+carrier_lanes80                  pass           5abcbf7
+carrier_lanes4_phases            pass           5abcbf7
+carrier_lanes4_reset             pass           5abcbf7
+carrier_restart_flag             pass           5abcbf7
+carrier_aposteriori_reset_short  pass           5abcbf7
+carrier_slips                    pass           5abcbf7
+carrier_snr_shift8               pass           5abcbf7
+carrier_step_small               pass           5abcbf7
+carrier_step_small_80            pass           5abcbf7
+unwrap_prefix_4                  pass           5abcbf7
+unwrap_prefix_16                 pass           5abcbf7
+unwrap_prefix_80                 pass           5abcbf7
+eq_lanes4                        pass           5abcbf7
+ingress_frozen_clean             pass           5abcbf7
+egress_lanes_2                   pass           5abcbf7
+ram_behavioural                  pass           5abcbf7
+ram_macros                       pass           5abcbf7
+chain_basic                      pass           5abcbf7
+chain_if_pos                     pass           5abcbf7
+chain_basic_80                   pass           5abcbf7
+chain_depth_72                   pass           5abcbf7
+chain_step_iso                   pass           5abcbf7
+chain_slip_pilot_iso             pass           5abcbf7
+chain_slip_end_iso               pass           5abcbf7
+chain_lock_loss_iso              pass           5abcbf7
+chain_reset_iso                  pass           5abcbf7
+chain_if_neg_iso                 pass           5abcbf7
+chain_phase_0                    pass           5abcbf7
+chain_phase_pos                  pass           5abcbf7
+chain_phase_neg                  pass           5abcbf7
+chain_phase_quarter              pass           5abcbf7
+chain_fast                       pass           5abcbf7
+chain_aposteriori                pass           5abcbf7
+chain_slip_beat_iso              pass           5abcbf7
+chain_slip_back_iso              known failure  5abcbf7
+chain_slip_weak                  pass           5abcbf7
+chain_slip_late                  pass           5abcbf7
+chain_slip_back_weak             pass           5abcbf7
+chain_pilot_errors_iso           pass           5abcbf7
+chain_swap_iso                   pass           5abcbf7
+chain_skew_pos_iso               pass           5abcbf7
+chain_skew_neg_iso               pass           5abcbf7
+chain_los_iso                    pass           5abcbf7
+chain_reset_stall_iso            pass           5abcbf7
+chain_phase_quarter_80           pass           5abcbf7
+chain_slip_pilot_80_iso          pass           5abcbf7
+chain_slip_beat_80_iso           pass           5abcbf7
+chain_reset_80_iso               pass           5abcbf7
+chain_model_truth                pass           5abcbf7
+top_acq_scan_pos                 known failure  5abcbf7
+top_acq_los                      pass           5abcbf7
+top_acq_diverge                  pass           5abcbf7
+top_acq_frame_loss               pass           5abcbf7
+top_acq_cma_watchdog             fail           5abcbf7
+top_acq_alias                    pass           5abcbf7
+top_mon_capture                  pass           5abcbf7
+top_acq_scan_neg                 pass           5abcbf7
+tr_det_exact                     pass           5abcbf7
+tr_det_average                   pass           5abcbf7
+csr_regs_16                      pass           5abcbf7
+csr_regs_4                       pass           5abcbf7
+tr_channel_pos                   pass           5abcbf7
+tr_channel_neg                   known failure  5abcbf7
+top_random_far_4                 known failure  5abcbf7
+top_random_far_5                 known failure  5abcbf7
+top_random_far_6                 known failure  5abcbf7
+top_random_far_7                 known failure  5abcbf7
+top_random_far_80                known failure  5abcbf7
+top_foe_restart                  pass           5abcbf7
+top_foe_alias                    pass           5abcbf7
+top_lo_step_pos                  known failure  5abcbf7
+top_lo_step_neg                  known failure  5abcbf7
+top_tx_step_cd                   pass           5abcbf7
+===============================  =============  ========
 
 .. results table end
 
@@ -850,82 +960,39 @@ shares.
 Status
 ------
 
-On commit 13e5508 the top-level tests of the results table were run outside the
-runner, with the regression's builds of that commit and the runner's seeds.
-``top_slip_pilot``, ``top_y_onto_x``, ``top_stall_wrap``, ``top_overflow``,
-``top_rst``, ``top_rst_stall``, ``top_dprst``, ``top_dprst_stall``,
-``top_acq_cma_watchdog``, ``top_mon_capture`` and ``top_tx_step_cd`` pass and are no
-longer marked known. ``top_nocdc`` fails its stage check although the sequencer
-reached tracking. The testbench logs the stage at the clock edge, before the new
-value is visible there, and the check runs half a clock after the wait for tracking
-ends, so the last stage is not yet in the log. The 80-lane top-level build of that
-regression did not finish because its compiler ran out of memory, so
-``top_lanes80`` and ``top_random_far_80`` have no result on that commit.
+On commit 5abcbf7 ``make regress`` ran every line of the list with ``JOBS=3`` on a
+machine shared with other work. It took two hours, 4,577 CPU seconds in 51 builds
+and 2,908 in 140 tests, and the results table holds its outcome: 128 tests pass, 11
+fail as known and one fails.
 
-``top_basic_nocdc``, ``top_basic`` and ``top_lanes80`` pass through the test runner,
-the last with every register at its reset value. They reach the tracking stage
-within about 8,000 clocks (4,096 at 80 lanes) and score two superframes with a BER
-near 1e-5 and no erasures.
+- ``top_nocdc``, ``top_nomon``, ``top_acq_alias``, ``top_acq_scan_neg`` and
+  ``tr_channel_pos`` pass for the first time, so their known marks are cleared.
+- ``top_acq_cma_watchdog`` fails, although it passed on commit 13e5508. Its second
+  superframe is delivered while the sequencer still holds the CMA stage, with 119
+  bit errors in 199,870 bits and 28,837 symbols erased, so the BER of 1.7e-4 and the
+  erased fraction of 7.5% exceed the bounds of the test.
+- ``top_acq_scan_pos`` ends its scan at 19,500 ps/nm against 20,000.
+- ``top_lo_step_pos`` and ``top_lo_step_neg`` deliver no superframe whole after
+  the step.
+- ``top_random_2`` runs out of samples before its tenth superframe is delivered.
+- ``top_random_far_4`` misses a slip. ``top_random_far_5``, ``_6``, ``_7`` and
+  ``top_random_far_80`` exceed their BER bounds, with BERs of 4.1e-3, 1.7e-3,
+  9.6e-4 and 6.5e-4 and 58%, 22%, 17% and 22% of their symbols erased. The bound
+  of ``top_random_far_7`` prints as 0 because the testbench truncates bounds below
+  1e-9.
+- ``tr_channel_neg`` does not reach timing lock within 12,000 clocks.
+- ``chain_slip_back_iso`` stays known for the reason given with the chain tests.
 
-``top_ppm_pos``, ``top_ppm_neg``, ``top_if_pos`` and ``top_if_neg`` (±100 ppm and
-an IF of ±0.115 of the symbol rate) pass through the runner with at most 6 bit
-errors in 515,088 bits and no erasures. ``top_random_2`` and ``top_random_3`` fail:
-
-- Pilot intervals leave rotated and unflagged in both (linewidths of 26.5 and
-  23 MHz), also once the frequency estimate has settled. A ``fast_thresh`` of 8
-  settles the estimate several thousand clocks sooner but does not remove them.
-- After the LOS event the receiver relocks, but the superframes lost in between
-  carry no truncation flag and no ``frame.lock_lost`` pulse, which the scoreboard
-  requires.
-- In ``top_random_2`` (26.5 MHz linewidth, 18,658 ps/nm) the timing loop does not
-  hold lock and ``ratio_offset`` drifts well past the channel's -83 ppm.
-
-These results were measured before the scoreboard searched rotated runs symbol by
-symbol and classified events over the whole run, and before the random scenarios
-drew the local oscillator's share, so seeds 2 and 3 no longer run with half of
-the linewidth in it. None of the tests has been run again with the new scoreboard
-yet.
-
-The tests added with it (``top_random_far_4`` to ``_7``, ``top_random_far_80``,
-``top_foe_restart``, ``top_foe_alias``, ``top_lo_step_pos``, ``top_lo_step_neg``
-and ``top_tx_step_cd``) have not been run yet and are listed as known until they
-pass. The randomized fields of the far tests were read back from the scenario
-class without running the receiver. The local oscillator's share and the event
-positions are drawn later and are printed by each test.
-
-.. list-table::
-   :header-rows: 1
-
-   * - seed
-     - linewidth
-     - CD
-     - Es/N0
-     - events
-   * - 4
-     - 28.3 MHz
-     - 15,584 ps/nm
-     - 18.0 dB
-     - one slip
-   * - 5
-     - 28.0 MHz
-     - 17,981 ps/nm
-     - 12.9 dB
-     - two slips, LOS
-   * - 6
-     - 29.9 MHz
-     - −18,357 ps/nm
-     - 13.1 dB
-     - one slip, LOS
-   * - 7
-     - 29.0 MHz
-     - 16,399 ps/nm
-     - 18.0 dB
-     - two slips, LOS
-   * - 8 (80 lanes)
-     - 29.0 MHz
-     - 14,526 ps/nm
-     - 15.8 dB
-     - one slip, LOS
-
-The other top-level tests and the three targets have not been run against the RTL
-yet, and no coverage has been collected.
+``make target1`` and ``make target3`` ran on commit 5abcbf7 with the sweep of 11,
+13, 15 and 17 dB and ended without a figure. At 11 dB the RTL BER is already below
+1e-3 (6.5e-4 for target 1 and the static half of target 3, 6.9e-4 at 100 krad/s
+and 50 ps DGD), so BER 1e-3 is not bracketed. At 10 dB and 9 dB the runs failed the
+2% erasure bound of the CI tests (4.3% and 27.6% erased) and were left out. The
+RTL BER was below the float model's at every SNR (6.5e-4 against 1.4e-3 at
+11 dB), which a fixed-point version of the same algorithms cannot give on equal
+terms. The RTL left its erased symbols out of the count and scored two superframes
+after lock, while the float model counted from its confirming header on with its
+own erasures. Read from the failing runs, the RTL crossed BER 1e-3 near 10.6 dB
+with the static channel and near 10.7 dB at 100 krad/s and 50 ps, and the float
+model at 11.3 dB. The sweep and the scoring described under Targets replace that
+method, and target 2 has not run on this commit. No coverage has been collected.
