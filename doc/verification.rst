@@ -171,7 +171,7 @@ erased or absent.
 
 A local oscillator step enters after the dispersion, so the CD filter spreads it
 back over up to 96 symbols at 20,000 ps/nm. Its first affected symbol E is taken
-as the step symbol less ceil(96·|D|/20,000) + 9 symbols, the last nine for the
+as the step symbol less ``ceil(96·|D|/20000) + 9`` symbols, the last nine for the
 equalizer and the phase window.
 
 A rotated symbol after P2 counts against the event even when the receiver slipped
