@@ -500,8 +500,7 @@ also checks that each unit's ``valid`` follows the latency of its section and th
 the stream presents each beat no earlier than the model's write clock allows and
 holds it under stall. With ``+isolate`` every unit model takes the beats that the
 real unit before it produced, so a disagreement upstream does not hide the
-behaviour of the units behind it. ``+skip=unit,...`` prints the first
-disagreements of the named units without failing.
+behaviour of the units behind it.
 
 The stimulus is framed QPSK with the header and pilots of the line frame, a
 carrier offset, Wiener phase noise of 0.001 of the symbol rate, Es/N0 14 dB, one
@@ -515,6 +514,11 @@ Beyond the comparison with the model, the testbench checks:
 - every complete superframe on the stream carries exactly 64,386 symbols per
   polarization;
 - ``freq`` never leaves ±FREQ_LIMIT on any beat;
+- pdsp_frame's ``o_status.slip`` and ``o_status.erased`` equal the model's on every
+  clock, from reset below 64 lanes and from the first lock at 80 lanes;
+- every kept payload symbol of pdsp_frame, looked up at the transmit position its
+  index names, is right, and no interval of 64 positions holds two or more wrong
+  symbols that are not erased;
 - the scenario reached the state it was written for (listed below), so a test
   whose event never happened fails.
 
@@ -549,6 +553,28 @@ Beyond the comparison with the model, the testbench checks:
    * - ``slip_back``
      - a slip and its return 28 symbols later, inside one interval
      - an erased interval
+   * - ``slip_weak``
+     - no IF, no linewidth, Es/N0 30 dB, a carrier turn of 47° in mid-interval
+     - the change localized on both polarizations
+   * - ``slip_late``
+     - a turn of 43° and errors on the two references around it
+     - a localized change contradicted by its third reference
+   * - ``slip_back_weak``
+     - turns of +47° and −47° at offsets 12 and 40 of one interval
+     - an erased interval
+   * - ``slip_two`` (80 lanes)
+     - two slips inside one beat that holds two references, and a pair whose
+       decisions fall in one beat
+     - two slips counted in one step
+   * - ``freq_step_pos``, ``freq_step_neg``
+     - laser step of ±300 MHz at s = 30,000
+     - nothing erased after the second following pilot
+   * - ``shift_pos1``, ``shift_neg1``, ``shift_pos2``, ``shift_neg2``
+     - the stream moved by +1, −1, +2 or −2 symbols at s = 30,000 while locked
+     - a superframe of payload delivered right afterwards
+   * - ``header_miss``
+     - the header of the superframe after lock sent as random symbols
+     - lock kept and that superframe delivered
    * - ``pilot_errors``
      - one pilot symbol turned by 90°, and two consecutive ones
      - erased intervals on both polarizations
@@ -603,6 +629,13 @@ frame is locked, because before lock the slip state runs at an arbitrary alignme
 with no weak symbol inside one interval, which frame's limits list as left rotated
 and unflagged, so the erased interval it asks for cannot occur.
 ``chain_slip_back_weak`` covers the pattern that the ambiguity rule does catch.
+``chain_shift_pos2`` stays known too. It leaves 10 symbols of transmit Y wrong
+between the move and the first moved reference, which is one of frame's stated
+limits.
+
+At 80 lanes the estimator's block spans five times the symbols, so every
+scenario's events and end move two superframes later, and a restart scenario runs
+three more.
 
 Under the earlier step rule of two fast updates of one sign the flag also rose
 during an ordinary capture of the IF after the estimate first settled (528 of 16,634
