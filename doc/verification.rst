@@ -516,9 +516,9 @@ Beyond the comparison with the model, the testbench checks:
 - ``freq`` never leaves ±FREQ_LIMIT on any beat;
 - pdsp_frame's ``o_status.slip`` and ``o_status.erased`` equal the model's on every
   clock, from reset below 64 lanes and from the first lock at 80 lanes;
-- every kept payload symbol of pdsp_frame, looked up at the transmit position its
-  index names, is right, and no interval of 64 positions holds two or more wrong
-  symbols that are not erased;
+- every kept payload symbol of pdsp_frame is looked up at the transmit position its
+  index names, and no interval of 64 positions holds two or more wrong symbols
+  that are not erased;
 - the scenario reached the state it was written for (listed below), so a test
   whose event never happened fails.
 
