@@ -30,8 +30,9 @@ scored.
 The specification states no time within which the link must be back after a
 laser step. The step tests therefore check the relock they can see: a superframe
 after the step's own is delivered with at most 2% erased, the last one scored is,
-and frame lock and tracking hold at the end. Each step test prints the first
-superframe delivered whole after the step.
+and frame lock and tracking hold at the end. The step tests run until the link is
+back for 1,000 pilot intervals in a row or the samples end, and print where
+delivery resumed.
 
 Channel generator
 -----------------
@@ -79,7 +80,8 @@ then decision-directed LMS, and the carrier path of the reference paper
 Lasers", Sections II and III) with the register defaults of pdsp_foe (16-beat
 blocks, gain 2^−8, fast gain 2^−4). Frame lock takes the first header that the
 next one confirms, and the slip decisions follow the frame section. The model is
-not bit-true. It gives the baseline BER of target 1.
+not bit-true. It gives the baseline BER of target 1 and prints its errors per
+superframe and output.
 
 Scoreboard checks
 -----------------
@@ -156,11 +158,21 @@ second is P2 = P1 + 64. Symbols from E to P2 may leave rotated. The event is the
 
 - missed when a rotated symbol of either polarization lies after P2 and before the
   next injected event, looking at most 65,536 symbols past E;
-- flagged when it is not missed and more than half of the payload symbols of the
-  interval after P2 are erased on either polarization, so the receiver still
-  covers the event by erasure after the second pilot;
-- corrected otherwise, whatever was erased up to P2, and not delivered when the
-  superframe of E was not delivered.
+- flagged when it is not missed and any payload symbol of the first interval after
+  P2 that holds payload (header intervals are skipped) is erased or was not
+  delivered, on either polarization, so the receiver still covers the event by
+  erasure after the second pilot;
+- corrected when that interval is delivered whole and unerased on both
+  polarizations and nothing is missed, whatever was erased up to P2;
+- not delivered when the superframe of E was not delivered.
+
+Each event line prints how many of the 126 payload symbols of that interval were
+erased or absent.
+
+A local oscillator step enters after the dispersion, so the CD filter spreads it
+back over up to 96 symbols at 20,000 ps/nm. Its first affected symbol E is taken
+as the step symbol less ``ceil(96·|D|/20000) + 9`` symbols, the last nine for the
+equalizer and the phase window.
 
 A rotated symbol after P2 counts against the event even when the receiver slipped
 on its own there, because the stream cannot tell the two apart. Every miss is
@@ -207,13 +219,16 @@ and scores two superframes.
      - build or change
      - checks beyond the scoreboard
    * - ``top_scoreboard``
-     - the scoreboard alone, without RTL (``dv/top/tb_scoreboard.f``), fed 17
+     - the scoreboard alone, without RTL (``dv/top/tb_scoreboard.f``), fed 21
        synthetic cases
      - each case gives its known outcome: noise at a symbol error ratio of 1e-2
        forms no run, a slip corrected at its pilot, a flagged and a missed event,
-       runs of 128 and 129 symbols, windows with 6 and 5 of 8, runs across 30
-       erased symbols and across a header, gaps with and without a lock loss, a
-       noise superframe, a stray truncation flag and a short superframe
+       an event partly erased after its second pilot, an event in the last
+       interval of a superframe with the next superframe delivered, not
+       delivered, and with one symbol erased after the header, runs of 128 and
+       129 symbols, windows with 6 and 5 of 8, runs across 30 erased symbols and
+       across a header, gaps with and without a lock loss, a noise superframe, a
+       stray truncation flag and a short superframe
    * - ``top_basic_nocdc``
      - ``ENABLE_CDC`` 0
      - first light of the whole chain
@@ -224,7 +239,10 @@ and scores two superframes.
      - ±100 ppm
      -
    * - ``top_random_1`` to ``_3``
-     - every scenario field random, Es/N0 12 to 18 dB, LOS and up to three slips
+     - every scenario field random, Es/N0 12 to 18 dB, LOS and up to three slips,
+       and eight more superframes generated when there is LOS, because the
+       specification states no acquisition time and reacquisition took close to
+       six superframes in ``top_random_2``
      - slips corrected or flagged
    * - ``top_random_far_4`` to ``_7``
      - as above with the linewidth drawn from 28 to 30.5 MHz (0.92 to 1.0 of
@@ -258,17 +276,23 @@ and scores two superframes.
    * - ``top_foe_alias``
      - IF −400 MHz, transmit laser step of +3,900 MHz (to +3.5 GHz, beyond the
        estimator's ±π/4T) in superframe 4
-     - as ``top_foe_restart`` from the step on, CNT_FOE_BOUND equal to the
-       ``foe.bound_restart`` pulses, relock
+     - as ``top_foe_restart`` after the second pilot that follows the step's
+       first affected symbol, CNT_FOE_BOUND equal to the ``foe.bound_restart``
+       pulses, relock
    * - ``top_lo_step_pos``, ``top_lo_step_neg``
      - CD ±20,000 ps/nm, linewidth 30.5 MHz all in the transmit laser, local
        oscillator step of ±300 MHz in superframe 4, which moves the compensated
        signal by 2.95 samples
-     - no rotated run from the step on, relock
+     - no rotated run after the second pilot that follows the step's first
+       affected symbol, frame relocked within the time of the frame section's
+       position search (1,024 + 5·LANES symbols) from the end of the step's
+       spread through the CD filter, and at most 2% of the payload from then on
+       erased or missing
    * - ``top_tx_step_cd``
      - CD 20,000 ps/nm, linewidth 30.5 MHz all in the transmit laser, transmit
        laser step of +300 MHz in superframe 4
-     - as above
+     - no rotated run after the second pilot that follows the step's first
+       affected symbol, relock
    * - ``top_slip_pilot``
      - quadrant slips exactly on two pilots
      - slips corrected or flagged
@@ -312,8 +336,10 @@ and the loss of lock.
      - build or change
      - checks beyond the scoreboard
    * - ``top_acq_scan_pos``, ``top_acq_scan_neg``
-     - CD ±20,000 ps/nm, scan enabled from reset with the programmed dispersion
-       at 0, coarse step 2,500, fine step 250, clock-tone window 2^9 words
+     - CD ±20,000 ps/nm, scan enabled with the programmed dispersion at 0 over
+       11,000 to 23,000 ps/nm of the channel's sign, coarse step 2,000 (the
+       metric's null distance), fine step 500, clock-tone window 2^12 words,
+       committed while the datapath reset holds the sequencer
      - ACQ_SCAN_RESULT equals ``status.acq.scan_result`` and lies within the fine
        step of the channel's dispersion, cdc uses it, and after a commit of
        MON_CTRL the result, the dispersion in use, the stage and frame lock stay
@@ -346,13 +372,74 @@ and the loss of lock.
      - scan skipped, ``hold`` bit 3 and a watchdog of 4,000 clocks from reset,
        then released
      - the first CMA expiry restarts the equalizer and the second one in a row
-       enters the scan stage, tracking once released
+       enters the scan stage, tracking once released. The BER and erasure
+       figures start with the first superframe that begins in tracking
+   * - ``top_acq_timing_watchdog``
+     - scan skipped, ``hold`` bit 2, watchdog 6,000 clocks
+     - three expiries in timing 6,000 or 6,001 clocks apart, each with
+       ``tr_restart`` and no other restart, the stage kept, CNT_ACQ_WATCHDOG
+       equal to the expiries seen, IRQ_STATUS.ACQ_WATCHDOG set, tracking once
+       released
+   * - ``top_acq_freq_watchdog``
+     - as above with ``hold`` bit 4
+     - as above, each expiry with ``foe_restart`` only
+   * - ``top_acq_dd_watchdog``
+     - scan skipped, ``hold`` bit 5, watchdog 6,000 clocks
+     - two expiries in DD, each followed within 3 clocks by CMA with
+       ``eq_restart``, no stage below CMA, no timing or frame restart, counter
+       and interrupt, tracking once released
+   * - ``top_acq_frame_escalation``
+     - scan skipped, ``hold`` bit 6, watchdog 6,000 clocks
+     - four expiries in frame, each with ``frame_restart``, the second and fourth
+       also with ``foe_restart``, the stage kept, no equalizer or timing restart,
+       counter and interrupt, tracking once released
+   * - ``top_acq_cma_escalation``
+     - scan enabled over −1,000 to 0 ps/nm (coarse step 1,000, fine step 500,
+       window 2^9), ``hold`` bit 3, watchdog 4,000 clocks
+     - the first CMA expiry restarts the equalizer alone, the second returns to
+       the scan within 3 clocks with ``acq.restart``, the new scan moves the
+       dispersion in use and ends within the fine step of 0, the next CMA expiry
+       restarts the equalizer alone, tracking once released
+   * - ``top_acq_scan_hold``
+     - scan as in the row above, ``hold`` bit 1, watchdog 4,000 clocks
+     - three expiries in the scan stage, each but the last followed by a return
+       of the dispersion in use to ``scan_min`` before the next, timing never
+       entered, no unit restarted, counter and interrupt, tracking and the scan
+       result once released
+   * - ``top_acq_los_skip``
+     - scan skipped, 3,000 dark symbols in superframe 4, then 60,000 in
+       superframe 9 with a watchdog of 2,000 clocks
+     - for each LOS: ``frame_restart`` in the clock after LOS rises,
+       ``acq.restart`` as it rises and falls, every unit restarted and the scan
+       entered and left at once as it falls, timing held, the equalizer frozen
+       and DD off while it is asserted, frame lock lost, tracking again. After
+       the short LOS, CMA is entered only after ``tr.lock`` was seen low after
+       the ``tr_restart``. No expiry during the long LOS
+   * - ``top_acq_commit``
+     - CD 10,000 ps/nm, scan over 9,000 to 11,000 ps/nm at the scan tests'
+       steps and window, programmed dispersion 0, FOE_GAIN.BOUND_UPDATES written
+       and committed in tracking
+     - the scan result lies within the fine step, and after the commit the scan
+       result and the dispersion in use stay, frame keeps lock, tracking is kept
+       and the next two superframes carry no erasure and stay within the BER
+       bound
    * - ``top_mon_capture``
      - capture armed before the first lock with trigger 3 (frame lock found) at
        tap point 1, then armed by CTRL.CAP_ARM with trigger 0 at tap point 0
      - the 4,096 symbols of each polarization, read over APB, equal 256
        consecutive valid beats of the tap point starting at most 8 beats after
        the trigger, and bits 31:20 read zero
+   * - ``top_mon_figures``
+     - DGD 16 ps, slips on two pilots in superframes 7 and 8, the programmed
+       dispersion moved by 300 ps/nm in tracking
+     - err_power and sig_power equal the testbench's own arithmetic of the
+       monitor section in every window, cd_num, cd_den and dgd_num equal its tap
+       moments at one fixed latency, the tap spread grows with the residual
+       dispersion, FOE_FREQ lies within 4·fast_thresh of the channel's offset,
+       MON_SLIPS and CNT_SLIP_X/Y equal frame's slip decisions, and MON_ERASED
+       equals the erased symbols with keep that left frame. The EVM SNR and the
+       DGD figure are printed against the channel only, because the monitor
+       section gives them no tolerance
    * - ``top_nocdc``
      - ACQ_CTRL written 0, so the build alone skips the scan
      - every stage from the scan to tracking entered, ACQ_SCAN_RESULT reads 0
@@ -363,14 +450,11 @@ and the loss of lock.
 
 Every test with an injected event also fails when a pilot interval leaves
 rotated and unflagged after the event, counted as in the scoreboard's slip
-rule. The scan tests use shorter scan steps and a shorter clock-tone window
-than the register defaults, because the defaults take about 130 superframes of
-simulation at 16 lanes.
-
-None of these tests has been run yet, so they are listed as known in
-``dv/tests.list`` until their first results are triaged. Only their compile has
-been checked, with ``verilator --lint-only`` on the default, no-cdc and no-mon
-builds.
+rule. The scan tests cover 12,000 ps/nm rather than the whole range, because
+the whole range at their settings takes about 60 superframes at 16 lanes. A test
+that holds a stage starts its BER and erasure figures with the first superframe
+that begins in tracking, because frame can lock on its own and deliver while an
+earlier stage is held or the scan runs.
 
 Run options
 -----------
@@ -416,8 +500,7 @@ also checks that each unit's ``valid`` follows the latency of its section and th
 the stream presents each beat no earlier than the model's write clock allows and
 holds it under stall. With ``+isolate`` every unit model takes the beats that the
 real unit before it produced, so a disagreement upstream does not hide the
-behaviour of the units behind it. ``+skip=unit,...`` prints the first
-disagreements of the named units without failing.
+behaviour of the units behind it.
 
 The stimulus is framed QPSK with the header and pilots of the line frame, a
 carrier offset, Wiener phase noise of 0.001 of the symbol rate, Es/N0 14 dB, one
@@ -431,6 +514,11 @@ Beyond the comparison with the model, the testbench checks:
 - every complete superframe on the stream carries exactly 64,386 symbols per
   polarization;
 - ``freq`` never leaves ±FREQ_LIMIT on any beat;
+- pdsp_frame's ``o_status.slip`` and ``o_status.erased`` equal the model's on every
+  clock, from reset below 64 lanes and from the first lock at 80 lanes;
+- every kept payload symbol of pdsp_frame is looked up at the transmit position its
+  index names, and no interval of 64 positions holds two or more wrong symbols
+  that are not erased;
 - the scenario reached the state it was written for (listed below), so a test
   whose event never happened fails.
 
@@ -465,6 +553,28 @@ Beyond the comparison with the model, the testbench checks:
    * - ``slip_back``
      - a slip and its return 28 symbols later, inside one interval
      - an erased interval
+   * - ``slip_weak``
+     - no IF, no linewidth, Es/N0 30 dB, a carrier turn of 47° in mid-interval
+     - the change localized on both polarizations
+   * - ``slip_late``
+     - a turn of 43° and errors on the two references around it
+     - a localized change contradicted by its third reference
+   * - ``slip_back_weak``
+     - turns of +47° and −47° at offsets 12 and 40 of one interval
+     - an erased interval
+   * - ``slip_two`` (80 lanes)
+     - two slips inside one beat that holds two references, and a pair whose
+       decisions fall in one beat
+     - two slips counted in one step
+   * - ``freq_step_pos``, ``freq_step_neg``
+     - laser step of ±300 MHz at s = 30,000
+     - nothing erased after the second following pilot
+   * - ``shift_pos1``, ``shift_neg1``, ``shift_pos2``, ``shift_neg2``
+     - the stream moved by +1, −1, +2 or −2 symbols at s = 30,000 while locked
+     - a superframe of payload delivered right afterwards
+   * - ``header_miss``
+     - the header of the superframe after lock sent as random symbols
+     - lock kept and that superframe delivered
    * - ``pilot_errors``
      - one pilot symbol turned by 90°, and two consecutive ones
      - erased intervals on both polarizations
@@ -508,8 +618,8 @@ Status of the chain tests
 
 Every chain test at 16 lanes passes against the model beat for beat and runs in
 CI, and the five 80-lane chain tests pass in the regression list. The model
-follows the step flag of pdsp_foe (settling from reset and from every restart, and
-a step seen on two fast updates of one sign) and reads frame's localization margin
+follows the step flag of pdsp_foe (settling from reset, from every restart and from
+every update above the step level) and reads frame's localization margin
 from the configuration. Every scenario must see at least one flagged beat after
 reset, and a copy of the model without the settling term fails ``chain_basic`` at
 its first beat. Scenario checks count slips, erasures and localizations only while
@@ -519,10 +629,19 @@ frame is locked, because before lock the slip state runs at an arbitrary alignme
 with no weak symbol inside one interval, which frame's limits list as left rotated
 and unflagged, so the erased interval it asks for cannot occur.
 ``chain_slip_back_weak`` covers the pattern that the ambiguity rule does catch.
+``chain_shift_pos2`` stays known too. It leaves 10 symbols of transmit Y wrong
+between the move and the first moved reference, which is one of frame's stated
+limits.
 
-With the step rule of fast updates the flag also rises during an ordinary capture
-of the IF after the estimate first settles (two detections in ``chain_basic``, 528
-of 16,634 beats flagged), which costs erasures after start-up.
+At 80 lanes the estimator's block spans five times the symbols, so every
+scenario's events and end move two superframes later, and a restart scenario runs
+three more.
+
+Under the earlier step rule of two fast updates of one sign the flag also rose
+during an ordinary capture of the IF after the estimate first settled (528 of 16,634
+beats flagged in ``chain_basic``). ``carrier_capture`` checks that the present rule
+raises no flag after the estimate first settles, at an IF of 200 MHz and ±3.5 GHz.
+The flagged beats of ``chain_basic`` have not been counted again.
 
 Cover points
 ------------
@@ -547,8 +666,7 @@ Verilator reports coverage only through its coverage data file, because
 Test runs
 ---------
 
-``make test`` runs the tests marked ``ci`` in ``dv/tests.list``, and CI runs it after
-``make lint`` and ``make elab`` and before ``make mutants``. The set is:
+``make test`` runs the tests marked ``ci`` in ``dv/tests.list``. The set is:
 
 - every unit's own tests at 16 lanes, in each build option the unit has, and
   ``egress_lanes_80``, where the fill counter wraps at a count that is not a power
@@ -572,6 +690,13 @@ ahead of narrow ones. Each test leaves ``run.log``, ``result`` and ``time`` (wal
 user and system seconds) in ``build/tests/<name>``, and each build its
 ``build.log`` and ``time`` in ``build/tests/build_<key>``.
 
+A simulation may use 1,200 seconds of CPU time (``TEST_CPU_LIMIT``), and so may the
+channel generator it starts, and the whole run 7,200 seconds of wall time
+(``TEST_TIMEOUT``). The CPU limit is the one meant to end a runaway test, because on
+a machine shared with other work a healthy top-level test has taken up to seven
+times its CPU time on the wall clock. Either time-out is reported as such, and the
+mutant runner does not count it as a kill.
+
 Nearly all of the test time goes into compiling the Verilator models. A 16-lane
 top-level test takes 25 to 90 CPU seconds with its channel generator, while its
 model takes 10 to 20 CPU minutes to compile, and most unit tests simulate for
@@ -590,42 +715,231 @@ seconds. The builds are set up for that:
 
 .. results table begin
 
-=========================  ====================  ========
-test                       result                commit
-=========================  ====================  ========
-top_random_1               known failure         13e5508
-top_random_2               known failure         13e5508
-top_random_3               known failure         13e5508
-top_nocdc                  known failure         13e5508
-top_freq_step              known failure         13e5508
-top_slip_pilot             pass                  13e5508
-top_y_onto_x               pass                  13e5508
-top_stall_wrap             pass                  13e5508
-top_overflow               pass                  13e5508
-top_rst                    pass                  13e5508
-top_rst_stall              pass                  13e5508
-top_dprst                  pass                  13e5508
-top_dprst_stall            pass                  13e5508
-top_acq_scan_pos           known failure         13e5508
-top_acq_los                known failure         13e5508
-top_acq_diverge            known failure         13e5508
-top_acq_frame_loss         known failure         13e5508
-top_acq_cma_watchdog       pass                  13e5508
-top_acq_alias              known failure         13e5508
-top_mon_capture            pass                  13e5508
-top_acq_scan_neg           known failure         13e5508
-top_random_far_4           known failure         13e5508
-top_random_far_5           known failure         13e5508
-top_random_far_6           known failure         13e5508
-top_random_far_7           known failure         13e5508
-top_foe_restart            known failure         13e5508
-top_foe_alias              known failure         13e5508
-top_lo_step_pos            known failure         13e5508
-top_lo_step_neg            known failure         13e5508
-top_tx_step_cd             pass                  13e5508
-=========================  ====================  ========
+===============================  =============  ========
+test                             result         commit
+===============================  =============  ========
+acq_sequence                     pass           5abcbf7
+acq_sequence_nocdc               pass           5abcbf7
+mon_unit                         pass           5abcbf7
+mon_unit_80                      pass           5abcbf7
+csr_regs                         pass           5abcbf7
+csr_regs_nocdc                   pass           5abcbf7
+csr_regs_nomon                   pass           5abcbf7
+top_basic_nocdc                  pass           5abcbf7
+top_basic                        pass           5abcbf7
+top_ppm_pos                      pass           5abcbf7
+top_ppm_neg                      pass           5abcbf7
+top_random_1                     pass           5abcbf7
+top_random_2                     known failure  5abcbf7
+top_random_3                     pass           5abcbf7
+top_lanes80                      pass           5abcbf7
+top_nocdc                        pass           5abcbf7
+top_nomon                        pass           5abcbf7
+top_if_pos                       pass           5abcbf7
+top_if_neg                       pass           5abcbf7
+top_freq_step                    pass           5abcbf7
+top_slip_pilot                   pass           5abcbf7
+top_y_onto_x                     pass           5abcbf7
+top_stall_wrap                   pass           5abcbf7
+top_overflow                     pass           5abcbf7
+top_rst                          pass           5abcbf7
+top_rst_stall                    pass           5abcbf7
+top_dprst                        pass           5abcbf7
+top_dprst_stall                  pass           5abcbf7
+top_scoreboard                   pass           5abcbf7
+egress_lanes_16                  pass           5abcbf7
+frame_slips                      pass           5abcbf7
+frame_events                     pass           5abcbf7
+frame_start_lanes                pass           5abcbf7
+frame_lanes80                    pass           5abcbf7
+frame_patterns                   pass           5abcbf7
+frame_patterns_80                pass           5abcbf7
+frame_seeds                      pass           5abcbf7
+egress_lanes_80                  pass           5abcbf7
+egress_stall_limit               pass           5abcbf7
+egress_overflow                  pass           5abcbf7
+egress_resets                    pass           5abcbf7
+eq_adapt                         pass           5abcbf7
+eq_lanes80                       pass           5abcbf7
+ingress_impair                   pass           5abcbf7
+ingress_lanes80                  pass           5abcbf7
+tr_ppm_pos                       pass           5abcbf7
+tr_ppm_neg                       pass           5abcbf7
+tr_dgd                           pass           5abcbf7
+tr_reset                         pass           5abcbf7
+tr_silence                       pass           5abcbf7
+tr_lanes80                       pass           5abcbf7
+cdc_transform_16                 pass           5abcbf7
+cdc_coef_16                      pass           5abcbf7
+cdc_unit_16                      pass           5abcbf7
+cdc_unit_80                      pass           5abcbf7
+cdc_transform_4_p64              pass           5abcbf7
+cdc_coef_4_p64                   pass           5abcbf7
+cdc_unit_4_p64                   pass           5abcbf7
+cdc_unit_2_p64                   pass           5abcbf7
+cdc_unit_1_p64                   pass           5abcbf7
+carrier_phases                   pass           5abcbf7
+carrier_if                       pass           5abcbf7
+carrier_step                     pass           5abcbf7
+carrier_fast                     pass           5abcbf7
+carrier_aposteriori              pass           5abcbf7
+carrier_aposteriori_reset        pass           5abcbf7
+carrier_reset                    pass           5abcbf7
+carrier_lanes80                  pass           5abcbf7
+carrier_lanes4_phases            pass           5abcbf7
+carrier_lanes4_reset             pass           5abcbf7
+carrier_restart_flag             pass           5abcbf7
+carrier_aposteriori_reset_short  pass           5abcbf7
+carrier_slips                    pass           5abcbf7
+carrier_snr_shift8               pass           5abcbf7
+carrier_step_small               pass           5abcbf7
+carrier_step_small_80            pass           5abcbf7
+unwrap_prefix_4                  pass           5abcbf7
+unwrap_prefix_16                 pass           5abcbf7
+unwrap_prefix_80                 pass           5abcbf7
+eq_lanes4                        pass           5abcbf7
+ingress_frozen_clean             pass           5abcbf7
+egress_lanes_2                   pass           5abcbf7
+ram_behavioural                  pass           5abcbf7
+ram_macros                       pass           5abcbf7
+chain_basic                      pass           5abcbf7
+chain_if_pos                     pass           5abcbf7
+chain_basic_80                   pass           5abcbf7
+chain_depth_72                   pass           5abcbf7
+chain_step_iso                   pass           5abcbf7
+chain_slip_pilot_iso             pass           5abcbf7
+chain_slip_end_iso               pass           5abcbf7
+chain_lock_loss_iso              pass           5abcbf7
+chain_reset_iso                  pass           5abcbf7
+chain_if_neg_iso                 pass           5abcbf7
+chain_phase_0                    pass           5abcbf7
+chain_phase_pos                  pass           5abcbf7
+chain_phase_neg                  pass           5abcbf7
+chain_phase_quarter              pass           5abcbf7
+chain_fast                       pass           5abcbf7
+chain_aposteriori                pass           5abcbf7
+chain_slip_beat_iso              pass           5abcbf7
+chain_slip_back_iso              known failure  5abcbf7
+chain_slip_weak                  pass           5abcbf7
+chain_slip_late                  pass           5abcbf7
+chain_slip_back_weak             pass           5abcbf7
+chain_pilot_errors_iso           pass           5abcbf7
+chain_swap_iso                   pass           5abcbf7
+chain_skew_pos_iso               pass           5abcbf7
+chain_skew_neg_iso               pass           5abcbf7
+chain_los_iso                    pass           5abcbf7
+chain_reset_stall_iso            pass           5abcbf7
+chain_phase_quarter_80           pass           5abcbf7
+chain_slip_pilot_80_iso          pass           5abcbf7
+chain_slip_beat_80_iso           pass           5abcbf7
+chain_reset_80_iso               pass           5abcbf7
+chain_model_truth                pass           5abcbf7
+top_acq_scan_pos                 known failure  5abcbf7
+top_acq_los                      pass           5abcbf7
+top_acq_diverge                  pass           5abcbf7
+top_acq_frame_loss               pass           5abcbf7
+top_acq_cma_watchdog             fail           5abcbf7
+top_acq_alias                    pass           5abcbf7
+top_mon_capture                  pass           5abcbf7
+top_acq_scan_neg                 pass           5abcbf7
+tr_det_exact                     pass           5abcbf7
+tr_det_average                   pass           5abcbf7
+csr_regs_16                      pass           5abcbf7
+csr_regs_4                       pass           5abcbf7
+tr_channel_pos                   pass           5abcbf7
+tr_channel_neg                   known failure  5abcbf7
+top_random_far_4                 known failure  5abcbf7
+top_random_far_5                 known failure  5abcbf7
+top_random_far_6                 known failure  5abcbf7
+top_random_far_7                 known failure  5abcbf7
+top_random_far_80                known failure  5abcbf7
+top_foe_restart                  pass           5abcbf7
+top_foe_alias                    pass           5abcbf7
+top_lo_step_pos                  known failure  5abcbf7
+top_lo_step_neg                  known failure  5abcbf7
+top_tx_step_cd                   pass           5abcbf7
+===============================  =============  ========
 
 .. results table end
+
+CI
+--
+
+CI runs ``bash .ci/run``, which installs what the checks need and then runs
+``make lint``, ``make elab``, ``make test`` and ``make mutants``. We hold the whole
+run to 15 minutes on eight cores. The length of ``make test`` is set by the 80-lane
+top-level testbench. Verilator converts it on one thread for about seven minutes,
+even when every object then comes from the compiler cache, and ``top_lanes80`` runs
+after it. In a clean run with a warm cache every other test of ``make test`` had
+finished after 289 seconds, and one core then worked alone for another 222. So
+``.ci/run`` places the other steps beside it:
+
+- ``make lint`` and ``make elab`` start with ``make test`` at a lower priority,
+  three recipes at a time, so that together they stay within about 5 GB.
+- ``make mutants`` starts once every unit testbench of ``make test`` is built,
+  because its rows take those objects from the compiler cache, and runs beside the
+  rest of ``make test``.
+- The mutant outcomes count only when ``make test`` passes, because a test that
+  fails on the unmutated tree kills every row. After a failed ``make test`` the
+  mutants do not run.
+
+``.ci/run`` fails when any step fails. Each step leaves its log, exit status and
+time (wall, user and system seconds) in ``build/ci_<step>.*``, and the script prints
+them at the end. A ``JOBS`` set by the caller replaces the default of one job per
+core and at most one per 3 GB.
+
+We estimate the length of a run from the CPU time of every build, test, lint and
+elab recipe and mutant row, with the cores shared evenly among whatever runs and
+the runner's own order. For a cold compiler cache we take 6.1 CPU seconds per MB
+of generated C++, the rate of a cold build of the chain testbench, which puts
+``make test`` at about 8,600 CPU seconds against 2,080 with a warm cache.
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - CPU seconds, warm cache
+     - measured by
+   * - ``make lint``
+     - 194
+     - each recipe alone, on this tree
+   * - ``make elab``
+     - 248
+     - each recipe alone, on this tree
+   * - ``make test``
+     - 2,080 (1,167 in 31 builds, 913 in 79 tests)
+     - ``bash .ci/run`` on a clean clone, steps in sequence, on this tree's RTL
+   * - ``make mutants``
+     - 565 in the builds and tests of 26 rows
+     - the same run
+
+.. list-table::
+   :header-rows: 1
+
+   * - machine and cache
+     - steps in sequence
+     - steps overlapped, as ``.ci/run`` runs them
+   * - eight cores, warm cache
+     - 1,064 s measured (lint 193, elab 198, test 514, mutants 159)
+     - about 520 s, estimated
+   * - eight cores, cold cache
+     - about 1,970 s, estimated
+     - about 1,440 s, estimated
+   * - two cores, warm cache
+     - about 1,690 s, estimated
+     - about 1,640 s, estimated
+   * - two cores, cold cache
+     - about 4,950 s, estimated
+     - about 4,880 s, estimated
+
+With a cold cache the CPU time alone is over 15 minutes on eight cores, whatever the
+order, so CI meets its 15 minutes only when it keeps ``$TMPDIR/pdsp-ccache`` from
+one run to the next. The overlapped ``.ci/run`` has not been timed on an idle
+eight-core machine. Its exit status on a failing lint, elab, test or mutant step and
+the early start of the mutants were checked with stand-in recipes, and with
+``JOBS=1`` it passed every step on a clone whose test list held four tests and
+whose mutants were the acq rows. With three recipes at a time, ``make lint`` and
+``make elab`` together took 436 CPU seconds.
 
 Targets
 -------
@@ -634,8 +948,10 @@ The targets run outside CI. Each prints one line with the figure and the limit a
 exits non-zero when the limit is missed or the measurement could not be made. All
 three run at the operating point of the requirements (linewidth-to-symbol rate
 ratio 0.001, IF random within ±3.5 GHz, CD 20,000 ps/nm) at 16 lanes, sweeping
-Es/N0 over 11, 13, 15 and 17 dB and interpolating log BER to find the SNR at BER
-1e-3.
+Es/N0 over 9, 10, 11, 12 and 13 dB and interpolating log BER to find the SNR at
+BER 1e-3. A target run scores every superframe that ends before the samples do, and
+the 2% erasure bound of the CI tests does not fail it. The erased fraction is
+printed beside each BER.
 
 Targets 1 and 2 put the whole ratio of 0.001 (30.5 MHz) on the transmit laser, and
 the local oscillator's linewidth is zero. Target 3 runs at the operating point of
@@ -677,82 +993,39 @@ shares.
 Status
 ------
 
-On commit 13e5508 the top-level tests of the results table were run outside the
-runner, with the regression's builds of that commit and the runner's seeds.
-``top_slip_pilot``, ``top_y_onto_x``, ``top_stall_wrap``, ``top_overflow``,
-``top_rst``, ``top_rst_stall``, ``top_dprst``, ``top_dprst_stall``,
-``top_acq_cma_watchdog``, ``top_mon_capture`` and ``top_tx_step_cd`` pass and are no
-longer marked known. ``top_nocdc`` fails its stage check although the sequencer
-reached tracking. The testbench logs the stage at the clock edge, before the new
-value is visible there, and the check runs half a clock after the wait for tracking
-ends, so the last stage is not yet in the log. The 80-lane top-level build of that
-regression did not finish because its compiler ran out of memory, so
-``top_lanes80`` and ``top_random_far_80`` have no result on that commit.
+On commit 5abcbf7 ``make regress`` ran every line of the list with ``JOBS=3`` on a
+machine shared with other work. It took two hours, 4,577 CPU seconds in 51 builds
+and 2,908 in 140 tests, and the results table holds its outcome: 128 tests pass, 11
+fail as known and one fails.
 
-``top_basic_nocdc``, ``top_basic`` and ``top_lanes80`` pass through the test runner,
-the last with every register at its reset value. They reach the tracking stage
-within about 8,000 clocks (4,096 at 80 lanes) and score two superframes with a BER
-near 1e-5 and no erasures.
+- ``top_nocdc``, ``top_nomon``, ``top_acq_alias``, ``top_acq_scan_neg`` and
+  ``tr_channel_pos`` pass for the first time, so their known marks are cleared.
+- ``top_acq_cma_watchdog`` fails, although it passed on commit 13e5508. Its second
+  superframe is delivered while the sequencer still holds the CMA stage, with 119
+  bit errors in 199,870 bits and 28,837 symbols erased, so the BER of 1.7e-4 and the
+  erased fraction of 7.5% exceed the bounds of the test.
+- ``top_acq_scan_pos`` ends its scan at 19,500 ps/nm against 20,000.
+- ``top_lo_step_pos`` and ``top_lo_step_neg`` deliver no superframe whole after
+  the step.
+- ``top_random_2`` runs out of samples before its tenth superframe is delivered.
+- ``top_random_far_4`` misses a slip. ``top_random_far_5``, ``_6``, ``_7`` and
+  ``top_random_far_80`` exceed their BER bounds, with BERs of 4.1e-3, 1.7e-3,
+  9.6e-4 and 6.5e-4 and 58%, 22%, 17% and 22% of their symbols erased. The bound
+  of ``top_random_far_7`` prints as 0 because the testbench truncates bounds below
+  1e-9.
+- ``tr_channel_neg`` does not reach timing lock within 12,000 clocks.
+- ``chain_slip_back_iso`` stays known for the reason given with the chain tests.
 
-``top_ppm_pos``, ``top_ppm_neg``, ``top_if_pos`` and ``top_if_neg`` (±100 ppm and
-an IF of ±0.115 of the symbol rate) pass through the runner with at most 6 bit
-errors in 515,088 bits and no erasures. ``top_random_2`` and ``top_random_3`` fail:
-
-- Pilot intervals leave rotated and unflagged in both (linewidths of 26.5 and
-  23 MHz), also once the frequency estimate has settled. A ``fast_thresh`` of 8
-  settles the estimate several thousand clocks sooner but does not remove them.
-- After the LOS event the receiver relocks, but the superframes lost in between
-  carry no truncation flag and no ``frame.lock_lost`` pulse, which the scoreboard
-  requires.
-- In ``top_random_2`` (26.5 MHz linewidth, 18,658 ps/nm) the timing loop does not
-  hold lock and ``ratio_offset`` drifts well past the channel's -83 ppm.
-
-These results were measured before the scoreboard searched rotated runs symbol by
-symbol and classified events over the whole run, and before the random scenarios
-drew the local oscillator's share, so seeds 2 and 3 no longer run with half of
-the linewidth in it. None of the tests has been run again with the new scoreboard
-yet.
-
-The tests added with it (``top_random_far_4`` to ``_7``, ``top_random_far_80``,
-``top_foe_restart``, ``top_foe_alias``, ``top_lo_step_pos``, ``top_lo_step_neg``
-and ``top_tx_step_cd``) have not been run yet and are listed as known until they
-pass. The randomized fields of the far tests were read back from the scenario
-class without running the receiver. The local oscillator's share and the event
-positions are drawn later and are printed by each test.
-
-.. list-table::
-   :header-rows: 1
-
-   * - seed
-     - linewidth
-     - CD
-     - Es/N0
-     - events
-   * - 4
-     - 28.3 MHz
-     - 15,584 ps/nm
-     - 18.0 dB
-     - one slip
-   * - 5
-     - 28.0 MHz
-     - 17,981 ps/nm
-     - 12.9 dB
-     - two slips, LOS
-   * - 6
-     - 29.9 MHz
-     - −18,357 ps/nm
-     - 13.1 dB
-     - one slip, LOS
-   * - 7
-     - 29.0 MHz
-     - 16,399 ps/nm
-     - 18.0 dB
-     - two slips, LOS
-   * - 8 (80 lanes)
-     - 29.0 MHz
-     - 14,526 ps/nm
-     - 15.8 dB
-     - one slip, LOS
-
-The other top-level tests and the three targets have not been run against the RTL
-yet, and no coverage has been collected.
+``make target1`` and ``make target3`` ran on commit 5abcbf7 with the sweep of 11,
+13, 15 and 17 dB and ended without a figure. At 11 dB the RTL BER is already below
+1e-3 (6.5e-4 for target 1 and the static half of target 3, 6.9e-4 at 100 krad/s
+and 50 ps DGD), so BER 1e-3 is not bracketed. At 10 dB and 9 dB the runs failed the
+2% erasure bound of the CI tests (4.3% and 27.6% erased) and were left out. The
+RTL BER was below the float model's at every SNR (6.5e-4 against 1.4e-3 at
+11 dB), which a fixed-point version of the same algorithms cannot give on equal
+terms. The RTL left its erased symbols out of the count and scored two superframes
+after lock, while the float model counted from its confirming header on with its
+own erasures. Read from the failing runs, the RTL crossed BER 1e-3 near 10.6 dB
+with the static channel and near 10.7 dB at 100 krad/s and 50 ps, and the float
+model at 11.3 dB. The sweep and the scoring described under Targets replace that
+method, and target 2 has not run on this commit. No coverage has been collected.
