@@ -127,7 +127,8 @@ Findings
        rotated and unflagged.
      - high
      - foe flags every beat whose own mean δ shows a step or whose estimate sits at
-       the bound, and frame erases from that beat until a header correlates.
+       the bound, and frame erases from the interval of that beat until two
+       references after the last flagged beat agree.
      - ``carrier_step`` (flag), ``frame_events`` (alias case)
      - pass
    * - foe restarts under traffic (bound restart, or acq after a loss of frequency

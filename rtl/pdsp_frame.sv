@@ -19,11 +19,10 @@ module pdsp_frame
     output frame_status_t             o_status
 );
 
-  localparam int SKEW_MAX = 8;
   localparam int DELAY = (LANES + HDR_LEN + PILOT_PERIOD - 2) / LANES + 6;  // alignment to output
   localparam int DELAY_W = $clog2(DELAY);
   localparam int RECORDS = 1 << $clog2(LANES * DELAY / PILOT_PERIOD + 3);
-  localparam int HOLD_W = 2 * LLR_W + 1;
+  localparam int HOLD_W = 2 * LLR_W;
   localparam int LINE_W = SF_W + 2 * LANES * HOLD_W;
 
   typedef struct packed {
@@ -34,7 +33,6 @@ module pdsp_frame
   typedef struct packed {
     llr_t llr0;
     llr_t llr1;
-    logic mark;
   } held_t;
 
   typedef struct packed {
@@ -95,7 +93,9 @@ module pdsp_frame
   logic locked;
   logic header_ok;
   logic swapped;
-  logic [1:0][3:0] delay;
+  frame_delay_t [1:0] delay;
+  logic [1:0] move;
+  frame_shift_t [1:0] move_shift;
   logic [1:0][4:0] skew;
   sf_index_t align_index;
   logic lock_found, lock_lost, pol_same;
@@ -112,6 +112,8 @@ module pdsp_frame
       .i_hit       (hit),
       .i_hit_pos   (hit_pos),
       .i_hit_pol   (hit_pol),
+      .i_move      (move),
+      .i_shift     (move_shift),
       .o_locked    (locked),
       .o_header_ok (header_ok),
       .o_swapped   (swapped),
@@ -124,32 +126,50 @@ module pdsp_frame
   );
 
   // ALIGNMENT
-  marked_t [1:0][SKEW_MAX-1:0] tail_r;
+  marked_t [1:0][FRAME_DELAY_MAX-1:0] tail_r;
   marked_t [1:0][LANES-1:0] aligned_nxt, aligned_r;
   sf_index_t aligned_index_r;
+  logic [1:0] move_wait_r;  // a move was asked for, so mark the next aligned beat
+  logic [1:0] aligned_moved_r;
 
   always_comb begin
     for (int k = 0; k < 2; k++) begin
-      marked_t [SKEW_MAX+LANES-1:0] line;
+      marked_t [FRAME_DELAY_MAX+LANES-1:0] line;
       int source;
       source = swapped ? 1 - k : k;
-      for (int i = 0; i < SKEW_MAX; i++) line[i] = tail_r[source][i];
+      for (int i = 0; i < FRAME_DELAY_MAX; i++) line[i] = tail_r[source][i];
       for (int i = 0; i < LANES; i++)
-      line[SKEW_MAX+i] = '{sym: raw_r[source][i], mark: raw_step_r};
-      for (int i = 0; i < LANES; i++) aligned_nxt[k][i] = line[SKEW_MAX+i-int'(delay[k])];
+      line[FRAME_DELAY_MAX+i] = '{sym: raw_r[source][i], mark: raw_step_r};
+      for (int i = 0; i < LANES; i++) aligned_nxt[k][i] = line[FRAME_DELAY_MAX+i-int'(delay[k])];
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (i_valid) begin
       for (int p = 0; p < 2; p++) begin
-        marked_t [SKEW_MAX+LANES-1:0] line;
-        for (int i = 0; i < SKEW_MAX; i++) line[i] = tail_r[p][i];
-        for (int i = 0; i < LANES; i++) line[SKEW_MAX+i] = '{sym: raw_r[p][i], mark: raw_step_r};
-        for (int i = 0; i < SKEW_MAX; i++) tail_r[p][i] <= line[LANES+i];
+        marked_t [FRAME_DELAY_MAX+LANES-1:0] line;
+        for (int i = 0; i < FRAME_DELAY_MAX; i++) line[i] = tail_r[p][i];
+        for (int i = 0; i < LANES; i++)
+        line[FRAME_DELAY_MAX+i] = '{sym: raw_r[p][i], mark: raw_step_r};
+        for (int i = 0; i < FRAME_DELAY_MAX; i++) tail_r[p][i] <= line[LANES+i];
       end
       aligned_r <= aligned_nxt;
       aligned_index_r <= align_index;
+    end
+  end
+
+  // The lock machine takes a move in the clock after the request, so the first aligned beat
+  // formed after that clock is the first one at the new delay.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      move_wait_r <= '0;
+      aligned_moved_r <= '0;
+    end else begin
+      for (int k = 0; k < 2; k++) begin
+        if (move[k]) move_wait_r[k] <= 1'b1;
+        else if (i_valid) move_wait_r[k] <= 1'b0;
+      end
+      if (i_valid) aligned_moved_r <= move_wait_r;
     end
   end
 
@@ -167,12 +187,14 @@ module pdsp_frame
     rel_t [LANES-1:0] rel;
     logic [LANES-1:0] jump;
     logic [LANES-1:0] mark;
+    logic [LANES-1:0] move_mark;
 
     for (genvar i = 0; i < LANES; i++) begin : g_lane
-      assign dec[i]  = aligned_r[k][i].sym.dec;
-      assign rel[i]  = aligned_r[k][i].sym.rel;
+      assign dec[i] = aligned_r[k][i].sym.dec;
+      assign rel[i] = aligned_r[k][i].sym.rel;
       assign jump[i] = aligned_r[k][i].sym.jump;
       assign mark[i] = aligned_r[0][i].mark || aligned_r[1][i].mark;
+      assign move_mark[i] = aligned_moved_r[k];
     end
 
     pdsp_frame_slip #(
@@ -191,13 +213,16 @@ module pdsp_frame
         .i_rel       (rel),
         .i_jump      (jump),
         .i_mark      (mark),
+        .i_move_mark (move_mark),
         .i_out_index (out_index),
         .o_rot       (rot[k]),
         .o_erase     (slip_erase[k]),
         .o_current   (current[k]),
         .o_rotation  (rotation[k]),
         .o_slip      (slip[k]),
-        .o_erased    (erased[k])
+        .o_erased    (erased[k]),
+        .o_move      (move[k]),
+        .o_shift     (move_shift[k])
     );
   end
 
@@ -210,11 +235,7 @@ module pdsp_frame
     line_in.index = aligned_index_r;
     for (int k = 0; k < 2; k++) begin
       for (int i = 0; i < LANES; i++) begin
-        line_in.sym[k][i] = '{
-            llr0: aligned_r[k][i].sym.llr0,
-            llr1: aligned_r[k][i].sym.llr1,
-            mark: aligned_r[k][i].mark
-        };
+        line_in.sym[k][i] = '{llr0: aligned_r[k][i].sym.llr0, llr1: aligned_r[k][i].sym.llr1};
       end
     end
     rd_addr = (int'(wr_addr_r) + 3 >= DELAY) ? DELAY_W'(int'(wr_addr_r) + 3 - DELAY) :
@@ -247,8 +268,7 @@ module pdsp_frame
   // OUTPUT
   logic deliver_r, deliver_nxt;
   sf_index_t out_count_r;
-  logic step_erase_r, step_erase_nxt;
-  logic header_mark_r, header_mark_nxt;
+  logic missed_r, missed_nxt;  // the superframe leaving lost its own header
   logic primed;
   frame_sym_t [1:0][LANES-1:0] out_nxt;
   logic [LANES-1:0] keep_nxt;
@@ -262,21 +282,13 @@ module pdsp_frame
 
   always_comb begin
     deliver_nxt = deliver_r;
-    step_erase_nxt = step_erase_r;
-    header_mark_nxt = header_mark_r;
+    missed_nxt  = missed_r;
     for (int i = 0; i < LANES; i++) begin
       sf_index_t s;
-      logic mark;
       s = out_index + sf_index_t'(i);
-      mark = line_out.sym[0][i].mark || line_out.sym[1][i].mark;
       if (s == '0) begin
         deliver_nxt = locked;
-        header_mark_nxt = 1'b0;
-      end
-      if (s == sf_index_t'(HDR_LEN) && header_ok && !header_mark_nxt) step_erase_nxt = 1'b0;
-      if (mark) begin
-        step_erase_nxt = 1'b1;
-        if (s < sf_index_t'(HDR_LEN)) header_mark_nxt = 1'b1;
+        missed_nxt  = !header_ok;
       end
       keep_nxt[i] = primed && deliver_nxt;
       hazard[i]   = 1'b0;
@@ -284,7 +296,7 @@ module pdsp_frame
         logic erase;
         llr_t llr0;
         llr_t llr1;
-        erase = slip_erase[k][i] || step_erase_nxt || !locked;
+        erase = slip_erase[k][i] || missed_nxt || !locked;
         llr0  = line_out.sym[k][i].llr0;
         llr1  = line_out.sym[k][i].llr1;
         unique case (rot[k][i])
@@ -305,16 +317,14 @@ module pdsp_frame
     if (!i_rst_n) begin
       deliver_r <= 1'b0;
       out_count_r <= '0;
-      step_erase_r <= 1'b0;
-      header_mark_r <= 1'b0;
+      missed_r <= 1'b0;
       o_valid <= 1'b0;
     end else begin
       o_valid <= i_valid;
       if (i_valid && primed) begin
         deliver_r <= deliver_nxt;
         out_count_r <= out_index + sf_index_t'(LANES);
-        step_erase_r <= step_erase_nxt;
-        header_mark_r <= header_mark_nxt;
+        missed_r <= missed_nxt;
       end
     end
   end

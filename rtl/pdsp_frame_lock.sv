@@ -4,27 +4,32 @@ module pdsp_frame_lock
 #(
     parameter int LANES = 80
 ) (
-    input  logic                 i_clk,
-    input  logic                 i_rst_n,
-    input  logic      [3:0]      i_miss_limit,
-    input  logic                 i_restart,
-    input  logic                 i_step,
-    input  sf_index_t            i_pos,         // raw position of lane 0 of the hit beat
-    input  logic      [1:0]      i_hit,         // per output, X then Y
-    input  sf_index_t [1:0]      i_hit_pos,
-    input  logic      [1:0]      i_hit_pol,
-    output logic                 o_locked,
-    output logic                 o_header_ok,
-    output logic                 o_swapped,
-    output logic      [1:0][3:0] o_delay,       // per tx polarization
-    output logic      [1:0][4:0] o_skew,
-    output sf_index_t            o_index,       // aligned beat formed in this step
-    output logic                 o_lock_found,
-    output logic                 o_lock_lost,
-    output logic                 o_pol_same
+    input  logic                    i_clk,
+    input  logic                    i_rst_n,
+    input  logic         [3:0]      i_miss_limit,
+    input  logic                    i_restart,
+    input  logic                    i_step,
+    input  sf_index_t               i_pos,         // raw position of lane 0 of the hit beat
+    input  logic         [1:0]      i_hit,         // per output, X then Y
+    input  sf_index_t    [1:0]      i_hit_pos,
+    input  logic         [1:0]      i_hit_pol,
+    input  logic         [1:0]      i_move,        // per tx polarization, from its slip state
+    input  frame_shift_t [1:0]      i_shift,
+    output logic                    o_locked,
+    output logic                    o_header_ok,
+    output logic                    o_swapped,
+    output frame_delay_t [1:0]      o_delay,       // per tx polarization
+    output logic         [1:0][4:0] o_skew,
+    output sf_index_t               o_index,       // aligned beat formed in this step
+    output logic                    o_lock_found,
+    output logic                    o_lock_lost,
+    output logic                    o_pol_same
 );
 
   localparam int SKEW_MAX = 8;
+  localparam int MARGIN = 2 * FRAME_SHIFT_MAX;  // room for moves either way
+  localparam int DELAY_MAX = FRAME_DELAY_MAX;
+  localparam int DELAY_W = $bits(frame_delay_t);
   localparam int WARM = 4 + (HDR_LEN + LANES - 2) / LANES;  // steps before hits count
   localparam int WARM_W = $clog2(WARM + 1);
   localparam logic signed [SF_W-1:0] SKEW_LIMIT = SF_W'(SKEW_MAX);
@@ -50,7 +55,7 @@ module pdsp_frame_lock
   logic [3:0] miss_r, miss_nxt;
   logic header_ok_nxt;
   logic swapped_nxt;
-  logic [1:0][3:0] delay_nxt;
+  frame_delay_t [1:0] delay_nxt;
   logic [1:0][4:0] skew_nxt;
   sf_index_t index_nxt;
   logic found_nxt, lost_nxt, same_nxt;
@@ -77,7 +82,7 @@ module pdsp_frame_lock
     sf_index_t late;
     sf_index_t [1:0] own;
     sf_index_t [1:0] other;
-    logic [1:0][3:0] align_delay;
+    frame_delay_t [1:0] align_delay;
     logic [1:0][4:0] align_skew;
     logic pair;
 
@@ -110,7 +115,7 @@ module pdsp_frame_lock
     for (int k = 0; k < 2; k++) begin
       own[k] = (fresh[0].pol == k[0]) ? fresh[0].pos : fresh[1].pos;
       other[k] = (fresh[0].pol == k[0]) ? fresh[1].pos : fresh[0].pos;
-      align_delay[k] = 4'(late - own[k]);
+      align_delay[k] = DELAY_W'(late - own[k]) + DELAY_W'(MARGIN);
       align_skew[k] = 5'(own[k] - other[k]);
     end
 
@@ -140,7 +145,7 @@ module pdsp_frame_lock
               swapped_nxt = fresh[0].pol;
               delay_nxt = align_delay;
               skew_nxt = align_skew;
-              index_nxt = i_pos + sf_index_t'(4 * LANES) - late + sf_index_t'(HDR_LEN - 1);
+              index_nxt = i_pos + sf_index_t'(4 * LANES - MARGIN + HDR_LEN - 1) - late;
             end
           end
         end
@@ -176,6 +181,21 @@ module pdsp_frame_lock
         default: state_nxt = HUNT;
       endcase
     end
+
+    // MOVES
+    // A move shifts one polarization's expected header end with its delay, so the
+    // aligned index runs on unchanged. A move that leaves the delay range is not taken.
+    for (int k = 0; k < 2; k++) begin
+      logic p;
+      logic signed [DELAY_W+1:0] moved;
+      p = k[0] ^ pol_x_r;
+      moved = $signed({2'b00, delay_nxt[k]}) - (DELAY_W + 2)'(i_shift[k]);
+      if (state_r == LOCKED && i_move[k] && int'(moved) >= 0 && int'(moved) <= DELAY_MAX) begin
+        delay_nxt[k]  = DELAY_W'(moved);
+        expect_nxt[p] = expect_nxt[p] + sf_index_t'(i_shift[k]);
+      end
+    end
+    if (state_r == LOCKED && |i_move) late_y_nxt = $signed(expect_nxt[1] - expect_nxt[0]) > 0;
 
     if (i_restart) begin
       state_nxt = HUNT;
@@ -229,9 +249,10 @@ module pdsp_frame_lock
   // ASSERTIONS
   a_delay_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_delay[0] <= 4'd8 && o_delay[1] <= 4'd8);
-  a_one_delayed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_delay[0] == 4'd0 || o_delay[1] == 4'd0);
+      int'(o_delay[0]) <= DELAY_MAX && int'(o_delay[1]) <= DELAY_MAX);
+  a_shift_x :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_move[0] |-> i_shift[0] != '0);
+  a_shift_y :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_move[1] |-> i_shift[1] != '0);
 
 endmodule

@@ -6,24 +6,27 @@ module pdsp_frame_slip
     parameter logic [LFSR_W-1:0] SEED = SEED_X,
     parameter int RECORDS = 16
 ) (
-    input  logic                       i_clk,
-    input  logic                       i_rst_n,
-    input  rel_t                       i_rel_thresh,
-    input  rel_t                       i_loc_margin,
-    input  logic      [      3:0]      i_erase_half,
-    input  logic                       i_step,
-    input  sf_index_t                  i_index,       // aligned beat
-    input  logic      [LANES-1:0][1:0] i_dec,
-    input  rel_t      [LANES-1:0]      i_rel,
-    input  logic      [LANES-1:0]      i_jump,
-    input  logic      [LANES-1:0]      i_mark,
-    input  sf_index_t                  i_out_index,   // beat at the output stage
-    output logic      [LANES-1:0][1:0] o_rot,
-    output logic      [LANES-1:0]      o_erase,
-    output logic      [LANES-1:0]      o_current,     // the record belongs to the lane's interval
-    output logic      [      1:0]      o_rotation,
-    output logic      [      1:0]      o_slip,        // decisions with a change, 0 to 2
-    output logic      [      1:0]      o_erased       // decisions erasing an interval, 0 to 2
+    input logic i_clk,
+    input logic i_rst_n,
+    input rel_t i_rel_thresh,
+    input rel_t i_loc_margin,
+    input logic [3:0] i_erase_half,
+    input logic i_step,
+    input sf_index_t i_index,  // aligned beat
+    input logic [LANES-1:0][1:0] i_dec,
+    input rel_t [LANES-1:0] i_rel,
+    input logic [LANES-1:0] i_jump,
+    input logic [LANES-1:0] i_mark,
+    input logic [LANES-1:0] i_move_mark,  // first beat after this polarization moved
+    input sf_index_t i_out_index,  // beat at the output stage
+    output logic [LANES-1:0][1:0] o_rot,
+    output logic [LANES-1:0] o_erase,
+    output logic [LANES-1:0] o_current,  // the record belongs to the lane's interval
+    output logic [1:0] o_rotation,
+    output logic [1:0] o_slip,  // decisions with a change, 0 to 2
+    output logic [1:0] o_erased,  // decisions erasing an interval, 0 to 2
+    output logic o_move,
+    output frame_shift_t o_shift
 );
 
   localparam int REFS = SF_LEN / PILOT_PERIOD;
@@ -34,6 +37,11 @@ module pdsp_frame_slip
   localparam int LANE_W = (LANES > 1) ? $clog2(LANES) : 1;
   localparam int TREE = 1 << LANE_W;
   localparam int REC_W = $clog2(RECORDS);
+  localparam int OFFSETS = 2 * FRAME_SHIFT_MAX + 1;
+  localparam int HOME = FRAME_SHIFT_MAX;  // offset index of the locked position
+  localparam int RUN_W = 4;
+  localparam int SUSPECT_HOME = 3;  // home runs below this let another offset cast doubt
+  localparam int SUSPECT_RUN = 2;
 
   typedef logic [REFS-1:0][1:0] table_t;
 
@@ -63,7 +71,7 @@ module pdsp_frame_slip
     logic [OFF_W-1:0] off;
     rel_t runner;  // smallest rel of the other symbols
     logic [1:0] weak_count;  // weak symbols, saturating at 2
-    logic mark;  // a symbol of a flagged beat
+    logic mark;  // a symbol of a flagged beat or of the first beat after a move
   } loc_t;
 
   typedef struct packed {
@@ -76,6 +84,10 @@ module pdsp_frame_slip
   } record_t;
 
   localparam loc_t LOC_EMPTY = '{key: '1, off: '1, runner: '1, weak_count: 2'd0, mark: 1'b0};
+
+  function automatic logic [1:0] quadrant_of(input logic [1:0] dec);
+    return {dec[1], dec[1] ^ dec[0]};
+  endfunction
 
   function automatic rel_t least(input rel_t a, input rel_t b);
     return (b < a) ? b : a;
@@ -101,7 +113,12 @@ module pdsp_frame_slip
   logic [SEGS-1:0] present_nxt, present_r;
   logic [SEGS-1:0] closed_nxt, closed_r;
   logic [SEGS-1:0][1:0] err_nxt, err_r;
+  logic [SEGS-1:0][1:0] known_nxt, known_r;  // quadrant of the segment's reference
   logic [REF_W-1:0] first_ref_r;
+  logic [OFF_W-1:0] first_off_r;
+  logic [LANES-1:0][1:0] dec_r;
+  logic [FRAME_SHIFT_MAX-1:0][1:0] dec_before_r;  // last decisions of the beat before dec_r
+  logic moved_r;  // the registered beat follows a move
 
   always_comb begin
     logic [OFF_W-1:0] off0;
@@ -123,7 +140,7 @@ module pdsp_frame_slip
           tree[i].key = {i_rel[i], ~i_jump[i]};
           tree[i].off = OFF_W'(int'(off0) + i);
           tree[i].weak_count = {1'b0, i_rel[i] < i_rel_thresh};
-          tree[i].mark = i_mark[i];
+          tree[i].mark = i_mark[i] || i_move_mark[i];
         end
       end
       for (int width = TREE / 2; width >= 1; width = width / 2) begin
@@ -136,7 +153,8 @@ module pdsp_frame_slip
       for (int i = 0; i < LANES; i++) begin
         if (i == last) quadrant = {i_dec[i][1], i_dec[i][1] ^ i_dec[i][0]};
       end
-      err_nxt[g] = quadrant - REFERENCE[ref_num];
+      known_nxt[g] = REFERENCE[ref_num];
+      err_nxt[g]   = quadrant - known_nxt[g];
     end
   end
 
@@ -144,7 +162,11 @@ module pdsp_frame_slip
     if (i_step) begin
       seg_r <= seg_nxt;
       err_r <= err_nxt;
+      known_r <= known_nxt;
       first_ref_r <= i_index[SF_W-1:OFF_W];
+      first_off_r <= i_index[OFF_W-1:0];
+      dec_r <= i_dec;
+      dec_before_r <= dec_r[LANES-1-:FRAME_SHIFT_MAX];
     end
   end
 
@@ -152,9 +174,11 @@ module pdsp_frame_slip
     if (!i_rst_n) begin
       present_r <= '0;
       closed_r  <= '0;
+      moved_r   <= 1'b0;
     end else if (i_step) begin
       present_r <= present_nxt;
       closed_r  <= closed_nxt;
+      moved_r   <= |i_move_mark;
     end
   end
 
@@ -165,10 +189,25 @@ module pdsp_frame_slip
   logic erase_was_r, erase_was_nxt;  // erase_next at the decision before
   logic weak_before_r, weak_before_nxt;  // the interval before the latest one has a weak symbol
   logic tentative_r, tentative_nxt;  // the decision before localized a change
+  logic hold_r, hold_nxt;  // erase until two references agree
+  logic pending_r, pending_nxt;  // a move was asked for and its first beat is still to come
+  logic [OFFSETS-1:0][1:0] offset_err_r, offset_err_nxt;  // latest error at each offset
+  logic [OFFSETS-1:0][RUN_W-1:0] run_r, run_nxt;  // agreeing errors in a row at each offset
   loc_t open_r, open_nxt;
   loc_t done_r, done_nxt;  // latest complete interval
   record_t [RECORDS-1:0] record_r, record_nxt;
   logic [1:0] slip_nxt, erased_nxt;
+  logic move_nxt;
+  frame_shift_t shift_nxt;
+  logic [LANES+2*FRAME_SHIFT_MAX-1:0][1:0] around;  // registered beat with its neighbours
+
+  always_comb begin
+    for (int j = 0; j < FRAME_SHIFT_MAX; j++) begin
+      around[j] = dec_before_r[j];
+      around[FRAME_SHIFT_MAX+LANES+j] = i_dec[j];
+    end
+    for (int i = 0; i < LANES; i++) around[FRAME_SHIFT_MAX+i] = dec_r[i];
+  end
 
   always_comb begin
     accepted_nxt = accepted_r;
@@ -177,11 +216,17 @@ module pdsp_frame_slip
     erase_was_nxt = erase_was_r;
     weak_before_nxt = weak_before_r;
     tentative_nxt = tentative_r;
+    hold_nxt = hold_r;
+    pending_nxt = pending_r && !moved_r;
+    offset_err_nxt = offset_err_r;
+    run_nxt = run_r;
     open_nxt = open_r;
     done_nxt = done_r;
     record_nxt = record_r;
     slip_nxt = 2'd0;
     erased_nxt = 2'd0;
+    move_nxt = 1'b0;
+    shift_nxt = '0;
 
     for (int g = 0; g < SEGS; g++) begin
       loc_t whole;
@@ -192,40 +237,107 @@ module pdsp_frame_slip
       logic single;
       logic localized;
       logic unconfirmed;
+      logic move;
+      logic hold;
+      logic settled;
+      logic suspect;
+      logic [RUN_W-1:0] best_other;
+      int last;
       record_t rec;
+      logic [OFFSETS-1:0][1:0] offset_now;
       whole = merge(open_nxt, seg_r[g]);
-      disagree = last_err_nxt != accepted_nxt;
-      confirm = disagree && (err_r[g] == last_err_nxt);
-      lone = disagree && !confirm;
-      has_weak = done_nxt.key[KEY_W-1:1] < i_rel_thresh;
-      single = done_nxt.weak_count == 2'd1 &&
-          {1'b0, done_nxt.runner} >= {1'b0, done_nxt.key[KEY_W-1:1]} + {1'b0, i_loc_margin};
-      localized = confirm && single && !weak_before_nxt && whole.key[KEY_W-1:1] >= i_rel_thresh &&
-          !erase_next_nxt && !erase_was_nxt;
-      unconfirmed = tentative_nxt && err_r[g] != accepted_nxt;
-      rec.ref_num = first_ref_r + REF_W'(g) - 1'b1;
-      rec.old_rot = accepted_nxt;
-      rec.new_rot = confirm ? last_err_nxt : accepted_nxt;
-      rec.split = !confirm ? (OFF_W + 1)'(PILOT_PERIOD) : localized ? {1'b0, done_nxt.off} : '0;
-      rec.window = localized;
-      rec.all = (confirm && !localized) || lone || erase_next_nxt || (has_weak && !single) ||
-          done_nxt.mark || unconfirmed;
+      last  = (g + 1) * PILOT_PERIOD - 1 - int'(first_off_r);
+      if (last > LANES - 1) last = LANES - 1;
+      for (int o = 0; o < OFFSETS; o++) begin
+        offset_now[o] = (o == HOME) ? err_r[g] : quadrant_of(around[last+o]) - known_r[g];
+      end
+      move = 1'b0;
+      disagree = 1'b0;
+      confirm = 1'b0;
+      lone = 1'b0;
+      has_weak = 1'b0;
+      single = 1'b0;
+      localized = 1'b0;
+      unconfirmed = 1'b0;
+      hold = 1'b0;
+      settled = 1'b0;
+      suspect = 1'b0;
+      best_other = '0;
+      rec = '0;
+
       if (present_r[g] && closed_r[g]) begin
+        // POSITION SEARCH
+        for (int o = 0; o < OFFSETS; o++) begin
+          if (offset_now[o] != offset_err_nxt[o]) run_nxt[o] = '0;
+          else if (run_nxt[o] != '1) run_nxt[o] = run_nxt[o] + 1'b1;
+          offset_err_nxt[o] = offset_now[o];
+          if (o != HOME && run_nxt[o] > best_other) best_other = run_nxt[o];
+        end
+        suspect = int'(run_nxt[HOME]) < SUSPECT_HOME && int'(best_other) >= SUSPECT_RUN &&
+            best_other > run_nxt[HOME];
+        if (!pending_nxt && int'(run_nxt[HOME]) < FRAME_MOVE_RUN) begin
+          for (int n = 1; n <= FRAME_SHIFT_MAX; n++) begin
+            if (!move && int'(run_nxt[HOME-n]) >= FRAME_MOVE_RUN) begin
+              move = 1'b1;
+              shift_nxt = frame_shift_t'(-n);
+            end
+            if (!move && int'(run_nxt[HOME+n]) >= FRAME_MOVE_RUN) begin
+              move = 1'b1;
+              shift_nxt = frame_shift_t'(n);
+            end
+          end
+        end
+        if (move) begin
+          run_nxt = '0;
+          pending_nxt = 1'b1;
+          move_nxt = 1'b1;
+        end
+
+        // INTERVAL DECISION
+        disagree = last_err_nxt != accepted_nxt;
+        confirm = disagree && (err_r[g] == last_err_nxt);
+        lone = disagree && !confirm;
+        has_weak = done_nxt.key[KEY_W-1:1] < i_rel_thresh;
+        single = done_nxt.weak_count == 2'd1 &&
+            {1'b0, done_nxt.runner} >= {1'b0, done_nxt.key[KEY_W-1:1]} + {1'b0, i_loc_margin};
+        localized = confirm && single && !weak_before_nxt &&
+            whole.key[KEY_W-1:1] >= i_rel_thresh && !whole.mark && !erase_next_nxt &&
+            !erase_was_nxt;
+        unconfirmed = tentative_nxt && err_r[g] != accepted_nxt;
+        hold = hold_nxt || move || done_nxt.mark;
+        settled = hold && !move && !pending_nxt && !done_nxt.mark && !whole.mark &&
+            err_r[g] == last_err_nxt;
+        rec.ref_num = first_ref_r + REF_W'(g) - 1'b1;
+        rec.old_rot = accepted_nxt;
+        rec.new_rot = (confirm && !hold) ? last_err_nxt : accepted_nxt;
+        rec.split = (!confirm || hold) ? (OFF_W + 1)'(PILOT_PERIOD) :
+            localized ? {1'b0, done_nxt.off} : '0;
+        rec.window = localized && !hold;
+        rec.all = hold || (suspect && !confirm) || (confirm && !localized) || lone ||
+            erase_next_nxt || (has_weak && !single) || unconfirmed;
         record_nxt[rec.ref_num[REC_W-1:0]] = rec;
 
         // A change that no single weak symbol explains may come from a slip in the interval
         // before, hidden by an error on its reference, so that interval is erased as well.
         // A localized change that the next reference contradicts may have been two reference
         // errors, so its interval is erased after all.
-        if ((confirm && !localized) || unconfirmed)
+        if ((confirm && !localized && !hold) || unconfirmed)
           record_nxt[rec.ref_num[REC_W-1:0]-1'b1].all = 1'b1;
 
-        slip_nxt   = slip_nxt + 2'(confirm);
         erased_nxt = erased_nxt + 2'(rec.all);
-        if (confirm) accepted_nxt = last_err_nxt;
         erase_was_nxt = erase_next_nxt;
-        erase_next_nxt = lone || (confirm && !localized) || unconfirmed;
-        tentative_nxt = localized;
+        if (hold) begin
+          slip_nxt = slip_nxt + 2'(settled && disagree);
+          if (settled) accepted_nxt = last_err_nxt;
+          hold_nxt = !settled;
+          erase_next_nxt = 1'b0;
+          tentative_nxt = 1'b0;
+        end else begin
+          slip_nxt = slip_nxt + 2'(confirm);
+          if (confirm) accepted_nxt = last_err_nxt;
+          erase_next_nxt = lone || (confirm && !localized) || unconfirmed;
+          tentative_nxt  = localized;
+        end
         weak_before_nxt = has_weak;
         last_err_nxt = err_r[g];
         done_nxt = whole;
@@ -244,6 +356,10 @@ module pdsp_frame_slip
       erase_was_r <= 1'b0;
       weak_before_r <= 1'b0;
       tentative_r <= 1'b0;
+      hold_r <= 1'b0;
+      pending_r <= 1'b0;
+      offset_err_r <= '0;
+      run_r <= '0;
       open_r <= LOC_EMPTY;
       done_r <= LOC_EMPTY;
       for (int r = 0; r < RECORDS; r++) begin
@@ -258,6 +374,8 @@ module pdsp_frame_slip
       end
       o_slip   <= '0;
       o_erased <= '0;
+      o_move   <= 1'b0;
+      o_shift  <= '0;
     end else begin
       if (i_step) begin
         accepted_r <= accepted_nxt;
@@ -266,12 +384,18 @@ module pdsp_frame_slip
         erase_was_r <= erase_was_nxt;
         weak_before_r <= weak_before_nxt;
         tentative_r <= tentative_nxt;
+        hold_r <= hold_nxt;
+        pending_r <= pending_nxt;
+        offset_err_r <= offset_err_nxt;
+        run_r <= run_nxt;
         open_r <= open_nxt;
         done_r <= done_nxt;
         record_r <= record_nxt;
       end
       o_slip   <= i_step ? slip_nxt : 2'd0;
       o_erased <= i_step ? erased_nxt : 2'd0;
+      o_move   <= i_step && move_nxt;
+      if (i_step && move_nxt) o_shift <= shift_nxt;
     end
   end
 
@@ -295,5 +419,13 @@ module pdsp_frame_slip
       o_current[i] = rec.ref_num == s[SF_W-1:OFF_W];
     end
   end
+
+  // ASSERTIONS
+  if (LANES < FRAME_SHIFT_MAX) begin : g_lanes_check
+    $error("the position search needs at least FRAME_SHIFT_MAX lanes");
+  end
+
+  a_move_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_move |-> pending_r);
 
 endmodule

@@ -40,9 +40,20 @@ where the data is unusable, or is followed by a superframe whose first beat has
      - CNT_FOE_BOUND
      - FOE_BOUND
    * - a frequency step seen in one beat (its mean δ above ``step_thresh``)
-     - frame erases from the flagged beat until a header correlates again
+     - frame erases from the interval of the flagged beat until two references
+       after the last flagged beat agree
      - CNT_ERASED_X, CNT_ERASED_Y
      - ERASED
+   * - the symbols of a polarization move by 1 or 2 in time while frame is locked
+       (a local-oscillator step at high dispersion)
+     - frame takes the new position from the pilots and delivers again within the
+       relock time of the frame section, erasing in between
+     - CNT_ERASED_X, CNT_ERASED_Y
+     - ERASED
+   * - a header missed while frame stays locked (fewer than ``miss_limit`` in a row)
+     - its superframe is delivered with every symbol erased
+     - none
+     - none
    * - frame loss (``miss_limit`` headers missed)
      - the rest of the superframe is delivered erased, then nothing is delivered
        until lock is found again, and the sequencer restarts the frame search

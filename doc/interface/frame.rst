@@ -254,17 +254,67 @@ Entering confirm sets the alignment, which then stays until the next entry to
 confirm. Reset values are no swap, no delay and index 0.
 
 * ``swapped`` is ``q_X``, and tx X is taken from output Y when it is set.
-* The output with the later header end gets no delay, and the other is delayed by
-  ``T_L − T_early`` symbols (0 to 8). ``skew`` of tx X is its end position minus
-  that of tx Y (signed, −8 to 8), and ``skew`` of tx Y is the negative.
+* The output with the later header end is delayed by 4 symbols and the other by
+  ``4 + T_L − T_early`` symbols (4 to 12). The 4 symbols leave room for moves of the
+  position either way (see "Position search"). ``skew`` of tx X is its end position
+  minus that of tx Y (signed, −8 to 8), and ``skew`` of tx Y is the negative.
 * The aligned beat formed in the next step gets the index
-  ``(p0 + 4·LANES − T_L + 127) mod 65,536`` for lane 0, and each later aligned beat
+  ``(p0 + 4·LANES − T_L + 123) mod 65,536`` for lane 0, and each later aligned beat
   gets ``LANES`` more.
 
 Lane i of aligned beat ``b`` for tx polarization ``k`` is then the symbol at raw
-position ``b·LANES + i − d_k`` of its output, with ``d_k`` the delay. A step flag
-marks every symbol of its input beat on both outputs, and the mark moves with the
-symbol through the deskew.
+position ``b·LANES + i − d_k`` of its output, with ``d_k`` the delay (0 to 16). A
+step flag marks every symbol of its input beat on both outputs, and the mark moves
+with the symbol through the deskew.
+
+Position search
+~~~~~~~~~~~~~~~
+
+A local-oscillator step at high dispersion moves the symbols in time, by about 1.5
+symbols for 300 MHz at 20,000 ps/nm. Frame follows such a move from the pilots
+while it stays locked, so the superframe keeps its position and its index.
+
+Each tx polarization compares every reference with the symbols at the offsets
+``d`` = −2, −1, 1 and 2 around it as well as at it. The error at offset ``d`` of
+reference ``m`` is the quadrant error of the symbol at ``s = 64·m + 63 + d`` against
+reference ``m``. At ``d = 0`` it is the reference error of the slip decisions. For
+every offset we keep the latest error and a run, the number of references in a row
+whose error equals the one before (0 to 15, saturating). Errors and runs reset to
+0 and are updated at every reference, in lane order.
+
+After a reference, a move is asked for when the run at ``d = 0`` is below
+``FRAME_MOVE_RUN`` (10) and the run at another offset has reached it. The smallest
+``|d|`` wins, then the negative one. Every run becomes 0, and no further move is
+asked for until the first aligned beat after the move has reached the decisions.
+A moved stream gives the home position random errors, and the pilots then agree at
+the offset, so about 11 references after the move the run there reaches 10. On an
+unmoved stream one of the four data offsets reaches 10 by chance at about one
+reference in 250,000 (4·4^−10), and only while the home run is short.
+
+The lock machine takes a request from tx polarization ``k`` for offset ``d`` in the
+clock after it, when it is locked and ``d_k − d`` lies in 0 to 16. The delay of tx
+``k`` becomes ``d_k − d``, the expected header end of its output moves by ``d``,
+and ``T_L`` is taken again as the later of the two. Otherwise nothing changes.
+``skew`` keeps the value set on entering confirm. The first aligned beat formed
+after that clock is marked on tx ``k`` alone, whether or not the delay changed.
+Its mark acts as a step mark of that polarization (see "Step erasure"), and the
+decision at the reference that asked for the move holds as well.
+
+The relock time that a user can rely on is ``1,024 + 5·LANES`` symbols (1,104 at
+16 lanes, 1,424 at 80 lanes). When the symbols of a polarization move by 1 or 2
+while the machine is locked, and no header ends in that time after the move, lock
+is kept and every payload symbol from that time after the move on leaves at its
+own index, corrected and not erased by the move. The time adds up from the run of
+10 agreeing references after the first moved one (704 symbols), the beats already
+past the decisions when the move is taken (5 beats), the interval of the marked
+beat and the two references that settle the hold, and one interval that a
+suspected move can still erase. A header that ends inside that time is missed,
+and its superframe is erased whole (see "Delivery").
+
+A larger move, or one that the delay range cannot take, is not followed. Its
+headers are missed, every superframe from the next header on is erased whole, lock
+is lost after ``miss_limit`` headers, and the first superframe delivered again is
+the one of the second header after the loss.
 
 Slip decisions
 ~~~~~~~~~~~~~~
@@ -272,9 +322,9 @@ Slip decisions
 Each tx polarization has its own slip state: the accepted rotation ``A`` (shown as
 ``rotation``), the error ``e_last`` of the latest reference, the flag ``u`` and its
 value at the decision before, whether the interval decided before held a weak
-symbol, and the flag ``h`` (a localized change waits for its third reference). All
-of them reset to 0. They run whether or not the machine is locked, on the index of
-the aligned beats.
+symbol, the flag ``h`` (a localized change waits for its third reference) and the
+hold flag ``H`` of the step erasure. All of them reset to 0. They run whether or
+not the machine is locked, on the index of the aligned beats.
 
 For localization every symbol has the 9-bit key ``{rel, NOT jump}``. The smallest
 key of an interval marks its candidate slip position, ties going to the lowest
@@ -293,8 +343,9 @@ taken in lane order), interval ``m`` is decided:
 * ``dis = (e_last ≠ A)``, ``conf = dis AND (e = e_last)``, ``unc = dis AND NOT conf``,
   ``late = h AND (e ≠ A)``.
 * With ``conf``, the slip is localized at ``k`` when all of these hold: interval
-  ``m`` is single, intervals ``m − 1`` and ``m + 1`` are not weak, ``u`` is 0, and
-  ``u`` was 0 at the decision before. Symbols with offset below ``k`` are corrected
+  ``m`` is single, intervals ``m − 1`` and ``m + 1`` are not weak, interval ``m + 1``
+  holds no mark, ``u`` is 0, and ``u`` was 0 at the decision before. Symbols with
+  offset below ``k`` are corrected
   with ``A`` and the others with ``e_last``, and offsets ``k − erase_half`` to
   ``k + erase_half − 1`` within the interval are erased. A change that is not
   localized corrects every symbol of interval ``m`` with ``e_last`` and erases it,
@@ -307,17 +358,27 @@ taken in lane order), interval ``m`` is decided:
   quadrant error, so interval ``m − 1`` is erased whole after all.
 * The whole interval is also erased when ``unc`` is set (a lone disagreeing
   reference at its end), when ``u`` is set, when ``late`` is set, when the
-  interval is ambiguous, or when a step mark falls in it on either polarization.
-  A slip and a slip back inside one interval leave both references agreeing, and
-  the rule for ambiguous intervals is what catches it. The rule for step marks
-  covers the symbols of the interval ahead of a flagged beat, which the step
-  erasure below does not reach. Every decision that erases its interval whole
-  counts an erasure.
+  interval is ambiguous, or when a move is suspected without ``conf``. A slip and
+  a slip back inside one interval leave both references agreeing, and the rule
+  for ambiguous intervals is what catches it. Every decision that erases its
+  interval whole counts an erasure.
+* A move is suspected when, after reference ``m + 1`` has updated the runs of the
+  position search, the run at ``d = 0`` is below 3 and the run at some other offset
+  is at least 2 and longer than it. References of a moved stream match the
+  accepted rotation by chance at one in four, so two of them in a row would let an
+  interval of moved data leave. The offset where the pilots now sit builds its run
+  from the move on and casts doubt on those intervals long before the move is
+  taken. A decision with ``conf`` is left alone, so that a slip can still be
+  localized. After an ordinary slip the home run is 3 again at the decision of
+  the interval after the second following reference, so that interval is never
+  erased by this rule.
 * Then ``u`` becomes ``unc OR (conf AND NOT localized) OR late``, ``h`` becomes
   ``localized`` and ``e_last`` becomes ``e``. The next interval is erased whole
   after a lone disagreeing reference, after a change that is not localized,
   because two consecutive reference errors with the same quadrant error look like
   a slip and a slip back, and after ``late``.
+
+A hold decision (see "Step erasure") replaces the rules above.
 
 Decisions of aligned beat ``b`` are made in step ``b + 3``, before the first symbol
 of interval ``m − 1`` leaves in step ``b_first + K``. At more than 64 lanes one beat
@@ -327,38 +388,54 @@ decisions of the step (0 to 2), not a pulse.
 Step erasure
 ~~~~~~~~~~~~
 
-A beat flagged with ``i_side.step`` means the carrier estimate may be wrong in a way
-the references cannot see: a frequency alias turns the data by 90° per symbol, and a
-local-oscillator step at high dispersion shifts the symbols in time. From its first
-marked symbol we therefore erase every symbol until a header is found again at the
-locked position. The state ``E`` (reset 0) and the flag ``M`` are updated at the
-output in lane order, with ``s`` the lane's index:
+A beat flagged with ``i_side.step`` means that the carrier estimate may be wrong in
+a way the references cannot follow, for example an estimate on an alias, which
+turns the data by 90° per symbol, or an estimate restarting from zero. Its symbols
+carry a step mark (see "Alignment"), and the marks act through the slip decisions
+alone. The stream, the lock machine and the superframe position run on.
 
-* at ``s = 0``, ``M`` becomes 0;
-* at ``s = 128``, ``E`` becomes 0 when ``header_ok`` is 1 and ``M`` is 0;
-* a mark on either polarization sets ``E``, and sets ``M`` when ``s < 128``.
+The decision of interval ``m`` is a hold decision when ``H`` is set, when interval
+``m`` holds a mark, or when a move is asked for at reference ``m + 1``. A hold
+decision
 
-A symbol is erased while ``E`` is 1, the marked symbol included. A header that ends
-a step erasure has been found at exactly the expected positions, on both outputs,
-with every header symbol received after the last flagged beat.
+* erases interval ``m`` whole and counts an erasure,
+* settles when intervals ``m`` and ``m + 1`` hold no mark, no move is pending and
+  ``e = e_last``. ``A`` becomes ``e_last``, ``H`` becomes 0, and the decision counts
+  a slip when ``A`` changed,
+* otherwise sets ``H``,
+* sets ``u`` and ``h`` to 0 and updates ``e_last`` and the weak flag as an ordinary
+  decision does. ``late`` erases interval ``m − 1`` as in an ordinary decision, but
+  ``conf`` accepts no change.
 
-The frequency estimator raises the flag on every beat from a restart (bound
-restart, loss of frequency lock, or a restart from the sequencer) until its estimate
-is valid again, and quadrant slips during that time are expected. The erasure then
-runs from the first flagged beat to ``s = 128`` of the first superframe whose header
-arrives wholly after the last flagged beat. By then at least two references after
-the last flagged beat (header symbols 63 and 127, and every pilot between) have been
-decided, so the accepted rotation has been confirmed before any symbol leaves
-unerased. We release at a header rather than at the first two agreeing pilots
-because an alias turns the symbols by 90° per symbol, which references 64 symbols
-apart cannot see. The cost is up to one superframe of erasures per restart.
+From the interval that holds the first marked symbol, every interval is therefore
+erased up to the first interval whose own reference and the next one come after
+the last mark and agree. That pair of references fixes the rotation, whatever
+happened under the flag, and payload leaves again from the interval after it. The
+cost is the flagged time plus one to two intervals, and the position of the
+superframe is kept.
+
+This needs the flag on every beat whose carrier rotation is not constant from one
+pilot to the next. An alias turns the data by the same multiple of 90° at
+references 64 symbols apart, so two references agree on it and cannot see it.
+Pilots find a single slip once the flag has dropped, but they cannot find a
+rotation that still changes from symbol to symbol. A frequency step that the
+estimator tracks without a flag is left to the ordinary slip decisions.
 
 Delivery
 ~~~~~~~~
 
-The delivery flag ``D`` (reset 0) is updated at the output in lane order. At
-``s = 0`` it becomes 1 when the lock machine is locked, else 0. Every symbol with
-``D = 1`` has ``keep = 1``, so a superframe is delivered whole or not at all. When
+The delivery flag ``D`` and the missed-header flag ``N`` (both reset 0) are updated
+at the output in lane order. At ``s = 0``, ``D`` becomes 1 when the lock machine is
+locked, else 0, and ``N`` becomes 1 when ``header_ok`` is 0, else 0. Every symbol
+with ``D = 1`` has ``keep = 1``, so a superframe is delivered whole or not at all.
+Every symbol with ``N = 1`` is erased.
+
+``N`` erases a delivered superframe whose own header was judged missed while the
+machine stayed locked. Such a header means that the symbols may have moved further
+than the position search covers, and the references of a moved stream agree by
+chance at about one interval in 16, so the superframe is erased rather than left to
+the references. A slip or a burst of errors inside a header (128 of 65,536
+symbols) also costs its superframe this way. When
 the lock machine is not locked while ``D`` is 1, the rest of the superframe is
 still delivered with every symbol erased. Loss is judged in the beat of ``T_L``,
 which reaches the output before ``s = 0`` of that superframe, so the superframe
@@ -382,7 +459,7 @@ Output symbols
 ~~~~~~~~~~~~~~
 
 For a symbol with ``keep = 1`` the LLRs are corrected with the rotation of its slip
-decision, and ``erase`` is the OR of the slip decision, step erasure and lost lock.
+decision, and ``erase`` is the OR of the slip decision, ``N`` and lost lock.
 An erased symbol carries zero LLRs. A symbol with ``keep = 0`` has zero LLRs and
 ``erase = 0``. ``o_index`` is defined only for beats with a kept symbol.
 
@@ -437,6 +514,20 @@ left. Each one leaves payload wrongly corrected and unflagged.
 * Three consecutive reference errors with the same quadrant error.
 * A quadrant rotation that builds up over many symbols without any jump decision,
   when it ends in an interval whose only weak symbol passes the margin.
+* A rotation that still changes between pilots after the step flag has dropped.
+* Right after a move of the symbols, an interval whose references both match the
+  accepted rotation by chance leaves unerased with the moved data, because the run
+  at the new offset is still too short to cast doubt on it. The symbols from the
+  move to the first moved reference leave this way at about one move in four, and
+  the whole interval after it at about one move in 64. In ``frame_moves`` one of
+  the five moves left 31 symbols of one polarization this way.
+
+The test ``frame_moves`` (run by ``make test``) moves the stream of a locked frame
+by −1, +1, −2 and +2 symbols, and by +2 with a flagged beat, and checks that lock is
+kept, that no payload from the relock time after the move on is erased or wrong, and
+that no wrong unflagged run is longer than two intervals. It then corrupts one
+header and checks that its superframe is erased whole while lock is kept.
+``frame_moves_80`` runs the same at 80 lanes.
 
 The test ``frame_patterns`` (run by ``make test``) produces three patterns at the
 edge of these limits and checks that every symbol they would leave rotated is

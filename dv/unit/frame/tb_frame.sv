@@ -7,6 +7,7 @@ module tb_frame;
   localparam int SF = 65536;
   localparam int DELAY = (LANES + 190) / LANES + 6;
   localparam int REFS = SF / 64;
+  localparam int RELOCK = 1024 + 5 * LANES;  // symbols from a move to its last erasure
 
   // TRANSMITTER AND CHANNEL
   class channel;
@@ -173,6 +174,43 @@ module tb_frame;
       return 1'b0;
     endfunction
 
+    // A symbol of tx count c is marked when the input beat of either output that carries it
+    // was flagged.
+    function bit marked(int c);
+      for (int p = 0; p < 2; p++) begin
+        int t;
+        t = c + skew[p];
+        t = t - ((t % LANES) + LANES) % LANES;
+        if (flagged(t, t + LANES)) return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    // Header of superframe n found on both outputs at its own position
+    function bit header_found(int n, int thresh);
+      for (int p = 0; p < 2; p++) begin
+        int k, count[4], best;
+        k = same ? 0 : p ^ int'(swap);
+        count = '{0, 0, 0, 0};
+        for (int j = 0; j < HDR_LEN; j++) begin
+          soft_sym_t sym;
+          bit [1:0] known_bits;
+          int q_rx, q_known;
+          sym = rx(p, sf_start(n) + j + skew[p]);
+          known_bits = known[k][j];
+          q_rx = {sym.dec[1], sym.dec[1] ^ sym.dec[0]};
+          q_known = {known_bits[1], known_bits[1] ^ known_bits[0]};
+          count[(q_rx-q_known+4)%4]++;
+        end
+        best = -HDR_LEN;
+        for (int r = 0; r < 4; r++) begin
+          if (count[r] - count[(r+2)%4] > best) best = count[r] - count[(r+2)%4];
+        end
+        if (best < thresh) return 1'b0;
+      end
+      return 1'b1;
+    endfunction
+
     function int max_skew();
       return (skew[0] > skew[1]) ? skew[0] : skew[1];
     endfunction
@@ -193,6 +231,7 @@ module tb_frame;
     int erase_at[2][$];  // reference of each decision erasing its interval whole
     bit exp_erase[2][];
     byte exp_rot[2][];
+    bit header_missed[int];  // superframe erased whole for its own missed header
 
     function new(channel chan, int first_c, int count, int erase_half, int loc_margin,
                  int count_from, int count_to);
@@ -213,7 +252,9 @@ module tb_frame;
       return {bits[1], bits[1] ^ bits[0]};
     endfunction
 
-    function void run();
+    function void run(int hdr_thresh);
+      for (int n = chan.sf_num(first_c); n <= chan.sf_num(first_c + count); n++)
+        header_missed[n] = !chan.header_found(n, hdr_thresh);
       for (int k = 0; k < 2; k++) begin
         int p;
         int accepted, last_err, erase_next;
@@ -223,23 +264,34 @@ module tb_frame;
         bit before_weak;
         bit erase_was;
         bit tentative;
+        bit hold;
+        bit prev_marked;
+        int run[5];
+        int offset_err[5];
         p = k ^ int'(chan.swap);
+        run = '{0, 0, 0, 0, 0};
+        offset_err = '{0, 0, 0, 0, 0};
         accepted = -1;
         have_before = 1'b0;
         before_weak = 1'b0;
         erase_was = 1'b0;
         tentative = 1'b0;
+        hold = 1'b0;
+        prev_marked = 1'b0;
         slip_at[k].delete();
         erase_at[k].delete();
         for (int start = first_c; start + 64 <= first_c + count; start += 64) begin
           int key, off, weak_count, err, runner;
+          bit marked;
           soft_sym_t sym;
           key = 1 << 30;
           off = 0;
           weak_count = 0;
           runner = 255;
+          marked = 1'b0;
           for (int j = 0; j < 64; j++) begin
             int this_key;
+            if (chan.marked(start + j)) marked = 1'b1;
             sym = chan.rx(p, start + j + chan.skew[p]);
             this_key = int'(sym.rel) * 2 + (sym.jump ? 0 : 1);
             if (this_key < key) begin
@@ -252,25 +304,41 @@ module tb_frame;
             if (int'(sym.rel) < chan.rel_thresh) weak_count++;
           end
           err = (quadrant(sym.dec) - quadrant(chan.known[k][ref_symbol(start+63)]) + 4) % 4;
+          // errors at the offsets -2 to 2 around the reference and their runs
+          for (int o = 0; o < 5; o++) begin
+            int e;
+            soft_sym_t near;
+            near = chan.rx(p, start + 63 + o - 2 + chan.skew[p]);
+            e = (quadrant(near.dec) - quadrant(chan.known[k][ref_symbol(start+63)]) + 4) % 4;
+            run[o] = (e != offset_err[o]) ? 0 : (run[o] < 15) ? run[o] + 1 : 15;
+            offset_err[o] = e;
+          end
           if (accepted < 0) begin
             accepted   = err;
             last_err   = err;
             erase_next = 0;
           end else begin
             bit disagree, confirm, lone, has_weak, single, localized, unconfirmed, all;
-            int split, new_rot;
+            bit hold_now, settled, suspect;
+            int split, new_rot, best_other;
             disagree = last_err != accepted;
             confirm = disagree && err == last_err;
             lone = disagree && !confirm;
             has_weak = (prev_key / 2) < chan.rel_thresh;
             single = prev_weak == 1 && prev_runner >= prev_key / 2 + loc_margin;
             localized = confirm && single && !before_weak && (key / 2) >= chan.rel_thresh &&
-                !erase_next && !erase_was;
+                !marked && !erase_next && !erase_was;
             unconfirmed = tentative && err != accepted;
-            split = !confirm ? 64 : localized ? prev_off : 0;
-            new_rot = confirm ? last_err : accepted;
-            all = (confirm && !localized) || lone || erase_next || (has_weak && !single) ||
-                unconfirmed;
+            best_other = 0;
+            for (int o = 0; o < 5; o++) if (o != 2 && run[o] > best_other) best_other = run[o];
+            suspect = run[2] < 3 && best_other >= 2 && best_other > run[2];
+            hold_now = hold || prev_marked;
+            settled = hold_now && !prev_marked && !marked && err == last_err;
+            split = (!confirm || hold_now) ? 64 : localized ? prev_off : 0;
+            new_rot = (confirm && !hold_now) ? last_err : accepted;
+            if (hold_now) localized = 1'b0;
+            all = hold_now || (suspect && !confirm) || (confirm && !localized) || lone ||
+                erase_next || (has_weak && !single) || unconfirmed;
             for (int j = 0; j < 64; j++) begin
               int idx;
               idx = prev_start + j - first_c;
@@ -278,20 +346,28 @@ module tb_frame;
               exp_erase[k][idx] = all || (localized && j >= split - erase_half &&
                   j < split + erase_half);
             end
-            if (((confirm && !localized) || unconfirmed) && have_before) begin
+            if (((confirm && !localized && !hold_now) || unconfirmed) && have_before) begin
               for (int j = 0; j < 64; j++) exp_erase[k][before_start+j-first_c] = 1'b1;
             end
-            if (confirm) slip_at[k].push_back(start + 63);
+            if (hold_now ? (settled && disagree) : confirm) slip_at[k].push_back(start + 63);
             if (all) erase_at[k].push_back(start + 63);
-            if (confirm) accepted = last_err;
             erase_was = erase_next;
-            erase_next = lone || (confirm && !localized) || unconfirmed;
-            tentative = localized;
+            if (hold_now) begin
+              if (settled) accepted = last_err;
+              hold = !settled;
+              erase_next = 1'b0;
+              tentative = 1'b0;
+            end else begin
+              if (confirm) accepted = last_err;
+              erase_next = lone || (confirm && !localized) || unconfirmed;
+              tentative = localized;
+            end
             before_weak = has_weak;
             before_start = prev_start;
             have_before = 1'b1;
             last_err = err;
           end
+          prev_marked = marked;
           prev_key = key;
           prev_off = off;
           prev_weak = weak_count;
@@ -400,6 +476,13 @@ module tb_frame;
   int double_seen;  // clocks with a count of two
   bit window_done;
   bit sf2_erase[2][SF];  // erase flag of every symbol of superframe 2 at the output
+  int leak_lo;  // wrong unflagged symbols in [leak_lo, leak_hi) are listed, not failed
+  int leak_hi;
+  int leak_c[2][$];
+  int relock_c;  // erased payload in [relock_c, relock_end) is counted
+  int relock_end;
+  int late_erased;
+  int last_erased_c;
 
   task automatic fail(string msg);
     errors++;
@@ -518,7 +601,13 @@ module tb_frame;
             if (chan.is_payload(s)) begin
               if (k == 0) cur_payload++;
               if (sym.erase) cur_erased_payload++;
-              if (!sym.erase && (int'(sym.llr0) != llr0 || int'(sym.llr1) != llr1))
+              if (sym.erase && c >= relock_c && c < relock_end) late_erased++;
+              if (sym.erase && c >= leak_lo && c < relock_end && c > last_erased_c)
+                last_erased_c = c;
+              if (!sym.erase && (int'(sym.llr0) != llr0 || int'(sym.llr1) != llr1) &&
+                  c >= leak_lo && c < leak_hi)
+                leak_c[k].push_back(c);
+              else if (!sym.erase && (int'(sym.llr0) != llr0 || int'(sym.llr1) != llr1))
                 fail($sformatf(
                      "tx %0d sf %0d s %0d left wrong and unflagged: %0d %0d, sent %0d %0d",
                      k,
@@ -540,7 +629,8 @@ module tb_frame;
               bit exp_erase;
               soft_sym_t rx;
               rx = chan.rx(k ^ int'(chan.swap), c + chan.skew[k^int'(chan.swap)]);
-              exp_erase = reference.exp_erase[k][c-reference.first_c];
+              exp_erase = reference.exp_erase[k][c-reference.first_c] ||
+                  reference.header_missed[cur_sf];
               correct(int'(rx.llr0), int'(rx.llr1), int'(reference.exp_rot[k][c-reference.first_c]),
                       exp0, exp1);
               if (exp_erase) begin
@@ -664,6 +754,14 @@ module tb_frame;
     cfg.erase_half = 4'd4;
     if (!$value$plusargs("loc_margin=%d", cfg.loc_margin)) cfg.loc_margin = FRAME_LOC_MARGIN;
     count_check = 1'b0;
+    leak_lo = 0;
+    leak_hi = 0;
+    relock_c = 0;
+    relock_end = 0;
+    late_erased = 0;
+    last_erased_c = 0;
+    leak_c[0].delete();
+    leak_c[1].delete();
 
     case (name)
       "slips": begin
@@ -756,8 +854,8 @@ module tb_frame;
       end
       "foe_restart": begin
         int c_restart;
-        exact = 1'b0;
         want = 3;
+        next.weak_from = next.sf_start(4);
         c_restart = next.sf_start(2) + 20000;
         // slips at reliable jumps while the estimate restarts, all under the flag
         next.slip_k = {0, 1, 0, 1};
@@ -774,6 +872,8 @@ module tb_frame;
         error_gap = (name == "random") ? 200 : 20;
         bubble_percent = 5;
         want = 3;
+        // a slip inside a header erases that superframe, which may cost one more
+        limit = 6;
         next.skew[int'($urandom_range(1))] = int'($urandom_range(8));
         next.swap = 1'($urandom_range(1));
         // slips at least 200 symbols apart, isolated reference errors
@@ -858,19 +958,37 @@ module tb_frame;
         limit = 7;
       end
       "alias": begin
-        exact = 1'b0;
+        next.weak_from = next.sf_start(4);
         next.alias_c0 = next.sf_start(2) + 20000;
         next.alias_c1 = next.alias_c0 + 3001;
-        next.flag_t = {next.alias_c0};
+        next.flag_lo = {next.alias_c0};
+        next.flag_hi = {next.alias_c1 + 1};
         want = 3;
       end
-      "lo_step": begin
+      "late_1", "late_2", "early_1", "early_2", "lo_step": begin
+        int c_shift;
         exact = 1'b0;
-        cfg.miss_limit = 4'd1;
-        next.jump_t = {next.sf_start(2) + 20000};
-        next.jump_j = {2};
-        next.flag_t = {next.sf_start(2) + 20000};
+        next.weak_from = next.sf_start(8);
+        c_shift = next.sf_start(2) + 20000;
+        next.jump_t = {c_shift};
+        case (name)
+          "late_1": next.jump_j = {-1};
+          "late_2": next.jump_j = {-2};
+          "early_1": next.jump_j = {1};
+          default: next.jump_j = {2};
+        endcase
+        // the local-oscillator step flags a beat as well
+        if (name == "lo_step") next.flag_t = {c_shift};
         want = 3;
+        limit = 5;
+        leak_lo = c_shift - 64;
+        leak_hi = c_shift + RELOCK;
+        relock_c = c_shift + RELOCK;
+        relock_end = next.sf_start(4);
+      end
+      "header_miss": begin
+        next.corrupt_sf = {3};
+        want = 4;
         limit = 7;
       end
       "start_lanes": begin
@@ -904,7 +1022,7 @@ module tb_frame;
               3
           ) + SF / 2
       );
-      reference.run();
+      reference.run(int'(cfg.hdr_thresh));
     end
     delivered = 0;
     good = 0;
@@ -972,17 +1090,30 @@ module tb_frame;
         if (!sf_payload.exists(4)) fail("no relock after reset");
       end
       "alias": begin
+        int first, unerased, erased_after;
         wait_delivered(want);
-        if (sf_erased_payload[2] < 2 * (PAYLOAD_PER_SF - 20000))
-          fail("alias not erased to the end of its superframe");
-        if (sf_erased_payload[3] > 2 * 500) fail("erasure did not end after the next header");
+        first = chan.alias_c0 - chan.alias_c0 % LANES;
+        first = first - chan.sf_pos(first) % 64;
+        unerased = 0;
+        erased_after = 0;
+        for (int c = first; c <= chan.alias_c1; c++)
+        if (chan.is_payload(chan.sf_pos(c)) && !(erased_at(0, c) && erased_at(1, c))) unerased++;
+        for (int c = chan.alias_c1 + 4 * 64; c < chan.sf_start(3); c++)
+        if (chan.is_payload(chan.sf_pos(c)) && (erased_at(0, c) || erased_at(1, c)))
+          erased_after++;
+        $display("alias: %0d flagged symbols left unerased, %0d erased from 256 after it", unerased,
+                 erased_after);
+        if (unerased != 0) fail("a flagged interval left unerased");
+        if (erased_after != 0) fail("erasure did not end after two agreeing references");
       end
-      "lo_step": begin
+      "late_1", "late_2", "early_1", "early_2", "lo_step": begin
         int chance;
         int refs;
+        int shift_c;
         chance = 0;
-        refs   = 0;
-        for (int t = chan.sf_start(2) + 20000; t < chan.sf_start(3); t++) begin
+        refs = 0;
+        shift_c = chan.jump_t[0];
+        for (int t = shift_c; t < chan.sf_start(3); t++) begin
           if (chan.sf_pos(t) % 64 == 63) begin
             soft_sym_t sym;
             sym = chan.rx(0, t);
@@ -990,12 +1121,39 @@ module tb_frame;
             if (sym.dec == chan.known[0][HDR_LEN+(chan.sf_pos(t)-HDR_LEN)/64]) chance++;
           end
         end
-        $display("references after the step matching by chance: %0d of %0d", chance, refs);
+        $display("references after the move matching by chance: %0d of %0d", chance, refs);
         if (chance == 0) fail("stimulus has no reference matching by chance");
         wait_delivered(want);
-        if (sf_payload.exists(3)) fail("superframe after the step delivered");
-        if (!sf_payload.exists(2) || sf_erased_payload[2] < 2 * (PAYLOAD_PER_SF - 20000))
-          fail("step not erased to the end of its superframe");
+        if (lost_pulses != 0) fail("lock lost after the move");
+        if (!sf_payload.exists(2) || !sf_payload.exists(3)) fail("superframes 2 and 3 expected");
+        $display("move: last erased payload %0d symbols after it, %0d erased after %0d",
+                 last_erased_c - shift_c, late_erased, RELOCK);
+        if (late_erased != 0) fail("payload erased after the relock time");
+        for (int k = 0; k < 2; k++) begin
+          int run_first, run_last, leaked;
+          leaked = leak_c[k].size();
+          run_first = -SF;
+          run_last = -SF;
+          foreach (leak_c[k][j]) begin
+            int c;
+            c = leak_c[k][j];
+            if (c > run_last + 2) run_first = c;
+            run_last = c;
+            if (run_last - run_first + 1 > 2 * 64)
+              fail($sformatf("tx %0d: wrong unflagged run over two intervals at %0d", k,
+                             run_first - shift_c));
+          end
+          $display("tx %0d: %0d wrong unflagged symbols between the move and the relock", k,
+                   leaked);
+        end
+      end
+      "header_miss": begin
+        wait_delivered(want);
+        if (lost_pulses != 0) fail("lock lost on one missed header");
+        if (!sf_payload.exists(3) || sf_erased_payload[3] != 2 * PAYLOAD_PER_SF)
+          fail("superframe with a missed header not erased whole");
+        if (!sf_payload.exists(4) || sf_erased_payload[4] > 2 * 500)
+          fail("superframe after the missed header erased");
       end
       "start_lanes": begin
         for (int lane = 1; lane < LANES; lane++) begin
@@ -1060,18 +1218,23 @@ module tb_frame;
         if (unerased[1] != 0) fail("the slip with its runner-up below the margin was localized");
       end
       "foe_restart": begin
-        int first_flag;
+        int first_flag, last_flag, erased_after;
         wait_delivered(want);
-        first_flag = chan.sf_start(2) + 20000;
-        first_flag = first_flag - first_flag % LANES;
+        first_flag = chan.flag_lo[0] - chan.flag_lo[0] % LANES;
+        first_flag = first_flag - chan.sf_pos(first_flag) % 64;
+        last_flag = chan.flag_hi[0] + LANES;
+        erased_after = 0;
         $display("foe restart: %0d of %0d payload symbols erased in superframe 2, %0d in 3",
                  sf_erased_payload[2], 2 * PAYLOAD_PER_SF, sf_erased_payload[3]);
-        for (int c = first_flag; c < chan.sf_start(3); c++)
+        for (int c = first_flag; c < last_flag; c++)
         if (chan.is_payload(chan.sf_pos(c)) && !(erased_at(0, c) && erased_at(1, c))) begin
-          fail($sformatf("s %0d after the first flagged beat left unerased", chan.sf_pos(c)));
+          fail($sformatf("s %0d under the flag left unerased", chan.sf_pos(c)));
           break;
         end
-        if (sf_erased_payload[3] > 2 * 500) fail("erasure did not end after the next header");
+        for (int c = last_flag + 4 * 64; c < chan.sf_start(3); c++)
+        if (chan.is_payload(chan.sf_pos(c)) && (erased_at(0, c) || erased_at(1, c)))
+          erased_after++;
+        if (erased_after != 0) fail("erasure did not end after two agreeing references");
       end
       default: wait_good(want);
     endcase
