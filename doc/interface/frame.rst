@@ -251,7 +251,10 @@ Alignment
 ~~~~~~~~~
 
 Entering confirm sets the alignment, which then stays until the next entry to
-confirm. Reset values are no swap, no delay and index 0.
+confirm, apart from moves (see "Position search"). Reset values are no swap and no
+delay, and the aligned beat formed in step 0, which holds no symbol, has index 0.
+Aligned beat ``b`` therefore has index ``(b + 1)·LANES`` until the first entry to
+confirm.
 
 * ``swapped`` is ``q_X``, and tx X is taken from output Y when it is set.
 * The output with the later header end is delayed by 4 symbols and the other by
@@ -480,9 +483,10 @@ Status
    * - ``pol_same``
      - one-clock pulse, both outputs hit on the same transmit polarization
    * - ``slip[k]``, ``erased[k]``
-     - per tx polarization (index 0 is tx X), the number of decisions in this
-       clock that accepted a change or erased their interval whole, 0 to 2 and
-       0 in clocks without an input beat
+     - per tx polarization (index 0 is tx X), the number of decisions of a step
+       that accepted a change or erased their interval whole, 0 to 2, shown in
+       the clock after the step (with ``o_valid``) and 0 in clocks with
+       ``o_valid`` low
    * - ``rotation[k]``
      - accepted rotation ``A``
    * - ``skew[k]``
