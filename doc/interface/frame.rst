@@ -431,18 +431,17 @@ The delivery flag ``D`` and the missed-header flag ``N`` (both reset 0) are upda
 at the output in lane order. At ``s = 0``, ``D`` becomes 1 when the lock machine is
 locked, else 0, and ``N`` becomes 1 when ``header_ok`` is 0, else 0. Every symbol
 with ``D = 1`` has ``keep = 1``, so a superframe is delivered whole or not at all.
-Every symbol with ``N = 1`` is erased.
+Every symbol with ``N = 1`` is erased. When the lock machine is not locked while
+``D`` is 1, the rest of the superframe is still delivered with every symbol erased.
+Loss is judged in the beat of ``T_L``, which reaches the output before ``s = 0`` of
+that superframe, so the superframe whose header ends lock is never delivered.
 
 ``N`` erases a delivered superframe whose own header was judged missed while the
 machine stayed locked. Such a header means that the symbols may have moved further
 than the position search covers, and the references of a moved stream agree by
 chance at about one interval in 16, so the superframe is erased rather than left to
 the references. A slip or a burst of errors inside a header (128 of 65,536
-symbols) also costs its superframe this way. When
-the lock machine is not locked while ``D`` is 1, the rest of the superframe is
-still delivered with every symbol erased. Loss is judged in the beat of ``T_L``,
-which reaches the output before ``s = 0`` of that superframe, so the superframe
-whose header ends lock is never delivered.
+symbols) also costs its superframe this way.
 
 The same timing applies to lock found. The header that takes the machine from
 confirm to locked is judged before its own ``s = 0`` reaches the output, so the
@@ -456,7 +455,7 @@ The output stage takes ``s`` of lane 0 from the delay line, except while ``D`` i
 at the start of a beat. It then counts on by ``LANES`` from the previous beat,
 because a new alignment can be set in hunt while the erased rest of a superframe
 is still leaving. The alignment reaches ``o_index`` once that superframe has
-ended. The slip decisions, step erasure and delivery all use this ``s``.
+ended. The records of the slip decisions and the delivery use this ``s``.
 
 Output symbols
 ~~~~~~~~~~~~~~
@@ -518,7 +517,11 @@ left. Each one leaves payload wrongly corrected and unflagged.
 * Three consecutive reference errors with the same quadrant error.
 * A quadrant rotation that builds up over many symbols without any jump decision,
   when it ends in an interval whose only weak symbol passes the margin.
-* A rotation that still changes between pilots after the step flag has dropped.
+* A rotation that still changes between pilots after the step flag has dropped,
+  or one that changes from symbol to symbol before the flag is raised. Marks reach
+  back only to the start of the interval of the first flagged beat, so the beats
+  of an aliasing step that the carrier path flags late (see the frequency
+  estimator's "Step flag") leave rotated.
 * Right after a move of the symbols, an interval whose references both match the
   accepted rotation by chance leaves unerased with the moved data, because the run
   at the new offset is still too short to cast doubt on it. The symbols from the

@@ -1262,7 +1262,7 @@ module tb_frame;
       end
       if (!window_done) fail("output never passed the count window");
       $display("clocks with two decisions counted: %0d", double_seen);
-      if (LANES > 64 && name == "slips" && double_seen == 0)
+      if (LANES > 64 && (name == "slips" || name == "patterns") && double_seen == 0)
         fail("no clock with two decisions, so the count of two is untested");
     end
 
