@@ -181,6 +181,7 @@ module pdsp_frame
   logic [1:0][LANES-1:0] current;
   logic [1:0][1:0] rotation;
   logic [1:0][1:0] slip, erased;
+  logic [1:0] header_agree;
 
   for (genvar k = 0; k < 2; k++) begin : g_slip
     logic [LANES-1:0][1:0] dec;
@@ -202,27 +203,28 @@ module pdsp_frame
         .SEED   ((k == 0) ? SEED_X : SEED_Y),
         .RECORDS(RECORDS)
     ) u_slip (
-        .i_clk       (i_clk),
-        .i_rst_n     (i_rst_n),
-        .i_rel_thresh(i_cfg.rel_thresh),
-        .i_loc_margin(i_cfg.loc_margin),
-        .i_erase_half(i_cfg.erase_half),
-        .i_step      (i_valid),
-        .i_index     (aligned_index_r),
-        .i_dec       (dec),
-        .i_rel       (rel),
-        .i_jump      (jump),
-        .i_mark      (mark),
-        .i_move_mark (move_mark),
-        .i_out_index (out_index),
-        .o_rot       (rot[k]),
-        .o_erase     (slip_erase[k]),
-        .o_current   (current[k]),
-        .o_rotation  (rotation[k]),
-        .o_slip      (slip[k]),
-        .o_erased    (erased[k]),
-        .o_move      (move[k]),
-        .o_shift     (move_shift[k])
+        .i_clk         (i_clk),
+        .i_rst_n       (i_rst_n),
+        .i_rel_thresh  (i_cfg.rel_thresh),
+        .i_loc_margin  (i_cfg.loc_margin),
+        .i_erase_half  (i_cfg.erase_half),
+        .i_step        (i_valid),
+        .i_index       (aligned_index_r),
+        .i_dec         (dec),
+        .i_rel         (rel),
+        .i_jump        (jump),
+        .i_mark        (mark),
+        .i_move_mark   (move_mark),
+        .i_out_index   (out_index),
+        .o_rot         (rot[k]),
+        .o_erase       (slip_erase[k]),
+        .o_current     (current[k]),
+        .o_rotation    (rotation[k]),
+        .o_slip        (slip[k]),
+        .o_erased      (erased[k]),
+        .o_move        (move[k]),
+        .o_shift       (move_shift[k]),
+        .o_header_agree(header_agree[k])
     );
   end
 
@@ -288,7 +290,7 @@ module pdsp_frame
       s = out_index + sf_index_t'(i);
       if (s == '0) begin
         deliver_nxt = locked;
-        missed_nxt  = !header_ok;
+        missed_nxt  = !header_ok && header_agree != 2'b11;
       end
       keep_nxt[i] = primed && deliver_nxt;
       hazard[i]   = 1'b0;

@@ -26,7 +26,8 @@ module pdsp_frame_slip
     output logic [1:0] o_slip,  // decisions with a change, 0 to 2
     output logic [1:0] o_erased,  // decisions erasing an interval, 0 to 2
     output logic o_move,
-    output frame_shift_t o_shift
+    output frame_shift_t o_shift,
+    output logic o_header_agree  // references at s = 127 and 191 agree
 );
 
   localparam int REFS = SF_LEN / PILOT_PERIOD;
@@ -41,7 +42,6 @@ module pdsp_frame_slip
   localparam int HOME = FRAME_SHIFT_MAX;  // offset index of the locked position
   localparam int RUN_W = 4;
   localparam int SUSPECT_HOME = 3;  // home runs below this let another offset cast doubt
-  localparam int SUSPECT_RUN = 2;
 
   typedef logic [REFS-1:0][1:0] table_t;
 
@@ -199,6 +199,7 @@ module pdsp_frame_slip
   logic [1:0] slip_nxt, erased_nxt;
   logic move_nxt;
   frame_shift_t shift_nxt;
+  logic header_agree_nxt;
   logic [LANES+2*FRAME_SHIFT_MAX-1:0][1:0] around;  // registered beat with its neighbours
 
   always_comb begin
@@ -227,6 +228,7 @@ module pdsp_frame_slip
     erased_nxt = 2'd0;
     move_nxt = 1'b0;
     shift_nxt = '0;
+    header_agree_nxt = o_header_agree;
 
     for (int g = 0; g < SEGS; g++) begin
       loc_t whole;
@@ -273,8 +275,7 @@ module pdsp_frame_slip
           offset_err_nxt[o] = offset_now[o];
           if (o != HOME && run_nxt[o] > best_other) best_other = run_nxt[o];
         end
-        suspect = int'(run_nxt[HOME]) < SUSPECT_HOME && int'(best_other) >= SUSPECT_RUN &&
-            best_other > run_nxt[HOME];
+        suspect = int'(run_nxt[HOME]) < SUSPECT_HOME && best_other > run_nxt[HOME];
         if (!pending_nxt && int'(run_nxt[HOME]) < FRAME_MOVE_RUN) begin
           for (int n = 1; n <= FRAME_SHIFT_MAX; n++) begin
             if (!move && int'(run_nxt[HOME-n]) >= FRAME_MOVE_RUN) begin
@@ -316,6 +317,7 @@ module pdsp_frame_slip
         rec.all = hold || (suspect && !confirm) || (confirm && !localized) || lone ||
             erase_next_nxt || (has_weak && !single) || unconfirmed;
         record_nxt[rec.ref_num[REC_W-1:0]] = rec;
+        if (rec.ref_num == REF_W'(1)) header_agree_nxt = err_r[g] == last_err_nxt;
 
         // A change that no single weak symbol explains may come from a slip in the interval
         // before, hidden by an error on its reference, so that interval is erased as well.
@@ -372,10 +374,11 @@ module pdsp_frame_slip
             all: 1'b1
         };
       end
-      o_slip   <= '0;
+      o_slip <= '0;
       o_erased <= '0;
-      o_move   <= 1'b0;
-      o_shift  <= '0;
+      o_move <= 1'b0;
+      o_shift <= '0;
+      o_header_agree <= 1'b0;
     end else begin
       if (i_step) begin
         accepted_r <= accepted_nxt;
@@ -391,6 +394,7 @@ module pdsp_frame_slip
         open_r <= open_nxt;
         done_r <= done_nxt;
         record_r <= record_nxt;
+        o_header_agree <= header_agree_nxt;
       end
       o_slip   <= i_step ? slip_nxt : 2'd0;
       o_erased <= i_step ? erased_nxt : 2'd0;

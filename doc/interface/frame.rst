@@ -325,9 +325,10 @@ Slip decisions
 Each tx polarization has its own slip state: the accepted rotation ``A`` (shown as
 ``rotation``), the error ``e_last`` of the latest reference, the flag ``u`` and its
 value at the decision before, whether the interval decided before held a weak
-symbol, the flag ``h`` (a localized change waits for its third reference) and the
-hold flag ``H`` of the step erasure. All of them reset to 0. They run whether or
-not the machine is locked, on the index of the aligned beats.
+symbol, the flag ``h`` (a localized change waits for its third reference), the
+hold flag ``H`` of the step erasure and the header agreement ``G`` of the delivery.
+All of them reset to 0. They run whether or not the machine is locked, on the index
+of the aligned beats.
 
 For localization every symbol has the 9-bit key ``{rel, NOT jump}``. The smallest
 key of an interval marks its candidate slip position, ties going to the lowest
@@ -367,14 +368,15 @@ taken in lane order), interval ``m`` is decided:
   interval whole counts an erasure.
 * A move is suspected when, after reference ``m + 1`` has updated the runs of the
   position search, the run at ``d = 0`` is below 3 and the run at some other offset
-  is at least 2 and longer than it. References of a moved stream match the
-  accepted rotation by chance at one in four, so two of them in a row would let an
-  interval of moved data leave. The offset where the pilots now sit builds its run
-  from the move on and casts doubt on those intervals long before the move is
-  taken. A decision with ``conf`` is left alone, so that a slip can still be
-  localized. After an ordinary slip the home run is 3 again at the decision of
-  the interval after the second following reference, so that interval is never
-  erased by this rule.
+  is longer than it. References of a moved stream match the accepted rotation by
+  chance at one in four, so two of them in a row would let an interval of moved
+  data leave. The offset where the pilots now sit builds its run from the move on
+  and casts doubt on those intervals long before the move is taken. A decision
+  with ``conf`` is left alone, so that a slip can still be localized. After an
+  ordinary slip the home run is 3 again at the decision of the interval after the
+  second following reference, so that interval is never erased by this rule. The
+  rule costs about one more interval around a slip or a reference error, mostly
+  the interval before it.
 * Then ``u`` becomes ``unc OR (conf AND NOT localized) OR late``, ``h`` becomes
   ``localized`` and ``e_last`` becomes ``e``. The next interval is erased whole
   after a lone disagreeing reference, after a change that is not localized,
@@ -429,19 +431,26 @@ Delivery
 
 The delivery flag ``D`` and the missed-header flag ``N`` (both reset 0) are updated
 at the output in lane order. At ``s = 0``, ``D`` becomes 1 when the lock machine is
-locked, else 0, and ``N`` becomes 1 when ``header_ok`` is 0, else 0. Every symbol
-with ``D = 1`` has ``keep = 1``, so a superframe is delivered whole or not at all.
+locked, else 0, and ``N`` becomes 1 when ``header_ok`` is 0 and ``G`` is 0 on either
+tx polarization, else 0. ``G`` (reset 0) belongs to the slip state of each tx
+polarization and takes ``e = e_last`` at every decision of interval 1, that is when
+the references at ``s = 127`` and ``s = 191`` agree. That decision is made before
+``s = 0`` of its superframe reaches the output. Every symbol with ``D = 1`` has
+``keep = 1``, so a superframe is delivered whole or not at all.
 Every symbol with ``N = 1`` is erased. When the lock machine is not locked while
 ``D`` is 1, the rest of the superframe is still delivered with every symbol erased.
 Loss is judged in the beat of ``T_L``, which reaches the output before ``s = 0`` of
 that superframe, so the superframe whose header ends lock is never delivered.
 
 ``N`` erases a delivered superframe whose own header was judged missed while the
-machine stayed locked. Such a header means that the symbols may have moved further
-than the position search covers, and the references of a moved stream agree by
-chance at about one interval in 16, so the superframe is erased rather than left to
-the references. A slip or a burst of errors inside a header (128 of 65,536
-symbols) also costs its superframe this way.
+machine stayed locked and whose references after the header disagree. Such a
+superframe may have moved further than the position search covers, and the
+references of a moved stream let about one interval in 16 through, so the
+superframe is erased rather than left to the references. A moved stream still
+gives agreeing references on both polarizations at about one superframe in 16. A
+slip inside a header misses the header but leaves the references after it in
+agreement, so it costs only what the slip decisions erase, and target 2 keeps the
+other slips of that superframe.
 
 The same timing applies to lock found. The header that takes the machine from
 confirm to locked is judged before its own ``s = 0`` reaches the output, so the
@@ -525,15 +534,17 @@ left. Each one leaves payload wrongly corrected and unflagged.
 * Right after a move of the symbols, an interval whose references both match the
   accepted rotation by chance leaves unerased with the moved data, because the run
   at the new offset is still too short to cast doubt on it. The symbols from the
-  move to the first moved reference leave this way at about one move in four, and
-  the whole interval after it at about one move in 64. In ``frame_moves`` one of
-  the five moves left 31 symbols of one polarization this way.
+  move to the first moved reference leave this way at about one move in 16, and
+  the whole interval after it at about one move in 64. None of the nine moves of
+  the unit tests left a symbol this way.
 
 The test ``frame_moves`` (run by ``make test``) moves the stream of a locked frame
 by −1, +1, −2 and +2 symbols, and by +2 with a flagged beat, and checks that lock is
 kept, that no payload from the relock time after the move on is erased or wrong, and
 that no wrong unflagged run is longer than two intervals. It then corrupts one
-header and checks that its superframe is erased whole while lock is kept.
+header with a reference error at ``s = 127`` and checks that its superframe is
+erased whole while lock is kept, and puts a slip inside a header and checks that
+its superframe is delivered.
 ``frame_moves_80`` runs the same at 80 lanes.
 
 The test ``frame_patterns`` (run by ``make test``) produces three patterns at the

@@ -94,7 +94,9 @@ module tb_frame;
       int s;
       s = sf_pos(c);
       if (s < HDR_LEN) begin
-        foreach (corrupt_sf[j]) if (corrupt_sf[j] == sf_num(c)) return 2'(hash(k, c, 1));
+        // a corrupted header keeps its two reference symbols
+        foreach (corrupt_sf[j])
+        if (corrupt_sf[j] == sf_num(c) && s % 64 != 63) return 2'(hash(k, c, 1));
         return known[k][s];
       end
       if (s % 64 == 63) return known[k][HDR_LEN+(s-HDR_LEN)/64];
@@ -252,9 +254,26 @@ module tb_frame;
       return {bits[1], bits[1] ^ bits[0]};
     endfunction
 
+    // A missed header erases its superframe unless the references at s = 127 and 191
+    // agree on both polarizations.
     function void run(int hdr_thresh);
-      for (int n = chan.sf_num(first_c); n <= chan.sf_num(first_c + count); n++)
-        header_missed[n] = !chan.header_found(n, hdr_thresh);
+      for (int n = chan.sf_num(first_c); n <= chan.sf_num(first_c + count); n++) begin
+        bit agree;
+        agree = 1'b1;
+        for (int k = 0; k < 2; k++) begin
+          int p, e[2];
+          p = k ^ int'(chan.swap);
+          for (int j = 0; j < 2; j++) begin
+            soft_sym_t sym;
+            int c;
+            c = chan.sf_start(n) + 127 + 64 * j;
+            sym = chan.rx(p, c + chan.skew[p]);
+            e[j] = (quadrant(sym.dec) - quadrant(chan.known[k][ref_symbol(c)]) + 4) % 4;
+          end
+          if (e[0] != e[1]) agree = 1'b0;
+        end
+        header_missed[n] = !chan.header_found(n, hdr_thresh) && !agree;
+      end
       for (int k = 0; k < 2; k++) begin
         int p;
         int accepted, last_err, erase_next;
@@ -331,7 +350,7 @@ module tb_frame;
             unconfirmed = tentative && err != accepted;
             best_other = 0;
             for (int o = 0; o < 5; o++) if (o != 2 && run[o] > best_other) best_other = run[o];
-            suspect = run[2] < 3 && best_other >= 2 && best_other > run[2];
+            suspect = run[2] < 3 && best_other > run[2];
             hold_now = hold || prev_marked;
             settled = hold_now && !prev_marked && !marked && err == last_err;
             split = (!confirm || hold_now) ? 64 : localized ? prev_off : 0;
@@ -988,6 +1007,18 @@ module tb_frame;
       end
       "header_miss": begin
         next.corrupt_sf = {3};
+        // reference errors at s = 127 so that the references around the header disagree
+        next.perr_k = {0, 1};
+        next.perr_c = {next.sf_start(3) + 127, next.sf_start(3) + 127};
+        next.perr_d = {1, 1};
+        want = 4;
+        limit = 7;
+      end
+      "header_slip": begin
+        next.weak_from = next.sf_start(8);
+        next.slip_k = {0};
+        next.slip_c = {next.sf_start(3) + 40};
+        next.slip_d = {2};
         want = 4;
         limit = 7;
       end
@@ -1146,6 +1177,14 @@ module tb_frame;
           $display("tx %0d: %0d wrong unflagged symbols between the move and the relock", k,
                    leaked);
         end
+      end
+      "header_slip": begin
+        wait_delivered(want);
+        if (chan.header_found(3, int'(cfg.hdr_thresh))) fail("the slip did not make the header miss");
+        if (lost_pulses != 0) fail("lock lost on one missed header");
+        if (!sf_payload.exists(3) || sf_erased_payload[3] > 2 * 500)
+          fail("superframe with a slip in its header erased");
+        $display("slip in a header: %0d payload symbols erased", sf_erased_payload[3]);
       end
       "header_miss": begin
         wait_delivered(want);
