@@ -37,7 +37,7 @@ took 95.
 | id | outcome as last run | note |
 | --- | --- | --- |
 | 1 | removed | its line changed when the scan condition was rewritten, no replacement drawn yet |
-| 2 to 6, 8, 9, 12 to 14, 17, 18, 21, 23, 25, 26, 28 to 30 | killed | on this tree's RTL |
+| 2 to 6, 8, 9, 12 to 14, 17, 18, 21, 23, 25, 28 to 30 | killed | on this tree's RTL |
 | 7 | killed | by `csr_regs_nomon` on this tree's RTL, added to the row after the row survived `csr_regs` |
 | 10 | killed | by `egress_lanes_80`, added after the row survived the 16-lane tests, where the fill counter wraps at a power of two, killed again on this tree's RTL |
 | 11 | proved equivalent | saturating at equality stores the same value, proved again on this tree's RTL |
@@ -47,5 +47,6 @@ took 95.
 | 20 | killed | by `carrier_aposteriori_reset` on this tree's RTL. The test was added to the row after the row survived the others, and on earlier RTL the row survived it too |
 | 22 | removed | does not build: slang rejects the out-of-range port connection |
 | 24 | waived | see the row |
+| 26 | removed | its line left when frame's step erasure became hold decisions, no replacement drawn yet |
 | 27 | killed | by the cycle watchdog of `frame_slips` |
 | 31 | waived | drawn to replace 22. Like row 24 its extra loop iteration writes past the per-lane array, and the elaborated netlists are identical (see the row) |
