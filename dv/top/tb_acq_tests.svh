@@ -1,5 +1,31 @@
 // SEQUENCER AND MONITOR TESTS
 
+  // SETTINGS
+  // The coarse step is the null distance of the metric at roll-off 0.1. At a window
+  // of 2^12 words the metric's spread is about a quarter of its drop over one fine step.
+  localparam int ACQ_COARSE_STEP = 2000;
+  localparam int ACQ_FINE_STEP = 500;
+  localparam int ACQ_METRIC_WINDOW = 12;
+
+  // A scan of the whole range at these settings takes about 60 superframes at 16 lanes,
+  // so the scan tests cover 11,000 to 23,000 ps/nm of the channel's sign. The channel
+  // then lies inside the range, away from its ends and half a coarse step from the
+  // nearest coarse candidates.
+  localparam int ACQ_SCAN_LOW = 11000;
+  localparam int ACQ_SCAN_HIGH = 23000;
+  localparam int ACQ_SHORT_WATCHDOG = 4000;
+  localparam int ACQ_HOLD_WATCHDOG = 6000;
+  localparam int ACQ_LOS_WATCHDOG = 2000;
+  localparam int ACQ_COMMIT_CD = 10000;
+
+  // two coarse and three fine candidates around a channel at 0
+  localparam int ACQ_SMALL_SCAN_MIN = -1000;
+  localparam int ACQ_SMALL_SCAN_WINDOW = 9;
+
+  // dark stretches of the LOS test with the scan skipped, in symbols
+  localparam int ACQ_SHORT_DARK = 3000;
+  localparam int ACQ_LONG_DARK = 60000;
+
   // EVENT LOG
   int acq_stage_seen[$];  // stages in order of entry
   longint acq_stage_at[$];
@@ -19,17 +45,25 @@
   logic acq_los_last;
   int acq_stage_before;  // stage in the previous clock
   longint acq_disp_changed_at[$];
+  int acq_disp_changed_to[$];
   int acq_disp_last;
+  longint acq_restart_pulse_at[$];  // status.acq.restart
+  longint acq_tr_lock_edge_at[$];
+  bit acq_tr_lock_edge_to[$];
+  logic acq_tr_lock_last;
+  longint acq_los_hold_bad;  // clocks of LOS without the loops held
 
   // The restart requests are read from the sequencer's control record at the top.
   always @(posedge clk) begin
     if (!bus.rst_n) begin
       acq_restart_last <= '0;
       acq_los_last <= 1'b1;
+      acq_tr_lock_last <= 1'b0;
     end else begin
       if (acq_stage_seen.size() == 0 || acq_stage_seen[$] != int'(dut.status.acq.stage)) begin
         acq_stage_seen.push_back(int'(dut.status.acq.stage));
         acq_stage_at.push_back(cycle);
+        $display("acq: stage %0d from clock %0d", dut.status.acq.stage, cycle);
       end
       // The pulse may come with the stage change it causes, so the stage of the
       // clock before is kept.
@@ -59,8 +93,22 @@
       acq_los_last <= dut.status.ingress.los;
       if (int'(dut.status.cdc.active_disp) != acq_disp_last) begin
         acq_disp_changed_at.push_back(cycle);
+        acq_disp_changed_to.push_back(int'(dut.status.cdc.active_disp));
         acq_disp_last = int'(dut.status.cdc.active_disp);
+        $display("acq: cdc uses %0d ps/nm from clock %0d", acq_disp_last, cycle);
       end
+      if (dut.status.acq.restart) acq_restart_pulse_at.push_back(cycle);
+      if (dut.status.tr.lock !== acq_tr_lock_last) begin
+        acq_tr_lock_edge_at.push_back(cycle);
+        acq_tr_lock_edge_to.push_back(dut.status.tr.lock);
+      end
+      acq_tr_lock_last <= dut.status.tr.lock;
+
+      // Three clocks are allowed for the frame restart that comes first.
+      if (acq_los_on_at.size() != 0 && dut.status.ingress.los && acq_los_last &&
+          cycle > acq_los_on_at[$] + 3 &&
+          !(dut.acq_ctrl.tr_hold && dut.acq_ctrl.eq_freeze && !dut.acq_ctrl.eq_dd))
+        acq_los_hold_bad++;
     end
   end
 
@@ -84,6 +132,35 @@
     if (acq_stage_at[i] >= from && acq_stage_at[i] < stop_at && acq_stage_seen[i] == stage)
       return 1;
     return 0;
+  endfunction
+
+  // tr.lock as the log saw it in clock at
+  function automatic bit acq_tr_lock_at(longint at);
+    bit lock = 0;
+    foreach (acq_tr_lock_edge_at[i]) if (acq_tr_lock_edge_at[i] <= at) lock = acq_tr_lock_edge_to[i];
+    return lock;
+  endfunction
+
+  // first clock in [from, stop_at) with tr.lock low, or -1
+  function automatic longint acq_tr_low_from(longint from, longint stop_at);
+    if (!acq_tr_lock_at(from)) return from;
+    foreach (acq_tr_lock_edge_at[i])
+    if (acq_tr_lock_edge_at[i] > from && acq_tr_lock_edge_at[i] < stop_at && !acq_tr_lock_edge_to[i])
+      return acq_tr_lock_edge_at[i];
+    return -1;
+  endfunction
+
+  // first entry into stage in [from, stop_at), or -1
+  function automatic longint acq_entry(int stage, longint from, longint stop_at);
+    foreach (acq_stage_at[i])
+    if (acq_stage_at[i] >= from && acq_stage_at[i] < stop_at && acq_stage_seen[i] == stage)
+      return acq_stage_at[i];
+    return -1;
+  endfunction
+
+  // stage changes in [from, stop_at)
+  function automatic int acq_changes(longint from, longint stop_at);
+    return acq_count(acq_stage_at, from, stop_at);
   endfunction
 
   // STREAM TAIL RECORDER
@@ -153,11 +230,11 @@
     case (test_name)
       "acq_scan_pos": begin
         sc.cd_ps_nm = 20000;
-        sc.superframes = 18;
+        sc.superframes = 34;
       end
       "acq_scan_neg": begin
         sc.cd_ps_nm = -20000;
-        sc.superframes = 18;
+        sc.superframes = 34;
       end
       "acq_los": begin
         sc.los_symbol.push_back(4 * SF_LEN + 30000);
@@ -174,22 +251,109 @@
       "acq_frame_loss": sc.superframes = 13;
       "acq_cma_watchdog": sc.superframes = 10;
       "mon_capture": sc.superframes = 24;
+      "acq_timing_watchdog", "acq_freq_watchdog", "acq_dd_watchdog": sc.superframes = 14;
+      "acq_frame_escalation": sc.superframes = 15;
+      "acq_cma_escalation": sc.superframes = 18;
+      "acq_scan_hold": sc.superframes = 20;
+      "acq_los_skip": begin
+        sc.los_symbol.push_back(4 * SF_LEN + 30000);
+        sc.los_length.push_back(ACQ_SHORT_DARK);
+        sc.los_symbol.push_back(9 * SF_LEN + 20000);
+        sc.los_length.push_back(ACQ_LONG_DARK);
+        sc.superframes = 17;
+      end
+      "acq_commit": begin
+        sc.cd_ps_nm = ACQ_COMMIT_CD;
+        sc.superframes = 22;
+      end
+      "mon_figures": begin
+        sc.dgd_ps = MON_DGD;
+        sc.slip_symbol.push_back(7 * SF_LEN + 64 * 200 + 63);
+        sc.slip_quadrants.push_back(1);
+        sc.slip_symbol.push_back(8 * SF_LEN + 64 * 500 + 63);
+        sc.slip_quadrants.push_back(-1);
+        sc.superframes = 13;
+      end
       default: $fatal(1, "unknown test %s", test_name);
     endcase
   endfunction
 
-  // Registers written before the first commit.
+  function automatic bit acq_owns(string name);
+    return name inside {"acq_scan_pos", "acq_scan_neg", "acq_los", "acq_diverge", "acq_alias",
+                        "acq_frame_loss", "acq_cma_watchdog", "mon_capture",
+                        "acq_timing_watchdog", "acq_freq_watchdog", "acq_dd_watchdog",
+                        "acq_frame_escalation", "acq_cma_escalation", "acq_scan_hold",
+                        "acq_los_skip", "acq_commit", "mon_figures"};
+  endfunction
+
+  function automatic bit [31:0] acq_ctrl_value(bit skip, int held_stage);
+    bit [31:0] value;
+    value = 32'(skip) << apb.addr("PDSP_ACQ_CTRL_SKIP_SCAN_SHIFT");
+    if (held_stage >= 0) value |= 32'(1 << held_stage) << apb.addr("PDSP_ACQ_CTRL_HOLD_SHIFT");
+    return value;
+  endfunction
+
+  task automatic acq_write_scan(int low, int high, int coarse, int fine, int window);
+    bit [31:0] value;
+    apb.write("PDSP_ACQ_SCAN_RANGE", 32'(unsigned'(16'(low))) | (32'(unsigned'(16'(high))) << 16));
+    apb.write("PDSP_ACQ_SCAN_STEP", 32'(coarse) | (32'(fine) << 16));
+    apb.read("PDSP_TR_LOOP", value);
+    value &= ~apb.addr("PDSP_TR_LOOP_METRIC_WINDOW_MASK");
+    value |= 32'(window) << apb.addr("PDSP_TR_LOOP_METRIC_WINDOW_SHIFT");
+    apb.write("PDSP_TR_LOOP", value);
+  endtask
+
+  // Registers written before the first commit. The scan runs from reset with the reset
+  // range, so a test with scan settings of its own commits them while the datapath reset
+  // holds the sequencer, and its scan starts from them as the reset ends.
   task automatic acq_configure();
     bit [31:0] value;
+    bit held;
+    held = test_name inside {"acq_scan_pos", "acq_scan_neg", "acq_commit", "acq_cma_escalation",
+                             "acq_scan_hold"};
+    if (held) apb.write("PDSP_CTRL", apb.addr("PDSP_CTRL_DP_RESET_MASK"));
     case (test_name)
       "acq_scan_pos", "acq_scan_neg": begin
         apb.write("PDSP_ACQ_CTRL", 32'h0);
         apb.write("PDSP_CDC", 32'h0);
-        apb.write("PDSP_ACQ_SCAN_STEP", 32'(ACQ_COARSE_STEP) | (32'(ACQ_FINE_STEP) << 16));
-        apb.read("PDSP_TR_LOOP", value);
-        value &= ~apb.addr("PDSP_TR_LOOP_METRIC_WINDOW_MASK");
-        value |= 32'(ACQ_METRIC_WINDOW) << apb.addr("PDSP_TR_LOOP_METRIC_WINDOW_SHIFT");
-        apb.write("PDSP_TR_LOOP", value);
+        if (sc.cd_ps_nm > 0)
+          acq_write_scan(ACQ_SCAN_LOW, ACQ_SCAN_HIGH, ACQ_COARSE_STEP, ACQ_FINE_STEP,
+                         ACQ_METRIC_WINDOW);
+        else
+          acq_write_scan(-ACQ_SCAN_HIGH, -ACQ_SCAN_LOW, ACQ_COARSE_STEP, ACQ_FINE_STEP,
+                         ACQ_METRIC_WINDOW);
+      end
+      "acq_commit": begin
+        apb.write("PDSP_ACQ_CTRL", 32'h0);
+        apb.write("PDSP_CDC", 32'h0);
+        acq_write_scan(ACQ_COMMIT_CD - ACQ_COARSE_STEP / 2, ACQ_COMMIT_CD + ACQ_COARSE_STEP / 2,
+                       ACQ_COARSE_STEP, ACQ_FINE_STEP, ACQ_METRIC_WINDOW);
+      end
+      "acq_timing_watchdog": begin
+        apb.write("PDSP_ACQ_CTRL", acq_ctrl_value(1, STAGE_CMA));
+        apb.write("PDSP_ACQ_WATCHDOG", 32'(ACQ_HOLD_WATCHDOG));
+      end
+      "acq_freq_watchdog": begin
+        apb.write("PDSP_ACQ_CTRL", acq_ctrl_value(1, STAGE_DD));
+        apb.write("PDSP_ACQ_WATCHDOG", 32'(ACQ_HOLD_WATCHDOG));
+      end
+      "acq_dd_watchdog": begin
+        apb.write("PDSP_ACQ_CTRL", acq_ctrl_value(1, STAGE_FRAME));
+        apb.write("PDSP_ACQ_WATCHDOG", 32'(ACQ_HOLD_WATCHDOG));
+      end
+      "acq_frame_escalation": begin
+        apb.write("PDSP_ACQ_CTRL", acq_ctrl_value(1, STAGE_TRACK));
+        apb.write("PDSP_ACQ_WATCHDOG", 32'(ACQ_HOLD_WATCHDOG));
+      end
+      "acq_cma_escalation": begin
+        apb.write("PDSP_ACQ_CTRL", acq_ctrl_value(0, STAGE_FREQ));
+        apb.write("PDSP_ACQ_WATCHDOG", 32'(ACQ_SHORT_WATCHDOG));
+        acq_write_scan(ACQ_SMALL_SCAN_MIN, 0, 1000, 500, ACQ_SMALL_SCAN_WINDOW);
+      end
+      "acq_scan_hold": begin
+        apb.write("PDSP_ACQ_CTRL", acq_ctrl_value(0, STAGE_TIMING));
+        apb.write("PDSP_ACQ_WATCHDOG", 32'(ACQ_SHORT_WATCHDOG));
+        acq_write_scan(ACQ_SMALL_SCAN_MIN, 0, 1000, 500, ACQ_SMALL_SCAN_WINDOW);
       end
       "acq_los": begin
         value = apb.addr("PDSP_ING_CTRL_RESET") & ~apb.addr("PDSP_ING_CTRL_LOS_WINDOW_MASK");
@@ -211,12 +375,12 @@
       "nocdc": apb.write("PDSP_ACQ_CTRL", 32'h0);
       default: ;
     endcase
+    if (held) begin
+      apb.write("PDSP_CTRL", apb.addr("PDSP_CTRL_COMMIT_MASK") | apb.addr("PDSP_CTRL_DP_RESET_MASK"));
+      while (!dut.egress_rst_done) @(negedge clk);
+    end
   endtask
 
-  localparam int ACQ_COARSE_STEP = 2500;
-  localparam int ACQ_FINE_STEP = 250;
-  localparam int ACQ_METRIC_WINDOW = 9;
-  localparam int ACQ_SHORT_WATCHDOG = 4000;
 
   // HELPERS
   task automatic acq_commit();
@@ -261,72 +425,29 @@
   // SCAN
   task automatic acq_scan_test();
     int result;
-    int register_result;
     int active;
-    longint scan_end;
-    longint commit_at;
-    int scored;
-    int lost;
     bit [31:0] value;
-    bit done;
 
     // scan, from reset
     acq_wait_stage(STAGE_TIMING, 400000);
-    scan_end = cycle;
     if (!acq_entered(STAGE_SCAN, 0, cycle)) sb.fail("the scan stage was never shown");
     result = int'(dut.status.acq.scan_result);
-    apb.read("PDSP_ACQ_SCAN_RESULT", value);
-    register_result = acq_signed16(value);
-    $display("acq: scan ended at clock %0d with %0d ps/nm (register %0d), channel %0d ps/nm",
-             scan_end, result, register_result, sc.cd_ps_nm);
-    if (register_result != result)
-      sb.fail($sformatf("ACQ_SCAN_RESULT reads %0d, status shows %0d", register_result, result));
-    if (result - sc.cd_ps_nm > ACQ_FINE_STEP || sc.cd_ps_nm - result > ACQ_FINE_STEP)
-      sb.fail($sformatf(
-              "scan result %0d ps/nm is more than the fine step %0d from the channel's %0d",
-              result,
-              ACQ_FINE_STEP,
-              sc.cd_ps_nm
-              ));
+    $display("acq: scan ended at clock %0d", cycle);
+    acq_check_scan_result("scan", ACQ_FINE_STEP);
     repeat (400) @(negedge clk);
     apb.read("PDSP_CDC_STATUS", value);
     active = acq_signed16(value);
     if (active != result) sb.fail($sformatf("cdc uses %0d ps/nm after the scan chose %0d", active,
                                             result));
 
-    // acquisition and one superframe of traffic
+    // acquisition and one superframe of traffic, then a commit of MON_CTRL
     acq_wait_stage(STAGE_TRACK, 200000);
+    acq_score_from_next();
     acq_wait_scored(1);
-
-    // commit of an unrelated register, with the programmed dispersion at 0
     apb.read("PDSP_MON_CTRL", value);
     value = value & ~apb.addr("PDSP_MON_CTRL_ACCUM_SHIFT_MASK") |
         (32'(8) << apb.addr("PDSP_MON_CTRL_ACCUM_SHIFT_SHIFT"));
-    apb.write("PDSP_MON_CTRL", value);
-    commit_at = cycle;
-    acq_commit();
-    scored = sb.superframes;
-    acq_wait_scored(scored + 2);
-    apb.read("PDSP_ACQ_SCAN_RESULT", value);
-    if (acq_signed16(value) != result)
-      sb.fail($sformatf("commit changed the scan result from %0d to %0d", result, acq_signed16(
-                        value)));
-    apb.read("PDSP_CDC_STATUS", value);
-    if (acq_signed16(value) != result)
-      sb.fail($sformatf("cdc uses %0d ps/nm after the commit, not the scan's %0d", acq_signed16(
-                        value), result));
-    if (acq_count(acq_disp_changed_at, commit_at, cycle) != 0)
-      sb.fail("the dispersion in use changed after the commit");
-    if (acq_count(acq_frame_lost_at, commit_at, cycle) != 0)
-      sb.fail("frame lock lost after the commit");
-    if (acq_lowest_stage(commit_at, cycle) < STAGE_TRACK)
-      sb.fail($sformatf("sequencer left tracking after the commit (stage %0d)", acq_lowest_stage(
-                        commit_at, cycle)));
-    for (int i = scored; i < sb.results.size(); i++) begin
-      if (sb.results[i].erased != 0)
-        sb.fail($sformatf("superframe %0d after the commit has %0d erased symbols",
-                          sb.results[i].tx_index, sb.results[i].erased));
-    end
+    acq_unrelated_commit(result, "PDSP_MON_CTRL", value);
   endtask
 
   // LOSS OF SIGNAL
@@ -570,11 +691,7 @@
       sb.fail("the second CMA watchdog expiry did not restart the scan");
     $display("acq: CMA watchdog expired at clocks %0d and %0d", acq_watchdog_at[$-1], second);
 
-    // release the hold
-    apb.write("PDSP_ACQ_WATCHDOG", apb.addr("PDSP_ACQ_WATCHDOG_RESET"));
-    apb.write("PDSP_ACQ_CTRL", 32'(1) << apb.addr("PDSP_ACQ_CTRL_SKIP_SCAN_SHIFT"));
-    acq_commit();
-    acq_wait_stage(STAGE_TRACK, 200000);
+    acq_release(1);
   endtask
 
   // CAPTURE
@@ -693,4 +810,801 @@
       if (value != 0) sb.fail($sformatf("ACQ_SCAN_RESULT reads 0x%08x without cdc", value));
     end
     $display("acq: tracking at clock %0d", cycle);
+  endtask
+
+  // HELD STAGES AND WATCHDOGS
+  // The expiries from clock from on, with the stage each one came in.
+  task automatic acq_wait_expiries(int count, longint from, longint clocks, output longint at[$]);
+    longint stop_at = cycle + clocks;
+    at.delete();
+    while (acq_count(acq_watchdog_at, from, cycle) < count && cycle < stop_at) @(negedge clk);
+    foreach (acq_watchdog_at[i]) if (acq_watchdog_at[i] >= from) at.push_back(acq_watchdog_at[i]);
+    if (at.size() < count)
+      sb.fail($sformatf("%0d watchdog expiries within %0d clocks, %0d expected", at.size(), clocks,
+                        count));
+  endtask
+
+  function automatic int acq_expiry_stage(longint at);
+    foreach (acq_watchdog_at[i]) if (acq_watchdog_at[i] == at) return acq_watchdog_stage[i];
+    return -1;
+  endfunction
+
+  // An expiry of a stage whose action keeps the stage comes one watchdog period after
+  // the one before. The count restarts with the expiry, so one clock more is allowed.
+  function automatic void acq_check_period(longint at[$], int period, string label);
+    for (int i = 1; i < at.size(); i++)
+    if (at[i] - at[i-1] < period || at[i] - at[i-1] > period + 1)
+      sb.fail($sformatf("%s: expiries at clocks %0d and %0d, %0d apart with a watchdog of %0d",
+                        label, at[i-1], at[i], at[i] - at[i-1], period));
+  endfunction
+
+  // CNT_ACQ_WATCHDOG against the pulses since reset, and the interrupt bit
+  task automatic acq_check_watchdog_count();
+    int count;
+    int seen;
+    bit [31:0] irq;
+    apb.read("PDSP_IRQ_STATUS", irq);
+    acq_snapshot("PDSP_CNT_ACQ_WATCHDOG", count);
+    seen = acq_count(acq_watchdog_at, 0, cycle);
+    $display("acq: CNT_ACQ_WATCHDOG %0d, %0d expiries seen", count, seen);
+    if (count != seen)
+      sb.fail($sformatf("CNT_ACQ_WATCHDOG is %0d, %0d expiries seen", count, seen));
+    if ((irq & apb.addr("PDSP_IRQ_STATUS_ACQ_WATCHDOG_MASK")) == 0)
+      sb.fail("IRQ_STATUS.ACQ_WATCHDOG not set after an expiry");
+  endtask
+
+  // The hold is released and the watchdog restored, and the run goes on to tracking.
+  task automatic acq_release(bit skip);
+    apb.write("PDSP_ACQ_WATCHDOG", apb.addr("PDSP_ACQ_WATCHDOG_RESET"));
+    apb.write("PDSP_ACQ_CTRL", acq_ctrl_value(skip, -1));
+    acq_commit();
+    $display("acq: hold released at clock %0d", cycle);
+    acq_wait_stage(STAGE_TRACK, 200000);
+    acq_score_from_next();
+  endtask
+
+  // Frame can lock on its own during the scan or while an earlier stage is held, and then
+  // delivers what the frozen or restarted equalizer makes of the signal. The BER and
+  // erasure figures therefore start with the first superframe that begins in tracking,
+  // and the superframe in flight is scored but left out of them. Rotated runs are still
+  // searched in every superframe.
+  task automatic acq_score_from_next();
+    int scored;
+    scored = sb.superframes;
+    while (sb.superframes == scored && sb.in_superframe && !adc.exhausted) @(negedge clk);
+    $display("acq: figures restart at clock %0d after %0d superframes", cycle, sb.superframes);
+    sb.errors = 0;
+    sb.bits = 0;
+    sb.erased = 0;
+    sb.symbols = 0;
+    sb.superframes = 0;
+  endtask
+
+  // A restart request rising in [at - 1, at + 2] of an expiry or event at clock at.
+  function automatic bit acq_near(longint restarts[$], longint at);
+    return acq_count(restarts, at - 1, at + 3) != 0;
+  endfunction
+
+  // Timing held by hold bit 2: every expiry restarts timing recovery and nothing else.
+  // Frequency held by hold bit 4: every expiry restarts foe and nothing else.
+  task automatic acq_restart_hold_test(int stage);
+    longint at[$];
+    longint from;
+    longint held_end;
+    string label;
+    label = (stage == STAGE_TIMING) ? "timing watchdog" : "frequency watchdog";
+    acq_wait_stage(stage, 100000);
+    acq_wait_expiries(3, cycle, 4 * ACQ_HOLD_WATCHDOG, at);
+    if (at.size() < 3) return;
+    repeat (4) @(negedge clk);
+    from = at[0] - 1;
+    held_end = cycle;
+    $display("acq: %s expired at clocks %0d, %0d and %0d", label, at[0], at[1], at[2]);
+    foreach (at[i]) begin
+      if (acq_expiry_stage(at[i]) != stage)
+        sb.fail($sformatf("%s: expiry at clock %0d in stage %0d", label, at[i], acq_expiry_stage(
+                          at[i])));
+      if (stage == STAGE_TIMING && !acq_near(acq_tr_restart_at, at[i]))
+        sb.fail($sformatf("%s: no tr_restart for the expiry at clock %0d", label, at[i]));
+      if (stage == STAGE_FREQ && !acq_near(acq_foe_restart_at, at[i]))
+        sb.fail($sformatf("%s: no foe_restart for the expiry at clock %0d", label, at[i]));
+    end
+    acq_check_period(at, ACQ_HOLD_WATCHDOG, label);
+    if (acq_changes(from, held_end) != 0)
+      sb.fail($sformatf("%s: the held stage was left %0d times", label, acq_changes(from, held_end)));
+    if (acq_count(acq_eq_restart_at, from, held_end) != 0 ||
+        acq_count(acq_frame_restart_at, from, held_end) != 0 ||
+        (stage == STAGE_TIMING && acq_count(acq_foe_restart_at, from, held_end) != 0) ||
+        (stage == STAGE_FREQ && acq_count(acq_tr_restart_at, from, held_end) != 0))
+      sb.fail($sformatf("%s: an expiry restarted another unit", label));
+    if (acq_count(acq_los_on_at, from, held_end) != 0)
+      sb.fail($sformatf("%s: LOS during the test", label));
+    acq_check_watchdog_count();
+    acq_release(1);
+  endtask
+
+  // DD held by hold bit 5: every expiry goes back to CMA with eq_restart, and CMA and
+  // frequency are passed again.
+  task automatic acq_dd_watchdog_test();
+    longint at[$];
+    longint from;
+    longint held_end;
+    longint back;
+    acq_wait_stage(STAGE_DD, 100000);
+    from = cycle;
+    acq_wait_expiries(2, from, 4 * ACQ_HOLD_WATCHDOG + 40000, at);
+    if (at.size() < 2) return;
+    acq_wait_stage(STAGE_DD, 40000);
+    held_end = cycle;
+    foreach (at[i]) begin
+      if (acq_expiry_stage(at[i]) != STAGE_DD)
+        sb.fail($sformatf("DD watchdog: expiry at clock %0d in stage %0d", at[i], acq_expiry_stage(
+                          at[i])));
+      back = acq_entry(STAGE_CMA, at[i], at[i] + 3);
+      if (back < 0 || acq_count(acq_stage_at, at[i], back) != 0)
+        sb.fail($sformatf("DD watchdog: expiry at clock %0d not followed by CMA", at[i]));
+      if (!acq_near(acq_eq_restart_at, at[i]))
+        sb.fail($sformatf("DD watchdog: no eq_restart for the expiry at clock %0d", at[i]));
+    end
+    $display("acq: DD watchdog expired at clocks %0d and %0d", at[0], at[1]);
+    if (acq_lowest_stage(from, held_end) < STAGE_CMA)
+      sb.fail($sformatf("DD watchdog: sequencer went back to stage %0d", acq_lowest_stage(from,
+                                                                                        held_end)));
+    if (acq_entered(STAGE_FRAME, from, held_end)) sb.fail("DD watchdog: frame entered while held");
+    if (acq_count(acq_tr_restart_at, from, held_end) != 0 ||
+        acq_count(acq_frame_restart_at, from, held_end) != 0)
+      sb.fail("DD watchdog: an expiry restarted timing recovery or frame");
+    if (acq_count(acq_los_on_at, from, held_end) != 0) sb.fail("DD watchdog: LOS during the test");
+    acq_check_watchdog_count();
+    acq_release(1);
+  endtask
+
+  // Frame held by hold bit 6: the first expiry of each pair restarts frame, the second
+  // frame and foe, and the stage stays.
+  task automatic acq_frame_escalation_test();
+    longint at[$];
+    longint from;
+    longint held_end;
+    acq_wait_stage(STAGE_FRAME, 100000);
+    from = cycle;
+    acq_wait_expiries(4, from, 5 * ACQ_HOLD_WATCHDOG, at);
+    if (at.size() < 4) return;
+    repeat (4) @(negedge clk);
+    held_end = cycle;
+    $display("acq: frame watchdog expired at clocks %0d, %0d, %0d and %0d", at[0], at[1], at[2],
+             at[3]);
+    foreach (at[i]) begin
+      if (acq_expiry_stage(at[i]) != STAGE_FRAME)
+        sb.fail($sformatf("frame watchdog: expiry at clock %0d in stage %0d", at[i],
+                          acq_expiry_stage(at[i])));
+      if (!acq_near(acq_frame_restart_at, at[i]))
+        sb.fail($sformatf("frame watchdog: no frame_restart for the expiry at clock %0d", at[i]));
+      if (i % 2 == 1 && !acq_near(acq_foe_restart_at, at[i]))
+        sb.fail($sformatf("frame watchdog: second expiry at clock %0d did not restart foe", at[i]));
+    end
+    if (acq_count(acq_foe_restart_at, from, held_end) != 2)
+      sb.fail($sformatf("frame watchdog: %0d foe restarts over four expiries, 2 expected",
+                        acq_count(acq_foe_restart_at, from, held_end)));
+    acq_check_period(at, ACQ_HOLD_WATCHDOG, "frame watchdog");
+    if (acq_changes(from, held_end) != 0) sb.fail("frame watchdog: the held stage was left");
+    if (acq_count(acq_eq_restart_at, from, held_end) != 0 ||
+        acq_count(acq_tr_restart_at, from, held_end) != 0)
+      sb.fail("frame watchdog: an expiry restarted the equalizer or timing recovery");
+    if (acq_count(acq_los_on_at, from, held_end) != 0)
+      sb.fail("frame watchdog: LOS during the test");
+    acq_check_watchdog_count();
+    acq_release(1);
+  endtask
+
+  // Checks a scan that ended at clock at: result and register against the channel.
+  task automatic acq_check_scan_result(string label, int fine);
+    bit [31:0] value;
+    int result;
+    result = int'(dut.status.acq.scan_result);
+    apb.read("PDSP_ACQ_SCAN_RESULT", value);
+    $display("acq: %s scan result %0d ps/nm, register %0d, channel %0d", label, result,
+             int'(value), sc.cd_ps_nm);
+    if (int'(value) != result)
+      sb.fail($sformatf("%s: ACQ_SCAN_RESULT reads %0d, status shows %0d", label, int'(value),
+                        result));
+    if (result - sc.cd_ps_nm > fine || sc.cd_ps_nm - result > fine)
+      sb.fail($sformatf("%s: scan result %0d more than the fine step %0d from the channel's %0d",
+                        label, result, fine, sc.cd_ps_nm));
+  endtask
+
+  // CMA held by hold bit 3 with the scan enabled: the first expiry restarts the
+  // equalizer, the second also returns to the scan, which runs again, and the next
+  // expiry starts a new pair.
+  task automatic acq_cma_escalation_test();
+    longint at[$];
+    longint rescan;
+    longint rescan_end;
+    longint from;
+    acq_wait_stage(STAGE_TIMING, 100000);
+    if (!acq_entered(STAGE_SCAN, 0, cycle)) sb.fail("CMA escalation: no scan from reset");
+    if (acq_count(acq_disp_changed_at, 0, cycle) == 0)
+      sb.fail("CMA escalation: the first scan never changed the dispersion in use");
+    acq_check_scan_result("first", 500);
+    acq_wait_stage(STAGE_CMA, 100000);
+    from = cycle;
+    acq_wait_expiries(2, from, 3 * ACQ_SHORT_WATCHDOG, at);
+    if (at.size() < 2) return;
+    foreach (at[i])
+    if (acq_expiry_stage(at[i]) != STAGE_CMA) begin
+      sb.fail($sformatf("CMA escalation: expiry at clock %0d in stage %0d", at[i],
+                        acq_expiry_stage(at[i])));
+      return;
+    end
+    repeat (4) @(negedge clk);
+    if (!acq_near(acq_eq_restart_at, at[0]) || acq_changes(at[0], at[1]) != 0)
+      sb.fail("CMA escalation: the first expiry did not restart the equalizer alone");
+    rescan = acq_entry(STAGE_SCAN, at[1], at[1] + 3);
+    if (rescan < 0) begin
+      sb.fail("CMA escalation: the second expiry did not return to the scan");
+      return;
+    end
+    if (acq_count(acq_restart_pulse_at, at[1], at[1] + 3) == 0)
+      sb.fail("CMA escalation: no acq.restart pulse for the second expiry");
+
+    // the new scan starts over from scan_min and ends on the channel again
+    acq_wait_stage(STAGE_TIMING, 100000);
+    rescan_end = cycle;
+    $display("acq: CMA expired at clocks %0d and %0d, scan again from %0d to %0d", at[0], at[1],
+             rescan, rescan_end);
+    if (acq_count(acq_disp_changed_at, rescan, rescan_end) == 0)
+      sb.fail("CMA escalation: the second scan never changed the dispersion in use");
+    acq_check_scan_result("second", 500);
+
+    // a new pair
+    acq_wait_stage(STAGE_CMA, 100000);
+    from = cycle;
+    acq_wait_expiries(1, from, 2 * ACQ_SHORT_WATCHDOG, at);
+    if (at.size() < 1) return;
+    repeat (4) @(negedge clk);
+    if (acq_expiry_stage(at[0]) != STAGE_CMA || !acq_near(acq_eq_restart_at, at[0]) ||
+        acq_changes(at[0], cycle) != 0)
+      sb.fail("CMA escalation: the expiry after the new scan did not restart the equalizer alone");
+    acq_check_watchdog_count();
+    acq_release(0);
+  endtask
+
+  // Scan held by hold bit 1: once the scan has ended, each expiry starts it over from
+  // scan_min.
+  task automatic acq_scan_hold_test();
+    longint at[$];
+    longint from;
+    longint held_end;
+    int restarted;
+    acq_wait_expiries(3, 0, 8 * ACQ_SHORT_WATCHDOG + 60000, at);
+    if (at.size() < 3) return;
+    repeat (4) @(negedge clk);
+    held_end = cycle;
+    $display("acq: scan watchdog expired at clocks %0d, %0d and %0d", at[0], at[1], at[2]);
+    foreach (at[i]) begin
+      if (acq_expiry_stage(at[i]) != STAGE_SCAN)
+        sb.fail($sformatf("scan hold: expiry at clock %0d in stage %0d", at[i], acq_expiry_stage(
+                          at[i])));
+    end
+    if (acq_entered(STAGE_TIMING, 0, held_end)) sb.fail("scan hold: timing entered while held");
+
+    // each expiry but the last is followed by a return to scan_min before the next
+    for (int i = 0; i + 1 < at.size(); i++) begin
+      restarted = 0;
+      foreach (acq_disp_changed_at[k])
+      if (acq_disp_changed_at[k] > at[i] && acq_disp_changed_at[k] < at[i+1] &&
+          acq_disp_changed_to[k] == ACQ_SMALL_SCAN_MIN)
+        restarted = 1;
+      if (!restarted)
+        sb.fail($sformatf("scan hold: no new scan between the expiries at clocks %0d and %0d",
+                          at[i], at[i+1]));
+    end
+    if (acq_count(acq_eq_restart_at, at[0], held_end) != 0 ||
+        acq_count(acq_foe_restart_at, at[0], held_end) != 0 ||
+        acq_count(acq_frame_restart_at, at[0], held_end) != 0)
+      sb.fail("scan hold: an expiry restarted a unit after the scan");
+    acq_check_watchdog_count();
+    acq_release(0);
+    acq_check_scan_result("after the hold", 500);
+  endtask
+
+  // LOSS OF SIGNAL WITH THE SCAN SKIPPED
+  function automatic longint acq_los_off_after(longint rise);
+    foreach (acq_los_off_at[i]) if (acq_los_off_at[i] > rise) return acq_los_off_at[i];
+    return -1;
+  endfunction
+
+  // Waits for LOS number index (from 0) to rise and fall.
+  task automatic acq_wait_los(int index, output longint rise, output longint fall);
+    rise = -1;
+    fall = -1;
+    while (!adc.exhausted) begin
+      @(negedge clk);
+      if (acq_los_on_at.size() > index) begin
+        rise = acq_los_on_at[index];
+        fall = acq_los_off_after(rise);
+        if (fall >= 0) break;
+      end
+    end
+    if (fall < 0) sb.fail($sformatf("LOS %0d was never asserted and cleared", index));
+    else $display("acq: LOS %0d from clock %0d to %0d", index, rise, fall);
+  endtask
+
+  // What every LOS must do: frame restarted as LOS rises, every unit restarted and the
+  // scan entered, and left at once, as it falls.
+  function automatic void acq_check_los_edges(string label, longint rise, longint fall);
+    longint scan_at;
+    if (!acq_near(acq_frame_restart_at, rise + 1))
+      sb.fail($sformatf("%s: no frame_restart in the clock after LOS rose", label));
+    if (acq_count(acq_restart_pulse_at, rise, rise + 3) == 0 ||
+        acq_count(acq_restart_pulse_at, fall, fall + 3) == 0)
+      sb.fail($sformatf("%s: acq.restart did not pulse as LOS rose and fell", label));
+    if (!acq_near(acq_tr_restart_at, fall) || !acq_near(acq_eq_restart_at, fall) ||
+        !acq_near(acq_foe_restart_at, fall) || !acq_near(acq_frame_restart_at, fall))
+      sb.fail($sformatf("%s: not every unit was restarted as LOS cleared", label));
+    scan_at = acq_entry(STAGE_SCAN, fall - 1, fall + 3);
+    if (scan_at < 0) sb.fail($sformatf("%s: the scan stage not entered as LOS cleared", label));
+    else if (acq_entry(STAGE_TIMING, scan_at, scan_at + 4) < 0)
+      sb.fail($sformatf("%s: the skipped scan was not left at once", label));
+    if (acq_count(acq_frame_lost_at, rise, cycle) == 0)
+      sb.fail($sformatf("%s: frame lock not lost", label));
+  endfunction
+
+  task automatic acq_los_skip_test();
+    longint rise;
+    longint fall;
+    longint restart_at;
+    longint cma_at;
+    longint low_at;
+    int silent;
+    foreach (sc.los_symbol[i]) begin
+      sb.skip_from.push_back(sc.los_symbol[i]);
+      sb.skip_to.push_back(((sc.los_symbol[i] + sc.los_length[i]) / SF_LEN + 1) * SF_LEN);
+    end
+    acq_wait_stage(STAGE_TRACK, 200000);
+    silent = sb.silent_runs;
+
+    // short LOS: timing waits for tr.lock to drop after its restart
+    acq_wait_los(0, rise, fall);
+    if (fall < 0) return;
+    acq_wait_stage(STAGE_TRACK, 200000);
+    acq_check_los_edges("short LOS", rise, fall);
+    restart_at = -1;
+    foreach (acq_tr_restart_at[i])
+    if (restart_at < 0 && acq_tr_restart_at[i] >= fall - 1) restart_at = acq_tr_restart_at[i];
+    cma_at = acq_entry(STAGE_CMA, fall, cycle);
+    if (restart_at >= 0 && cma_at >= 0) begin
+      low_at = acq_tr_low_from(restart_at + 1, cma_at);
+      $display("acq: tr_restart at clock %0d with tr.lock %0d, tr.lock low from %0d, CMA from %0d",
+               restart_at, acq_tr_lock_at(restart_at), low_at, cma_at);
+      if (low_at < 0)
+        sb.fail("short LOS: timing left without tr.lock seen low after its restart");
+      if (!acq_tr_lock_at(restart_at))
+        $display("note: tr.lock was already low at the restart, so the wait was not exercised");
+    end
+    if (acq_los_hold_bad != 0)
+      sb.fail($sformatf("short LOS: %0d clocks of LOS without timing held, the equalizer frozen and DD off",
+                        acq_los_hold_bad));
+
+    // long LOS with a short watchdog: the count stays at zero while LOS is asserted
+    if (acq_los_on_at.size() > 1) begin
+      sb.fail("second LOS came before tracking was regained");
+      return;
+    end
+    apb.write("PDSP_ACQ_WATCHDOG", 32'(ACQ_LOS_WATCHDOG));
+    acq_commit();
+    acq_wait_los(1, rise, fall);
+    if (fall < 0) return;
+    apb.write("PDSP_ACQ_WATCHDOG", apb.addr("PDSP_ACQ_WATCHDOG_RESET"));
+    acq_commit();
+    if (fall - rise <= ACQ_LOS_WATCHDOG)
+      sb.fail($sformatf("long LOS lasted %0d clocks, not above the watchdog", fall - rise));
+    if (acq_count(acq_watchdog_at, rise, fall + 1) != 0)
+      sb.fail($sformatf("long LOS: %0d watchdog expiries while LOS was asserted", acq_count(
+                        acq_watchdog_at, rise, fall + 1)));
+    acq_wait_stage(STAGE_TRACK, 200000);
+    acq_check_los_edges("long LOS", rise, fall);
+    if (acq_los_hold_bad != 0)
+      sb.fail($sformatf("long LOS: %0d clocks of LOS without timing held, the equalizer frozen and DD off",
+                        acq_los_hold_bad));
+    acq_wait_scored(sb.superframes + 1);
+    acq_check_silent(silent, "LOS with the scan skipped");
+  endtask
+
+  // COMMIT AFTER A SCAN
+  // A commit of an unrelated register copies the programmed dispersion of 0, and cdc must
+  // keep the scan result with traffic unharmed.
+  task automatic acq_unrelated_commit(int result, string name, bit [31:0] value);
+    longint commit_at;
+    int scored;
+    int first;
+    bit [31:0] data;
+    apb.read("PDSP_CDC", data);
+    if (data[15:0] != 0) sb.fail($sformatf("CDC reads 0x%08x before the commit", data));
+    apb.write(name, value);
+    commit_at = cycle;
+    acq_commit();
+    $display("acq: %s written 0x%08x and committed at clock %0d", name, value, commit_at);
+    scored = sb.superframes;
+    first = sb.results.size();
+    acq_wait_scored(scored + 2);
+    apb.read("PDSP_ACQ_SCAN_RESULT", data);
+    if (acq_signed16(data) != result)
+      sb.fail($sformatf("commit changed the scan result from %0d to %0d", result, acq_signed16(
+                        data)));
+    apb.read("PDSP_CDC_STATUS", data);
+    if (acq_signed16(data) != result)
+      sb.fail($sformatf("cdc uses %0d ps/nm after the commit, not the scan's %0d", acq_signed16(
+                        data), result));
+    if (acq_count(acq_disp_changed_at, commit_at, cycle) != 0)
+      sb.fail("the dispersion in use changed after the commit");
+    if (acq_count(acq_frame_lost_at, commit_at, cycle) != 0)
+      sb.fail("frame lock lost after the commit");
+    if (acq_lowest_stage(commit_at, cycle) < STAGE_TRACK)
+      sb.fail($sformatf("sequencer left tracking after the commit (stage %0d)", acq_lowest_stage(
+                        commit_at, cycle)));
+    for (int i = first; i < sb.results.size(); i++) begin
+      if (sb.results[i].erased != 0)
+        sb.fail($sformatf("superframe %0d after the commit has %0d erased symbols",
+                          sb.results[i].tx_index, sb.results[i].erased));
+      if (real'(sb.results[i].errors) > ber_limit * real'(sb.results[i].bits))
+        sb.fail($sformatf("superframe %0d after the commit has %0d errors in %0d bits",
+                          sb.results[i].tx_index, sb.results[i].errors, sb.results[i].bits));
+    end
+  endtask
+
+  task automatic acq_commit_test();
+    bit [31:0] value;
+    acq_wait_stage(STAGE_TIMING, 400000);
+    acq_check_scan_result("commit test", ACQ_FINE_STEP);
+    acq_wait_stage(STAGE_TRACK, 200000);
+    acq_score_from_next();
+    acq_wait_scored(1);
+
+    // a longer bound count for foe, which leaves the estimator as it is in this channel
+    apb.read("PDSP_FOE_GAIN", value);
+    value = value & ~apb.addr("PDSP_FOE_GAIN_BOUND_UPDATES_MASK") |
+        (32'(24) << apb.addr("PDSP_FOE_GAIN_BOUND_UPDATES_SHIFT"));
+    acq_unrelated_commit(int'(dut.status.acq.scan_result), "PDSP_FOE_GAIN", value);
+  endtask
+
+  // DISPATCH
+  task automatic acq_run();
+    case (test_name)
+      "acq_scan_pos", "acq_scan_neg": acq_scan_test();
+      "acq_los": acq_los_test();
+      "acq_diverge": acq_diverge_test();
+      "acq_alias": acq_alias_test();
+      "acq_frame_loss": acq_frame_loss_test();
+      "acq_cma_watchdog": acq_cma_watchdog_test();
+      "mon_capture": mon_capture_test();
+      "acq_timing_watchdog": acq_restart_hold_test(STAGE_TIMING);
+      "acq_freq_watchdog": acq_restart_hold_test(STAGE_FREQ);
+      "acq_dd_watchdog": acq_dd_watchdog_test();
+      "acq_frame_escalation": acq_frame_escalation_test();
+      "acq_cma_escalation": acq_cma_escalation_test();
+      "acq_scan_hold": acq_scan_hold_test();
+      "acq_los_skip": acq_los_skip_test();
+      "acq_commit": acq_commit_test();
+      "mon_figures": mon_figures_test();
+      default: $fatal(1, "no sequencer test %s", test_name);
+    endcase
+  endtask
+
+  // MONITOR FIGURES
+  // The testbench's own EVM and tap-moment arithmetic, written from the monitor section
+  // and fed from the cpe output and the equalizer's tap output at the top.
+  localparam int MON_EVM_SHIFT = $clog2(2 * LANES) + 4;
+  localparam int MON_TAPS = 15;  // EQ_TAPS of the top as the testbench builds it
+  localparam int MON_SWEEP = 4 * MON_TAPS;
+  localparam int MON_HISTORY = 128;
+  localparam int MON_LATENCY = 32;  // clocks searched between a model value and the register
+  localparam int MON_RETUNE = 300;  // ps/nm of residual dispersion programmed in mid-run
+  localparam int MON_DGD = 16;  // ps
+
+  int mon_cos[129];
+  int mon_sin[129];
+  int mon_amp;
+  int mon_beats;
+  longint mon_err_acc;
+  longint mon_sig_acc;
+  int mon_wide_terms;  // terms above 24 bits, saturated by the model
+  longint mon_win_err[$];
+  longint mon_win_sig[$];
+  longint mon_win_at[$];
+  int mon_evm_matched;
+  int mon_evm_unmatched;
+  logic [31:0] mon_err_last;
+  logic [31:0] mon_sig_last;
+
+  longint mon_tap_power[MON_HISTORY][MON_SWEEP];
+  longint mon_sweep_cd[MON_HISTORY];
+  longint mon_sweep_den[MON_HISTORY];
+  longint mon_sweep_dgd[MON_HISTORY];
+  bit mon_latency_ok[MON_LATENCY];
+  int mon_tap_events;
+  logic [31:0] mon_cd_last;
+  logic [31:0] mon_den_last;
+  logic [31:0] mon_dgd_last;
+
+  longint mon_slip_count[2];
+  longint mon_erased_count;
+  longint mon_erased_at;  // clock of the last erased symbol
+
+  initial begin
+    for (int i = 0; i <= 128; i++) begin
+      mon_cos[i] = int'($floor(255.0 * $cos(2.0 * 3.141592653589793 * i / 1024.0) + 0.5));
+      mon_sin[i] = int'($floor(255.0 * $sin(2.0 * 3.141592653589793 * i / 1024.0) + 0.5));
+    end
+    foreach (mon_latency_ok[d]) mon_latency_ok[d] = 1;
+  end
+
+  function automatic longint mon_shift_sat(longint value);
+    longint shifted;
+    shifted = value >>> 16;
+    if (shifted > 64'sh7fff_ffff) return 64'sh7fff_ffff;
+    if (shifted < -64'sh8000_0000) return -64'sh8000_0000;
+    return shifted;
+  endfunction
+
+  function automatic longint mon_shift_usat(longint value);
+    longint shifted;
+    shifted = value >>> 16;
+    return shifted > 64'hffff_ffff ? 64'hffff_ffff : shifted;
+  endfunction
+
+  function automatic longint mon_term(longint value);
+    if (value >= (longint'(1) << 24)) begin
+      mon_wide_terms++;
+      return (longint'(1) << 24) - 1;
+    end
+    return value;
+  endfunction
+
+  // EVM of one cpe beat
+  function automatic void mon_evm_beat();
+    cpe_sym_t symbol;
+    longint sum_e;
+    int x;
+    int delta;
+    int magnitude;
+    longint in_phase;
+    longint quadrature;
+    longint e;
+    sum_e = 0;
+    for (int pol = 0; pol < 2; pol++) begin
+      for (int i = 0; i < LANES; i++) begin
+        symbol = pol ? dut.cpe_y[i] : dut.cpe_x[i];
+        x = (int'(symbol.psi) - int'(symbol.phi) - 128) & 255;
+        delta = (x >= 128) ? x - 256 : x;
+        magnitude = (delta < 0) ? -delta : delta;
+        in_phase = (longint'(symbol.mag) * mon_cos[magnitude]) >>> 4;
+        quadrature = (longint'(symbol.mag) * mon_sin[magnitude]) >>> 4;
+        if (delta < 0) quadrature = -quadrature;
+        e = in_phase - mon_amp;
+        mon_err_acc += mon_term((e * e + quadrature * quadrature) >>> 8);
+        mon_sig_acc += mon_term((in_phase * in_phase + quadrature * quadrature) >>> 8);
+        sum_e += e;
+      end
+    end
+    mon_amp += int'(sum_e >>> MON_EVM_SHIFT);
+    if (mon_amp < 0) mon_amp = 0;
+    if (mon_amp > 65535) mon_amp = 65535;
+    mon_beats++;
+    if (mon_beats == 1 << int'(dut.cfg.mon.accum_shift)) begin
+      mon_win_err.push_back(mon_shift_usat(mon_err_acc));
+      mon_win_sig.push_back(mon_shift_usat(mon_sig_acc));
+      mon_win_at.push_back(cycle);
+      mon_err_acc = 0;
+      mon_sig_acc = 0;
+      mon_beats = 0;
+    end
+  endfunction
+
+  // Tap moments of the sweep whose last tap is read in this clock.
+  function automatic void mon_tap_sweep();
+    int slot;
+    int k;
+    int offset;
+    longint energy;
+    longint m1x;
+    longint m1y;
+    longint m2;
+    slot = int'(cycle % MON_HISTORY);
+    for (int f = 0; f < 4; f++) begin
+      for (int n = 0; n < MON_TAPS; n++) begin
+        mon_tap_power[slot][f*MON_TAPS+n] =
+            longint'(dut.eq_taps[f][n].re) * longint'(dut.eq_taps[f][n].re) +
+            longint'(dut.eq_taps[f][n].im) * longint'(dut.eq_taps[f][n].im);
+      end
+    end
+    energy = 0;
+    m1x = 0;
+    m1y = 0;
+    m2 = 0;
+    for (k = 0; k < MON_SWEEP; k++) begin
+      longint p;
+      p = mon_tap_power[int'((cycle - MON_SWEEP + 1 + k) % MON_HISTORY)][k];
+      offset = k % MON_TAPS - (MON_TAPS - 1) / 2;
+      energy += p;
+      if (k < 2 * MON_TAPS) m1x += offset * p;
+      else m1y += offset * p;
+      m2 += offset * offset * p;
+    end
+    mon_sweep_cd[slot] = mon_shift_sat(m2);
+    mon_sweep_den[slot] = mon_shift_usat(energy);
+    mon_sweep_dgd[slot] = mon_shift_sat(m1x - m1y);
+  endfunction
+
+  // A register change must equal a model value of the last few clocks, and the tap
+  // moments must keep one latency throughout.
+  function automatic void mon_compare();
+    bit found;
+    int slot;
+    if (dut.mon_status.err_power !== mon_err_last || dut.mon_status.sig_power !== mon_sig_last) begin
+      found = 0;
+      foreach (mon_win_at[i])
+      if (mon_win_at[i] + MON_LATENCY >= cycle && mon_win_err[i] == longint'(dut.mon_status.err_power)
+          && mon_win_sig[i] == longint'(dut.mon_status.sig_power))
+        found = 1;
+      if (found) mon_evm_matched++;
+      else begin
+        mon_evm_unmatched++;
+        if (mon_evm_unmatched <= 4)
+          $display("mon: clock %0d err_power %0d sig_power %0d, model window %0d %0d", cycle,
+                   dut.mon_status.err_power, dut.mon_status.sig_power,
+                   mon_win_err.size() ? mon_win_err[$] : -1,
+                   mon_win_sig.size() ? mon_win_sig[$] : -1);
+      end
+    end
+    if (cycle > MON_HISTORY && (dut.mon_status.cd_num !== mon_cd_last ||
+        dut.mon_status.cd_den !== mon_den_last || dut.mon_status.dgd_num !== mon_dgd_last)) begin
+      mon_tap_events++;
+      for (int d = 0; d < MON_LATENCY; d++) begin
+        slot = int'((cycle - d) % MON_HISTORY);
+        if (mon_sweep_cd[slot] != longint'(dut.mon_status.cd_num) ||
+            mon_sweep_den[slot] != longint'(dut.mon_status.cd_den) ||
+            mon_sweep_dgd[slot] != longint'(dut.mon_status.dgd_num) ||
+            dut.mon_status.dgd_den !== dut.mon_status.cd_den)
+          mon_latency_ok[d] = 0;
+      end
+    end
+    mon_err_last = dut.mon_status.err_power;
+    mon_sig_last = dut.mon_status.sig_power;
+    mon_cd_last  = dut.mon_status.cd_num;
+    mon_den_last = dut.mon_status.cd_den;
+    mon_dgd_last = dut.mon_status.dgd_num;
+  endfunction
+
+  always @(posedge clk) begin
+    if (ENABLE_MON && test_name == "mon_figures") begin
+      if (!dut.unit_rst_n) begin
+        mon_amp = 0;
+        mon_beats = 0;
+        mon_err_acc = 0;
+        mon_sig_acc = 0;
+        mon_slip_count = '{0, 0};
+        mon_erased_count = 0;
+        mon_err_last = dut.mon_status.err_power;
+        mon_sig_last = dut.mon_status.sig_power;
+      end else begin
+        mon_compare();
+        if (dut.cpe_valid) mon_evm_beat();
+        mon_tap_sweep();
+        for (int pol = 0; pol < 2; pol++) mon_slip_count[pol] += dut.status.frame.slip[pol];
+        if (dut.frame_valid) begin
+          for (int i = 0; i < LANES; i++) begin
+            if (dut.frame_x[i].keep && dut.frame_x[i].erase) mon_erased_count++;
+            if (dut.frame_y[i].keep && dut.frame_y[i].erase) mon_erased_count++;
+            if ((dut.frame_x[i].keep && dut.frame_x[i].erase) ||
+                (dut.frame_y[i].keep && dut.frame_y[i].erase))
+              mon_erased_at = cycle;
+          end
+        end
+      end
+    end
+  end
+
+  // Mean of cd_num / cd_den and dgd_num / dgd_den over reports read by APB.
+  task automatic mon_read_taps(int reports, output real cd_spread, output real dgd);
+    bit [31:0] num;
+    bit [31:0] den;
+    bit [31:0] dgd_num;
+    cd_spread = 0;
+    dgd = 0;
+    for (int i = 0; i < reports; i++) begin
+      repeat (MON_SWEEP + 3) @(negedge clk);
+      apb.read("PDSP_MON_CD_NUM", num);
+      apb.read("PDSP_MON_CD_DEN", den);
+      apb.read("PDSP_MON_DGD_NUM", dgd_num);
+      if (den == 0) begin
+        sb.fail("MON_CD_DEN reads 0");
+        return;
+      end
+      cd_spread += real'(num) / real'(den) / reports;
+      dgd += real'(signed'(dgd_num)) / real'(den) / reports;
+    end
+  endtask
+
+  task automatic mon_figures_test();
+    bit [31:0] value;
+    bit [31:0] slips;
+    bit [31:0] thresh;
+    int count_x;
+    int count_y;
+    int latency;
+    real cd_before;
+    real cd_after;
+    real dgd;
+    real dgd_after;
+    real expected_freq;
+    real snr_db;
+    longint err_power;
+    longint sig_power;
+    acq_wait_stage(STAGE_TRACK, 200000);
+    acq_wait_scored(1);
+
+    // tap spread at the programmed dispersion, then with a residual
+    mon_read_taps(8, cd_before, dgd);
+    apb.write("PDSP_CDC", 32'(unsigned'(16'(sc.cd_ps_nm + MON_RETUNE))));
+    acq_commit();
+    acq_wait_scored(sb.superframes + 1);
+    mon_read_taps(8, cd_after, dgd_after);
+    $display("mon: tap spread %0.3f before and %0.3f after a residual of %0d ps/nm", cd_before,
+             cd_after, MON_RETUNE);
+    $display("mon: DGD figure %0.3f and %0.3f half-symbols, channel %0d ps (%0.3f half-symbols)",
+             dgd, dgd_after, sc.dgd_ps, sc.dgd_ps * 2.0 * 30.5e-3);
+    if (cd_after <= cd_before)
+      sb.fail($sformatf("tap spread %0.3f with %0d ps/nm of residual dispersion, %0.3f without",
+                        cd_after, MON_RETUNE, cd_before));
+
+    // the slips delivered, then a quiet stretch at frame's output
+    while (sb.last_tx <= last_event_superframe() && !adc.exhausted) @(negedge clk);
+    while (cycle - mon_erased_at < 64) @(negedge clk);
+
+    // EVM windows and tap sweeps against the model
+    latency = -1;
+    foreach (mon_latency_ok[d]) if (mon_latency_ok[d] && latency < 0) latency = d;
+    $display("mon: %0d EVM windows matched, %0d unmatched, %0d model terms above 24 bits",
+             mon_evm_matched, mon_evm_unmatched, mon_wide_terms);
+    $display("mon: %0d tap reports, model latency %0d clocks", mon_tap_events, latency);
+    if (mon_evm_unmatched != 0 || mon_evm_matched < 10)
+      sb.fail($sformatf("EVM registers: %0d windows equal the model, %0d differ", mon_evm_matched,
+                        mon_evm_unmatched));
+    if (latency < 0 || mon_tap_events < 10)
+      sb.fail($sformatf("tap moments: %0d reports, none of latencies 0 to %0d matches every one",
+                        mon_tap_events, MON_LATENCY - 1));
+    apb.read("PDSP_MON_ERR_POWER", value);
+    err_power = value;
+    apb.read("PDSP_MON_SIG_POWER", value);
+    sig_power = value;
+    snr_db = (err_power == 0) ? 0.0 : 10.0 * $log10(real'(sig_power) / real'(err_power));
+    $display("mon: EVM SNR %0.2f dB, channel Es/N0 %0.2f dB", snr_db, sc.snr_centi_db / 100.0);
+
+    // Frequency offset in 65,536 steps per turn per symbol. In steady state the estimate
+    // stays within the fast-mode threshold of the offset, 4 steps per unit of fast_thresh.
+    apb.read("PDSP_FOE_FREQ", value);
+    expected_freq = real'(sc.if_mhz) * 65536.0 / 30500.0;
+    apb.read("PDSP_FOE_THRESH", thresh);
+    $display("mon: FOE_FREQ %0d, channel %0.1f", int'(value), expected_freq);
+    if ((real'(int'(value)) - expected_freq) ** 2 > (4.0 * real'(thresh[9:0])) ** 2 &&
+        (real'(int'(value)) + expected_freq) ** 2 > (4.0 * real'(thresh[9:0])) ** 2)
+      sb.fail($sformatf("FOE_FREQ %0d, channel offset %0.1f", int'(value), expected_freq));
+
+    // slip and erasure counters against frame's output
+    apb.read("PDSP_MON_SLIPS", slips);
+    apb.read("PDSP_MON_ERASED", value);
+    acq_snapshot("PDSP_CNT_SLIP_X", count_x);
+    apb.read("PDSP_CNT_SLIP_Y", slips);
+    count_y = int'(slips);
+    apb.read("PDSP_MON_SLIPS", slips);
+    $display("mon: MON_SLIPS %0d and %0d, CNT_SLIP %0d and %0d, frame decided %0d and %0d",
+             slips[15:0], slips[31:16], count_x, count_y, mon_slip_count[0], mon_slip_count[1]);
+    $display("mon: MON_ERASED %0d, %0d erased symbols left frame", value, mon_erased_count);
+    if (longint'(slips[15:0]) != mon_slip_count[0] || longint'(slips[31:16]) != mon_slip_count[1])
+      sb.fail("MON_SLIPS differs from the slips frame decided");
+    if (count_x != mon_slip_count[0] || count_y != mon_slip_count[1])
+      sb.fail("CNT_SLIP_X or CNT_SLIP_Y differs from the slips frame decided");
+    if (mon_slip_count[0] + mon_slip_count[1] == 0) sb.fail("frame decided no slip");
+    if (longint'(value) != mon_erased_count) sb.fail("MON_ERASED differs from frame's output");
+    if (mon_erased_count == 0) sb.fail("no erased symbol left frame");
   endtask

@@ -153,10 +153,9 @@ module tb_top #(
       "overflow", "nocdc", "nomon": ;
       "rst", "rst_stall", "dprst", "dprst_stall": sc.superframes = 13;
       "target": set_target_scenario();
-      "acq_scan_pos", "acq_scan_neg", "acq_los", "acq_diverge", "acq_alias", "acq_frame_loss",
-          "acq_cma_watchdog", "mon_capture":
-      set_acq_scenario();
-      default: $fatal(1, "unknown test %s", test_name);
+      default:
+      if (acq_owns(test_name)) set_acq_scenario();
+      else $fatal(1, "unknown test %s", test_name);
     endcase
     void'($value$plusargs("superframes=%d", sc.superframes));
   endfunction
@@ -677,34 +676,6 @@ module tb_top #(
         mid_traffic_datapath_reset(1);
       end
       "stall_wrap": mon.mode = READY_LIMIT;
-      "acq_scan_pos", "acq_scan_neg": begin
-        mon.mode = READY_RANDOM;
-        acq_scan_test();
-      end
-      "acq_los": begin
-        mon.mode = READY_RANDOM;
-        acq_los_test();
-      end
-      "acq_diverge": begin
-        mon.mode = READY_RANDOM;
-        acq_diverge_test();
-      end
-      "acq_alias": begin
-        mon.mode = READY_RANDOM;
-        acq_alias_test();
-      end
-      "acq_frame_loss": begin
-        mon.mode = READY_RANDOM;
-        acq_frame_loss_test();
-      end
-      "acq_cma_watchdog": begin
-        mon.mode = READY_RANDOM;
-        acq_cma_watchdog_test();
-      end
-      "mon_capture": begin
-        mon.mode = READY_RANDOM;
-        mon_capture_test();
-      end
       "foe_restart": begin
         mon.mode = READY_RANDOM;
         force_foe_restart();
@@ -722,7 +693,10 @@ module tb_top #(
         mon.mode = READY_BEYOND;
         expect_overflow = 1;
       end
-      default: mon.mode = READY_RANDOM;
+      default: begin
+        mon.mode = READY_RANDOM;
+        if (acq_owns(test_name)) acq_run();
+      end
     endcase
     cov.sample_stream(int'(mon.mode), reset_kind, 0);
 
