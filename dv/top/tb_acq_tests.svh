@@ -230,11 +230,11 @@
     case (test_name)
       "acq_scan_pos": begin
         sc.cd_ps_nm = 20000;
-        sc.superframes = 34;
+        sc.superframes = 42;
       end
       "acq_scan_neg": begin
         sc.cd_ps_nm = -20000;
-        sc.superframes = 34;
+        sc.superframes = 42;
       end
       "acq_los": begin
         sc.los_symbol.push_back(4 * SF_LEN + 30000);
@@ -1321,6 +1321,7 @@
   longint mon_sweep_den[MON_HISTORY];
   longint mon_sweep_dgd[MON_HISTORY];
   bit mon_latency_ok[MON_LATENCY];
+  int mon_field_hits[MON_LATENCY][3];  // reports whose cd_num, cd_den or dgd_num match
   int mon_tap_events;
   logic [31:0] mon_cd_last;
   logic [31:0] mon_den_last;
@@ -1461,6 +1462,9 @@
       mon_tap_events++;
       for (int d = 0; d < MON_LATENCY; d++) begin
         slot = int'((cycle - d) % MON_HISTORY);
+        mon_field_hits[d][0] += int'(mon_sweep_cd[slot] == longint'(dut.mon_status.cd_num));
+        mon_field_hits[d][1] += int'(mon_sweep_den[slot] == longint'(dut.mon_status.cd_den));
+        mon_field_hits[d][2] += int'(mon_sweep_dgd[slot] == longint'(dut.mon_status.dgd_num));
         if (mon_sweep_cd[slot] != longint'(dut.mon_status.cd_num) ||
             mon_sweep_den[slot] != longint'(dut.mon_status.cd_den) ||
             mon_sweep_dgd[slot] != longint'(dut.mon_status.dgd_num) ||
@@ -1525,6 +1529,18 @@
     end
   endtask
 
+  // Registers and model of the latest sweeps, for a report that matches no latency.
+  function automatic void mon_slot_debug();
+    int slot;
+    $display("mon: cd_num %0d cd_den %0d dgd_num %0d dgd_den %0d", dut.mon_status.cd_num,
+             dut.mon_status.cd_den, dut.mon_status.dgd_num, dut.mon_status.dgd_den);
+    for (int d = 0; d < 4; d++) begin
+      slot = int'((cycle - d) % MON_HISTORY);
+      $display("mon: model %0d clocks back: %0d %0d %0d", d, mon_sweep_cd[slot],
+               mon_sweep_den[slot], mon_sweep_dgd[slot]);
+    end
+  endfunction
+
   task automatic mon_figures_test();
     bit [31:0] value;
     bit [31:0] slips;
@@ -1540,6 +1556,9 @@
     real snr_db;
     longint err_power;
     longint sig_power;
+
+    // Every check below runs, and the failures are counted at the end of the test.
+    sb.collect = 1;
     acq_wait_stage(STAGE_TRACK, 200000);
     acq_wait_scored(1);
 
@@ -1567,6 +1586,13 @@
     $display("mon: %0d EVM windows matched, %0d unmatched, %0d model terms above 24 bits",
              mon_evm_matched, mon_evm_unmatched, mon_wide_terms);
     $display("mon: %0d tap reports, model latency %0d clocks", mon_tap_events, latency);
+    if (latency < 0) begin
+      for (int d = 0; d < MON_LATENCY; d++)
+      if (mon_field_hits[d][0] + mon_field_hits[d][1] + mon_field_hits[d][2] != 0)
+        $display("mon: latency %0d matches cd_num %0d, cd_den %0d, dgd_num %0d times", d,
+                 mon_field_hits[d][0], mon_field_hits[d][1], mon_field_hits[d][2]);
+      mon_slot_debug();
+    end
     if (mon_evm_unmatched != 0 || mon_evm_matched < 10)
       sb.fail($sformatf("EVM registers: %0d windows equal the model, %0d differ", mon_evm_matched,
                         mon_evm_unmatched));
