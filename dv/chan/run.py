@@ -151,8 +151,8 @@ def generate(args):
         handle.write(f"first_symbol {chan.first_symbol}\n")
         handle.write(f"payload_per_sf {frame.PAYLOAD_PER_SF}\n")
         handle.write(f"clip_ppm {int(chan.clipped * 1e6)}\n")
-        handle.write(f"ber_theory_e12 {int(qpsk_ber(args.snr_db) * 1e12)}\n")
-        handle.write(f"ber_bound_e9 {int(qpsk_ber(args.snr_db - args.penalty_db) * 1e9)}\n")
+        handle.write(f"ber_theory {qpsk_ber(args.snr_db):.6e}\n")
+        handle.write(f"ber_bound {qpsk_ber(args.snr_db - args.penalty_db):.6e}\n")
     if args.float_model:
         errors, bits, erased, superframes = receiver.run(chan.codes, scenario, chan, args.lanes)
         with open(f"{args.out}/meta.txt", "a") as handle:

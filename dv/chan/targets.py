@@ -138,7 +138,8 @@ def float_only(args, folder, snr, if_mhz):
     if code == 0 and os.path.exists(f"{folder}/meta.txt"):
         for line in open(f"{folder}/meta.txt"):
             key, value = line.split()
-            values[key] = int(value)
+            if key.startswith("float_"):
+                values[key] = int(value)
     if not values.get("float_bits"):
         return None
     return values["float_errors"] / values["float_bits"]

@@ -182,7 +182,7 @@ package pdsp_tb_pkg;
       string key;
       int status;
       int fd;
-      int value;
+      string value;
       if (root == "") begin
         if (!$value$plusargs("root=%s", root)) root = "${root:?}";
       end
@@ -192,19 +192,21 @@ package pdsp_tb_pkg;
       if (status != 0) $fatal(1, "channel generator failed with status %0d", status);
       fd = $fopen({folder, "/meta.txt"}, "r");
       if (fd == 0) $fatal(1, "channel generator wrote no meta.txt");
+      ber_bound = -1.0;
       while ($fscanf(
-          fd, "%s %d", key, value
+          fd, "%s %s", key, value
       ) == 2) begin
         case (key)
-          "clocks": clocks = value;
-          "first_symbol": first_symbol = value;
-          "ber_bound_e9": ber_bound = value * 1.0e-9;
-          "ber_theory_e12": ber_theory = value * 1.0e-12;
+          "clocks": clocks = value.atoi();
+          "first_symbol": first_symbol = value.atoi();
+          "ber_bound": ber_bound = value.atoreal();
+          "ber_theory": ber_theory = value.atoreal();
           default: ;
         endcase
       end
       $fclose(fd);
       if (clocks == 0) $fatal(1, "meta.txt gives no clock count");
+      if (ber_bound < 0.0) $fatal(1, "meta.txt gives no BER bound");
     endtask
   endclass
 
