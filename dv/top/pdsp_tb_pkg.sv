@@ -450,6 +450,7 @@ package pdsp_tb_pkg;
     string event_kind[$];
     int event_outcome[$];  // 0 not seen, 1 corrected, 2 flagged, 3 missed
     longint event_miss_at[$];  // first rotated symbol after the second pilot
+    int event_erased_after[$];  // erased or absent payload symbols in the interval after it
 
     // quadrant error of every delivered payload symbol, by (superframe, polarization, index)
     byte unsigned symbol_error[];
@@ -526,6 +527,7 @@ package pdsp_tb_pkg;
       event_kind.push_back(kind);
       event_outcome.push_back(0);
       event_miss_at.push_back(-1);
+      event_erased_after.push_back(0);
     endfunction
 
     function void fail(string text);
@@ -973,7 +975,6 @@ package pdsp_tb_pkg;
       longint interval;
       int sf;
       int p;
-      int payload;
       int erased_count;
       bit flagged;
       for (int i = 0; i < event_symbol.size(); i++) begin
@@ -995,22 +996,24 @@ package pdsp_tb_pkg;
           if (symbol_rotated[slot(sf, pol, p)] && event_miss_at[i] < 0) event_miss_at[i] = at;
         end
 
-        // flagged: the interval after the second pilot still mostly erased on a polarization
+        // flagged: a payload symbol of the first interval after the second pilot that holds
+        // payload is erased, or was not delivered, on either polarization
         flagged  = 0;
-        interval = symbol / PILOT_PERIOD + 2;
+        interval = second_pilot / PILOT_PERIOD + 1;
+        while ((interval * PILOT_PERIOD) % SF_LEN < HDR_LEN) interval++;
+        erased_count = 0;
         for (int pol = 0; pol < 2; pol++) begin
-          payload = 0;
-          erased_count = 0;
           for (longint at = interval * PILOT_PERIOD; at < (interval + 1) * PILOT_PERIOD; at++) begin
             sf = int'(at / SF_LEN);
             p  = payload_p[at%SF_LEN];
-            if (sf >= tx_superframes || p < 0) continue;
-            if (symbol_error[slot(sf, pol, p)] == ERROR_ABSENT) continue;
-            payload++;
-            erased_count += int'(symbol_error[slot(sf, pol, p)] == ERROR_ERASED);
+            if (p < 0) continue;
+            if (sf >= tx_superframes) erased_count++;
+            else if (symbol_error[slot(sf, pol, p)] inside {ERROR_ABSENT, ERROR_ERASED})
+              erased_count++;
           end
-          if (payload > 0 && 2 * erased_count > payload) flagged = 1;
         end
+        flagged = erased_count != 0;
+        event_erased_after[i] = erased_count;
 
         if (event_miss_at[i] >= 0) event_outcome[i] = 3;
         else if (flagged) event_outcome[i] = 2;
@@ -1047,11 +1050,13 @@ package pdsp_tb_pkg;
           superframes, errors, bits, ber(), ber_limit, erased_fraction, erase_limit);
       for (int i = 0; i < event_symbol.size(); i++)
       $display(
-          "scoreboard: event %s at symbol %0d: %s",
+          "scoreboard: event %s at symbol %0d: %s, %0d of %0d payload symbols erased or absent in the interval after the second pilot",
           event_kind[i],
           event_symbol[i],
           event_outcome[i] == 1 ? "corrected" : event_outcome[i] == 2 ? "flagged" :
-                 event_outcome[i] == 3 ? "missed" : "not delivered"
+                 event_outcome[i] == 3 ? "missed" : "not delivered",
+          event_erased_after[i],
+          2 * (PILOT_PERIOD - 1)
       );
       $display("scoreboard: %0d rotated runs, %0d longer than %0d symbols", runs, long_runs,
                RUN_LIMIT);

@@ -144,6 +144,31 @@ module tb_scoreboard;
     for (int sf = 0; sf < 3; sf++) deliver(sf);
     expect_result("missed", 1, 1, 0, 3);
 
+    // corrected at its first pilot, but ten symbols erased after the second pilot
+    start_case();
+    sb.add_event(int'(event_at), "slip");
+    rotate_span(0, event_at, (event_at / 64) * 64 + 63, 1);
+    erase_span(0, pilot2 + 20, pilot2 + 29);
+    for (int sf = 0; sf < 3; sf++) deliver(sf);
+    expect_result("partly erased after", 0, 1, 0, 2);
+
+    // an event in the last interval of a superframe is judged on the first payload
+    // interval after the next header, which must have been delivered
+    start_case();
+    event_at = 2 * SF_LEN - 30;
+    sb.add_event(int'(event_at), "slip");
+    for (int sf = 0; sf < 3; sf++) deliver(sf);
+    expect_result("last interval", 0, 0, 0, 1);
+    start_case();
+    sb.add_event(int'(event_at), "slip");
+    for (int sf = 0; sf < 2; sf++) deliver(sf);
+    expect_result("next superframe absent", 0, 0, 0, 2);
+    start_case();
+    sb.add_event(int'(event_at), "slip");
+    erase_span(1, 2 * SF_LEN + 130, 2 * SF_LEN + 130);
+    for (int sf = 0; sf < 3; sf++) deliver(sf);
+    expect_result("erased after the header", 0, 0, 0, 2);
+
     // receiver slips without an event, exactly at and just past the limit of 128 symbols
     start_case();
     first = position(2, 5000);
