@@ -106,7 +106,9 @@ package pdsp_tb_pkg;
       if (los_event) begin
         los_symbol.push_back(7 * SF_LEN + $urandom_range(1000, 40000));
         los_length.push_back($urandom_range(2000, 8000));
-        superframes = superframes + 3;
+        // The specification states no acquisition time, and reacquisition after LOS
+        // took close to six superframes in one draw, so the run goes on eight more.
+        superframes = superframes + 8;
       end
       lo_share_percent = $urandom_range(0, 100);
     endfunction
@@ -1034,6 +1036,64 @@ package pdsp_tb_pkg;
       finished = 1;
       find_runs();
       classify_events();
+    endfunction
+
+    // Payload symbols of both polarizations in [from, to), and those of them that are
+    // erased or were not delivered.
+    function void count_erased(longint from, longint to, output int payload, output int lost);
+      int sf;
+      int p;
+      payload = 0;
+      lost = 0;
+      for (longint at = from; at < to; at++) begin
+        sf = int'(at / SF_LEN);
+        p  = payload_p[at%SF_LEN];
+        if (p < 0) continue;
+        for (int pol = 0; pol < 2; pol++) begin
+          payload++;
+          if (sf >= tx_superframes) lost++;
+          else if (symbol_error[slot(sf, pol, p)] inside {ERROR_ABSENT, ERROR_ERASED}) lost++;
+        end
+      end
+    endfunction
+
+    // First interval start at or after a symbol from which RELOCK_SPAN intervals with
+    // payload in a row are delivered with at most half of their payload erased on each
+    // polarization, or -1.
+    localparam int RELOCK_SPAN = 1000;
+    function longint relock_symbol(longint from);
+      longint intervals;
+      int good;
+      longint start;
+      int sf;
+      int p;
+      int erased_count[2];
+      bit bad;
+      good = 0;
+      start = -1;
+      intervals = longint'(tx_superframes) * (SF_LEN / PILOT_PERIOD);
+      for (longint m = from / PILOT_PERIOD; m < intervals; m++) begin
+        if ((m * PILOT_PERIOD) % SF_LEN < HDR_LEN) continue;
+        sf = int'(m * PILOT_PERIOD / SF_LEN);
+        bad = symbol_error[slot(sf, 0, 0)] == ERROR_ABSENT;
+        erased_count = '{0, 0};
+        for (longint at = m * PILOT_PERIOD; at < (m + 1) * PILOT_PERIOD && !bad; at++) begin
+          p = payload_p[at%SF_LEN];
+          if (p < 0) continue;
+          for (int pol = 0; pol < 2; pol++)
+          erased_count[pol] += int'(symbol_error[slot(sf, pol, p)] == ERROR_ERASED);
+        end
+        bad = bad || 2 * erased_count[0] > PILOT_PERIOD - 1 || 2 * erased_count[1] > PILOT_PERIOD - 1;
+        if (bad) begin
+          good  = 0;
+          start = -1;
+        end else begin
+          if (good == 0) start = m * PILOT_PERIOD;
+          good++;
+          if (good == RELOCK_SPAN) return start;
+        end
+      end
+      return -1;
     endfunction
 
     function real ber();

@@ -220,10 +220,57 @@ module tb_top #(
       );
   end
 
+  // EVENT TRACE
+  // +trace prints every stage change and status pulse, and each run of beats that
+  // enter frame with the step flag, with the transmit symbol at the converters.
+  bit trace;
+  bit step_run;
+  longint step_run_from;
+  int stage_last;
+  logic los_last;
+
+  always @(posedge clk) begin
+    if (trace && bus.rst_n && sc != null) begin
+      if (dut.status.ingress.los !== los_last)
+        $display("trace %0d (symbol %0d): LOS %0d", cycle, input_symbol(), dut.status.ingress.los);
+      los_last <= dut.status.ingress.los;
+      if (int'(dut.status.acq.stage) != stage_last)
+        $display("trace %0d (symbol %0d): stage %0d", cycle, input_symbol(), dut.status.acq.stage);
+      stage_last <= int'(dut.status.acq.stage);
+      if (dut.status.frame.lock_found) $display("trace %0d: frame lock found", cycle);
+      if (dut.status.frame.lock_lost) $display("trace %0d: frame lock lost", cycle);
+      if (dut.status.frame.pol_same) $display("trace %0d: frame pol_same", cycle);
+      if (dut.status.foe.lock_lost) $display("trace %0d: foe lock lost", cycle);
+      if (dut.status.foe.bound_restart) $display("trace %0d: foe bound restart", cycle);
+      if (dut.status.eq.diverged) $display("trace %0d: eq diverged", cycle);
+      if (dut.status.eq.singular) $display("trace %0d: eq singular", cycle);
+      if (dut.status.acq.watchdog)
+        $display("trace %0d: watchdog in stage %0d", cycle, dut.status.acq.stage);
+      if (dut.unwrap_valid && dut.unwrap_side.step && !step_run) begin
+        step_run <= 1;
+        step_run_from <= cycle;
+      end
+      if (dut.unwrap_valid && !dut.unwrap_side.step && step_run) begin
+        step_run <= 0;
+        $display("trace %0d: step flag into frame from clock %0d", cycle, step_run_from);
+      end
+    end
+  end
+
   // Lock losses explain superframes that were never delivered.
   always @(posedge clk) begin
     if (bus.rst_n && dut.status.frame.lock_lost && sb != null) sb.note_lock_loss();
   end
+
+  // A local-oscillator step enters after the dispersion, so the compensating filter
+  // spreads it back over up to 96 symbols at 20,000 ps/nm (its 192-sample half width).
+  // The equalizer and the phase window add a few more. Its first affected symbol is
+  // therefore taken that far ahead of the step.
+  function automatic int lo_step_lead();
+    int magnitude;
+    magnitude = (sc.cd_ps_nm < 0) ? -sc.cd_ps_nm : sc.cd_ps_nm;
+    return (96 * magnitude + 19999) / 20000 + 9;
+  endfunction
 
   // The run ends once every event has a delivered superframe after it.
   function automatic int last_event_superframe();
@@ -450,14 +497,15 @@ module tb_top #(
     $display("foe restart: lock lost after %0d clocks, thresholds restored", waited);
   endtask
 
-  // A laser step: from its symbol on nothing may leave rotated and unflagged.
+  // A laser step may leave rotated symbols from its first affected symbol up to the
+  // second pilot after it, as a slip may, and nothing after that.
   task automatic arm_step();
-    longint step_symbol;
-    step_symbol = (sc.tx_step_symbol.size() != 0) ? sc.tx_step_symbol[0] : sc.lo_step_symbol[0];
+    longint second_pilot;
+    second_pilot = (step_event_symbol() / PILOT_PERIOD) * PILOT_PERIOD + 2 * PILOT_PERIOD - 1;
     wait_superframes(1);
     wait_tracking();
     arm_foe_events();
-    sb.rotation_free_from = step_symbol;
+    sb.rotation_free_from = second_pilot + 1;
   endtask
 
   // Checks what foe and the sequencer report against the restart the test caused.
@@ -512,10 +560,88 @@ module tb_top #(
     apb.write("PDSP_IRQ_ENABLE", enable);
   endtask
 
-  // The last superframe scored after a step must be whole again: no more than 2% erased.
+  // First affected symbol of the step of a step test, which holds no other event.
+  function automatic longint step_event_symbol();
+    if (sb.event_symbol.size() != 1) $fatal(1, "a step test needs exactly one event");
+    return sb.event_symbol[0];
+  endfunction
+
+  // A step test runs on until the link is back and two superframes after the step's own
+  // were scored, or until the samples end.
+  task automatic wait_relock();
+    int scored;
+    scored = -1;
+    while (!adc.exhausted) begin
+      if (sb.superframes != scored) begin
+        scored = sb.superframes;
+        if (sb.last_tx >= last_event_superframe() + 2 && sb.relock_symbol(step_event_symbol()) >= 0)
+          return;
+      end
+      @(negedge clk);
+    end
+  endtask
+
+  // A local-oscillator step at full dispersion moves the symbols by one or two. The
+  // frame section ("Position search") states a relock time for such a move, counted
+  // here from the end of the step's spread through the compensating filter. From then
+  // on the link must be back and at most 2% of the payload erased, as in a superframe
+  // delivered whole.
+  localparam int RELOCK_TIME = 1024 + 5 * LANES;
+
+  function automatic void check_lo_relock(longint relock);
+    longint move_end;
+    longint bound;
+    longint next_header_end;
+    longint span_end;
+    int payload;
+    int lost;
+    move_end = sc.lo_step_symbol[0] + lo_step_lead();
+    bound = move_end + RELOCK_TIME;
+    next_header_end = ((move_end - HDR_LEN + 1 + SF_LEN - 1) / SF_LEN) * SF_LEN + HDR_LEN - 1;
+    if (next_header_end <= bound)
+      $fatal(
+          1,
+          "the step at symbol %0d is placed where a header ends within the relock time",
+          sc.lo_step_symbol[0]
+      );
+    span_end = bound + sb.RELOCK_SPAN * PILOT_PERIOD;
+    if (span_end > longint'(sb.last_tx + 1) * SF_LEN) span_end = longint'(sb.last_tx + 1) * SF_LEN;
+    sb.count_erased(bound, span_end, payload, lost);
+    $display(
+        "relock: %0d of %0d payload symbols erased or absent from symbol %0d, the relock time after the move, to %0d",
+        lost, payload, bound, span_end);
+    if (relock < 0 || relock > (bound / PILOT_PERIOD + 1) * PILOT_PERIOD)
+      $error(
+          "the link is not back within %0d symbols of the move (symbol %0d)", RELOCK_TIME, bound
+      );
+    if (payload == 0) $error("no superframe was scored after the relock time");
+    else if (50 * lost > payload)
+      $error("%0d of %0d payload symbols lost after the relock time", lost, payload);
+  endfunction
+
+  // The link must be back after a step, and the last superframe scored whole again:
+  // no more than 2% erased.
   function automatic void check_relock();
     int first_clean;
     int step_superframe;
+    longint step_symbol;
+    longint relock;
+    step_symbol = step_event_symbol();
+    relock = sb.relock_symbol(step_symbol);
+    if (relock < 0)
+      $error(
+          "the link is not back for %0d intervals in a row after the step at symbol %0d",
+          sb.RELOCK_SPAN,
+          step_symbol
+      );
+    else
+      $display(
+          "relock: delivered from symbol %0d, %0d symbols (%0d clocks) after the step",
+          relock,
+          relock - step_symbol,
+          longint'(real'(relock - step_symbol) * 61.44 / (2.0 * LANES * 30.5))
+      );
+    if (sc.lo_step_symbol.size() != 0) check_lo_relock(relock);
     step_superframe = last_event_superframe();
     first_clean = -1;
     foreach (sb.results[i]) begin
@@ -618,6 +744,7 @@ module tb_top #(
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     process::self().srandom(seed);
     if (!$value$plusargs("need=%d", need_superframes)) need_superframes = 2;
+    trace = $test$plusargs("trace");
 
     bus.rst_n = 1'b0;
     sc = new(LANES, seed);
@@ -637,7 +764,11 @@ module tb_top #(
     sb.load({sc.folder, "/payload.bin"}, sc.superframes);
     foreach (sc.slip_symbol[i]) sb.add_event(sc.slip_symbol[i], "slip");
     foreach (sc.tx_step_symbol[i]) sb.add_event(sc.tx_step_symbol[i], "tx step");
-    foreach (sc.lo_step_symbol[i]) sb.add_event(sc.lo_step_symbol[i], "lo step");
+    foreach (sc.lo_step_symbol[i]) begin
+      sb.add_event(sc.lo_step_symbol[i] - lo_step_lead(), "lo step");
+      $display("lo step at symbol %0d is counted from symbol %0d", sc.lo_step_symbol[i],
+               sc.lo_step_symbol[i] - lo_step_lead());
+    end
     cov.sample_scenario(sc);
     ber_limit = (test_name == "target") ? 1.0 : sc.ber_bound;
     watchdog_limit = sc.clocks + 2000;
@@ -646,6 +777,8 @@ module tb_top #(
     // A forced foe restart, and the frame restart that comes with a divergence, erase up
     // to one superframe, so these tests get the limit of the step tests.
     if (test_name inside {"y_onto_x", "foe_restart", "acq_diverge"}) sb.erase_limit = 0.5;
+    // A target run is judged on its own figure, with the erased fraction printed beside it.
+    if (test_name == "target") sb.erase_limit = 1.0;
     adc.open({sc.folder, "/samples.bin"});
 
     fork
@@ -734,9 +867,11 @@ module tb_top #(
         break;
       end
     end
-    if (test_name inside {"foe_alias", "lo_step_pos", "lo_step_neg", "tx_step_cd"}) begin
-      while (sb.last_tx < last_event_superframe() + 2 && !adc.exhausted) @(negedge clk);
-    end
+    if (test_name inside {"foe_alias", "lo_step_pos", "lo_step_neg", "tx_step_cd"}) wait_relock();
+
+    // A target run scores every superframe that ends before the samples do, as the float
+    // model counts every superframe from its lock on.
+    if (test_name == "target") while (!adc.exhausted) @(negedge clk);
     mon.mode = READY_ALWAYS;
     if (test_name == "foe_restart" || test_name == "foe_alias")
       check_foe_events(test_name == "foe_alias");
