@@ -315,12 +315,16 @@ def run(codes, scenario, chan, lanes=16):
             rx1 = c1[frame.PAYLOAD_MASK]
             live = ~erased[frame.PAYLOAD_MASK]
             best = None
+            match = None
             for sf in range(chan.bits.shape[2]):
                 t0 = chan.bits[pol, 0, sf]
                 t1 = chan.bits[pol, 1, sf]
                 count = int(np.sum((rx0 != t0)[live]) + np.sum((rx1 != t1)[live]))
                 if best is None or count < best:
                     best = count
+                    match = sf
+            print(f"float model: output {out} superframe {match}: {best} errors in {2 * int(live.sum())} bits, "
+                  f"{int((~live).sum())} erased")
             errors += best
             bits += 2 * int(live.sum())
             erased_total += int((~live).sum())

@@ -79,8 +79,14 @@ def sweep(args, sim, name, snrs, extra, float_model, lo_share=None):
     for snr, r in results.items():
         rtl = r["errors"] / r["bits"] if r.get("bits") else None
         flt = r["float_errors"] / r["float_bits"] if r.get("float_bits") else None
-        print(f"  {name} SNR {snr:5.2f} dB: RTL BER {fmt(rtl)} ({'ok' if r['ok'] else 'run failed, ' + r['log']})"
-              + (f", float BER {fmt(flt)}" if float_model else ""))
+        rtl_erased = r["erased"] / r["symbols"] if r.get("symbols") else None
+        flt_erased = r["float_erased"] / (r["float_erased"] + r["float_bits"] // 2) if r.get("float_bits") else None
+        line = (f"  {name} SNR {snr:5.2f} dB: RTL BER {fmt(rtl)} over {r.get('superframes', 0)} superframes, "
+                f"{fmt(rtl_erased)} erased ({'ok' if r['ok'] else 'run failed, ' + r['log']})")
+        if float_model:
+            line += (f", float BER {fmt(flt)} over {r.get('float_superframes', 0)} superframes of one polarization, "
+                     f"{fmt(flt_erased)} erased")
+        print(line)
     return results
 
 
@@ -201,7 +207,7 @@ def main():
     parser.add_argument("--build", default=os.path.join(ROOT, "build", "targets"))
     parser.add_argument("--lanes", type=int, default=16)
     parser.add_argument("--seed", type=int, default=7)
-    parser.add_argument("--snrs", type=lambda t: [float(v) for v in t.split(",")], default=[11.0, 13.0, 15.0, 17.0])
+    parser.add_argument("--snrs", type=lambda t: [float(v) for v in t.split(",")], default=[9.0, 10.0, 11.0, 12.0, 13.0])
     parser.add_argument("--snr", type=float, default=None, help="operating point of target 2")
     parser.add_argument("--slips", type=int, default=40)
     parser.add_argument("--steps", type=int, default=2)
