@@ -447,8 +447,11 @@ package pdsp_tb_pkg;
     longint start_at;  // first beat of the superframe being received
     longint last_start_at;  // first beat of the last superframe scored
 
-    // injected events, absolute transmit symbol index
+    // injected events, absolute transmit symbol index, and the first and last symbol an
+    // event can reach when the CD filter spreads it
     int event_symbol[$];
+    int event_first[$];
+    int event_last[$];
     string event_kind[$];
     int event_outcome[$];  // 0 not seen, 1 corrected, 2 flagged, 3 missed
     longint event_miss_at[$];  // first rotated symbol after the second pilot
@@ -524,8 +527,10 @@ package pdsp_tb_pkg;
       $fclose(fd);
     endfunction
 
-    function void add_event(int symbol, string kind);
+    function void add_event(int symbol, string kind, int spread = 0);
       event_symbol.push_back(symbol);
+      event_first.push_back(symbol - spread);
+      event_last.push_back(symbol + spread);
       event_kind.push_back(kind);
       event_outcome.push_back(0);
       event_miss_at.push_back(-1);
@@ -705,16 +710,15 @@ package pdsp_tb_pkg;
 
     // Interval m holds the symbols with s / 64 = m, closed by the reference at 64m + 63.
     function bit in_event_window(int sf, int interval);
-      int symbol;
       foreach (skip_from[i]) begin
         if (sf * SF_LEN + 64 * interval + 63 >= skip_from[i] &&
             sf * SF_LEN + 64 * interval < skip_to[i])
           return 1;
       end
       for (int i = 0; i < event_symbol.size(); i++) begin
-        symbol = event_symbol[i] - sf * SF_LEN;
-        if (symbol < 0 || symbol >= SF_LEN) continue;
-        if (interval == symbol / 64 || interval == symbol / 64 + 1) return 1;
+        if (sf * SF_LEN + 64 * interval + 63 >= event_first[i] &&
+            sf * SF_LEN + 64 * interval < (event_last[i] / 64 + 2) * 64)
+          return 1;
       end
       return 0;
     endfunction
@@ -850,14 +854,16 @@ package pdsp_tb_pkg;
       return (sf * 2 + pol) * PAYLOAD_PER_SF + p;
     endfunction
 
-    // Event whose allowed span, from its symbol to the second pilot after it, holds s.
+    // Event whose allowed span, from its first symbol to the second pilot after its last
+    // one, holds s.
     function int event_span_of(longint position);
-      longint second_pilot;
-      for (int i = 0; i < event_symbol.size(); i++) begin
-        second_pilot = (event_symbol[i] / PILOT_PERIOD) * PILOT_PERIOD + 2 * PILOT_PERIOD - 1;
-        if (position >= event_symbol[i] && position <= second_pilot) return i;
-      end
+      for (int i = 0; i < event_symbol.size(); i++)
+      if (position >= event_first[i] && position <= second_pilot_of(i)) return i;
       return -1;
+    endfunction
+
+    function longint second_pilot_of(int i);
+      return (event_last[i] / PILOT_PERIOD) * PILOT_PERIOD + 2 * PILOT_PERIOD - 1;
     endfunction
 
     function void report_run(int pol, int q, longint first, longint last, int rotated);
@@ -984,10 +990,10 @@ package pdsp_tb_pkg;
         sf = int'(symbol / SF_LEN);
         event_outcome[i] = 0;
         if (sf >= tx_superframes || symbol_error[slot(sf, 0, 0)] == ERROR_ABSENT) continue;
-        second_pilot = (symbol / PILOT_PERIOD) * PILOT_PERIOD + 2 * PILOT_PERIOD - 1;
+        second_pilot = second_pilot_of(i);
         scope_end = symbol + SF_LEN;
         foreach (event_symbol[j])
-        if (event_symbol[j] > symbol && event_symbol[j] < scope_end) scope_end = event_symbol[j];
+        if (event_symbol[j] > symbol && event_first[j] < scope_end) scope_end = event_first[j];
 
         // missed: a rotated symbol after the second pilot, before the next event
         for (longint at = second_pilot + 1; at < scope_end && event_miss_at[i] < 0; at++) begin

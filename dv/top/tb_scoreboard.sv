@@ -169,6 +169,21 @@ module tb_scoreboard;
     for (int sf = 0; sf < 3; sf++) deliver(sf);
     expect_result("erased after the header", 0, 0, 0, 2);
 
+    // a rotation just ahead of a spread step belongs to the step, not to the slip before
+    start_case();
+    event_at = 1 * SF_LEN + 64 * 300 + 17;
+    sb.add_event(int'(event_at), "slip");
+    sb.add_event(int'(event_at) + 2000, "lo step", 105);
+    rotate_span(0, event_at + 2000 - 28, event_at + 2000 + 11, 1);
+    for (int sf = 0; sf < 3; sf++) deliver(sf);
+    sb.finish();
+    cases++;
+    if (sb.failures != 0 || sb.runs != 1 || sb.event_outcome[0] != 1 || sb.event_outcome[1] != 1) begin
+      $display("case spread step: %0d failures, %0d runs, outcomes %0d and %0d: WRONG",
+               sb.failures, sb.runs, sb.event_outcome[0], sb.event_outcome[1]);
+      wrong++;
+    end else $display("case spread step: as expected");
+
     // receiver slips without an event, exactly at and just past the limit of 128 symbols
     start_case();
     first = position(2, 5000);

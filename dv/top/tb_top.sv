@@ -263,9 +263,8 @@ module tb_top #(
   end
 
   // A local-oscillator step enters after the dispersion, so the compensating filter
-  // spreads it back over up to 96 symbols at 20,000 ps/nm (its 192-sample half width).
-  // The equalizer and the phase window add a few more. Its first affected symbol is
-  // therefore taken that far ahead of the step.
+  // spreads it over up to 96 symbols each side at 20,000 ps/nm (its 192-sample half
+  // width). The equalizer and the phase window add a few more.
   function automatic int lo_step_lead();
     int magnitude;
     magnitude = (sc.cd_ps_nm < 0) ? -sc.cd_ps_nm : sc.cd_ps_nm;
@@ -497,15 +496,13 @@ module tb_top #(
     $display("foe restart: lock lost after %0d clocks, thresholds restored", waited);
   endtask
 
-  // A laser step may leave rotated symbols from its first affected symbol up to the
-  // second pilot after it, as a slip may, and nothing after that.
+  // A laser step may leave rotated symbols up to the second pilot after the last symbol
+  // it reaches, as a slip may, and nothing after that.
   task automatic arm_step();
-    longint second_pilot;
-    second_pilot = (step_event_symbol() / PILOT_PERIOD) * PILOT_PERIOD + 2 * PILOT_PERIOD - 1;
     wait_superframes(1);
     wait_tracking();
     arm_foe_events();
-    sb.rotation_free_from = second_pilot + 1;
+    sb.rotation_free_from = sb.second_pilot_of(0) + 1;
   endtask
 
   // Checks what foe and the sequencer report against the restart the test caused.
@@ -595,7 +592,7 @@ module tb_top #(
     longint span_end;
     int payload;
     int lost;
-    move_end = sc.lo_step_symbol[0] + lo_step_lead();
+    move_end = sb.event_last[0];
     bound = move_end + RELOCK_TIME;
     next_header_end = ((move_end - HDR_LEN + 1 + SF_LEN - 1) / SF_LEN) * SF_LEN + HDR_LEN - 1;
     if (next_header_end <= bound)
@@ -765,9 +762,9 @@ module tb_top #(
     foreach (sc.slip_symbol[i]) sb.add_event(sc.slip_symbol[i], "slip");
     foreach (sc.tx_step_symbol[i]) sb.add_event(sc.tx_step_symbol[i], "tx step");
     foreach (sc.lo_step_symbol[i]) begin
-      sb.add_event(sc.lo_step_symbol[i] - lo_step_lead(), "lo step");
-      $display("lo step at symbol %0d is counted from symbol %0d", sc.lo_step_symbol[i],
-               sc.lo_step_symbol[i] - lo_step_lead());
+      sb.add_event(sc.lo_step_symbol[i], "lo step", lo_step_lead());
+      $display("lo step at symbol %0d reaches symbols %0d to %0d", sc.lo_step_symbol[i],
+               sc.lo_step_symbol[i] - lo_step_lead(), sc.lo_step_symbol[i] + lo_step_lead());
     end
     cov.sample_scenario(sc);
     ber_limit = (test_name == "target") ? 1.0 : sc.ber_bound;
