@@ -496,13 +496,14 @@ module tb_top #(
     $display("foe restart: lock lost after %0d clocks, thresholds restored", waited);
   endtask
 
-  // A laser step may leave rotated symbols up to the second pilot after the last symbol
-  // it reaches, as a slip may, and nothing after that.
+  // A laser step: from its symbol on nothing may leave rotated and unflagged.
   task automatic arm_step();
+    longint step_symbol;
+    step_symbol = (sc.tx_step_symbol.size() != 0) ? sc.tx_step_symbol[0] : sc.lo_step_symbol[0];
     wait_superframes(1);
     wait_tracking();
     arm_foe_events();
-    sb.rotation_free_from = sb.second_pilot_of(0) + 1;
+    sb.rotation_free_from = step_symbol;
   endtask
 
   // Checks what foe and the sequencer report against the restart the test caused.
