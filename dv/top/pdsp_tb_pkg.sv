@@ -106,7 +106,9 @@ package pdsp_tb_pkg;
       if (los_event) begin
         los_symbol.push_back(7 * SF_LEN + $urandom_range(1000, 40000));
         los_length.push_back($urandom_range(2000, 8000));
-        superframes = superframes + 3;
+        // The specification states no acquisition time, and reacquisition after LOS
+        // took close to six superframes in one draw, so the run goes on eight more.
+        superframes = superframes + 8;
       end
       lo_share_percent = $urandom_range(0, 100);
     endfunction
@@ -182,7 +184,7 @@ package pdsp_tb_pkg;
       string key;
       int status;
       int fd;
-      int value;
+      string value;
       if (root == "") begin
         if (!$value$plusargs("root=%s", root)) root = "${root:?}";
       end
@@ -192,19 +194,21 @@ package pdsp_tb_pkg;
       if (status != 0) $fatal(1, "channel generator failed with status %0d", status);
       fd = $fopen({folder, "/meta.txt"}, "r");
       if (fd == 0) $fatal(1, "channel generator wrote no meta.txt");
+      ber_bound = -1.0;
       while ($fscanf(
-          fd, "%s %d", key, value
+          fd, "%s %s", key, value
       ) == 2) begin
         case (key)
-          "clocks": clocks = value;
-          "first_symbol": first_symbol = value;
-          "ber_bound_e9": ber_bound = value * 1.0e-9;
-          "ber_theory_e12": ber_theory = value * 1.0e-12;
+          "clocks": clocks = value.atoi();
+          "first_symbol": first_symbol = value.atoi();
+          "ber_bound": ber_bound = value.atoreal();
+          "ber_theory": ber_theory = value.atoreal();
           default: ;
         endcase
       end
       $fclose(fd);
       if (clocks == 0) $fatal(1, "meta.txt gives no clock count");
+      if (ber_bound < 0.0) $fatal(1, "meta.txt gives no BER bound");
     endtask
   endclass
 
@@ -443,11 +447,15 @@ package pdsp_tb_pkg;
     longint start_at;  // first beat of the superframe being received
     longint last_start_at;  // first beat of the last superframe scored
 
-    // injected events, absolute transmit symbol index
+    // injected events, absolute transmit symbol index, and the first and last symbol an
+    // event can reach when the CD filter spreads it
     int event_symbol[$];
+    int event_first[$];
+    int event_last[$];
     string event_kind[$];
     int event_outcome[$];  // 0 not seen, 1 corrected, 2 flagged, 3 missed
     longint event_miss_at[$];  // first rotated symbol after the second pilot
+    int event_erased_after[$];  // erased or absent payload symbols in the interval after it
 
     // quadrant error of every delivered payload symbol, by (superframe, polarization, index)
     byte unsigned symbol_error[];
@@ -519,11 +527,14 @@ package pdsp_tb_pkg;
       $fclose(fd);
     endfunction
 
-    function void add_event(int symbol, string kind);
+    function void add_event(int symbol, string kind, int spread = 0);
       event_symbol.push_back(symbol);
+      event_first.push_back(symbol - spread);
+      event_last.push_back(symbol + spread);
       event_kind.push_back(kind);
       event_outcome.push_back(0);
       event_miss_at.push_back(-1);
+      event_erased_after.push_back(0);
     endfunction
 
     function void fail(string text);
@@ -699,16 +710,15 @@ package pdsp_tb_pkg;
 
     // Interval m holds the symbols with s / 64 = m, closed by the reference at 64m + 63.
     function bit in_event_window(int sf, int interval);
-      int symbol;
       foreach (skip_from[i]) begin
         if (sf * SF_LEN + 64 * interval + 63 >= skip_from[i] &&
             sf * SF_LEN + 64 * interval < skip_to[i])
           return 1;
       end
       for (int i = 0; i < event_symbol.size(); i++) begin
-        symbol = event_symbol[i] - sf * SF_LEN;
-        if (symbol < 0 || symbol >= SF_LEN) continue;
-        if (interval == symbol / 64 || interval == symbol / 64 + 1) return 1;
+        if (sf * SF_LEN + 64 * interval + 63 >= event_first[i] &&
+            sf * SF_LEN + 64 * interval < (event_last[i] / 64 + 2) * 64)
+          return 1;
       end
       return 0;
     endfunction
@@ -844,14 +854,16 @@ package pdsp_tb_pkg;
       return (sf * 2 + pol) * PAYLOAD_PER_SF + p;
     endfunction
 
-    // Event whose allowed span, from its symbol to the second pilot after it, holds s.
+    // Event whose allowed span, from its first symbol to the second pilot after its last
+    // one, holds s.
     function int event_span_of(longint position);
-      longint second_pilot;
-      for (int i = 0; i < event_symbol.size(); i++) begin
-        second_pilot = (event_symbol[i] / PILOT_PERIOD) * PILOT_PERIOD + 2 * PILOT_PERIOD - 1;
-        if (position >= event_symbol[i] && position <= second_pilot) return i;
-      end
+      for (int i = 0; i < event_symbol.size(); i++)
+      if (position >= event_first[i] && position <= second_pilot_of(i)) return i;
       return -1;
+    endfunction
+
+    function longint second_pilot_of(int i);
+      return (event_last[i] / PILOT_PERIOD) * PILOT_PERIOD + 2 * PILOT_PERIOD - 1;
     endfunction
 
     function void report_run(int pol, int q, longint first, longint last, int rotated);
@@ -971,7 +983,6 @@ package pdsp_tb_pkg;
       longint interval;
       int sf;
       int p;
-      int payload;
       int erased_count;
       bit flagged;
       for (int i = 0; i < event_symbol.size(); i++) begin
@@ -979,10 +990,10 @@ package pdsp_tb_pkg;
         sf = int'(symbol / SF_LEN);
         event_outcome[i] = 0;
         if (sf >= tx_superframes || symbol_error[slot(sf, 0, 0)] == ERROR_ABSENT) continue;
-        second_pilot = (symbol / PILOT_PERIOD) * PILOT_PERIOD + 2 * PILOT_PERIOD - 1;
+        second_pilot = second_pilot_of(i);
         scope_end = symbol + SF_LEN;
         foreach (event_symbol[j])
-        if (event_symbol[j] > symbol && event_symbol[j] < scope_end) scope_end = event_symbol[j];
+        if (event_symbol[j] > symbol && event_first[j] < scope_end) scope_end = event_first[j];
 
         // missed: a rotated symbol after the second pilot, before the next event
         for (longint at = second_pilot + 1; at < scope_end && event_miss_at[i] < 0; at++) begin
@@ -993,22 +1004,24 @@ package pdsp_tb_pkg;
           if (symbol_rotated[slot(sf, pol, p)] && event_miss_at[i] < 0) event_miss_at[i] = at;
         end
 
-        // flagged: the interval after the second pilot still mostly erased on a polarization
+        // flagged: a payload symbol of the first interval after the second pilot that holds
+        // payload is erased, or was not delivered, on either polarization
         flagged  = 0;
-        interval = symbol / PILOT_PERIOD + 2;
+        interval = second_pilot / PILOT_PERIOD + 1;
+        while ((interval * PILOT_PERIOD) % SF_LEN < HDR_LEN) interval++;
+        erased_count = 0;
         for (int pol = 0; pol < 2; pol++) begin
-          payload = 0;
-          erased_count = 0;
           for (longint at = interval * PILOT_PERIOD; at < (interval + 1) * PILOT_PERIOD; at++) begin
             sf = int'(at / SF_LEN);
             p  = payload_p[at%SF_LEN];
-            if (sf >= tx_superframes || p < 0) continue;
-            if (symbol_error[slot(sf, pol, p)] == ERROR_ABSENT) continue;
-            payload++;
-            erased_count += int'(symbol_error[slot(sf, pol, p)] == ERROR_ERASED);
+            if (p < 0) continue;
+            if (sf >= tx_superframes) erased_count++;
+            else if (symbol_error[slot(sf, pol, p)] inside {ERROR_ABSENT, ERROR_ERASED})
+              erased_count++;
           end
-          if (payload > 0 && 2 * erased_count > payload) flagged = 1;
         end
+        flagged = erased_count != 0;
+        event_erased_after[i] = erased_count;
 
         if (event_miss_at[i] >= 0) event_outcome[i] = 3;
         else if (flagged) event_outcome[i] = 2;
@@ -1031,6 +1044,64 @@ package pdsp_tb_pkg;
       classify_events();
     endfunction
 
+    // Payload symbols of both polarizations in [from, to), and those of them that are
+    // erased or were not delivered.
+    function void count_erased(longint from, longint to, output int payload, output int lost);
+      int sf;
+      int p;
+      payload = 0;
+      lost = 0;
+      for (longint at = from; at < to; at++) begin
+        sf = int'(at / SF_LEN);
+        p  = payload_p[at%SF_LEN];
+        if (p < 0) continue;
+        for (int pol = 0; pol < 2; pol++) begin
+          payload++;
+          if (sf >= tx_superframes) lost++;
+          else if (symbol_error[slot(sf, pol, p)] inside {ERROR_ABSENT, ERROR_ERASED}) lost++;
+        end
+      end
+    endfunction
+
+    // First interval start at or after a symbol from which RELOCK_SPAN intervals with
+    // payload in a row are delivered with at most half of their payload erased on each
+    // polarization, or -1.
+    localparam int RELOCK_SPAN = 1000;
+    function longint relock_symbol(longint from);
+      longint intervals;
+      int good;
+      longint start;
+      int sf;
+      int p;
+      int erased_count[2];
+      bit bad;
+      good = 0;
+      start = -1;
+      intervals = longint'(tx_superframes) * (SF_LEN / PILOT_PERIOD);
+      for (longint m = from / PILOT_PERIOD; m < intervals; m++) begin
+        if ((m * PILOT_PERIOD) % SF_LEN < HDR_LEN) continue;
+        sf = int'(m * PILOT_PERIOD / SF_LEN);
+        bad = symbol_error[slot(sf, 0, 0)] == ERROR_ABSENT;
+        erased_count = '{0, 0};
+        for (longint at = m * PILOT_PERIOD; at < (m + 1) * PILOT_PERIOD && !bad; at++) begin
+          p = payload_p[at%SF_LEN];
+          if (p < 0) continue;
+          for (int pol = 0; pol < 2; pol++)
+          erased_count[pol] += int'(symbol_error[slot(sf, pol, p)] == ERROR_ERASED);
+        end
+        bad = bad || 2 * erased_count[0] > PILOT_PERIOD - 1 || 2 * erased_count[1] > PILOT_PERIOD - 1;
+        if (bad) begin
+          good  = 0;
+          start = -1;
+        end else begin
+          if (good == 0) start = m * PILOT_PERIOD;
+          good++;
+          if (good == RELOCK_SPAN) return start;
+        end
+      end
+      return -1;
+    endfunction
+
     function real ber();
       return bits == 0 ? 1.0 : real'(errors) / real'(bits);
     endfunction
@@ -1045,11 +1116,13 @@ package pdsp_tb_pkg;
           superframes, errors, bits, ber(), ber_limit, erased_fraction, erase_limit);
       for (int i = 0; i < event_symbol.size(); i++)
       $display(
-          "scoreboard: event %s at symbol %0d: %s",
+          "scoreboard: event %s at symbol %0d: %s, %0d of %0d payload symbols erased or absent in the interval after the second pilot",
           event_kind[i],
           event_symbol[i],
           event_outcome[i] == 1 ? "corrected" : event_outcome[i] == 2 ? "flagged" :
-                 event_outcome[i] == 3 ? "missed" : "not delivered"
+                 event_outcome[i] == 3 ? "missed" : "not delivered",
+          event_erased_after[i],
+          2 * (PILOT_PERIOD - 1)
       );
       $display("scoreboard: %0d rotated runs, %0d longer than %0d symbols", runs, long_runs,
                RUN_LIMIT);
