@@ -7,6 +7,7 @@ class chain_model #(
   typedef unwrap_model#(LANES)::beat_t unwrap_beat_t;
   typedef unwrap_model#(LANES)::fb_t fb_beat_t;
   typedef frame_model#(LANES)::beat_t frame_beat_t;
+  typedef frame_model#(LANES)::counts_t frame_counts_t;
   typedef egress_model#(LANES, DEPTH)::beat_t stream_beat_t;
 
   foe_model #(LANES) foe;

@@ -14,6 +14,11 @@ class frame_model #(
     beat_t beat;
   } item_t;
 
+  typedef struct {
+    int slip[2];
+    int erased[2];
+  } counts_t;
+
   localparam int K = (LANES + 190) / LANES + 6;
   localparam int HIT_DELAY = 4;
   localparam int KNOWN_LEN = HDR_LEN + PILOTS_PER_SF;
@@ -123,6 +128,9 @@ class frame_model #(
   int unsigned erased_events[2];
   int unsigned undecided;
   longint lock_found_step;  // input beat of the latest lock found
+  counts_t step_counts;  // decisions of the beat being pushed
+  counts_t counts_q[$];  // per input beat, for the status of the unit
+  int unsigned max_count;  // largest count of one beat on one polarization
 
   beat_t out_q[$];
   item_t next_q[$];
@@ -180,7 +188,9 @@ class frame_model #(
     header_ok = 1'b0;
     misses = 0;
     swapped = 1'b0;
-    next_index = 0;
+    // The index register resets to 0 for the aligned beat formed in step 0, which
+    // holds no symbol, so aligned beat 0 has index LANES.
+    next_index = LANES;
     aligned.delete();
     aligned_count = 0;
     rotation_history.delete();
@@ -193,6 +203,9 @@ class frame_model #(
     pol_same_events = 0;
     undecided = 0;
     lock_found_step = -1;
+    step_counts = '{'{0, 0}, '{0, 0}};
+    counts_q.delete();
+    max_count = 0;
     out_q.delete();
     next_q.delete();
   endfunction
@@ -370,6 +383,8 @@ class frame_model #(
       foreach (earlier[pol].seq[i])
       if (decision[pol].exists(earlier[pol].seq[i])) decision[pol][earlier[pol].seq[i]][2] = 1'b1;
     if (conf) accepted[pol] = e_last[pol];
+    step_counts.slip[pol] += int'(conf);
+    step_counts.erased[pol] += int'(whole);
     if (state == LOCKED) begin
       slip_events[pol] += int'(conf);
       erased_events[pol] += int'(whole);
@@ -524,6 +539,7 @@ class frame_model #(
     beat_t out;
     longint n;
     n = steps;
+    step_counts = '{'{0, 0}, '{0, 0}};
 
     // output of aligned beat n - K
     if (n >= K) out = emit(aligned.pop_front());
@@ -558,6 +574,11 @@ class frame_model #(
     if (n >= HIT_DELAY)
       lock_step(hits.pop_front(), unsigned'(int'(((n - HIT_DELAY) * LANES) % SF_LEN)));
 
+    for (int pol = 0; pol < 2; pol++) begin
+      if (step_counts.slip[pol] > max_count) max_count = step_counts.slip[pol];
+      if (step_counts.erased[pol] > max_count) max_count = step_counts.erased[pol];
+    end
+    counts_q.push_back(step_counts);
     steps++;
     out_q.push_back(out);
     next_q.push_back('{1'b1, out});

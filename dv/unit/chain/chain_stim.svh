@@ -23,12 +23,19 @@ class chain_stim #(
   int skew;  // symbols by which output Y lags output X
   longint unsigned dark_from;  // symbols of LOS, noise only
   longint unsigned dark_to;
+  longint unsigned shift_at[$];  // symbols where the stream moves in time by shift_by
+  int shift_by[$];  // positive skips transmitted symbols, negative repeats them
+  longint corrupt_sf;  // superframe whose header is sent as random symbols, -1 for none
 
   // STATE
   longint unsigned count;  // symbols sent per polarization
+  longint shift;  // transmit position minus count
   bit record;
-  logic [1:0] sent_x[longint unsigned];  // bits of X by symbol count, when recording
+  logic [1:0] sent_x[longint unsigned];  // bits of X by transmit position, when recording
   logic [1:0] sent_y[longint unsigned];
+  logic [1:0] bits_x[SF_LEN];  // bits by transmit position modulo a superframe
+  logic [1:0] bits_y[SF_LEN];
+  longint unsigned drawn[2];  // transmit positions drawn per polarization
   real phase;  // carrier phase at the next symbol, radians
   bit [63:0] rng;
   logic [LFSR_W-1:0] lfsr_x;
@@ -51,7 +58,10 @@ class chain_stim #(
     skew = 0;
     dark_from = '1;
     dark_to = '1;
+    corrupt_sf = -1;
     count = 0;
+    shift = 0;
+    drawn = '{0, 0};
     record = 1'b0;
     phase = 0.0;
     rng = seed * 64'h9E37_79B9_7F4A_7C15 + 64'h1234_5678;
@@ -100,6 +110,47 @@ class chain_stim #(
     return bits;
   endfunction
 
+  // TRANSMITTER
+  // The bits of each position are drawn once, in order, so that a stream moving back
+  // in time repeats what was sent.
+  function automatic logic [1:0] transmitted(bit pol_y, longint unsigned position);
+    logic [1:0] bits;
+    longint unsigned t;
+    int unsigned s;
+    while (drawn[pol_y] <= position) begin
+      t = drawn[pol_y];
+      s = int'((sf_start + t) % SF_LEN);
+      bits = next_bits(s, pol_y);
+      if (s < HDR_LEN && longint'((sf_start + t) / SF_LEN) == corrupt_sf) bits = 2'(next_u64());
+      if (pol_y) bits_y[t%SF_LEN] = bits;
+      else bits_x[t%SF_LEN] = bits;
+      if (record) begin
+        if (pol_y) sent_y[t] = bits;
+        else sent_x[t] = bits;
+      end
+      drawn[pol_y]++;
+    end
+    return pol_y ? bits_y[position%SF_LEN] : bits_x[position%SF_LEN];
+  endfunction
+
+  // Whether the bits of a position are still held
+  function automatic bit held(longint unsigned position);
+    return position < drawn[0] && position < drawn[1] && position + SF_LEN > drawn[0] &&
+        position + SF_LEN > drawn[1];
+  endfunction
+
+  function automatic logic [1:0] bits_at(bit pol_y, longint unsigned position);
+    return pol_y ? bits_y[position%SF_LEN] : bits_x[position%SF_LEN];
+  endfunction
+
+  // Transmit position of the symbol sent at a count
+  function automatic longint unsigned position_at(longint unsigned at);
+    longint moved;
+    moved = 0;
+    foreach (shift_at[i]) if (shift_at[i] <= at) moved += shift_by[i];
+    return longint'(at) + moved;
+  endfunction
+
   function automatic logic signed [EQ_W-1:0] quantize(real v);
     real r;
     int  q;
@@ -125,24 +176,23 @@ class chain_stim #(
   // BEAT
   function void next_beat(output lane_t x, output lane_t y);
     real sigma, offset, tau, scale, turn;
-    int unsigned s;
+    longint unsigned position;
     logic [1:0] bits;
     eq_sample_t tx_x, tx_y;
     tau   = 2.0 * 3.14159265358979;
     sigma = snr_db >= 200.0 ? 0.0 : amplitude * $pow(10.0, -snr_db / 20.0);
     for (int lane = 0; lane < LANES; lane++) begin
-      s = (sf_start + count) % SF_LEN;
+      foreach (shift_at[i]) if (shift_at[i] == count) shift += shift_by[i];
+      position = longint'(count) + shift;
       foreach (slip_at[i]) if (slip_at[i] == count) phase += slip_quadrants[i] * tau / 4.0;
       foreach (turn_at[i]) if (turn_at[i] == count) phase += turn_rad[i];
       turn = 0.0;
       foreach (error_at[i]) if (error_at[i] == count) turn = tau / 4.0;
       scale = count >= dark_from && count < dark_to ? 0.0 : amplitude;
-      bits  = next_bits(s, 1'b0);
-      if (record) sent_x[count] = bits;
-      tx_x = symbol(bits, phase + turn, sigma, scale);
-      bits = next_bits(s, 1'b1);
-      if (record) sent_y[count] = bits;
-      tx_y = symbol(bits, phase + y_phase + turn, sigma, scale);
+      bits  = transmitted(1'b0, position);
+      tx_x  = symbol(bits, phase + turn, sigma, scale);
+      bits  = transmitted(1'b1, position);
+      tx_y  = symbol(bits, phase + y_phase + turn, sigma, scale);
 
       // skew and swap after the channel
       late_x.push_back(swap ? tx_y : tx_x);

@@ -21,6 +21,7 @@ module tb_chain #(
   localparam int EGRESS_INPUT_DELAY = FRAME_INPUT_DELAY + FRAME_LATENCY;
   localparam int EGRESS_READ_DELAY = 2;  // written beat to its first clock on the stream
   localparam int HISTORY = 64;
+  localparam int FRAME_DELAY = (LANES + 190) / LANES + 6;  // beats through pdsp_frame
 
   typedef chain_model#(LANES) model_t;
 
@@ -354,8 +355,102 @@ module tb_chain #(
     for (int lane = 0; lane < LANES; lane++) begin
       compare_frame_lane(count_frame, lane, "x", expected.x[lane], frame_x[lane]);
       compare_frame_lane(count_frame, lane, "y", expected.y[lane], frame_y[lane]);
+      check_delivered(0, lane, frame_x[lane]);
+      check_delivered(1, lane, frame_y[lane]);
     end
     count_frame++;
+  endfunction
+
+  // DELIVERED PAYLOAD AGAINST THE TRANSMITTER
+  // Each kept payload symbol is looked up at the transmit position that its index names
+  // in the superframe nearest to the stream's own position. An interval of 64 positions
+  // with WRONG_LIMIT or more wrong symbols left unerased is counted as delivered wrong,
+  // which a lone noise error is not.
+  localparam int WRONG_LIMIT = 2;
+  longint watch_from;  // transmit position from which the scenario counts
+  longint wrong_key[2];  // interval of the symbols counted in wrong_count
+  int unsigned wrong_count[2];
+  int unsigned delivered_wrong[2];  // unerased payload symbols unlike the ones sent
+  int unsigned silent_intervals[2];
+  int unsigned watched_erased[2];  // kept payload at or after watch_from
+  int unsigned watched_clean[2];
+  int unsigned corrupt_kept[2];  // kept payload of the superframe with the corrupted header
+
+  function automatic void close_interval(int pol);
+    if (wrong_count[pol] >= WRONG_LIMIT) begin
+      silent_intervals[pol]++;
+      if (silent_intervals[pol] <= 8)
+        $display(
+            "tx %s interval at transmit position %0d: %0d symbols wrong and not erased",
+            pol == 0 ? "X" : "Y",
+            wrong_key[pol] * PILOT_PERIOD - longint'(stim.sf_start),
+            wrong_count[pol]
+        );
+    end
+    wrong_count[pol] = 0;
+  endfunction
+
+  function automatic void check_delivered(int pol, int lane, frame_sym_t seen);
+    longint approx, position, key;
+    int unsigned s;
+    logic [1:0] decided;
+    bit wrong;
+    if (!seen.keep) return;
+    s = (int'(frame_index) + lane) % SF_LEN;
+    if (sym_class(sf_index_t'(s)) != SYM_PAYLOAD) return;
+    approx   = longint'(stim.count) - longint'(FRAME_DELAY + EGRESS_INPUT_DELAY) * LANES;
+    approx   = longint'(stim.position_at(approx < 0 ? 0 : longint'(approx)));
+    position = approx - modulo(approx + longint'(stim.sf_start) - s, SF_LEN);
+    if (approx - position > SF_LEN / 2) position += SF_LEN;
+    key = (position + longint'(stim.sf_start)) / PILOT_PERIOD;
+    if (key != wrong_key[pol]) begin
+      close_interval(pol);
+      wrong_key[pol] = key;
+    end
+    if (stim.corrupt_sf >= 0 && (position + longint'(stim.sf_start)) / SF_LEN == stim.corrupt_sf)
+      corrupt_kept[pol]++;
+    if (seen.erase) begin
+      if (position >= watch_from) watched_erased[pol]++;
+      return;
+    end
+    decided = {seen.llr1 < 0, seen.llr0 < 0};
+    wrong   = position < 0 || !stim.held(position) || decided != stim.bits_at(pol, position);
+    if (wrong) begin
+      wrong_count[pol]++;
+      delivered_wrong[pol]++;
+    end else if (position >= watch_from) begin
+      watched_clean[pol]++;
+    end
+  endfunction
+
+  // FRAME STATUS COUNTS
+  // pdsp_frame decides in step n the aligned beat that the model decides at input beat
+  // n - 2. The counts of a step show in the clock after it, with o_valid.
+  localparam int COUNTS_LAG = 1;
+  int unsigned frame_steps;
+  int unsigned double_counts;  // clocks with a count of 2 in the status
+  model_t::frame_counts_t counts_at[HISTORY];
+
+  function automatic void check_frame_counts();
+    model_t::frame_counts_t expected;
+    expected = '{'{0, 0}, '{0, 0}};
+    if (unwrap_valid) begin
+      if (frame_steps >= 2) begin
+        if (model.frame.counts_q.size() == 0)
+          mismatch("frame", frame_steps, -1, "status counts", "a model step", "none");
+        expected = model.frame.counts_q.pop_front();
+      end
+      frame_steps++;
+    end
+    counts_at[slot(cycle, 0)] = expected;
+    expected = counts_at[slot(cycle, COUNTS_LAG)];
+    for (int pol = 0; pol < 2; pol++) begin
+      check_field("frame", frame_steps, pol, "status.slip", longint'(expected.slip[pol]),
+                  longint'(frame_status.slip[pol]));
+      check_field("frame", frame_steps, pol, "status.erased", longint'(expected.erased[pol]),
+                  longint'(frame_status.erased[pol]));
+      if (frame_status.slip[pol] == 2 || frame_status.erased[pol] == 2) double_counts++;
+    end
   endfunction
 
   // Payload symbols per polarization between tuser[0] and tlast on the stream
@@ -414,8 +509,10 @@ module tb_chain #(
   localparam int EVENT_SF = LANES > 16 ? 5 : 3;
 
   function automatic void setup(string name);
-    int permille, eighths, event_sf;
+    int permille, eighths, event_sf, moved;
+    longint unsigned first, reference;
     event_sf = EVENT_SF;
+    watch_from = longint'(1) << 62;
     stim = new(seed);
     stim.if_rs = 0.03;
     stim.linewidth_rs = 0.001;
@@ -512,6 +609,40 @@ module tb_chain #(
         stim.error_at.push_back(symbol_at(event_sf, HDR_LEN + 300 * PILOT_PERIOD + PILOT_PERIOD - 1
                                 ));
       end
+      // A laser step of 300 MHz, 0.0098 of the symbol rate, mid-superframe
+      "freq_step_pos", "freq_step_neg": begin
+        stim.step_at = symbol_at(event_sf, 30_000);
+        stim.step_if_rs = stim.if_rs + (name == "freq_step_pos" ? 300.0 : -300.0) / 30_500.0;
+        watch_from = longint'(pilot_after(stim.step_at, 2)) + 1;
+        beats_to_send = int'(symbol_at(event_sf + 2, 1000) / LANES);
+      end
+      // The stream moves in time by +shift=N symbols while frame is locked.
+      "shift": begin
+        if (!$value$plusargs("shift=%d", moved)) moved = 1;
+        stim.shift_at.push_back(symbol_at(event_sf, 30_000));
+        stim.shift_by.push_back(moved);
+        watch_from = longint'(symbol_at(event_sf, 30_000)) + moved;
+        beats_to_send = int'(symbol_at(event_sf + 6, 1000) / LANES);
+      end
+      // The header of the superframe after the one that locks is sent as random symbols.
+      "header_miss": begin
+        stim.corrupt_sf = event_sf + 1;
+        beats_to_send   = int'(symbol_at(event_sf + 3, 1000) / LANES);
+      end
+      // Two slips inside one beat that holds two references, then a slip in each of two
+      // intervals whose decisions fall in one beat, unconfirmed and then confirmed.
+      "slip_two": begin
+        if (LANES <= PILOT_PERIOD) $fatal(1, "scenario slip_two needs more than 64 lanes");
+        first = two_reference_beat(symbol_at(event_sf, HDR_LEN + 20 * PILOT_PERIOD));
+        reference = first + reference_offset(first);
+        stim.slip_at.push_back(first + (reference - first) / 2);
+        stim.slip_at.push_back(reference + 20);
+        first = two_reference_beat(symbol_at(event_sf, HDR_LEN + 200 * PILOT_PERIOD));
+        reference = first + reference_offset(first);
+        stim.slip_at.push_back(reference - PILOT_PERIOD - 40);
+        stim.slip_at.push_back(reference - 30);
+        repeat (4) stim.slip_quadrants.push_back(1);
+      end
       "swap": stim.swap = 1'b1;
       "skew_pos": stim.skew = 8;
       "skew_neg": stim.skew = -8;
@@ -531,6 +662,31 @@ module tb_chain #(
       if_target = stim.if_rs;
     // a restart at 80 lanes needs three more superframes before lock is found again
     if (LANES > 16) beats_to_send += (event_at != '1 ? 5 : 2) * SF_LEN / LANES;
+  endfunction
+
+  // Index of a symbol count
+  function automatic int unsigned index_at(longint unsigned count);
+    return int'((longint'(stim.sf_start) + count) % SF_LEN);
+  endfunction
+
+  // Count of the n-th pilot after a given count
+  function automatic longint unsigned pilot_after(longint unsigned count, int n);
+    while (n > 0) begin
+      count++;
+      if (sym_class(sf_index_t'(index_at(count))) == SYM_PILOT) n--;
+    end
+    return count;
+  endfunction
+
+  // Symbols from a count to the next reference
+  function automatic longint unsigned reference_offset(longint unsigned count);
+    return longint'(PILOT_PERIOD - 1 - index_at(count) % PILOT_PERIOD);
+  endfunction
+
+  // First count at or after a given one that starts a beat holding two references
+  function automatic longint unsigned two_reference_beat(longint unsigned count);
+    while (count % LANES != 0 || reference_offset(count) + PILOT_PERIOD >= LANES) count++;
+    return count;
   endfunction
 
   // First symbol count at or after a given one that starts a beat and is no pilot
@@ -577,6 +733,7 @@ module tb_chain #(
     cpe_seen_valid = '{default: 0};
     unwrap_seen_valid = '{default: 0};
     foe_beats = '{default: 0};
+    counts_at = '{default: '{'{0, 0}, '{0, 0}}};
   endfunction
 
   function automatic void check_valid(string unit, logic expected, logic seen);
@@ -601,6 +758,7 @@ module tb_chain #(
 
   task automatic sample_outputs();
     check_latency();
+    check_frame_counts();
     if (foe_valid) compare_foe();
     if (cpe_valid) compare_cpe();
     if (unwrap_valid) compare_unwrap();
@@ -641,6 +799,7 @@ module tb_chain #(
         mismatch("chain", 0, -1, "valid in reset", "0", "1");
     end
     model.reset();
+    frame_steps = 0;
     stall_force = 0;
     stall_started = 1'b0;
     sf_open = 1'b0;
@@ -752,6 +911,15 @@ module tb_chain #(
         model.frame.slip_events[0], model.frame.slip_events[1], model.frame.localized_events[0],
         model.frame.localized_events[1], model.frame.late_events[0], model.frame.late_events[1],
         model.frame.erased_events[0], model.frame.erased_events[1], model.frame.undecided);
+    close_interval(0);
+    close_interval(1);
+    $display(
+        "delivered payload: %0d/%0d wrong and not erased, in %0d/%0d intervals; from position %0d: %0d/%0d erased, %0d/%0d right",
+        delivered_wrong[0], delivered_wrong[1], silent_intervals[0], silent_intervals[1],
+        watch_from, watched_erased[0], watched_erased[1], watched_clean[0], watched_clean[1]);
+    $display(
+        "frame status: largest count of one step %0d in the model, %0d clocks with a count of 2",
+        model.frame.max_count, double_counts);
     check_scenario();
   endfunction
 
@@ -799,8 +967,29 @@ module tb_chain #(
       "skew_neg": require(model.frame.skew[0] == 8, "a skew of 8 on tx X");
       "lock_loss", "los": require(model.frame.lock_found_events >= 2, "relock after the restart");
       "reset", "reset_stall": require(reset_count >= 1, "a reset under traffic");
+      "freq_step_pos", "freq_step_neg": begin
+        require(model.frame.lock_lost_events == 0, "frame lock held through the step");
+        require(watched_erased[0] + watched_erased[1] == 0,
+                "no payload erased after the second pilot that follows the step");
+      end
+      "shift":
+      require(watched_clean[0] >= PAYLOAD_PER_SF && watched_clean[1] >= PAYLOAD_PER_SF,
+              "a superframe of payload delivered right after the stream moved");
+      "header_miss": begin
+        require(model.frame.lock_lost_events == 0, "frame lock held through the missed header");
+        require(corrupt_kept[0] == PAYLOAD_PER_SF && corrupt_kept[1] == PAYLOAD_PER_SF,
+                "the superframe of the missed header delivered");
+      end
+      "slip_two": begin
+        require(model.frame.slip_events[0] >= 2 && model.frame.slip_events[1] >= 2,
+                "both slip pairs corrected");
+        require(model.frame.max_count == 2, "a step with two decisions counted");
+      end
       default: ;
     endcase
+    if (strict)
+      require(silent_intervals[0] + silent_intervals[1] == 0,
+              "no payload interval delivered wrong without erasure");
   endfunction
 
   // STREAM TIMING AND PROTOCOL
@@ -841,6 +1030,7 @@ module tb_chain #(
   // With +isolate every unit model takes the inputs that its RTL unit saw, so a
   // disagreement upstream does not hide the behaviour of the units behind it.
   bit isolate;
+  bit strict;  // every scenario requires that nothing is delivered wrong without erasure
 
   function automatic void feed_models();
     model_t::foe_beat_t foe_beat;
@@ -915,6 +1105,8 @@ module tb_chain #(
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "basic";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     isolate = $test$plusargs("isolate");
+    strict = !$test$plusargs("allow_silent");
+    wrong_key = '{-1, -1};
     cfg = reset_cfg();
     setup(scenario);
     model = new(cfg);
