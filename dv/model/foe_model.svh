@@ -44,8 +44,6 @@ class foe_model #(
   fb_expect_t fb_expect[$];
   bit lock;
   bit settling;
-  bit fast_last;  // previous update since reset or restart was fast
-  bit fast_negative;  // sign of that update's D
 
   // PREDECESSORS
   bit has_pred;
@@ -59,7 +57,7 @@ class foe_model #(
   int unsigned bound_restarts;
   int unsigned lock_found_events;
   int unsigned fast_updates;
-  int unsigned step_detections;  // steps detected after the estimate settled
+  int unsigned step_detections;  // updates above the step level after the estimate settled
 
   beat_t out_q[$];
   item_t next_q[$];
@@ -99,8 +97,6 @@ class foe_model #(
     pending.delete();
     lock = 1'b0;
     settling = 1'b1;
-    fast_last = 1'b0;
-    fast_negative = 1'b0;
     generation++;
   endfunction
 
@@ -119,10 +115,12 @@ class foe_model #(
     int unsigned shift;
     bit at_bound;
     bit fast;
+    bit step;
     if (pending.size() == 0 || pending[0].block != block) return;
     difference = pending[0].measurement - est;
     void'(pending.pop_front());
     fast  = abs_value(difference) > longint'(cfg.fast_thresh) * 1024;
+    step  = abs_value(difference) > longint'(cfg.step_thresh) * 4096;
     shift = fast ? cfg.m_fast : cfg.m;
     if (fast) fast_updates++;
     next_est = est + (difference >>> shift);
@@ -138,14 +136,10 @@ class foe_model #(
     end
     est = next_est;
 
-    // settling and step detection
+    // An update above the step level keeps the estimate settling whatever its gain.
+    if (step && !settling) step_detections++;
     if (!fast && !at_bound) settling = 1'b0;
-    if (fast && fast_last && (difference < 0) == fast_negative) begin
-      if (!settling) step_detections++;
-      settling = 1'b1;
-    end
-    fast_last = fast;
-    fast_negative = difference < 0;
+    if (step) settling = 1'b1;
   endfunction
 
   // BEAT

@@ -897,8 +897,8 @@ module tb_chain #(
 
     $display("beats compared: foe %0d, cpe %0d, unwrap %0d, feedback %0d, frame %0d, stream %0d",
              count_foe, count_cpe, count_unwrap, count_fb, count_frame, count_stream);
-    $display("foe step flags: %0d of %0d beats, steps detected after settling %0d", foe_flagged,
-             count_foe, model.foe.step_detections);
+    $display("foe step flags: %0d of %0d beats, updates above the step level after settling %0d",
+             foe_flagged, count_foe, model.foe.step_detections);
     $display(
         "model events: foe est %0d lock %0b bound restarts %0d, frame lock found %0d lost %0d, latest found at input beat %0d",
         model.foe.est, model.foe.lock, model.foe.bound_restarts, model.frame.lock_found_events,
