@@ -22,6 +22,12 @@ class frame_model #(
   localparam int K = (LANES + 190) / LANES + 6;
   localparam int HIT_DELAY = 4;
   localparam int KNOWN_LEN = HDR_LEN + PILOTS_PER_SF;
+  localparam int SHIFT_MAX = 2;  // offsets of the position search either side
+  localparam int OFFSETS = 2 * SHIFT_MAX + 1;
+  localparam int MOVE_RUN = 10;  // run at an offset that asks for a move
+  localparam int RUN_MAX = 15;
+  localparam int DELAY_MAX = 16;
+  localparam int DELAY_ROOM = 4;  // delay of the output with the later header end
 
   typedef enum int {
     HUNT,
@@ -99,7 +105,7 @@ class frame_model #(
   int skew[2];
   aligned_beat_t aligned[$];
   longint aligned_count;
-  logic [1:0][1:0] rotation_history[$];  // accepted rotations after each aligned beat
+  longint aligned_beats;  // aligned beats formed since reset
 
   // SLIP STATE PER TX POLARIZATION
   int accepted[2];
@@ -107,14 +113,24 @@ class frame_model #(
   bit lone[2];
   bit lone_before[2];  // the flag at the decision before
   bit held[2];  // a localized change waits for its third reference
+  bit hold[2];  // H of the step erasure
   interval_t current[2];
   interval_t previous[2];
   interval_t earlier[2];
   logic [2:0] decision[2][longint];  // rotation and erase per aligned symbol
 
+  // POSITION SEARCH PER TX POLARIZATION, offset d at index d + SHIFT_MAX
+  int search_error[2][OFFSETS];
+  int search_run[2][OFFSETS];
+  bit move_pending[2];  // from a request until its marked beat reaches the decisions
+  longint move_beat[2];  // the marked aligned beat, -1 until it is formed
+  bit move_waiting[2];  // asked for, taken by the lock machine in the next clock
+  int move_offset[2];
+  bit mark_next[2];  // the next aligned beat formed carries a move mark
+  int unsigned move_events[2];
+
   // OUTPUT STATE
-  bit erase_step;
-  bit marked_header;
+  bit missed;  // N
   bit deliver;
   int unsigned out_index;  // s of lane 0 of the latest output beat
 
@@ -193,9 +209,19 @@ class frame_model #(
     next_index = LANES;
     aligned.delete();
     aligned_count = 0;
-    rotation_history.delete();
-    erase_step = 1'b0;
-    marked_header = 1'b0;
+    aligned_beats = 0;
+    for (int pol = 0; pol < 2; pol++) begin
+      hold[pol] = 1'b0;
+      search_error[pol] = '{default: 0};
+      search_run[pol] = '{default: 0};
+      move_pending[pol] = 1'b0;
+      move_beat[pol] = -1;
+      move_waiting[pol] = 1'b0;
+      move_offset[pol] = 0;
+      mark_next[pol] = 1'b0;
+      move_events[pol] = 0;
+    end
+    missed = 1'b0;
     deliver = 1'b0;
     out_index = 0;
     lock_found_events = 0;
@@ -292,12 +318,12 @@ class frame_model #(
             assign_q = kept[0].q;
             expect_late = difference <= 0 ? expect_t[0] : expect_t[1];
             swapped = assign_q != 0;
-            delay[0] = difference <= 0 ? 0 : difference;
-            delay[1] = difference <= 0 ? -difference : 0;
+            delay[0] = DELAY_ROOM + (difference <= 0 ? 0 : difference);
+            delay[1] = DELAY_ROOM + (difference <= 0 ? -difference : 0);
             skew[0] = swapped ? difference : -difference;
             skew[1] = -skew[0];
-            next_index = unsigned
-                '(int'(modulo(longint'(p0) + 4 * LANES - expect_late + HDR_LEN - 1, SF_LEN)));
+            next_index = unsigned'(int'(modulo(longint'(p0) + 4 * LANES - expect_late + HDR_LEN -
+                                               1 - DELAY_ROOM, SF_LEN)));
           end
         end
       end
@@ -347,20 +373,58 @@ class frame_model #(
     return interval.weak_count == 1 && interval.other_rel >= interval.min_rel + int'(cfg.loc_margin);
   endfunction
 
-  function void decide(int pol, int e);
+  function void count_decision(int pol, bit slip, bit whole, bit localized, bit late);
+    step_counts.slip[pol] += int'(slip);
+    step_counts.erased[pol] += int'(whole);
+    if (state != LOCKED) return;
+    slip_events[pol] += int'(slip);
+    erased_events[pol] += int'(whole);
+    localized_events[pol] += int'(localized);
+    late_events[pol] += int'(late);
+  endfunction
+
+  function void erase_earlier(int pol);
+    foreach (earlier[pol].seq[i])
+    if (decision[pol].exists(earlier[pol].seq[i])) decision[pol][earlier[pol].seq[i]][2] = 1'b1;
+  endfunction
+
+  // A hold decision erases its interval and settles once two references after the
+  // last mark agree.
+  function void decide_hold(int pol, int e, bit late);
+    bit settle, changed;
+    interval_t interval;
+    interval = previous[pol];
+    settle   = !interval.marked && !current[pol].marked && !move_pending[pol] && e == e_last[pol];
+    changed  = settle && e_last[pol] != accepted[pol];
+    foreach (interval.seq[i]) decision[pol][interval.seq[i]] = {1'b1, 2'(accepted[pol])};
+    if (late) erase_earlier(pol);
+    if (settle) accepted[pol] = e_last[pol];
+    hold[pol] = !settle;
+    count_decision(pol, changed, 1'b1, 1'b0, late);
+    lone_before[pol] = lone[pol];
+    lone[pol] = 1'b0;
+    held[pol] = 1'b0;
+    e_last[pol] = e;
+  endfunction
+
+  function void decide(int pol, int e, bit suspected, bit asked);
     bit dis, conf, unc, late, whole, localized;
     int k, low, high, rotation;
     bit erase;
     interval_t interval;
     interval = previous[pol];
+    late = held[pol] && e != accepted[pol];
+    if (hold[pol] || interval.marked || asked) begin
+      decide_hold(pol, e, late);
+      return;
+    end
     dis = e_last[pol] != accepted[pol];
     conf = dis && e == e_last[pol];
     unc = dis && !conf;
-    late = held[pol] && e != accepted[pol];
     localized = conf && is_single(interval) && !is_weak(current[pol]) && !is_weak(earlier[pol]) &&
-        !lone[pol] && !lone_before[pol];
+        !current[pol].marked && !lone[pol] && !lone_before[pol];
     whole = unc || lone[pol] || late || (is_weak(interval) && !is_single(interval)) ||
-        interval.marked || (conf && !localized);
+        (suspected && !conf) || (conf && !localized);
     k = interval.min_offset;
     low = k - int'(cfg.erase_half);
     high = k + int'(cfg.erase_half) - 1;
@@ -379,26 +443,64 @@ class frame_model #(
 
     // A change that is not localized, or one localized before and now contradicted,
     // also erases the interval before.
-    if ((conf && !localized) || late)
-      foreach (earlier[pol].seq[i])
-      if (decision[pol].exists(earlier[pol].seq[i])) decision[pol][earlier[pol].seq[i]][2] = 1'b1;
+    if ((conf && !localized) || late) erase_earlier(pol);
     if (conf) accepted[pol] = e_last[pol];
-    step_counts.slip[pol] += int'(conf);
-    step_counts.erased[pol] += int'(whole);
-    if (state == LOCKED) begin
-      slip_events[pol] += int'(conf);
-      erased_events[pol] += int'(whole);
-      localized_events[pol] += int'(localized);
-      late_events[pol] += int'(late);
-    end
+    count_decision(pol, conf, whole, localized, late);
     lone_before[pol] = lone[pol];
     lone[pol] = unc || (conf && !localized) || late;
     held[pol] = localized;
     e_last[pol] = e;
   endfunction
 
+  // POSITION SEARCH
+  // Errors at the offsets around a reference, and whether a move is suspected or asked for.
+  function void search(int pol, longint seq, int known_quadrant, output bit suspected,
+                       output bit asked);
+    int error, best;
+    for (int d = -SHIFT_MAX; d <= SHIFT_MAX; d++) begin
+      error = int'(modulo(quadrant(aligned_symbol(pol, seq + d).sym.dec) - known_quadrant, 4));
+      search_run[pol][d+SHIFT_MAX] = error == search_error[pol][d+SHIFT_MAX] ?
+          (search_run[pol][d+SHIFT_MAX] < RUN_MAX ? search_run[pol][d+SHIFT_MAX] + 1 : RUN_MAX) : 0;
+      search_error[pol][d+SHIFT_MAX] = error;
+    end
+    suspected = 1'b0;
+    for (int d = -SHIFT_MAX; d <= SHIFT_MAX; d++)
+    if (d != 0 && search_run[pol][SHIFT_MAX] < 3 && search_run[pol][d+SHIFT_MAX] >= 2 &&
+        search_run[pol][d+SHIFT_MAX] > search_run[pol][SHIFT_MAX])
+      suspected = 1'b1;
+    asked = 1'b0;
+    if (move_pending[pol] || search_run[pol][SHIFT_MAX] >= MOVE_RUN) return;
+    best = 0;
+    for (int distance = 1; distance <= SHIFT_MAX && best == 0; distance++)
+    if (search_run[pol][SHIFT_MAX-distance] >= MOVE_RUN) best = -distance;
+    else if (search_run[pol][SHIFT_MAX+distance] >= MOVE_RUN) best = distance;
+    if (best == 0) return;
+    asked = 1'b1;
+    search_run[pol] = '{default: 0};
+    move_pending[pol] = 1'b1;
+    move_beat[pol] = -1;
+    move_waiting[pol] = 1'b1;
+    move_offset[pol] = best;
+    move_events[pol]++;
+  endfunction
+
+  // The lock machine takes a move in the clock after it was asked for. The next
+  // aligned beat is marked on that polarization whether or not the move was taken.
+  function void take_move(int pol);
+    int port, next_delay, difference;
+    port = swapped ? 1 - pol : pol;
+    next_delay = int'(delay[port]) - move_offset[pol];
+    mark_next[pol] = 1'b1;
+    if (state != LOCKED || next_delay < 0 || next_delay > DELAY_MAX) return;
+    delay[port] = next_delay;
+    expect_t[port] = unsigned'(int'(modulo(longint'(expect_t[port]) + move_offset[pol], SF_LEN)));
+    difference = int'(wrap_signed(longint'(expect_t[1]) - longint'(expect_t[0]), 16));
+    expect_late = difference <= 0 ? expect_t[0] : expect_t[1];
+  endfunction
+
   function void slip_symbol(int pol, aligned_t sym, int unsigned s);
-    int key;
+    int key, known_quadrant;
+    bit suspected, asked;
     key = {sym.sym.rel, !sym.sym.jump};
     current[pol].seq.push_back(sym.seq);
     current[pol].offset.push_back(s % PILOT_PERIOD);
@@ -413,8 +515,11 @@ class frame_model #(
       current[pol].other_rel = sym.sym.rel;
     end
     if (sym.sym.rel < cfg.rel_thresh) current[pol].weak_count++;
+    if (sym.mark) current[pol].marked = 1'b1;
     if (s % PILOT_PERIOD != PILOT_PERIOD - 1) return;
-    decide(pol, int'(modulo(quadrant(sym.sym.dec) - quadrant(known[pol][known_index(s)]), 4)));
+    known_quadrant = quadrant(known[pol][known_index(s)]);
+    search(pol, sym.seq, known_quadrant, suspected, asked);
+    decide(pol, int'(modulo(quadrant(sym.sym.dec) - known_quadrant, 4)), suspected, asked);
     earlier[pol]  = previous[pol];
     previous[pol] = current[pol];
     clear_interval(current[pol]);
@@ -438,28 +543,39 @@ class frame_model #(
       for (int lane = 0; lane < LANES; lane++) begin
         out.sym[pol][lane] = raw_symbol(port, beat * LANES + lane - delay[port]);
         out.sym[pol][lane].seq = aligned_count + lane;
+        if (mark_next[pol]) out.sym[pol][lane].mark = 1'b1;
       end
-    end
-    for (int lane = 0; lane < LANES; lane++) begin
-      if (out.sym[0][lane].mark || out.sym[1][lane].mark) begin
-        current[0].marked = 1'b1;
-        current[1].marked = 1'b1;
-      end
-      for (int pol = 0; pol < 2; pol++)
-      slip_symbol(pol, out.sym[pol][lane], (next_index + lane) % SF_LEN);
+      if (mark_next[pol]) move_beat[pol] = aligned_beats;
+      mark_next[pol] = 1'b0;
     end
     aligned_count += LANES;
+    aligned_beats++;
     next_index = (next_index + LANES) % SF_LEN;
     aligned.push_back(out);
-    rotation_history.push_back({2'(accepted[1]), 2'(accepted[0])});
-    if (rotation_history.size() > 3) void'(rotation_history.pop_front());
   endfunction
 
-  // The unit decides aligned beat b in step b + 3, two steps after the model, so its
-  // status shows the rotation of the aligned beat two before the latest.
+  // Aligned symbol by its count, from the beats still held
+  function automatic aligned_t aligned_symbol(int pol, longint seq);
+    longint   position;
+    aligned_t none;
+    none = '{default: 0};
+    position = seq - aligned[0].sym[0][0].seq;
+    if (position < 0 || position >= aligned.size() * LANES) return none;
+    return aligned[position/LANES].sym[pol][position%LANES];
+  endfunction
+
+  // SLIP DECISIONS OF ONE ALIGNED BEAT
+  function void decide_beat(longint number, aligned_beat_t beat);
+    for (int pol = 0; pol < 2; pol++)
+    if (move_pending[pol] && move_beat[pol] >= 0 && number >= move_beat[pol])
+      move_pending[pol] = 1'b0;
+    for (int lane = 0; lane < LANES; lane++)
+    for (int pol = 0; pol < 2; pol++)
+    slip_symbol(pol, beat.sym[pol][lane], (beat.index + lane) % SF_LEN);
+  endfunction
+
   function automatic int rotation_status(int pol);
-    if (rotation_history.size() < 3) return 0;
-    return int'(rotation_history[0][pol]);
+    return accepted[pol];
   endfunction
 
   // OUTPUT
@@ -513,17 +629,12 @@ class frame_model #(
     for (int lane = 0; lane < LANES; lane++) begin
       s = (beat.index + lane) % SF_LEN;
       if (s == 0) begin
-        marked_header = 1'b0;
         deliver = state == LOCKED;
-      end
-      if (s == HDR_LEN && header_ok && !marked_header) erase_step = 1'b0;
-      if (beat.sym[0][lane].mark || beat.sym[1][lane].mark) begin
-        erase_step = 1'b1;
-        if (s < HDR_LEN) marked_header = 1'b1;
+        missed  = !header_ok;
       end
       if (deliver) begin
-        out.x[lane] = output_symbol(0, beat.sym[0][lane], erase_step || state != LOCKED);
-        out.y[lane] = output_symbol(1, beat.sym[1][lane], erase_step || state != LOCKED);
+        out.x[lane] = output_symbol(0, beat.sym[0][lane], missed || state != LOCKED);
+        out.y[lane] = output_symbol(1, beat.sym[1][lane], missed || state != LOCKED);
       end else begin
         for (int pol = 0; pol < 2; pol++)
         if (decision[pol].exists(beat.sym[pol][lane].seq))
@@ -538,15 +649,19 @@ class frame_model #(
     hit_pair_t best;
     beat_t out;
     longint n;
+    bit take[2];
     n = steps;
     step_counts = '{'{0, 0}, '{0, 0}};
+    take = move_waiting;
+    move_waiting = '{0, 0};
 
     // output of aligned beat n - K
     if (n >= K) out = emit(aligned.pop_front());
     else out = '0;
 
-    // alignment of input beat n - 1
+    // alignment of input beat n - 1, decisions of aligned beat n - 3
     if (n >= 1) align(n - 1);
+    if (n >= 3) decide_beat(n - 3, aligned[aligned.size()-3]);
 
     // raw symbols and correlation of input beat n
     for (int port = 0; port < 2; port++) begin
@@ -574,6 +689,9 @@ class frame_model #(
     if (n >= HIT_DELAY)
       lock_step(hits.pop_front(), unsigned'(int'(((n - HIT_DELAY) * LANES) % SF_LEN)));
 
+    // moves asked for in the step before
+    for (int pol = 0; pol < 2; pol++) if (take[pol]) take_move(pol);
+
     for (int pol = 0; pol < 2; pol++) begin
       if (step_counts.slip[pol] > max_count) max_count = step_counts.slip[pol];
       if (step_counts.erased[pol] > max_count) max_count = step_counts.erased[pol];
@@ -585,6 +703,8 @@ class frame_model #(
   endfunction
 
   function void push_bubble();
+    for (int pol = 0; pol < 2; pol++) if (move_waiting[pol]) take_move(pol);
+    move_waiting = '{0, 0};
     next_q.push_back('{1'b0, '0});
   endfunction
 

@@ -424,26 +424,22 @@ module tb_chain #(
   endfunction
 
   // FRAME STATUS COUNTS
-  // pdsp_frame decides in step n the aligned beat that the model decides at input beat
-  // n - 2. The counts of a step show in the clock after it, with o_valid.
+  // The counts of a step show in the clock after it, with o_valid.
   localparam int COUNTS_LAG = 1;
   int unsigned frame_steps;
   int unsigned double_counts;  // clocks with a count of 2 in the status
-  model_t::frame_counts_t counts_at[HISTORY];
+  bit frame_step_at[HISTORY];
 
   function automatic void check_frame_counts();
     model_t::frame_counts_t expected;
     expected = '{'{0, 0}, '{0, 0}};
-    if (unwrap_valid) begin
-      if (frame_steps >= 2) begin
-        if (model.frame.counts_q.size() == 0)
-          mismatch("frame", frame_steps, -1, "status counts", "a model step", "none");
-        expected = model.frame.counts_q.pop_front();
-      end
+    frame_step_at[slot(cycle, 0)] = unwrap_valid;
+    if (frame_step_at[slot(cycle, COUNTS_LAG)]) begin
+      if (model.frame.counts_q.size() == 0)
+        mismatch("frame", frame_steps, -1, "status counts", "a model step", "none");
+      expected = model.frame.counts_q.pop_front();
       frame_steps++;
     end
-    counts_at[slot(cycle, 0)] = expected;
-    expected = counts_at[slot(cycle, COUNTS_LAG)];
     for (int pol = 0; pol < 2; pol++) begin
       check_field("frame", frame_steps, pol, "status.slip", longint'(expected.slip[pol]),
                   longint'(frame_status.slip[pol]));
@@ -733,7 +729,7 @@ module tb_chain #(
     cpe_seen_valid = '{default: 0};
     unwrap_seen_valid = '{default: 0};
     foe_beats = '{default: 0};
-    counts_at = '{default: '{'{0, 0}, '{0, 0}}};
+    frame_step_at = '{default: 0};
   endfunction
 
   function automatic void check_valid(string unit, logic expected, logic seen);
