@@ -105,7 +105,7 @@ class frame_model #(
   int skew[2];
   aligned_beat_t aligned[$];
   longint aligned_count;
-  longint aligned_beats;  // aligned beats formed since reset
+  longint aligned_beats;  // aligned beats formed since reset, the first being beat -1
 
   // SLIP STATE PER TX POLARIZATION
   int accepted[2];
@@ -204,9 +204,7 @@ class frame_model #(
     header_ok = 1'b0;
     misses = 0;
     swapped = 1'b0;
-    // The index register resets to 0 for the aligned beat formed in step 0, which
-    // holds no symbol, so aligned beat 0 has index LANES.
-    next_index = LANES;
+    next_index = 0;
     aligned.delete();
     aligned_count = 0;
     aligned_beats = 0;
@@ -545,7 +543,7 @@ class frame_model #(
         out.sym[pol][lane].seq = aligned_count + lane;
         if (mark_next[pol]) out.sym[pol][lane].mark = 1'b1;
       end
-      if (mark_next[pol]) move_beat[pol] = aligned_beats;
+      if (mark_next[pol]) move_beat[pol] = aligned_beats - 1;
       mark_next[pol] = 1'b0;
     end
     aligned_count += LANES;
@@ -656,12 +654,13 @@ class frame_model #(
     move_waiting = '{0, 0};
 
     // output of aligned beat n - K
-    if (n >= K) out = emit(aligned.pop_front());
+    if (n >= K - 1) out = emit(aligned.pop_front());
     else out = '0;
 
     // alignment of input beat n - 1, decisions of aligned beat n - 3
-    if (n >= 1) align(n - 1);
-    if (n >= 3) decide_beat(n - 3, aligned[aligned.size()-3]);
+    // Step 0 forms aligned beat -1 from positions before reset, which hold no symbol.
+    align(n - 1);
+    if (n >= 2) decide_beat(n - 3, aligned[aligned.size()-3]);
 
     // raw symbols and correlation of input beat n
     for (int port = 0; port < 2; port++) begin

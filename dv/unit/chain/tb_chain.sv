@@ -424,9 +424,12 @@ module tb_chain #(
   endfunction
 
   // FRAME STATUS COUNTS
-  // The counts of a step show in the clock after it, with o_valid.
+  // The counts of a step show in the clock after it, with o_valid. From 64 lanes up
+  // aligned beat -1 holds reference 0, whose symbol comes from before reset and can
+  // steer the slip state until lock, so the counts are compared from the first lock.
   localparam int COUNTS_LAG = 1;
   int unsigned frame_steps;
+  bit counts_on;
   int unsigned double_counts;  // clocks with a count of 2 in the status
   bit frame_step_at[HISTORY];
 
@@ -440,6 +443,8 @@ module tb_chain #(
       expected = model.frame.counts_q.pop_front();
       frame_steps++;
     end
+    if (frame_status.lock || LANES < PILOT_PERIOD) counts_on = 1'b1;
+    if (!counts_on) return;
     for (int pol = 0; pol < 2; pol++) begin
       check_field("frame", frame_steps, pol, "status.slip", longint'(expected.slip[pol]),
                   longint'(frame_status.slip[pol]));
@@ -796,6 +801,7 @@ module tb_chain #(
     end
     model.reset();
     frame_steps = 0;
+    counts_on = 1'b0;
     stall_force = 0;
     stall_started = 1'b0;
     sf_open = 1'b0;
