@@ -114,6 +114,7 @@ class frame_model #(
   bit lone_before[2];  // the flag at the decision before
   bit held[2];  // a localized change waits for its third reference
   bit hold[2];  // H of the step erasure
+  bit agree[2];  // G, the references at s = 127 and 191 agreed
   interval_t current[2];
   interval_t previous[2];
   interval_t earlier[2];
@@ -210,6 +211,7 @@ class frame_model #(
     aligned_beats = 0;
     for (int pol = 0; pol < 2; pol++) begin
       hold[pol] = 1'b0;
+      agree[pol] = 1'b0;
       search_error[pol] = '{default: 0};
       search_run[pol] = '{default: 0};
       move_pending[pol] = 1'b0;
@@ -463,7 +465,7 @@ class frame_model #(
     end
     suspected = 1'b0;
     for (int d = -SHIFT_MAX; d <= SHIFT_MAX; d++)
-    if (d != 0 && search_run[pol][SHIFT_MAX] < 3 && search_run[pol][d+SHIFT_MAX] >= 2 &&
+    if (d != 0 && search_run[pol][SHIFT_MAX] < 3 &&
         search_run[pol][d+SHIFT_MAX] > search_run[pol][SHIFT_MAX])
       suspected = 1'b1;
     asked = 1'b0;
@@ -497,7 +499,7 @@ class frame_model #(
   endfunction
 
   function void slip_symbol(int pol, aligned_t sym, int unsigned s);
-    int key, known_quadrant;
+    int key, known_quadrant, error;
     bit suspected, asked;
     key = {sym.sym.rel, !sym.sym.jump};
     current[pol].seq.push_back(sym.seq);
@@ -516,8 +518,10 @@ class frame_model #(
     if (sym.mark) current[pol].marked = 1'b1;
     if (s % PILOT_PERIOD != PILOT_PERIOD - 1) return;
     known_quadrant = quadrant(known[pol][known_index(s)]);
+    error = int'(modulo(quadrant(sym.sym.dec) - known_quadrant, 4));
+    if (s == HDR_LEN + PILOT_PERIOD - 1) agree[pol] = error == e_last[pol];
     search(pol, sym.seq, known_quadrant, suspected, asked);
-    decide(pol, int'(modulo(quadrant(sym.sym.dec) - known_quadrant, 4)), suspected, asked);
+    decide(pol, error, suspected, asked);
     earlier[pol]  = previous[pol];
     previous[pol] = current[pol];
     clear_interval(current[pol]);
@@ -628,7 +632,7 @@ class frame_model #(
       s = (beat.index + lane) % SF_LEN;
       if (s == 0) begin
         deliver = state == LOCKED;
-        missed  = !header_ok;
+        missed  = !header_ok && !(agree[0] && agree[1]);
       end
       if (deliver) begin
         out.x[lane] = output_symbol(0, beat.sym[0][lane], missed || state != LOCKED);
