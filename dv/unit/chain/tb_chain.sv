@@ -985,7 +985,7 @@ module tb_chain #(
       "slip_two": begin
         require(model.frame.slip_events[0] >= 2 && model.frame.slip_events[1] >= 2,
                 "both slip pairs corrected");
-        require(model.frame.max_count == 2, "a step with two decisions counted");
+        require(double_counts >= 1, "a step with two decisions counted by the unit and the model");
       end
       default: ;
     endcase
