@@ -155,16 +155,16 @@ module pdsp_cdc_coef
 
   // TAPER AND ADDRESS
   logic [WRITERS-1:0][ANGLE_IN_W-1:0] angle_r;
-  logic [WRITERS-1:0][CORDIC_W-2:0] start_r;
+  logic [WRITERS-1:0][AMP_W-1:0] amp_r;
   logic [WRITE_DEPTH-1:0] wr_valid_r;
   logic [WRITE_DEPTH-1:0][WRITERS-1:0][SLOT_BITS-1:0] wr_word_r;
   logic [WRITE_DEPTH-1:0][WRITERS-1:0][LANE_W-1:0] wr_lane_r;
 
-  logic [CORDIC_W-2:0] taper_table[TAPER_STEPS+1];
+  logic [AMP_W-1:0] taper_table[TAPER_STEPS+1];
 
   for (genvar z = 0; z <= TAPER_STEPS; z++) begin : g_taper
-    localparam logic [CORDIC_W-2:0] START = (CORDIC_W - 1)'(taper_start(z));
-    assign taper_table[z] = START;
+    localparam logic [AMP_W-1:0] AMPLITUDE = AMP_W'(taper_amplitude(z));
+    assign taper_table[z] = AMPLITUDE;
   end
 
   function automatic int taper_step(input logic [DELAY_W-1:0] group);
@@ -181,7 +181,7 @@ module pdsp_cdc_coef
       logic [POINT_W-1:0] bin;
       bin = (w < COEF_LANES) ? base + POINT_W'(w) : -(base + POINT_W'(w - COEF_LANES + 1));
       angle_r[w] <= theta_r[w][PHASE_W-1-:ANGLE_IN_W];
-      start_r[w] <= taper_table[taper_step(group_r[w])];
+      amp_r[w] <= taper_table[taper_step(group_r[w])];
       wr_word_r[0][w] <= SLOT_BITS'(bitrev(int'(bin[SLOT_BITS-1:0]), SLOT_BITS));
       wr_lane_r[0][w] <= bin[POINT_W-1:SLOT_BITS];
     end
@@ -192,13 +192,44 @@ module pdsp_cdc_coef
   end
 
   // SIN AND COS
+  function automatic logic signed [COEF_W-1:0] finish(input logic signed [TRIG_W+AMP_W:0] product);
+    logic signed [TRIG_W+AMP_W:0] rounded;
+    rounded = (product + (TRIG_W + AMP_W + 1)'(1 << (AMP_SHIFT - 1))) >>> AMP_SHIFT;
+    if (rounded > (TRIG_W + AMP_W + 1)'(COEF_FULL)) return COEF_W'(COEF_FULL);
+    if (rounded < -(TRIG_W + AMP_W + 1)'(COEF_FULL)) return COEF_W'(-COEF_FULL);
+    return rounded[COEF_W-1:0];
+  endfunction
+
   for (genvar w = 0; w < WRITERS; w++) begin : g_sincos
-    pdsp_cdc_sincos u_sincos (
-        .i_clk  (i_clk),
+    logic signed [TRIG_W-1:0] cos_w;
+    logic signed [TRIG_W-1:0] sin_w;
+    logic signed [TRIG_W-1:0] cos_r;
+    logic signed [TRIG_W-1:0] sin_r;
+    logic signed [AMP_W:0] amp_hold_r;
+    logic signed [TRIG_W+AMP_W:0] re_r;
+    logic signed [TRIG_W+AMP_W:0] im_r;
+    coef_t coef_r;
+
+    pdsp_sincos #(
+        .ANGLE_W(ANGLE_IN_W),
+        .OUT_W  (TRIG_W)
+    ) u_sincos (
         .i_angle(angle_r[w]),
-        .i_start(start_r[w]),
-        .o_coef (o_wr_data[w])
+        .o_cos  (cos_w),
+        .o_sin  (sin_w)
     );
+
+    always_ff @(posedge i_clk) begin
+      cos_r <= cos_w;
+      sin_r <= sin_w;
+      amp_hold_r <= $signed({1'b0, amp_r[w]});
+      re_r <= cos_r * amp_hold_r;
+      im_r <= sin_r * amp_hold_r;
+      coef_r.re <= finish(re_r);
+      coef_r.im <= finish(im_r);
+    end
+
+    assign o_wr_data[w] = coef_r;
   end
 
   // OUTPUTS

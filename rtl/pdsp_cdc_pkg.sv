@@ -20,11 +20,10 @@ package pdsp_cdc_pkg;
   localparam int K_FRAC = 24;
 
   // SIN/COS STAGE
-  localparam int CORDIC_ITER = 14;
-  localparam int CORDIC_W = 16;  // vector component, 2 guard bits
-  localparam int CORDIC_Z_W = 18;  // residual angle, 2^-18 turn
-  localparam int CORDIC_GUARD = 2;
-  localparam int SINCOS_DEPTH = 2 + CORDIC_ITER / 2;
+  localparam int TRIG_W = 14;  // shared table output, 8191 full scale
+  localparam int AMP_W = 13;  // taper amplitude
+  localparam int AMP_SHIFT = 14;
+  localparam int SINCOS_DEPTH = 3;
 
   typedef struct packed {
     logic signed [FFT_W-1:0] re;
@@ -77,24 +76,14 @@ package pdsp_cdc_pkg;
     return result;
   endfunction
 
-  function automatic real cordic_gain();
-    real gain;
-    gain = 1.0;
-    for (int i = 0; i < CORDIC_ITER; i++) gain = gain * $sqrt(1.0 + $pow(2.0, -2.0 * i));
-    return gain;
-  endfunction
-
-  function automatic int cordic_atan(input int i);
-    return int'($floor($atan($pow(2.0, -1.0 * i)) / (2.0 * 3.14159265358979323846) *
-                       real'(1 << CORDIC_Z_W) + 0.5));
-  endfunction
-
-  // Start vector of the CORDIC for taper step z, so the output has amplitude 2047*a(z)
-  function automatic int taper_start(input int z);
+  // Taper amplitude for step z, scaled so that a full-scale sine times it gives 2047*a(z)
+  function automatic int taper_amplitude(input int z);
     real amplitude;
     amplitude = 0.5 * (1.0 + $cos(3.14159265358979323846 * real'(z) / real'(TAPER_STEPS)));
     if (z >= TAPER_STEPS) return 0;
-    return int'($floor(amplitude * real'(COEF_FULL << CORDIC_GUARD) / cordic_gain() + 0.5));
+    return int'($floor(
+        amplitude * real'(COEF_FULL) / real'((1 << (TRIG_W - 1)) - 1) * real'(1 << AMP_SHIFT) + 0.5
+    ));
   endfunction
 
   // ARITHMETIC

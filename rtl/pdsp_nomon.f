@@ -12,7 +12,6 @@ rtl/pdsp_cdc_sdf.sv
 rtl/pdsp_cdc_spatial.sv
 rtl/pdsp_cdc_fft.sv
 rtl/pdsp_cdc_ifft.sv
-rtl/pdsp_cdc_sincos.sv
 rtl/pdsp_cdc_coef.sv
 rtl/pdsp_cdc_bank_lane.sv
 rtl/pdsp_cdc_bank.sv

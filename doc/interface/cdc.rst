@@ -141,11 +141,31 @@ for ``g = 0 .. 3`` and ``j = 0 .. POINTS/8 - 1``. Every step adds
 in the start values. ``M`` runs beside each lane, starting at ``|KD|`` times
 the first ``|k|`` and stepping by ``4*|KD|``.
 
-A CORDIC rotation turns the top 16 bits of ``theta`` and the amplitude
-``a(k)`` into a 12-bit complex coefficient. The full scale is 2,047, and
-every coefficient lies within 4 LSB (complex magnitude) of
+The top 16 bits of ``theta`` (``e``, in units of 2⁻¹⁶ turn) go through the
+shared sine and cosine table, pdsp_sincos with ``ANGLE_W`` 16 and ``OUT_W``
+14, and the result is scaled by the taper:
+
+* ``T(j) = round(8191*cos(pi*j/512))`` for ``j = 0 .. 256``, the table of
+  the pdsp_cpe section "Sine and cosine table" at 13 bits.
+* ``e = 16384*Q + 64*i + r`` with ``i`` in 0..255 and ``r`` in 0..63.
+* ``c = T(i) - ((T(256-i)*r*6434 + 2^25) >> 26)`` and
+  ``s = T(256-i) + ((T(i)*r*6434 + 2^25) >> 26)``, each clamped to
+  0..8,191. This is a first-order step from the table angle, with 2π held as
+  6434/1024.
+* ``(C, S)`` follows from ``c`` and ``s`` by the quadrant table of that
+  section, with ``c`` in place of ``T(i)`` and ``s`` in place of
+  ``T(256-i)``.
+* ``A(z) = round(a(z) * 2047/8191 * 2^14)``, 4,094 at full amplitude.
+* The coefficient is ``(C*A(z) + 2^13) >> 14`` and ``(S*A(z) + 2^13) >> 14``,
+  each saturated to ±2,047.
+
+At its default widths of 10 and 9 bits pdsp_sincos is exactly that table,
+with no step. The full scale of a coefficient is 2,047,
+and every coefficient lies within 4 LSB (complex magnitude) of
 ``2047 * a(k) * exp(j*(K*D*k^2 - 2*pi*d*k/POINTS))`` computed in floating
-point.
+point. The sine and cosine alone lie within 1.63 LSB (complex magnitude) of
+8191·e^{j2πe/65536}, from half an LSB of table rounding and half an LSB of
+step rounding per part and 0.15 LSB of second-order step error.
 
 Banks and retuning
 ------------------
@@ -308,9 +328,10 @@ of the lane stages and the coefficient generator. That alone is well over the
 next, because every entry compares the word, lane and bank of all eight
 generator lanes.
 
-The coefficient generator keeps its own rotation CORDIC. ``pdsp_sincos``
-takes a 10-bit angle and gives 9-bit values, which cannot meet the 4 LSB
-bound on 12-bit coefficients, and ``pdsp_cordic_vec`` only vectors.
+The coefficient generator has no sine and cosine of its own. Each of its
+eight lanes holds a pdsp_sincos at 16 and 14 bits, which is two 257-entry
+tables, two small multipliers for the step, and a 14 by 13 bit multiplier
+per part for the taper.
 
 Verification
 ------------
@@ -337,6 +358,10 @@ test                     what it checks
 ``*_p64`` (five tests)   the reduced build (64 points at 4, 2 and 1 lanes)
                          with the same checks and the dispersion scaled by
                          ``POINTS/1024``
+``sincos_*`` (two)       every angle of the shared pdsp_sincos at 10 and
+                         9 bits (``sincos_default``) and at 16 and 14 bits
+                         (``sincos_wide``), exact against the table rule and
+                         within 0.71 and 1.63 LSB of floating point
 =======================  ==================================================
 
 Results of ``make test`` at 1,024 points (worst dispersion value of each
@@ -351,7 +376,7 @@ against linear, all kept           -38.6 dB    -38.6 dB    -30
 against linear, first 16           -36.3 dB    -36.5 dB    -30
 against linear, last 16            -42.7 dB    -42.7 dB    -30
 zero dispersion, largest error     1 LSB       1 LSB       1
-coefficient error                  2.22 LSB    not run     4
+coefficient error                  1.11 LSB    not run     4
 =================================  ==========  ==========  =====
 
 The float overlap-save itself is -39.2 dB from the linear convolution at

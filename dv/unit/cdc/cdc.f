@@ -4,7 +4,8 @@ rtl/pdsp_cdc_sdf.sv
 rtl/pdsp_cdc_spatial.sv
 rtl/pdsp_cdc_fft.sv
 rtl/pdsp_cdc_ifft.sv
-rtl/pdsp_cdc_sincos.sv
+rtl/pdsp_cos_table.sv
+rtl/pdsp_sincos.sv
 rtl/pdsp_cdc_coef.sv
 rtl/pdsp_cdc_bank_lane.sv
 rtl/pdsp_cdc_bank.sv
