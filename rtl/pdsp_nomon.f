@@ -9,6 +9,7 @@ rtl/pdsp_ingress_lane.sv
 rtl/pdsp_ingress.sv
 rtl/pdsp_cdc_pkg.sv
 rtl/pdsp_cdc_sdf.sv
+rtl/pdsp_cdc_spatial_stage.sv
 rtl/pdsp_cdc_spatial.sv
 rtl/pdsp_cdc_fft.sv
 rtl/pdsp_cdc_ifft.sv

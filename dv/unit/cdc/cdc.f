@@ -1,6 +1,7 @@
 rtl/pdsp_pkg.sv
 rtl/pdsp_cdc_pkg.sv
 rtl/pdsp_cdc_sdf.sv
+rtl/pdsp_cdc_spatial_stage.sv
 rtl/pdsp_cdc_spatial.sv
 rtl/pdsp_cdc_fft.sv
 rtl/pdsp_cdc_ifft.sv

@@ -1,5 +1,6 @@
 rtl/pdsp_cdc_pkg.sv
 rtl/pdsp_cdc_sdf.sv
+rtl/pdsp_cdc_spatial_stage.sv
 rtl/pdsp_cdc_spatial.sv
 rtl/pdsp_cdc_fft.sv
 rtl/pdsp_cdc_ifft.sv
