@@ -77,10 +77,15 @@ UNIT_FILES = rtl/pdsp_pkg.sv rtl/pdsp_ram_1r1w.sv rtl/pdsp_ram_1p.sv $(SHARED_$(
   $(filter-out rtl/pdsp_pkg.sv,$(wildcard rtl/pdsp_$(1).sv rtl/pdsp_$(1)_*.sv))
 # Shared blocks that a unit instantiates
 SHARED_eq := rtl/pdsp_adder_tree.sv
+SHARED_cdc := rtl/pdsp_sincos.sv rtl/pdsp_cos_table.sv
 SHARED_foe := rtl/pdsp_adder_tree.sv rtl/pdsp_cordic_vec.sv
 SHARED_cpe := rtl/pdsp_cordic_vec.sv rtl/pdsp_sincos.sv rtl/pdsp_cos_table.sv
 SHARED_unwrap := rtl/pdsp_adder_tree.sv rtl/pdsp_sincos.sv rtl/pdsp_cos_table.sv
-SHARED_mon := rtl/pdsp_adder_tree.sv
+SHARED_mon := rtl/pdsp_adder_tree.sv rtl/pdsp_sincos.sv rtl/pdsp_cos_table.sv
+SHARED_tr := rtl/pdsp_cordic_vec.sv
+# Repeated modules of the units that cannot finish at full size, taken alone at full width
+SHARED_eq_slice := rtl/pdsp_adder_tree.sv
+SHARED_cdc_spatial_stage := rtl/pdsp_cdc_pkg.sv
 PNR_PARAMS_eq := LANES 2 TAPS 3
 PNR_PARAMS_cdc := LANES 2 POINTS 64
 SYNTH_UNITS := ingress cdc tr eq foe cpe unwrap frame egress acq mon csr
