@@ -146,18 +146,22 @@ module pdsp_cdc
     );
 
     // BIN PRODUCT
-    product_t [PAR-1:0] bin_product_r;
-    cpx_t [PAR-1:0] product_r;
-
     always_ff @(posedge i_clk) begin
       bin_data_r <= fft_data[pol];
-      for (int p = 0; p < PAR; p++) begin
-        bin_product_r[p] <= multiply(bin_data_r[p], FFT_W'(coef[p].re), FFT_W'(coef[p].im));
-        product_r[p] <= accumulate(bin_product_r[p], COEF_SHIFT);
-      end
     end
 
-    assign product = product_r;
+    for (genvar p = 0; p < PAR; p++) begin : g_bin
+      pdsp_cdc_cmul #(
+          .B_W  (COEF_W),
+          .SHIFT(COEF_SHIFT)
+      ) u_cmul (
+          .i_clk    (i_clk),
+          .i_a      (bin_data_r[p]),
+          .i_b_re   (coef[p].re),
+          .i_b_im   (coef[p].im),
+          .o_product(product[p])
+      );
+    end
 
     pdsp_cdc_ifft #(
         .PAR   (PAR),
@@ -198,6 +202,7 @@ module pdsp_cdc
       .WRITERS(WRITERS)
   ) u_bank (
       .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
       .i_wr_valid(wr_valid),
       .i_wr_bank (wr_bank),
       .i_wr_word (wr_word),

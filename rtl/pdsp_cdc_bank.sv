@@ -7,6 +7,7 @@ module pdsp_cdc_bank
     parameter int WRITERS = 8
 ) (
     input  logic                                         i_clk,
+    input  logic                                         i_rst_n,
     input  logic  [      WRITERS-1:0]                    i_wr_valid,
     input  logic                                         i_wr_bank,
     input  logic  [      WRITERS-1:0][$clog2(SLOTS)-1:0] i_wr_word,
@@ -40,7 +41,8 @@ module pdsp_cdc_bank
   // Two writers never meet on one entry, because each bin is generated once per fill.
   for (genvar a = 0; a < WRITERS; a++) begin : g_check
     for (genvar b = a + 1; b < WRITERS; b++) begin : g_pair
-      assert property (@(posedge i_clk) !(i_wr_valid[a] && i_wr_valid[b]) ||
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          !(i_wr_valid[a] && i_wr_valid[b]) ||
           (i_wr_word[a] != i_wr_word[b] || i_wr_lane[a] != i_wr_lane[b]));
     end
   end

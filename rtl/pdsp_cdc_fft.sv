@@ -53,7 +53,6 @@ module pdsp_cdc_fft
   logic [1:0][SLOT_BITS-1:0] mid_slot_r;
   cpx_t [PAR-1:0] mid_data;
 
-  product_t [PAR-1:0] product_r;
   cpx_t [PAR-1:0] mid_r;
 
   for (genvar p = 0; p < PAR; p++) begin : g_mid
@@ -64,12 +63,13 @@ module pdsp_cdc_fft
       assign table_w[t] = W;
     end
 
-    always_ff @(posedge i_clk) begin
-      product_r[p] <= multiply(
-          data[TIME_STAGES][p], table_w[slot[TIME_STAGES]].re, table_w[slot[TIME_STAGES]].im
-      );
-      mid_r[p] <= accumulate(product_r[p], TW_SHIFT);
-    end
+    pdsp_cdc_cmul u_cmul (
+        .i_clk    (i_clk),
+        .i_a      (data[TIME_STAGES][p]),
+        .i_b_re   (table_w[slot[TIME_STAGES]].re),
+        .i_b_im   (table_w[slot[TIME_STAGES]].im),
+        .o_product(mid_r[p])
+    );
 
     assign mid_data[p] = mid_r[p];
   end

@@ -48,7 +48,6 @@ module pdsp_cdc_ifft
   logic [1:0] mid_valid_r;
   logic [1:0][SLOT_BITS-1:0] mid_slot_r;
 
-  product_t [PAR-1:0] product_r;
   cpx_t [PAR-1:0] mid_r;
 
   for (genvar p = 0; p < PAR; p++) begin : g_mid
@@ -59,10 +58,13 @@ module pdsp_cdc_ifft
       assign table_w[t] = W;
     end
 
-    always_ff @(posedge i_clk) begin
-      product_r[p] <= multiply(lane_data[p], table_w[lane_slot].re, table_w[lane_slot].im);
-      mid_r[p] <= accumulate(product_r[p], TW_SHIFT);
-    end
+    pdsp_cdc_cmul u_cmul (
+        .i_clk    (i_clk),
+        .i_a      (lane_data[p]),
+        .i_b_re   (table_w[lane_slot].re),
+        .i_b_im   (table_w[lane_slot].im),
+        .o_product(mid_r[p])
+    );
 
     assign data[0][p] = mid_r[p];
   end

@@ -57,7 +57,6 @@ module pdsp_cdc_sdf
   end else begin : g_multiply
     twiddle_t [DELAY-1:0] table_w;
     twiddle_t mul_w;
-    product_t [PAR-1:0] product_r;
 
     for (genvar m = 0; m < DELAY; m++) begin : g_table
       localparam twiddle_t W = twiddle(m, 2 * DELAY, INVERSE);
@@ -66,11 +65,14 @@ module pdsp_cdc_sdf
 
     assign mul_w = table_w[twiddle_index(mul_slot)];
 
-    always_ff @(posedge i_clk) begin
-      for (int p = 0; p < PAR; p++) begin
-        product_r[p] <= multiply(mul_data[p], mul_w.re, mul_w.im);
-        mul_out_r[p] <= accumulate(product_r[p], TW_SHIFT);
-      end
+    for (genvar p = 0; p < PAR; p++) begin : g_lane
+      pdsp_cdc_cmul u_cmul (
+          .i_clk    (i_clk),
+          .i_a      (mul_data[p]),
+          .i_b_re   (mul_w.re),
+          .i_b_im   (mul_w.im),
+          .o_product(mul_out_r[p])
+      );
     end
   end
 

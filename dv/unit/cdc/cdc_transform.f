@@ -1,4 +1,5 @@
 rtl/pdsp_cdc_pkg.sv
+rtl/pdsp_cdc_cmul.sv
 rtl/pdsp_cdc_sdf.sv
 rtl/pdsp_cdc_spatial_stage.sv
 rtl/pdsp_cdc_spatial.sv
