@@ -104,11 +104,19 @@ pnr-%:
 	python3 syn/check_layout.py $(FLOW_WORK)/pnr_$*/reports/asap7/pdsp_$*/base \
 	  $(FLOW_WORK)/pnr_$*/logs/asap7/pdsp_$*/base
 
-synth: $(SYNTH_UNITS:%=synth-%)
+# A unit that does not finish at full size on a 23 GB machine is taken at the largest
+# size that finished, and its repeated module alone at full width.
+SYNTH_PARTS := eq_slice cdc_spatial_stage
+SYNTH_SIZE_eq := LANES 2 TAPS 3
+SYNTH_SIZE_cdc := LANES 2 POINTS 64
+SYNTH_SIZE_eq_slice := TAPS 15
+SYNTH_SIZE_cdc_spatial_stage := PAR 256 STAGE 0
 
-# SYNTH_PARAMS (for example LANES 8) gives a unit a reduced size.
+synth: $(SYNTH_UNITS:%=synth-%) $(SYNTH_PARTS:%=synth-%)
+
+# SYNTH_PARAMS (for example LANES 8) overrides a unit's size.
 synth-%:
-	$(call flow_run,synth_$*,$*,$(SYNTH_PARAMS),synth)
+	$(call flow_run,synth_$*,$*,$(or $(SYNTH_PARAMS),$(SYNTH_SIZE_$*)),synth)
 	head -4 $(FLOW_WORK)/synth_$*/reports/asap7/pdsp_$*/base/1_synth_timing.rpt
 
 mutants:

@@ -328,6 +328,14 @@ of the lane stages and the coefficient generator. That alone is well over the
 next, because every entry compares the word, lane and bank of all eight
 generator lanes.
 
+Every general complex multiplier, in the bin product and in each twiddle step
+that takes its twiddle from a table, is an instance of one module
+(pdsp_cdc_cmul), and every stage of the lane network is a module of its own.
+Hierarchical synthesis then maps the multiplier once for each operand width
+rather than once per lane. With the multipliers written inline, Yosys spent over
+an hour on the unit at 2 lanes and 64 points and was stopped in the mapping of
+the top module, which alone held 110,661 gates.
+
 The coefficient generator has no sine and cosine of its own. Each of its
 eight lanes holds a pdsp_sincos at 16 and 14 bits, which is two 257-entry
 tables, two small multipliers for the step, and a 14 by 13 bit multiplier
@@ -364,8 +372,10 @@ test                     what it checks
                          within 0.71 and 1.63 LSB of floating point
 =======================  ==================================================
 
-Results of ``make test`` at 1,024 points (worst dispersion value of each
-row, errors relative to the reference rms):
+Results at 1,024 points (worst dispersion value of each row, errors relative
+to the reference rms). The 16-lane column comes from ``make test`` on this tree,
+and the 80-lane column from ``make regress`` on the tree before the coefficients
+took the shared sine and cosine table:
 
 =================================  ==========  ==========  =====
 quantity                           16 lanes    80 lanes    bound
@@ -373,8 +383,8 @@ quantity                           16 lanes    80 lanes    bound
 transform alone, worst block       -63.0 dB    not run     -45
 against float overlap-save         -47.6 dB    -47.6 dB    -35
 against linear, all kept           -38.6 dB    -38.6 dB    -30
-against linear, first 16           -36.3 dB    -36.5 dB    -30
-against linear, last 16            -42.7 dB    -42.7 dB    -30
+against linear, first 16           -36.4 dB    -36.5 dB    -30
+against linear, last 16            -42.8 dB    -42.7 dB    -30
 zero dispersion, largest error     1 LSB       1 LSB       1
 coefficient error                  1.11 LSB    not run     4
 =================================  ==========  ==========  =====
