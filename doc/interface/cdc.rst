@@ -331,10 +331,10 @@ generator lanes.
 Every general complex multiplier, in the bin product and in each twiddle step
 that takes its twiddle from a table, is an instance of one module
 (pdsp_cdc_cmul), and every stage of the lane network is a module of its own.
-Hierarchical synthesis then maps the multiplier once for each operand width
-rather than once per lane. With the multipliers written inline, Yosys spent over
-an hour on the unit at 2 lanes and 64 points and was stopped in the mapping of
-the top module, which alone held 110,661 gates.
+Hierarchical synthesis then maps each multiplier as a small module of its own.
+With the multipliers written inline, Yosys spent over an hour on the unit at 2
+lanes and 64 points and was stopped in the mapping of the top module, which
+alone held 110,661 gates.
 
 The coefficient generator has no sine and cosine of its own. Each of its
 eight lanes holds a pdsp_sincos at 16 and 14 bits, which is two 257-entry
