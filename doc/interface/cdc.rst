@@ -373,9 +373,8 @@ test                     what it checks
 =======================  ==================================================
 
 Results at 1,024 points (worst dispersion value of each row, errors relative
-to the reference rms). The 16-lane column comes from ``make test`` on this tree,
-and the 80-lane column from ``make regress`` on the tree before the coefficients
-took the shared sine and cosine table:
+to the reference rms). The 16-lane column comes from ``make test`` and the
+80-lane column from ``make regress`` (``cdc_unit_80``):
 
 =================================  ==========  ==========  =====
 quantity                           16 lanes    80 lanes    bound
