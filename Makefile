@@ -77,10 +77,15 @@ UNIT_FILES = rtl/pdsp_pkg.sv rtl/pdsp_ram_1r1w.sv rtl/pdsp_ram_1p.sv $(SHARED_$(
   $(filter-out rtl/pdsp_pkg.sv,$(wildcard rtl/pdsp_$(1).sv rtl/pdsp_$(1)_*.sv))
 # Shared blocks that a unit instantiates
 SHARED_eq := rtl/pdsp_adder_tree.sv
+SHARED_cdc := rtl/pdsp_sincos.sv rtl/pdsp_cos_table.sv
 SHARED_foe := rtl/pdsp_adder_tree.sv rtl/pdsp_cordic_vec.sv
 SHARED_cpe := rtl/pdsp_cordic_vec.sv rtl/pdsp_sincos.sv rtl/pdsp_cos_table.sv
 SHARED_unwrap := rtl/pdsp_adder_tree.sv rtl/pdsp_sincos.sv rtl/pdsp_cos_table.sv
-SHARED_mon := rtl/pdsp_adder_tree.sv
+SHARED_mon := rtl/pdsp_adder_tree.sv rtl/pdsp_sincos.sv rtl/pdsp_cos_table.sv
+SHARED_tr := rtl/pdsp_cordic_vec.sv
+# Repeated modules of the units that cannot finish at full size, taken alone at full width
+SHARED_eq_slice := rtl/pdsp_adder_tree.sv
+SHARED_cdc_spatial_stage := rtl/pdsp_cdc_pkg.sv
 PNR_PARAMS_eq := LANES 2 TAPS 3
 PNR_PARAMS_cdc := LANES 2 POINTS 64
 SYNTH_UNITS := ingress cdc tr eq foe cpe unwrap frame egress acq mon csr
@@ -99,11 +104,19 @@ pnr-%:
 	python3 syn/check_layout.py $(FLOW_WORK)/pnr_$*/reports/asap7/pdsp_$*/base \
 	  $(FLOW_WORK)/pnr_$*/logs/asap7/pdsp_$*/base
 
-synth: $(SYNTH_UNITS:%=synth-%)
+# A unit that does not finish at full size on a 23 GB machine is taken at the largest
+# size that finished, and its repeated module alone at full width.
+SYNTH_PARTS := eq_slice cdc_spatial_stage
+SYNTH_SIZE_eq := LANES 2 TAPS 3
+SYNTH_SIZE_cdc := LANES 2 POINTS 64
+SYNTH_SIZE_eq_slice := TAPS 15
+SYNTH_SIZE_cdc_spatial_stage := PAR 256 STAGE 0
 
-# SYNTH_PARAMS (for example LANES 8) gives a unit a reduced size.
+synth: $(SYNTH_UNITS:%=synth-%) $(SYNTH_PARTS:%=synth-%)
+
+# SYNTH_PARAMS (for example LANES 8) overrides a unit's size.
 synth-%:
-	$(call flow_run,synth_$*,$*,$(SYNTH_PARAMS),synth)
+	$(call flow_run,synth_$*,$*,$(or $(SYNTH_PARAMS),$(SYNTH_SIZE_$*)),synth)
 	head -4 $(FLOW_WORK)/synth_$*/reports/asap7/pdsp_$*/base/1_synth_timing.rpt
 
 mutants:

@@ -8,11 +8,12 @@ rtl/pdsp_ingress_orth.sv
 rtl/pdsp_ingress_lane.sv
 rtl/pdsp_ingress.sv
 rtl/pdsp_cdc_pkg.sv
+rtl/pdsp_cdc_cmul.sv
 rtl/pdsp_cdc_sdf.sv
+rtl/pdsp_cdc_spatial_stage.sv
 rtl/pdsp_cdc_spatial.sv
 rtl/pdsp_cdc_fft.sv
 rtl/pdsp_cdc_ifft.sv
-rtl/pdsp_cdc_sincos.sv
 rtl/pdsp_cdc_coef.sv
 rtl/pdsp_cdc_bank_lane.sv
 rtl/pdsp_cdc_bank.sv

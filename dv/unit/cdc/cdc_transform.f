@@ -1,5 +1,7 @@
 rtl/pdsp_cdc_pkg.sv
+rtl/pdsp_cdc_cmul.sv
 rtl/pdsp_cdc_sdf.sv
+rtl/pdsp_cdc_spatial_stage.sv
 rtl/pdsp_cdc_spatial.sv
 rtl/pdsp_cdc_fft.sv
 rtl/pdsp_cdc_ifft.sv
