@@ -149,23 +149,28 @@ Findings
        window loses coherent gain.
      - medium
      - fast_thresh counts in 1/16 of an angle step, so the reset value of 64 is
-       119 MHz and such a step is followed at the fast gain. Two fast updates of
-       one sign in a row raise the step flag until the estimate settles, because
-       at full dispersion the step also moves the symbols in time.
+       119 MHz and such a step is followed at the fast gain without a flag, and
+       the pilots correct what it leaves. The flag marks restarts, the bound and
+       steps above the step level until the estimate settles.
      - ``carrier_step_small`` (±300 MHz with every foe field at its reset value,
-       estimate within the threshold of the new offset 24 blocks after the step,
-       flag within 4 blocks of the step and none before it), ``top_freq_step``,
-       ``top_lo_step_pos``, ``top_lo_step_neg``
-     - ``carrier_step_small`` passes
+       never flagged, estimate within the threshold of the new offset 24 blocks
+       after the step), ``carrier_capture`` (no flag after the first settling),
+       ``carrier_step_large``, ``chain_freq_step_pos``, ``chain_freq_step_neg``,
+       ``top_freq_step``
+     - all pass
    * - A local-oscillator step at full dispersion shifts the compensated signal by
        about 1.5 symbols, decisions fail, and pilots match by chance.
      - high
-     - The same step flag erases until known symbols confirm position.
-     - ``frame_events`` (flagged step with chance pilot matches), top-level
-       oscillator-step test at full CD
-     - ``frame_events`` passes. ``top_lo_step_pos`` and ``top_lo_step_neg`` leave
-       nothing rotated and unflagged but fail their relock check, because no
-       superframe after the step is delivered whole before the run ends
+     - Frame compares every pilot with the symbols at offsets −2 to +2, erases an
+       interval when a move is suspected, and takes the new position once one
+       offset agrees ten times in a row, keeping lock and the superframe index.
+     - ``frame_moves``, ``frame_moves_80``, ``chain_shift_pos1``,
+       ``chain_shift_neg1``, ``chain_shift_pos2``, ``chain_shift_neg2``,
+       ``top_lo_step_pos``, ``top_lo_step_neg``
+     - the unit and chain tests pass. ``top_lo_step_pos`` and ``top_lo_step_neg``
+       fail their relock check (delivery resumes 4,624 and 6,800 symbols after
+       the step against 1,104 stated from the move), and ``top_lo_step_pos``
+       leaves two short rotated runs in the step's own pilot interval
    * - A slip at s = 65,480 is seen at the last pilot, but the next pilot is 192
        symbols later, beyond the frame delay, so up to 54 payload symbols leave
        rotated and unflagged.

@@ -39,7 +39,8 @@ where the data is unusable, or is followed by a superframe whose first beat has
        carries the step flag, so frame erases it
      - CNT_FOE_BOUND
      - FOE_BOUND
-   * - a frequency step seen in one beat (its mean δ above ``step_thresh``)
+   * - a frequency step seen in one beat (its mean δ above ``step_thresh``) or in
+       one update (its innovation above ``step_thresh``·2^12)
      - frame erases from the interval of the flagged beat until two references
        after the last flagged beat agree
      - CNT_ERASED_X, CNT_ERASED_Y
@@ -51,7 +52,8 @@ where the data is unusable, or is followed by a superframe whose first beat has
      - CNT_ERASED_X, CNT_ERASED_Y
      - ERASED
    * - a header missed while frame stays locked (fewer than ``miss_limit`` in a row)
-     - its superframe is delivered with every symbol erased
+     - its superframe is delivered with every symbol erased, unless the references
+       at s = 127 and s = 191 agree on both polarizations
      - none
      - none
    * - frame loss (``miss_limit`` headers missed)
