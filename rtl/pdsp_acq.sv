@@ -35,6 +35,10 @@ module pdsp_acq
   logic [1:0] metric_seen_r, metric_seen_nxt;
   logic signed [CAND_W-1:0] cand_r, cand_nxt;
   logic signed [CAND_W-1:0] stop_r, stop_nxt;
+  logic signed [CAND_W-1:0] scan_min_r, scan_min_nxt;  // range and steps of the running scan
+  logic signed [CAND_W-1:0] scan_max_r, scan_max_nxt;
+  logic signed [CAND_W-1:0] coarse_step_r, coarse_step_nxt;
+  logic signed [CAND_W-1:0] fine_step_r, fine_step_nxt;
   logic signed [CAND_W-1:0] best_disp_r, best_disp_nxt;
   logic [31:0] best_metric_r, best_metric_nxt;
   logic best_valid_r, best_valid_nxt;
@@ -55,6 +59,7 @@ module pdsp_acq
   logic signed [CAND_W-1:0] scan_max;
   logic signed [CAND_W-1:0] coarse_step;
   logic signed [CAND_W-1:0] fine_step;
+  logic scan_changed;
   logic swap_seen;
   logic exit_status;
   logic armed;
@@ -69,6 +74,8 @@ module pdsp_acq
   assign scan_max = CAND_W'(i_cfg.scan_max);
   assign coarse_step = $signed({2'b00, i_cfg.coarse_step});
   assign fine_step = $signed({2'b00, i_cfg.fine_step});
+  assign scan_changed = (scan_min != scan_min_r) || (scan_max != scan_max_r) ||
+      (coarse_step != coarse_step_r) || (fine_step != fine_step_r);
   assign swap_seen = i_status.cdc.swap && (i_status.cdc.active_disp == disp_t'(cand_r));
 
   // EXIT STATUS
@@ -100,8 +107,8 @@ module pdsp_acq
   endfunction
 
   function automatic logic signed [CAND_W-1:0] clamp_disp(input logic signed [CAND_W-1:0] value);
-    if (value > CAND_W'(i_cfg.scan_max)) return CAND_W'(i_cfg.scan_max);
-    if (value < CAND_W'(i_cfg.scan_min)) return CAND_W'(i_cfg.scan_min);
+    if (value > scan_max_r) return scan_max_r;
+    if (value < scan_min_r) return scan_min_r;
     return value;
   endfunction
 
@@ -116,6 +123,10 @@ module pdsp_acq
     metric_seen_nxt = metric_seen_r;
     cand_nxt = cand_r;
     stop_nxt = stop_r;
+    scan_min_nxt = scan_min_r;
+    scan_max_nxt = scan_max_r;
+    coarse_step_nxt = coarse_step_r;
+    fine_step_nxt = fine_step_r;
     best_disp_nxt = best_disp_r;
     best_metric_nxt = best_metric_r;
     best_valid_nxt = best_valid_r;
@@ -178,6 +189,10 @@ module pdsp_acq
                 fine_nxt = 1'b0;
                 cand_nxt = scan_min;
                 stop_nxt = scan_max;
+                scan_min_nxt = scan_min;
+                scan_max_nxt = scan_max;
+                coarse_step_nxt = coarse_step;
+                fine_step_nxt = fine_step;
                 best_valid_nxt = 1'b0;
                 best_metric_nxt = '0;
                 best_disp_nxt = scan_min;
@@ -221,14 +236,14 @@ module pdsp_acq
               end
               SCAN_NEXT: begin
                 watchdog_nxt = '0;
-                if (cand_r + (fine_r ? fine_step : coarse_step) <= stop_r &&
-                    (fine_r ? fine_step : coarse_step) != '0) begin
-                  cand_nxt = cand_r + (fine_r ? fine_step : coarse_step);
+                if (cand_r + (fine_r ? fine_step_r : coarse_step_r) <= stop_r &&
+                    (fine_r ? fine_step_r : coarse_step_r) != '0) begin
+                  cand_nxt = cand_r + (fine_r ? fine_step_r : coarse_step_r);
                   scan_nxt = SCAN_RETUNE;
                 end else if (!fine_r) begin
                   fine_nxt = 1'b1;
-                  cand_nxt = clamp_disp(best_disp_r - coarse_step);
-                  stop_nxt = clamp_disp(best_disp_r + coarse_step);
+                  cand_nxt = clamp_disp(best_disp_r - coarse_step_r);
+                  stop_nxt = clamp_disp(best_disp_r + coarse_step_r);
                   best_valid_nxt = 1'b0;
                   scan_nxt = SCAN_RETUNE;
                 end else begin
@@ -249,6 +264,9 @@ module pdsp_acq
               end
               default: scan_nxt = SCAN_IDLE;
             endcase
+
+            // A commit that changes the range or a step starts the scan over
+            if (scan_r != SCAN_IDLE && scan_changed) scan_nxt = SCAN_IDLE;
           end
         end
 
@@ -406,6 +424,10 @@ module pdsp_acq
       metric_seen_r <= '0;
       cand_r <= '0;
       stop_r <= '0;
+      scan_min_r <= '0;
+      scan_max_r <= '0;
+      coarse_step_r <= '0;
+      fine_step_r <= '0;
       best_disp_r <= '0;
       best_metric_r <= '0;
       best_valid_r <= 1'b0;
@@ -426,6 +448,10 @@ module pdsp_acq
       metric_seen_r <= metric_seen_nxt;
       cand_r <= cand_nxt;
       stop_r <= stop_nxt;
+      scan_min_r <= scan_min_nxt;
+      scan_max_r <= scan_max_nxt;
+      coarse_step_r <= coarse_step_nxt;
+      fine_step_r <= fine_step_nxt;
       best_disp_r <= best_disp_nxt;
       best_metric_r <= best_metric_nxt;
       best_valid_r <= best_valid_nxt;
@@ -455,8 +481,8 @@ module pdsp_acq
 
   a_scan_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (stage_r == STAGE_SCAN && scan_r == SCAN_RETUNE && i_cfg.scan_min <= i_cfg.scan_max)
-      |-> (cand_r >= scan_min && cand_r <= scan_max));
+      (stage_r == STAGE_SCAN && scan_r == SCAN_RETUNE && scan_min_r <= scan_max_r)
+      |-> (cand_r >= scan_min_r && cand_r <= scan_max_r));
 
   a_single_restart_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ctrl.tr_restart |=> !o_ctrl.tr_restart);

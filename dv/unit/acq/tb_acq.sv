@@ -501,6 +501,54 @@ module tb_acq;
       wait_stage(STAGE_TRACK, 200000);
     end
 
+    // A range committed during the scan starts it over inside the new range
+    if (ENABLE_CDC) begin
+      for (int below = 0; below < 2; below++) begin
+        int range_min, range_max, candidate, result, outside;
+        range_min = below ? -20000 : 10000;
+        range_max = below ? -10000 : 20000;
+        cfg.skip_scan = 1'b0;
+        cfg.scan_min = -disp_t'(20000);
+        cfg.scan_max = disp_t'(20000);
+        cfg.coarse_step = 16'd2000;
+        cfg.fine_step = 16'd200;
+        reset_dut();
+        if (below) begin
+          candidate = 0;
+          while (!(ctrl.use_scan && candidate > 0)) begin
+            @(posedge clk);
+            candidate = int'(ctrl.scan_disp);
+          end
+        end else begin
+          repeat (30) @(posedge clk);
+        end
+        @(negedge clk);
+        cfg.scan_min = disp_t'(range_min);
+        cfg.scan_max = disp_t'(range_max);
+        cfg.coarse_step = 16'd1000;
+        cfg.fine_step = 16'd250;
+
+        // the restart takes one clock and the new candidate another
+        repeat (3) @(posedge clk);
+        outside = 0;
+        @(negedge clk);
+        while (acq_status.stage == STAGE_SCAN) begin
+          candidate = int'(ctrl.scan_disp);
+          if (candidate < range_min || candidate > range_max) outside++;
+          @(negedge clk);
+        end
+        check(outside == 0, $sformatf("no candidate outside the new range (%0d clocks)", outside));
+        result = int'(acq_status.scan_result);
+        if (below) begin
+          check(result == range_max, $sformatf("scan result %0d at the top of the range", result));
+        end else begin
+          check(result - TRUE_DISP <= 250 && TRUE_DISP - result <= 250, $sformatf(
+                "scan result %0d within the new fine step of %0d", result, TRUE_DISP));
+        end
+        wait_stage(STAGE_TRACK, 200000);
+      end
+    end
+
     check(early_exits == 0, "every stage left only after its status was seen low");
 
     if (failures == 0) $display("TEST PASSED");
