@@ -34,6 +34,11 @@ e = I − A. Per symbol the error term is ⌊(e² + Q²) / 256⌋ and the signal
 moves by the beat's summed error, A ← A + ⌊Σe / 2^(⌈log2(2·LANES)⌉ + 4)⌋, clamped to
 [0, 65,535].
 
+The update is pipelined, so a beat does not see the updates of the beats just
+before it. The errors of a beat that reaches the monitor in clock t use A after
+the updates of every valid beat that reached it in clock t − 5 or earlier, at
+every lane count.
+
 Both terms are summed over the 2·LANES symbols of a beat and accumulated over
 2^``accum_shift`` valid beats in 48-bit accumulators. At the end of each window
 ``err_power`` and ``sig_power`` take the accumulators shifted right by 16 and

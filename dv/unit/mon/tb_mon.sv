@@ -128,6 +128,105 @@ module tb_mon;
     expected = sig_float / err_float;
   endtask
 
+  // EVM ARITHMETIC
+  // Bit-exact EVM registers from the monitor section's arithmetic, with the amplitude
+  // update seen by the beats that arrive five clocks or more after its own beat.
+  localparam int AMP_UPDATE_DELAY = 5;
+  localparam int AMP_SHIFT = $clog2(SYMBOLS) + 4;
+  longint amplitude_model;
+  longint err_acc_model, sig_acc_model;
+  int window_beats_model;
+  int clock_count;
+  int update_clock[$];
+  longint update_step[$];
+  longint expected_err[$], expected_sig[$];
+  int check_clock[$];
+  int evm_windows_checked;
+  int evm_mismatches;
+
+  function automatic longint report_of(input longint accumulator);
+    longint shifted;
+    shifted = accumulator >>> 16;
+    return (shifted > 64'hFFFF_FFFF) ? 64'hFFFF_FFFF : shifted;
+  endfunction
+
+  always @(posedge clk) begin
+    clock_count++;
+    if (!rst_n) begin
+      amplitude_model = 0;
+      err_acc_model = 0;
+      sig_acc_model = 0;
+      window_beats_model = 0;
+      update_clock.delete();
+      update_step.delete();
+      check_clock.delete();
+      expected_err.delete();
+      expected_sig.delete();
+    end else begin
+      while (update_clock.size() > 0 && update_clock[0] <= clock_count) begin
+        void'(update_clock.pop_front());
+        amplitude_model += update_step.pop_front();
+        if (amplitude_model < 0) amplitude_model = 0;
+        if (amplitude_model > 65535) amplitude_model = 65535;
+      end
+
+      if (cpe_valid) begin
+        longint error_sum;
+        error_sum = 0;
+        for (int index = 0; index < SYMBOLS; index++) begin
+          cpe_sym_t symbol;
+          int delta, cosine, sine;
+          longint in_phase, quadrature, error;
+          symbol = (index < LANES) ? cpe_x[index] : cpe_y[index-LANES];
+          delta = int'($signed(8'(symbol.psi[7:0] - symbol.phi - 8'd128)));
+          cosine = int'(
+              $floor(255.0 * $cos(2.0 * PI * real'((delta < 0) ? -delta : delta) / 1024.0) + 0.5));
+          sine = int'(
+              $floor(255.0 * $sin(2.0 * PI * real'((delta < 0) ? -delta : delta) / 1024.0) + 0.5));
+          in_phase = (longint'(symbol.mag) * cosine) >>> 4;
+          quadrature = (longint'(symbol.mag) * sine) >>> 4;
+          if (delta < 0) quadrature = -quadrature;
+          error = in_phase - amplitude_model;
+          error_sum += error;
+          err_acc_model += ((error * error + quadrature * quadrature) >>> 8) & 64'hFF_FFFF;
+          sig_acc_model += ((in_phase * in_phase + quadrature * quadrature) >>> 8) & 64'hFF_FFFF;
+        end
+        update_clock.push_back(clock_count + AMP_UPDATE_DELAY);
+        update_step.push_back(error_sum >>> AMP_SHIFT);
+
+        window_beats_model++;
+        if (window_beats_model == (1 << cfg.accum_shift)) begin
+          expected_err.push_back(report_of(err_acc_model));
+          expected_sig.push_back(report_of(sig_acc_model));
+          check_clock.push_back(clock_count + 12);
+          err_acc_model = 0;
+          sig_acc_model = 0;
+          window_beats_model = 0;
+        end
+      end
+
+      if (check_clock.size() > 0 && check_clock[0] == clock_count) begin
+        longint want_err, want_sig;
+        void'(check_clock.pop_front());
+        want_err = expected_err.pop_front();
+        want_sig = expected_sig.pop_front();
+        evm_windows_checked++;
+        if (longint'(mon.err_power) != want_err || longint'(mon.sig_power) != want_sig) begin
+          evm_mismatches++;
+          if (evm_mismatches <= 5)
+            $error(
+                "EVM window %0d: err_power %0d sig_power %0d, expected %0d and %0d",
+                evm_windows_checked,
+                mon.err_power,
+                mon.sig_power,
+                want_err,
+                want_sig
+            );
+        end
+      end
+    end
+  end
+
   // TAP MOMENTS
   task automatic check_moments();
     longint energy, first_x, first_y, second;
@@ -272,6 +371,11 @@ module tb_mon;
       check(measured > expected * 0.9 && measured < expected * 1.1, $sformatf(
             "EVM ratio %f within 10%% of %f", measured, expected));
     end
+    check(evm_windows_checked > 0 && evm_mismatches == 0, $sformatf(
+          "EVM registers exact in %0d of %0d windows",
+          evm_windows_checked - evm_mismatches,
+          evm_windows_checked
+          ));
 
     check_moments();
     check_capture();
