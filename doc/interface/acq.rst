@@ -130,14 +130,27 @@ tone is weak against the noise its relative spread approaches ``2^(−(W−4)/2)
 about 18% at ``W`` = 9. A window of ``2^9`` words is therefore not long enough for
 the rule above with a fine step of 250 ps/nm.
 
-We have one measurement. With ``W`` = 9, a coarse step of 2,500 and a fine step of
-250 ps/nm, the scan ended at 19,500 ps/nm for a channel of 20,000 ps/nm and at
-−19,500 ps/nm for −20,000 ps/nm (``make regress``, ``top_acq_scan_pos`` and
-``top_acq_scan_neg``, seed 1). Both results lie two fine steps on the side of
-smaller magnitude. Whether that comes from the spread above or from a bias of the
-metric has not been found. In both runs the receiver still acquired and kept the
-BER of the test's bound (1.2e-5 and 1.7e-5 against 3.4e-5), because the equalizer
-absorbs such a residual.
+Near the ends of the range the mask of pdsp_cdc moves the peak toward zero. A
+candidate ``D`` keeps full amplitude up to about 14.58 GHz · 20,000 / ``|D|``
+(pdsp_cdc, "Mask and taper"), and above about 17,000 ps/nm that edge lies inside
+the upper roll-off band that carries the tone. A candidate of larger magnitude
+then loses more of the tone than its neighbour of smaller magnitude. We computed
+the metric from its form with the mask included, noise-free, at a roll-off of 0.1
+and an offset of 200 MHz. Its peak lies at 18,900 ps/nm for a channel of 19,000
+and at 19,750 ps/nm for a channel of 20,000, where the candidates 19,500 and
+20,000 score 0.63 and 0.64 of the peak without the mask. With a fine step of
+500 ps/nm the fine pass chooses between those two on noise alone, and either meets
+the rule above. With a fine step of 250 ps/nm the rule holds only when the noise
+is small against the 8% by which 19,500 trails 19,750. At a roll-off of 0.05 the
+peak lies at 19,500 ps/nm, so that step misses the rule even without noise, and at
+0.2 it lies at 19,850 ps/nm. The mask is symmetric, so the same holds at negative
+dispersion. These figures were computed, not measured.
+
+With ``W`` = 9, a coarse step of 2,500 and a fine step of 250 ps/nm, the scan
+ended at 19,500 ps/nm for a channel of 20,000 ps/nm and at −19,750 ps/nm for
+−20,000 ps/nm (``make regress``, ``top_acq_scan_pos`` and ``top_acq_scan_neg``,
+seed 1). The first result misses the rule by one fine step. With the second the
+receiver acquired and kept the BER of the test's bound (1.4e-5 against 3.4e-5).
 
 Watchdogs and restarts
 ~~~~~~~~~~~~~~~~~~~~~~
