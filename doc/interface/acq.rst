@@ -75,9 +75,9 @@ step ends its pass after the first candidate, and ``scan_min`` must not be above
 The scan keeps its own copy of ``scan_min``, ``scan_max``, ``coarse_step`` and
 ``fine_step``, taken when it starts. A commit that changes any of the four while
 the sequencer is in the scan stage starts the scan over from the new ``scan_min``
-in the next clock, and the best candidate found so far is dropped. The first new
-candidate is on ``scan_disp`` two clocks after the commit takes effect. A change
-made after the scan stage is left is used by the next scan.
+in the next clock, and the best candidate found so far is dropped. When the new
+values are active from clock t, the first new candidate is on ``scan_disp`` from
+clock t + 3. A change made after the scan stage is left is used by the next scan.
 
 When the scan is skipped, ``use_scan`` is low and cdc uses the programmed
 dispersion. With ``ENABLE_CDC`` at 0 the scan is always skipped.
