@@ -37,7 +37,8 @@ took 95.
 | id | outcome as last run | note |
 | --- | --- | --- |
 | 1 | removed | its line changed when the scan condition was rewritten, no replacement drawn yet |
-| 2 to 6, 8, 9, 12 to 14, 17, 18, 21, 23, 25, 28 to 30 | killed | on this tree's RTL |
+| 2 | killed | by `acq_sequence`. Its text appears twice in pdsp_acq since the scan keeps its own range, so its line number was set to the fine pass's clear, where the nearest-line rule applied it before, because that rule now picks the scan start, where the fault changes nothing |
+| 3 to 6, 8, 9, 12 to 14, 17, 18, 21, 23, 25, 28 to 30 | killed | on this tree's RTL |
 | 7 | killed | by `csr_regs_nomon` on this tree's RTL, added to the row after the row survived `csr_regs` |
 | 10 | killed | by `egress_lanes_80`, added after the row survived the 16-lane tests, where the fill counter wraps at a power of two, killed again on this tree's RTL |
 | 11 | proved equivalent | saturating at equality stores the same value, proved again on this tree's RTL |
