@@ -177,10 +177,12 @@ or a feature or check not yet built. Tests marked `known` in `dv/tests.list` run
   with half of it in the local oscillator the float model itself stays above BER
   1e-3 at 20,000 ps/nm.
 - `.ci/run` runs lint and elab beside `make test` and starts the mutants once the
-  unit testbenches are built. It is estimated at about 520 s on eight cores with a
-  warm compiler cache and 1,440 s with a cold one, from the CPU time of each step; it
-  has not been timed on an idle machine here. Fifteen minutes on eight cores needs
-  CI to keep `$TMPDIR/pdsp-ccache` between runs.
+  unit testbenches are built. A clean clone with an empty HOME took 901 s here on
+  eight cores with a warm compiler cache, while a layout run held two of them
+  (`make test` 900 s, lint and elab 752 s beside it, mutants 308 s), just over the
+  aim of 15 minutes. From a cold cache it is estimated at 1,440 s from the CPU time
+  of each step, so meeting 15 minutes needs CI to keep `$TMPDIR/pdsp-ccache`
+  between runs.
 - Mutants: rows 1, 15, 16 and 26 left the table because their lines are gone, and no
   replacements have been drawn, so the table holds 26 rows. Rows 24 and 31 are
   waived.
