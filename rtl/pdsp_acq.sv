@@ -15,6 +15,7 @@ module pdsp_acq
 );
 
   localparam int CAND_W = DISP_W + 2;
+  localparam int MASK_LIMIT = 20000;  // ps/nm, the end of the specified range
 
   typedef enum logic [2:0] {
     SCAN_IDLE,
@@ -43,6 +44,7 @@ module pdsp_acq
   logic [31:0] best_metric_r, best_metric_nxt;
   logic best_valid_r, best_valid_nxt;
   disp_t result_r, result_nxt;
+  disp_t scan_mask_r, scan_mask_nxt;  // mask of every candidate of the running scan
   logic [1:0] cma_expired_r, cma_expired_nxt;
   logic [1:0] frame_expired_r, frame_expired_nxt;
   acq_ctrl_t ctrl_r, ctrl_nxt;
@@ -61,6 +63,11 @@ module pdsp_acq
   logic signed [CAND_W-1:0] fine_step;
   logic scan_changed;
   logic swap_seen;
+  logic cand_active;
+  logic result_active;
+  logic signed [CAND_W-1:0] scan_min_abs;
+  logic signed [CAND_W-1:0] scan_max_abs;
+  logic signed [CAND_W-1:0] range_abs;
   logic exit_status;
   logic armed;
   logic [STAGE_FRAME:STAGE_TIMING] stage_status;
@@ -76,7 +83,19 @@ module pdsp_acq
   assign fine_step = $signed({2'b00, i_cfg.fine_step});
   assign scan_changed = (scan_min != scan_min_r) || (scan_max != scan_max_r) ||
       (coarse_step != coarse_step_r) || (fine_step != fine_step_r);
-  assign swap_seen = i_status.cdc.swap && (i_status.cdc.active_disp == disp_t'(cand_r));
+  assign cand_active = i_status.cdc.active_disp == disp_t'(cand_r) &&
+      i_status.cdc.active_mask == scan_mask_r;
+  assign result_active = i_status.cdc.active_disp == result_r &&
+      i_status.cdc.active_mask == result_r;
+  assign swap_seen = i_status.cdc.swap && cand_active;
+
+  // SCAN MASK
+  // Every candidate of a scan gets the mask of the largest dispersion in its range, so
+  // that all of them keep the same part of the roll-off band and the clock-tone metric
+  // peaks at the channel's dispersion. The mask stops at the end of cdc's range.
+  assign scan_min_abs = (scan_min < 0) ? -scan_min : scan_min;
+  assign scan_max_abs = (scan_max < 0) ? -scan_max : scan_max;
+  assign range_abs = (scan_min_abs > scan_max_abs) ? scan_min_abs : scan_max_abs;
 
   // EXIT STATUS
   // A stage is left on its unit's status only after that status has been seen low
@@ -131,6 +150,7 @@ module pdsp_acq
     best_metric_nxt = best_metric_r;
     best_valid_nxt = best_valid_r;
     result_nxt = result_r;
+    scan_mask_nxt = scan_mask_r;
     cma_expired_nxt = cma_expired_r;
     frame_expired_nxt = frame_expired_r;
     watchdog_event_nxt = 1'b0;
@@ -196,12 +216,15 @@ module pdsp_acq
                 best_valid_nxt = 1'b0;
                 best_metric_nxt = '0;
                 best_disp_nxt = scan_min;
+                scan_mask_nxt = (range_abs > CAND_W'(MASK_LIMIT)) ? disp_t'(MASK_LIMIT) :
+                    disp_t'(range_abs);
                 scan_nxt = SCAN_RETUNE;
                 watchdog_nxt = '0;
               end
               SCAN_RETUNE: begin
                 ctrl_nxt.scan_disp = disp_t'(cand_r);
-                if (swap_seen || (i_status.cdc.active_disp == disp_t'(cand_r) && watchdog_r > 20'd1)) begin
+                ctrl_nxt.scan_mask = scan_mask_r;
+                if (swap_seen || (cand_active && watchdog_r > 20'd1)) begin
                   scan_nxt   = SCAN_SETTLE;
                   settle_nxt = i_cfg.settle;
                 end else if (watchdog_expired) begin
@@ -254,7 +277,8 @@ module pdsp_acq
               end
               SCAN_DONE: begin
                 ctrl_nxt.scan_disp = result_r;
-                if (i_status.cdc.active_disp == result_r && !stage_held) begin
+                ctrl_nxt.scan_mask = result_r;
+                if (result_active && !stage_held) begin
                   stage_nxt = STAGE_TIMING;
                   watchdog_nxt = '0;
                 end else if (watchdog_expired) begin
@@ -432,6 +456,7 @@ module pdsp_acq
       best_metric_r <= '0;
       best_valid_r <= 1'b0;
       result_r <= '0;
+      scan_mask_r <= '0;
       cma_expired_r <= '0;
       frame_expired_r <= '0;
       ctrl_r <= '{tr_hold: 1'b1, eq_freeze: 1'b1, default: '0};
@@ -456,6 +481,7 @@ module pdsp_acq
       best_metric_r <= best_metric_nxt;
       best_valid_r <= best_valid_nxt;
       result_r <= result_nxt;
+      scan_mask_r <= scan_mask_nxt;
       cma_expired_r <= cma_expired_nxt;
       frame_expired_r <= frame_expired_nxt;
       ctrl_r <= ctrl_nxt;

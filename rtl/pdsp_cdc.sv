@@ -11,6 +11,7 @@ module pdsp_cdc
     input  cdc_cfg_t                  i_cfg,
     input  logic                      i_use_scan,
     input  disp_t                     i_scan_disp,
+    input  disp_t                     i_scan_mask,
     input  logic                      i_valid,
     input  sample_t     [2*LANES-1:0] i_x,
     input  sample_t     [2*LANES-1:0] i_y,
@@ -63,6 +64,7 @@ module pdsp_cdc
 
   // COEFFICIENTS
   disp_t target;
+  disp_t mask;
   logic boundary;
   logic [WRITERS-1:0] wr_valid;
   logic wr_bank;
@@ -74,6 +76,7 @@ module pdsp_cdc
   coef_t [PAR-1:0] coef;
 
   assign target = i_cfg.bypass ? '0 : i_use_scan ? i_scan_disp : i_cfg.disp;
+  assign mask   = i_cfg.bypass ? '0 : i_use_scan ? i_scan_mask : i_cfg.disp;
 
   pdsp_cdc_coef #(
       .PAR   (PAR),
@@ -82,6 +85,7 @@ module pdsp_cdc
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_target     (target),
+      .i_mask       (mask),
       .i_boundary   (boundary),
       .o_wr_valid   (wr_valid),
       .o_wr_bank    (wr_bank),
@@ -91,7 +95,8 @@ module pdsp_cdc
       .o_bank       (bank),
       .o_bank_valid (bank_valid),
       .o_swap       (o_status.swap),
-      .o_active_disp(o_status.active_disp)
+      .o_active_disp(o_status.active_disp),
+      .o_active_mask(o_status.active_mask)
   );
 
   // TRANSFORMS PER POLARIZATION

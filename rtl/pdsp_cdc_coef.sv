@@ -9,6 +9,7 @@ module pdsp_cdc_coef
     input logic i_clk,
     input logic i_rst_n,
     input disp_t i_target,
+    input disp_t i_mask,  // dispersion whose group delay sets the taper
     input logic i_boundary,  // last slot of a block at the bin product
     output logic [2*COEF_LANES-1:0] o_wr_valid,
     output logic o_wr_bank,
@@ -18,7 +19,8 @@ module pdsp_cdc_coef
     output logic o_bank,
     output logic o_bank_valid,
     output logic o_swap,
-    output disp_t o_active_disp
+    output disp_t o_active_disp,
+    output disp_t o_active_mask
 );
 
   localparam int SLOTS = POINTS / PAR;
@@ -52,7 +54,11 @@ module pdsp_cdc_coef
   // BANK CONTROL
   idle_e idle_r;
   disp_t fill_disp_r;
+  disp_t fill_mask_r;
   disp_t active_disp_r;
+  disp_t active_mask_r;
+  logic is_active;
+  logic is_filling;
   logic active_valid_r;
   logic bank_r;
   logic swap_r;
@@ -61,13 +67,16 @@ module pdsp_cdc_coef
   logic drop_fill;
   logic swap_now;
 
+  assign is_active  = active_valid_r && i_target == active_disp_r && i_mask == active_mask_r;
+  assign is_filling = i_target == fill_disp_r && i_mask == fill_mask_r;
+
   always_comb begin
     start_fill = 1'b0;
     drop_fill  = 1'b0;
     if (idle_r == IDLE_EMPTY) begin
-      start_fill = !active_valid_r || i_target != active_disp_r;
-    end else if (i_target != fill_disp_r) begin
-      drop_fill  = active_valid_r && i_target == active_disp_r;
+      start_fill = !is_active;
+    end else if (!is_filling) begin
+      drop_fill  = is_active;
       start_fill = !drop_fill;
     end
   end
@@ -79,7 +88,9 @@ module pdsp_cdc_coef
     if (!i_rst_n) begin
       idle_r <= IDLE_EMPTY;
       fill_disp_r <= '0;
+      fill_mask_r <= '0;
       active_disp_r <= '0;
+      active_mask_r <= '0;
       active_valid_r <= 1'b0;
       bank_r <= 1'b0;
       swap_r <= 1'b0;
@@ -89,6 +100,7 @@ module pdsp_cdc_coef
       if (start_fill) begin
         idle_r <= IDLE_FILLING;
         fill_disp_r <= i_target;
+        fill_mask_r <= i_mask;
         step_r <= '0;
       end else if (drop_fill) begin
         idle_r <= IDLE_EMPTY;
@@ -96,6 +108,7 @@ module pdsp_cdc_coef
         idle_r <= IDLE_EMPTY;
         bank_r <= !bank_r;
         active_disp_r <= fill_disp_r;
+        active_mask_r <= fill_mask_r;
         active_valid_r <= 1'b1;
       end else if (idle_r == IDLE_FILLING) begin
         step_r <= step_r + 1'b1;
@@ -104,22 +117,30 @@ module pdsp_cdc_coef
     end
   end
 
-  // K*D
+  // K*D OF THE PHASE AND OF THE MASK
   logic signed [PROD_W-1:0] prod_lo_r;
   logic signed [PROD_W-1:0] prod_hi_r;
   logic signed [KSUM_W-1:0] kd_sum_r;
   logic signed [PHASE_W-1:0] kd_r;
-  logic [PHASE_W-1:0] kd_abs_r;
-  logic signed [KSUM_W-1:0] kd_shifted;
+  logic signed [PHASE_W-1:0] kd_shifted;
+  logic signed [PROD_W-1:0] mask_lo_r;
+  logic signed [PROD_W-1:0] mask_hi_r;
+  logic signed [KSUM_W-1:0] km_sum_r;
+  logic [PHASE_W-1:0] km_abs_r;
+  logic signed [PHASE_W-1:0] km_shifted;
 
-  assign kd_shifted = kd_sum_r >>> K_FRAC;
+  assign kd_shifted = PHASE_W'(kd_sum_r >>> K_FRAC);
+  assign km_shifted = PHASE_W'(km_sum_r >>> K_FRAC);
 
   always_ff @(posedge i_clk) begin
     prod_lo_r <= fill_disp_r * K_LO;
     prod_hi_r <= fill_disp_r * K_HI;
     kd_sum_r <= (KSUM_W'(prod_hi_r) <<< K_SPLIT) + KSUM_W'(prod_lo_r) + KSUM_W'(1 << (K_FRAC - 1));
-    kd_r <= kd_shifted[PHASE_W-1:0];
-    kd_abs_r <= kd_shifted[PHASE_W-1] ? -kd_shifted[PHASE_W-1:0] : kd_shifted[PHASE_W-1:0];
+    kd_r <= kd_shifted;
+    mask_lo_r <= fill_mask_r * K_LO;
+    mask_hi_r <= fill_mask_r * K_HI;
+    km_sum_r <= (KSUM_W'(mask_hi_r) <<< K_SPLIT) + KSUM_W'(mask_lo_r) + KSUM_W'(1 << (K_FRAC - 1));
+    km_abs_r <= km_shifted[PHASE_W-1] ? -km_shifted : km_shifted;
   end
 
   // PHASE RECURSION
@@ -139,16 +160,16 @@ module pdsp_cdc_coef
       for (int g = 0; g < COEF_LANES; g++) begin
         theta_r[g] <= kd_r * PHASE_W'(g * g) - LINEAR * PHASE_W'(g);
         delta_r[g] <= kd_r * PHASE_W'(8 * g + 16) - LINEAR * PHASE_W'(4);
-        group_r[g] <= DELAY_W'(kd_abs_r) * DELAY_W'(g);
+        group_r[g] <= DELAY_W'(km_abs_r) * DELAY_W'(g);
         theta_r[COEF_LANES+g] <= kd_r * PHASE_W'((g + 1) * (g + 1)) + LINEAR * PHASE_W'(g + 1);
         delta_r[COEF_LANES+g] <= kd_r * PHASE_W'(8 * g + 24) + LINEAR * PHASE_W'(4);
-        group_r[COEF_LANES+g] <= DELAY_W'(kd_abs_r) * DELAY_W'(g + 1);
+        group_r[COEF_LANES+g] <= DELAY_W'(km_abs_r) * DELAY_W'(g + 1);
       end
     end else if (issue) begin
       for (int w = 0; w < WRITERS; w++) begin
         theta_r[w] <= theta_r[w] + delta_r[w];
         delta_r[w] <= delta_r[w] + (kd_r <<< 5);
-        group_r[w] <= group_r[w] + (DELAY_W'(kd_abs_r) << 2);
+        group_r[w] <= group_r[w] + (DELAY_W'(km_abs_r) << 2);
       end
     end
   end
@@ -241,6 +262,7 @@ module pdsp_cdc_coef
   assign o_bank_valid  = active_valid_r;
   assign o_swap        = swap_r;
   assign o_active_disp = active_disp_r;
+  assign o_active_mask = active_mask_r;
 
   // ASSERTIONS
   initial assert (SLOTS >= COEF_LANES && POINTS >= 64 && POINTS <= 1024);

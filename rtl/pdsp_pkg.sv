@@ -240,6 +240,7 @@ package pdsp_pkg;
     logic frame_restart;
     logic use_scan;  // cdc takes scan_disp, not the programmed value
     disp_t scan_disp;
+    disp_t scan_mask;  // dispersion whose mask cdc applies with scan_disp
   } acq_ctrl_t;
 
   // STATUS (live, to csr and acq)
@@ -250,6 +251,7 @@ package pdsp_pkg;
 
   typedef struct packed {
     disp_t active_disp;  // dispersion of the bank in use
+    disp_t active_mask;  // dispersion of its mask
     logic swap;  // pulse: banks swapped at a block boundary
   } cdc_status_t;
 

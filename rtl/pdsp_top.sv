@@ -123,6 +123,7 @@ module pdsp_top
         .i_cfg      (cfg.cdc),
         .i_use_scan (acq_ctrl.use_scan),
         .i_scan_disp(acq_ctrl.scan_disp),
+        .i_scan_mask(acq_ctrl.scan_mask),
         .i_valid    (ingress_valid),
         .i_x        (ingress_x),
         .i_y        (ingress_y),

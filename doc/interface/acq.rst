@@ -61,14 +61,17 @@ CD scan
 
 The scan runs when ``skip_scan`` is 0 and ``ENABLE_CDC`` is 1. It steps the
 candidate dispersion from ``scan_min`` to ``scan_max`` by ``coarse_step`` and, for
-each candidate, drives it on ``scan_disp`` with ``use_scan`` high, waits until
-cdc reports a bank swap with that dispersion active (or finds it already active),
-waits ``settle`` clocks, discards the next clock-tone metric from tr and scores the
-one after it. The candidate with the largest metric wins, and the first one wins
+each candidate, drives it on ``scan_disp`` and the scan mask on ``scan_mask`` with
+``use_scan`` high, waits until cdc reports a bank swap with that pair active (or
+finds it already active), waits ``settle`` clocks, discards the next clock-tone
+metric from tr and scores the one after it. The scan mask is the larger of
+``|scan_min|`` and ``|scan_max|``, limited to 20,000 ps/nm, and is the same for
+every candidate of a scan (see "Scan accuracy" for the reason). The candidate with the largest metric wins, and the first one wins
 a tie. A fine pass then covers the winner ±``coarse_step``, clamped to the range,
 by ``fine_step``. Its winner becomes the scan result, readable in
-``status.acq.scan_result``, and stays on ``scan_disp`` with ``use_scan`` high
-until the next scan. A configuration commit never writes the scan result. A zero
+``status.acq.scan_result``. It is driven on both ``scan_disp`` and ``scan_mask``,
+so cdc uses it with its own mask, and the scan stage is left once cdc reports that
+pair in use. It stays there with ``use_scan`` high until the next scan. A configuration commit never writes the scan result. A zero
 step ends its pass after the first candidate, and ``scan_min`` must not be above
 ``scan_max``.
 
@@ -103,7 +106,13 @@ Scan accuracy
 ~~~~~~~~~~~~~
 
 The clock-tone metric peaks at zero residual dispersion. The tone comes from the
-roll-off band, and its phase turns across that band in proportion to the residual.
+roll-off band, as the sum over that band of products of the spectrum at ``f`` and
+at ``f − Rs``. The residual dispersion turns the phase of each product in proportion
+to ``f``, and the products add in phase only at a residual of zero. The scan mask
+weights every product by the same amplitude for every candidate, so the metric
+peaks at the channel's dispersion however much of the band the mask cuts. A mask
+that followed each candidate would cut more of the tone at a larger candidate
+than at a smaller one and pull the peak toward zero near the ends of the range.
 With root-raised-cosine shaping the band is weighted by a half sine, so the metric
 falls to its first nulls at a residual of about ±1.5 / (α·Rs·0.244 ps per ps/nm),
 which is ±2,000 ps/nm at 30.5 GBaud and a roll-off α of 0.1, and its side lobes
@@ -130,21 +139,14 @@ tone is weak against the noise its relative spread approaches ``2^(−(W−4)/2)
 about 18% at ``W`` = 9. A window of ``2^9`` words is therefore not long enough for
 the rule above with a fine step of 250 ps/nm.
 
-Near the ends of the range the mask of pdsp_cdc moves the peak toward zero. A
-candidate ``D`` keeps full amplitude up to about 14.58 GHz · 20,000 / ``|D|``
-(pdsp_cdc, "Mask and taper"), and above about 17,000 ps/nm that edge lies inside
-the upper roll-off band that carries the tone. A candidate of larger magnitude
-then loses more of the tone than its neighbour of smaller magnitude. We computed
-the metric from its form with the mask included, noise-free, at a roll-off of 0.1
-and an offset of 200 MHz. Its peak lies at 18,900 ps/nm for a channel of 19,000
-and at 19,750 ps/nm for a channel of 20,000, where the candidates 19,500 and
-20,000 score 0.63 and 0.64 of the peak without the mask. With a fine step of
-500 ps/nm the fine pass chooses between those two on noise alone, and either meets
-the rule above. With a fine step of 250 ps/nm the rule holds only when the noise
-is small against the 8% by which 19,500 trails 19,750. At a roll-off of 0.05 the
-peak lies at 19,500 ps/nm, so that step misses the rule even without noise, and at
-0.2 it lies at 19,850 ps/nm. The mask is symmetric, so the same holds at negative
-dispersion. These figures were computed, not measured.
+The scan mask keeps full amplitude up to about 14.58 GHz · 20,000 / ``|D_m|``
+(pdsp_cdc, "Mask and taper"). Above about 17,000 ps/nm that edge lies inside the
+upper roll-off band, so a scan whose range reaches there has a weaker tone in every
+candidate and a larger relative noise on the metric, which the window must cover.
+The limit of 20,000 ps/nm keeps the tone of a range that ends beyond it at the
+strength of a range that ends at it. A candidate beyond 20,000 ps/nm then has a
+mask slightly wider than its own and a small wrap at the edge of its response,
+outside the range that cdc is specified for.
 
 With ``W`` = 9, a coarse step of 2,500 and a fine step of 250 ps/nm, the scan
 ended at 19,500 ps/nm for a channel of 20,000 ps/nm and at −19,750 ps/nm for

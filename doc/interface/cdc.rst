@@ -40,18 +40,24 @@ port              dir  meaning
 ``i_cfg.bypass``  in   forces a dispersion of zero (see Bypass)
 ``i_use_scan``    in   take ``i_scan_disp`` in place of ``i_cfg.disp``
 ``i_scan_disp``   in   scan result from the sequencer, signed ps/nm
+``i_scan_mask``   in   dispersion whose mask goes with ``i_scan_disp``
 ``i_valid``       in   input beat, ``S`` samples per polarization
 ``i_x, i_y``      in   ``sample_t``, lane 0 oldest
 ``o_valid``       out  output beat
 ``o_x, o_y``      out  ``sample_t``, lane 0 oldest
-``o_status``      out  ``swap`` pulse and ``active_disp`` (below)
+``o_status``      out  ``swap`` pulse, ``active_disp`` and ``active_mask``
+                       (below)
 ================  ===  ===============================================
 
-The dispersion the unit works towards is
+The dispersion the unit works towards, and the dispersion ``D_m`` whose
+group delay sets the mask (see "Mask and taper"), are
 
-* 0 while ``i_cfg.bypass`` is set,
-* otherwise ``i_scan_disp`` while ``i_use_scan`` is high,
-* otherwise ``i_cfg.disp``.
+* 0 and 0 while ``i_cfg.bypass`` is set,
+* otherwise ``i_scan_disp`` and ``i_scan_mask`` while ``i_use_scan`` is high,
+* otherwise ``i_cfg.disp`` and ``i_cfg.disp``.
+
+The sequencer gives every candidate of a scan the same mask and the scan
+result its own, so outside a scan ``D_m`` equals the dispersion.
 
 cdc only reads these inputs. The scan result is owned by the sequencer, and
 a configuration commit does not touch it.
@@ -107,13 +113,17 @@ the hardware and every model pick the same bins:
 * ``KD = (D * K_Q * (1024/POINTS)^2 + 2^23) >> 24`` (arithmetic shift,
   32-bit signed result) with ``K_Q`` = 1,039,429,302. ``KD`` is ``K*D`` in
   units of 2⁻³² turn.
-* ``M(k) = |KD| * |k|``, which is proportional to the group delay of bin
-  ``k``. ``M`` equals ``3*2^27`` where the delay reaches ``d``.
+* ``M(k) = |KD_m| * |k|``, where ``KD_m`` is ``KD`` computed from ``D_m``
+  in place of ``D``. ``M`` is proportional to the group delay of bin ``k``
+  at ``D_m`` and equals ``3*2^27`` where that delay reaches ``d``.
 * ``z(k)`` counts the thresholds ``3*2^21*(48 + i)``, ``i = 0 .. 15``,
   that ``M(k)`` exceeds (strictly).
 * ``a(k) = (1 + cos(pi*z/16))/2``, so bins up to 3/4 of the half width keep
   full amplitude, the next quarter falls in 16 raised-cosine steps, and
   ``z = 16`` gives zero.
+
+A mask dispersion of larger magnitude than ``D`` cuts more of the band than
+``D`` needs, and one of smaller magnitude lets the edge of the response wrap.
 
 At 20,000 ps/nm and 1,024 points the response keeps full amplitude to
 ±14.58 GHz (bin 243) and is zero from ±19.2 GHz (bin 320). We chose the
@@ -138,8 +148,8 @@ down ``g``  ``-(4*j+g+1)``  ``KD*(g+1)^2 + L*(g+1)``  ``KD*(8g+24) + 4L``
 
 for ``g = 0 .. 3`` and ``j = 0 .. POINTS/8 - 1``. Every step adds
 ``delta`` to ``theta`` and ``32*KD`` to ``delta``. The linear term sits only
-in the start values. ``M`` runs beside each lane, starting at ``|KD|`` times
-the first ``|k|`` and stepping by ``4*|KD|``.
+in the start values. ``M`` runs beside each lane, starting at ``|KD_m|`` times
+the first ``|k|`` and stepping by ``4*|KD_m|``.
 
 The top 16 bits of ``theta`` (``e``, in units of 2⁻¹⁶ turn) go through the
 shared sine and cosine table, pdsp_sincos with ``ANGLE_W`` 16 and ``OUT_W``
@@ -174,15 +184,17 @@ Two coefficient banks are kept in flip-flops. One is in use and the other
 is idle. Bin ``k`` is stored in word ``bitrev(k mod T)``, lane
 ``(k mod POINTS) div T``, which is the order in which the FFT delivers it.
 
-* Whenever the target dispersion differs from that of the idle bank (filled
+* A bank is known by the pair of its dispersion and ``D_m``, and "differs"
+  below means that either value differs.
+* Whenever the target pair differs from that of the idle bank (filled
   or being filled) and from that of the bank in use, the generator starts
   filling the idle bank. A change during a fill restarts it.
 * A fill takes at most ``POINTS/8 + 32`` clocks.
 * A filled idle bank whose dispersion differs from the bank in use is
   swapped in after the last FFT slot of a block, so every block is
   multiplied with one bank only. ``o_status.swap`` is high for the one
-  clock after the swap, and ``o_status.active_disp`` shows the new value
-  from that clock on. Without input traffic there is no block boundary and
+  clock after the swap, and ``o_status.active_disp`` and
+  ``o_status.active_mask`` show the new pair from that clock on. Without input traffic there is no block boundary and
   a filled bank waits.
 * A change of the target back to the value in use while a fill runs drops
   that fill, and nothing swaps.
@@ -260,7 +272,8 @@ later ones come one clock later and the output shows one clock with
 ``o_valid`` low between two blocks. No sample is lost or repeated.
 
 Reset (``i_rst_n`` low for at least one clock) clears ``o_valid``,
-``o_status.swap`` and ``o_status.active_disp`` (0), marks both banks
+``o_status.swap``, ``o_status.active_disp`` and ``o_status.active_mask``
+(0), marks both banks
 invalid and empties the pipeline. Input beats during reset are dropped.
 Sample numbering restarts at the first valid beat after reset. Block 0
 after reset has no full window and is never output, so the first output
@@ -354,9 +367,11 @@ test                     what it checks
 =======================  ==================================================
 ``cdc_transform_16``     forward and inverse transform alone, 12 blocks
                          with and without idle clocks between them
-``cdc_coef_16``          every coefficient of nine fills against the float
-                         formula, bank order, one write per entry, swap and
-                         ``active_disp``, a restarted and a dropped fill
+``cdc_coef_16``          every coefficient of 14 fills against the float
+                         formula, five of them with a mask dispersion of
+                         their own, bank order, one write per entry, swap,
+                         ``active_disp`` and ``active_mask``, a restarted
+                         and a dropped fill
 ``cdc_unit_16``          the whole unit at 0, ±5,000 and ±20,000 ps/nm, the
                          scan value, bypass, retunes during traffic (every
                          block old or new, each retune within the fill

@@ -18,6 +18,11 @@
   localparam int ACQ_LOS_WATCHDOG = 2000;
   localparam int ACQ_COMMIT_CD = 10000;
 
+  // The sweep scans 3,000 ps/nm either side of its channel, within the range of cdc,
+  // so the channel lies half a coarse step from the nearest coarse candidates.
+  localparam int ACQ_SWEEP_HALF = 3000;
+  localparam int ACQ_SWEEP_LIMIT = 20000;
+
   // two coarse and three fine candidates around a channel at 0
   localparam int ACQ_SMALL_SCAN_MIN = -1000;
   localparam int ACQ_SMALL_SCAN_WINDOW = 9;
@@ -236,6 +241,10 @@
         sc.cd_ps_nm = -20000;
         sc.superframes = 42;
       end
+      "acq_scan_sweep": begin
+        if (!$value$plusargs("scan_cd=%d", sc.cd_ps_nm)) $fatal(1, "acq_scan_sweep needs +scan_cd");
+        sc.superframes = 36;
+      end
       "acq_los": begin
         sc.los_symbol.push_back(4 * SF_LEN + 30000);
         sc.los_length.push_back(6000);
@@ -279,7 +288,7 @@
   endfunction
 
   function automatic bit acq_owns(string name);
-    return name inside {"acq_scan_pos", "acq_scan_neg", "acq_los", "acq_diverge", "acq_alias",
+    return name inside {"acq_scan_pos", "acq_scan_neg", "acq_scan_sweep", "acq_los", "acq_diverge", "acq_alias",
                         "acq_frame_loss", "acq_cma_watchdog", "mon_capture",
                         "acq_timing_watchdog", "acq_freq_watchdog", "acq_dd_watchdog",
                         "acq_frame_escalation", "acq_cma_escalation", "acq_scan_hold",
@@ -303,13 +312,21 @@
     apb.write("PDSP_TR_LOOP", value);
   endtask
 
+  function automatic int acq_sweep_end(int side);
+    int value;
+    value = sc.cd_ps_nm + side * ACQ_SWEEP_HALF;
+    if (value > ACQ_SWEEP_LIMIT) value = ACQ_SWEEP_LIMIT;
+    if (value < -ACQ_SWEEP_LIMIT) value = -ACQ_SWEEP_LIMIT;
+    return value;
+  endfunction
+
   // Registers written before the first commit. The scan runs from reset with the reset
   // range, so a test with scan settings of its own commits them while the datapath reset
   // holds the sequencer, and its scan starts from them as the reset ends.
   task automatic acq_configure();
     bit [31:0] value;
     bit held;
-    held = test_name inside {"acq_scan_pos", "acq_scan_neg", "acq_commit", "acq_cma_escalation",
+    held = test_name inside {"acq_scan_pos", "acq_scan_neg", "acq_scan_sweep", "acq_commit", "acq_cma_escalation",
                              "acq_scan_hold"};
     if (held) apb.write("PDSP_CTRL", apb.addr("PDSP_CTRL_DP_RESET_MASK"));
     case (test_name)
@@ -322,6 +339,12 @@
         else
           acq_write_scan(-ACQ_SCAN_HIGH, -ACQ_SCAN_LOW, ACQ_COARSE_STEP, ACQ_FINE_STEP,
                          ACQ_METRIC_WINDOW);
+      end
+      "acq_scan_sweep": begin
+        apb.write("PDSP_ACQ_CTRL", 32'h0);
+        apb.write("PDSP_CDC", 32'h0);
+        acq_write_scan(acq_sweep_end(-1), acq_sweep_end(1), ACQ_COARSE_STEP, ACQ_FINE_STEP,
+                       ACQ_METRIC_WINDOW);
       end
       "acq_commit": begin
         apb.write("PDSP_ACQ_CTRL", 32'h0);
@@ -448,6 +471,25 @@
     value = value & ~apb.addr("PDSP_MON_CTRL_ACCUM_SHIFT_MASK") |
         (32'(8) << apb.addr("PDSP_MON_CTRL_ACCUM_SHIFT_SHIFT"));
     acq_unrelated_commit(result, "PDSP_MON_CTRL", value);
+  endtask
+
+  // A scan of a short range around the channel, then acquisition and scored traffic.
+  task automatic acq_scan_sweep_test();
+    int result;
+    int active;
+    bit [31:0] value;
+    acq_wait_stage(STAGE_TIMING, 400000);
+    result = int'(dut.status.acq.scan_result);
+    $display("acq: sweep scan of %0d to %0d ended at clock %0d", acq_sweep_end(-1),
+             acq_sweep_end(1), cycle);
+    acq_check_scan_result("sweep", ACQ_FINE_STEP);
+    repeat (400) @(negedge clk);
+    apb.read("PDSP_CDC_STATUS", value);
+    active = acq_signed16(value);
+    if (active != result) sb.fail($sformatf("cdc uses %0d ps/nm after the scan chose %0d", active,
+                                            result));
+    acq_wait_stage(STAGE_TRACK, 200000);
+    acq_score_from_next();
   endtask
 
   // LOSS OF SIGNAL
@@ -1271,6 +1313,7 @@
   task automatic acq_run();
     case (test_name)
       "acq_scan_pos", "acq_scan_neg": acq_scan_test();
+      "acq_scan_sweep": acq_scan_sweep_test();
       "acq_los": acq_los_test();
       "acq_diverge": acq_diverge_test();
       "acq_alias": acq_alias_test();

@@ -8,6 +8,7 @@ module tb_acq;
   localparam int MAX_CYCLES = 400000;
   localparam int TRUE_DISP = 13370;
   localparam int SCAN_DONE_CODE = 5;  // scan state of pdsp_acq holding the result
+  localparam int SCAN_MEASURE_CODE = 3;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -34,6 +35,7 @@ module tb_acq;
   // drive a watchdog.
   disp_t active_disp;
   disp_t pending_disp;
+  disp_t pending_mask;
   int swap_timer;
   int metric_shift;  // the signal power halves once the scan steps back for its fine pass
   int metric_timer;
@@ -60,15 +62,18 @@ module tb_acq;
     status.tr.metric_valid <= 1'b0;
 
     // cdc: a new dispersion swaps in after 12 clocks
-    if (ctrl.use_scan && ctrl.scan_disp != pending_disp && !block_swap) begin
+    if (ctrl.use_scan && (ctrl.scan_disp != pending_disp || ctrl.scan_mask != pending_mask) &&
+        !block_swap) begin
       if ($signed(ctrl.scan_disp) < $signed(pending_disp) && swap_timer == 0) metric_shift <= 1;
       pending_disp <= ctrl.scan_disp;
+      pending_mask <= ctrl.scan_mask;
       swap_timer   <= 12;
     end else if (swap_timer > 0) begin
       swap_timer <= swap_timer - 1;
       if (swap_timer == 1) begin
         active_disp <= pending_disp;
         status.cdc.active_disp <= pending_disp;
+        status.cdc.active_mask <= pending_mask;
         status.cdc.swap <= 1'b1;
       end
     end
@@ -165,6 +170,36 @@ module tb_acq;
     if (rst_n && acq_status.restart) restart_pulses++;
   end
 
+  // SCAN MASK
+  // While a candidate is measured, cdc must hold it with the mask of the range's largest
+  // dispersion, limited to 20,000 ps/nm. The result gets its own mask.
+  int mask_errors;
+  int masked_measures;
+
+  function automatic int scan_mask_of(input acq_cfg_t setting);
+    int low;
+    int high;
+    low  = (int'(setting.scan_min) < 0) ? -int'(setting.scan_min) : int'(setting.scan_min);
+    high = (int'(setting.scan_max) < 0) ? -int'(setting.scan_max) : int'(setting.scan_max);
+    if (low > high) high = low;
+    return (high > 20000) ? 20000 : high;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && acq_status.stage == STAGE_SCAN && int'(dut.scan_r) == SCAN_MEASURE_CODE &&
+        !dut.scan_changed) begin
+      masked_measures++;
+      if (int'(ctrl.scan_mask) != scan_mask_of(cfg) ||
+          int'(status.cdc.active_mask) != scan_mask_of(cfg) ||
+          status.cdc.active_disp != ctrl.scan_disp) begin
+        mask_errors++;
+        $error("candidate %0d measured with mask %0d (cdc %0d), range %0d to %0d",
+               int'(ctrl.scan_disp), int'(ctrl.scan_mask), int'(status.cdc.active_mask),
+               int'(cfg.scan_min), int'(cfg.scan_max));
+      end
+    end
+  end
+
   // EXIT RULE
   // A stage is left on its unit's status only once that status has been low since
   // the unit's last restart.
@@ -234,6 +269,7 @@ module tb_acq;
     status = '0;
     active_disp = '0;
     pending_disp = '0;
+    pending_mask = '0;
     swap_timer = 0;
     metric_shift = 0;
     metric_timer = 0;
@@ -265,6 +301,8 @@ module tb_acq;
             $sformatf(
             "scan result %0d within the fine step of %0d", acq_status.scan_result, TRUE_DISP));
       check(ctrl.scan_disp == acq_status.scan_result, "scan result driven to cdc");
+      check(ctrl.scan_mask == acq_status.scan_result, "scan result driven with its own mask");
+      check(status.cdc.active_mask == acq_status.scan_result, "cdc left the scan on the own mask");
     end else begin
       check(!ctrl.use_scan, "scan skipped without cdc");
     end
@@ -549,6 +587,26 @@ module tb_acq;
       end
     end
 
+    // Ranges that reach past the end of cdc's range and that stay inside it
+    if (ENABLE_CDC) begin
+      for (int wide = 0; wide < 2; wide++) begin
+        int result;
+        cfg.skip_scan = 1'b0;
+        cfg.scan_min = disp_t'(wide ? 8000 : 12000);
+        cfg.scan_max = disp_t'(wide ? 23000 : 15000);
+        cfg.coarse_step = 16'd1000;
+        cfg.fine_step = 16'd250;
+        reset_dut();
+        wait_stage(STAGE_TRACK, 200000);
+        result = int'(acq_status.scan_result);
+        check(result - TRUE_DISP <= 250 && TRUE_DISP - result <= 250, $sformatf(
+              "scan result %0d within the fine step of %0d", result, TRUE_DISP));
+        check(ctrl.scan_mask == acq_status.scan_result, "result driven with its own mask");
+      end
+    end
+
+    check(masked_measures > 0 || !ENABLE_CDC, "candidates measured");
+    check(mask_errors == 0, "every candidate measured with the mask of its scan");
     check(early_exits == 0, "every stage left only after its status was seen low");
 
     if (failures == 0) $display("TEST PASSED");

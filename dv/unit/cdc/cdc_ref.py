@@ -64,14 +64,14 @@ def taper(disp, points):
     return np.where(z >= 16, 0.0, 0.5 * (1 + np.cos(np.pi * z / 16)))
 
 
-def response(disp, points):
-    """Float H[k] in FFT order."""
+def response(disp, points, mask=None):
+    """Float H[k] in FFT order, tapered by the rule at the mask's dispersion."""
     kf = np.pi * WAVELENGTH**2 * (FS / points) ** 2 / LIGHT * 1e-3
     d = 3 * points // 16
     k = np.arange(points)
     ks = np.where(k < points // 2, k, k - points)
     phase = kf * disp * ks.astype(float) ** 2 - 2 * np.pi * d * ks / points
-    return taper(disp, points) * np.exp(1j * phase)
+    return taper(disp if mask is None else mask, points) * np.exp(1j * phase)
 
 
 def overlap_save(x, disp, points):
@@ -374,16 +374,17 @@ def check_coef(args):
         for line in f:
             p = line.split()
             if p[0] == "D":
-                fills.append((int(p[1]), np.zeros(args.points, dtype=complex)))
+                mask = int(p[2]) if len(p) > 2 else int(p[1])
+                fills.append((int(p[1]), mask, np.zeros(args.points, dtype=complex)))
             else:
                 s_, lane, re, im = (int(t) for t in p)
-                fills[-1][1][order[s_, lane]] = re + 1j * im
+                fills[-1][2][order[s_, lane]] = re + 1j * im
     worst = 0.0
-    for disp, got in fills:
-        expect = COEF_FULL * response(disp, args.points)
+    for disp, mask, got in fills:
+        expect = COEF_FULL * response(disp, args.points, mask)
         err = np.abs(got - expect)
         k = int(np.argmax(err))
-        print(f"D={disp:6d}: largest coefficient error {err.max():.2f} LSB at bin {k}, "
+        print(f"D={disp:6d} mask {mask:6d}: largest coefficient error {err.max():.2f} LSB at bin {k}, "
               f"{int(np.sum(np.abs(got) == 0))} bins zero")
         worst = max(worst, err.max())
     print(f"{len(fills)} fills, largest error {worst:.2f} LSB (bound {args.bound})")

@@ -34,6 +34,7 @@ module tb_cdc
       .i_cfg      (cfg),
       .i_use_scan (use_scan),
       .i_scan_disp(scan_disp),
+      .i_scan_mask(scan_disp),
       .i_valid    (in_valid),
       .i_x        (in_x),
       .i_y        (in_y),

@@ -19,6 +19,7 @@ module tb_cdc_coef
   logic i_clk = 1'b0;
   logic i_rst_n;
   disp_t target;
+  disp_t mask;
   logic boundary;
   logic [WRITERS-1:0] wr_valid;
   logic wr_bank;
@@ -29,6 +30,7 @@ module tb_cdc_coef
   logic bank_valid;
   logic swap;
   disp_t active_disp;
+  disp_t active_mask;
 
   always #1 i_clk = ~i_clk;
 
@@ -39,6 +41,7 @@ module tb_cdc_coef
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_target     (target),
+      .i_mask       (mask),
       .i_boundary   (boundary),
       .o_wr_valid   (wr_valid),
       .o_wr_bank    (wr_bank),
@@ -48,7 +51,8 @@ module tb_cdc_coef
       .o_bank       (bank),
       .o_bank_valid (bank_valid),
       .o_swap       (swap),
-      .o_active_disp(active_disp)
+      .o_active_disp(active_disp),
+      .o_active_mask(active_mask)
   );
 
   // BANK MODEL
@@ -82,10 +86,14 @@ module tb_cdc_coef
     foreach (writes[which, s, l]) writes[which][s][l] = 0;
   endtask
 
+  localparam int OWN_MASK = 1 << 20;  // mask of the target's own dispersion
+
   // Waits for the swap that brings in value, then checks and dumps the new bank.
-  task automatic expect_swap(input int value, input int limit);
+  task automatic expect_swap(input int value, input int limit, input int mask_given = OWN_MASK);
+    int mask_value;
     int waited;
     int swaps_before;
+    mask_value = (mask_given == OWN_MASK) ? value : mask_given;
     swaps_before = swaps;
     waited = 0;
     while (swaps == swaps_before && waited < limit) begin
@@ -98,11 +106,12 @@ module tb_cdc_coef
       return;
     end
     @(posedge i_clk);
-    if (int'(active_disp) != value || !bank_valid) begin
-      $error("active_disp %0d after swap, expected %0d", int'(active_disp), value);
+    if (int'(active_disp) != value || int'(active_mask) != mask_value || !bank_valid) begin
+      $error("active_disp %0d and mask %0d after swap, expected %0d and %0d", int'(active_disp),
+             int'(active_mask), value, mask_value);
       errors++;
     end
-    $fwrite(fd_out, "D %0d\n", value);
+    $fwrite(fd_out, "D %0d %0d\n", value, mask_value);
     for (int s = 0; s < SLOTS; s++) begin
       for (int l = 0; l < PAR; l++) begin
         if (writes[bank][s][l] != 1) begin
@@ -116,8 +125,9 @@ module tb_cdc_coef
     clear_writes(!bank);
   endtask
 
-  task automatic retune(input int value);
+  task automatic retune(input int value, input int mask_given = OWN_MASK);
     target <= disp_t'(value);
+    mask   <= disp_t'((mask_given == OWN_MASK) ? value : mask_given);
     @(posedge i_clk);
   endtask
 
@@ -128,6 +138,7 @@ module tb_cdc_coef
     fd_out  = $fopen("got.txt", "w");
     i_rst_n = 1'b0;
     target  = '0;
+    mask    = '0;
     repeat (3) @(posedge i_clk);
     i_rst_n <= 1'b1;
     clear_writes(0);
@@ -161,6 +172,19 @@ module tb_cdc_coef
         errors++;
       end
     end
+
+    // A mask of its own: the scan's candidates and a change of the mask alone
+    clear_writes(!bank);
+    retune(7000, 20000);
+    expect_swap(7000, FILL_LIMIT + BOUNDARY_PERIOD + 2, 20000);
+    retune(-12000, 20000);
+    expect_swap(-12000, FILL_LIMIT + BOUNDARY_PERIOD + 2, 20000);
+    retune(0, 20000);
+    expect_swap(0, FILL_LIMIT + BOUNDARY_PERIOD + 2, 20000);
+    retune(19500, 20000);
+    expect_swap(19500, FILL_LIMIT + BOUNDARY_PERIOD + 2, 20000);
+    retune(19500, 19500);
+    expect_swap(19500, FILL_LIMIT + BOUNDARY_PERIOD + 2, 19500);
     $fclose(fd_out);
 
     cmd = $sformatf(
