@@ -105,15 +105,20 @@ module pdsp_tr
     mu_d_r <= mu;
   end
 
+  // Each tap picks among the few window positions that its select reaches, so the
+  // multiplexer stays small instead of spanning the whole window.
   for (genvar j = 0; j < N; j++) begin : g_select
     localparam int LO = int'((longint'(j) * (T_NOM - T_LIMIT)) >> 32) - j;
 
-    always_ff @(posedge i_clk) begin
-      for (int k = 0; k < 4; k++) begin
-        int index;
-        index = j + LO + int'(sel[j]) + k;
-        taps_r[j][k] <= window_r[(index>N+2)?N+2 : index];
+    for (genvar k = 0; k < 4; k++) begin : g_tap
+      pair_t [(1<<SEL_W)-1:0] choice;
+
+      for (genvar s = 0; s < (1 << SEL_W); s++) begin : g_choice
+        localparam int INDEX = (j + LO + s + k > N + 2) ? N + 2 : j + LO + s + k;
+        assign choice[s] = window_r[INDEX];
       end
+
+      always_ff @(posedge i_clk) taps_r[j][k] <= choice[sel[j]];
     end
   end
 
