@@ -40,8 +40,11 @@ Findings
        3.5 GHz the band edge reaches 20.3 GHz.
      - high
      - Bins whose group delay exceeds the overlap's half width are zeroed with a
-       taper, in the float model too.
-     - ``cdc_coef_16`` (mask against the float formula), ``cdc_unit_16``
+       taper, in the float model too. During a CD scan every candidate takes the
+       mask of the range's largest dispersion, so the scan never runs a
+       candidate with a wider mask than its own inside ±20,000 ps/nm.
+     - ``cdc_coef_16`` (mask against the float formula, five fills with a mask
+       dispersion of their own), ``cdc_unit_16``
      - pass, the penalty test at the corner is not yet run
    * - With the 192-sample delay the response spans inputs n−384 to n, so outputs 0
        to 383 wrap and the planned window 192 to 831 is wrong by 192 samples. A
@@ -69,9 +72,14 @@ Findings
        22 dB in every polarization state.
      - high
      - The timing error is the phase of the determinant of a 2x2 clock-tone
-       matrix, and the scan metric its Frobenius norm.
-     - ``tr_dgd`` (16 ps and 49 to 50 ps at 45°)
-     - passes
+       matrix, and the scan metric its Frobenius norm. Near ±20,000 ps/nm the mask
+       cut the tone of a larger candidate more than that of a smaller one and
+       pulled the metric's peak toward zero, so every candidate of a scan now has
+       the same mask.
+     - ``tr_dgd`` (16 ps and 49 to 50 ps at 45°), ``acq_sequence`` (every
+       candidate measured with the scan's mask), ``top_acq_scan_sweep_*`` (scan
+       at −20,000, −12,000, 0, +7,000 and +20,000 ps/nm)
+     - ``tr_dgd`` and ``acq_sequence`` pass, the sweep tests are not yet run
    * - After a scan settles on 15,000 ps/nm, a commit of an unrelated register
        copies the programmed dispersion of 0 into cdc, and the equalizer diverges.
      - high
@@ -80,7 +88,8 @@ Findings
      - ``acq_sequence`` (result driven to cdc), ``csr_regs`` (commit leaves the scan
        result alone), ``top_acq_scan_pos``, ``top_acq_scan_neg`` (commit of
        MON_CTRL after the scan)
-     - unit tests pass, the top-level tests are known, not yet run
+     - unit tests pass. ``top_acq_scan_neg`` passed and ``top_acq_scan_pos``
+       failed before the scan mask, and neither has run with it
    * - A datapath reset while the FEC stalls withdraws o_tvalid, ends the
        superframe without tlast and loses the truncation flag.
      - medium

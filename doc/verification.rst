@@ -344,6 +344,12 @@ and the loss of lock.
        step of the channel's dispersion, cdc uses it, and after a commit of
        MON_CTRL the result, the dispersion in use, the stage and frame lock stay
        and the next two superframes carry no erasure
+   * - ``top_acq_scan_sweep_m20000``, ``_m12000``, ``_0``, ``_p7000``, ``_p20000``
+     - CD of −20,000, −12,000, 0, +7,000 and +20,000 ps/nm, scan over the channel
+       ±3,000 ps/nm limited to ±20,000, coarse step 2,000, fine step 500, window
+       2^12 words
+     - ACQ_SCAN_RESULT within the fine step of the channel's dispersion, cdc uses
+       it, and the receiver acquires and scores two superframes within the bound
    * - ``top_acq_los``
      - 6,000 dark symbols from symbol 30,000 of superframe 4, LOS window 2^6
        clocks

@@ -148,11 +148,22 @@ strength of a range that ends at it. A candidate beyond 20,000 ps/nm then has a
 mask slightly wider than its own and a small wrap at the edge of its response,
 outside the range that cdc is specified for.
 
-With ``W`` = 9, a coarse step of 2,500 and a fine step of 250 ps/nm, the scan
-ended at 19,500 ps/nm for a channel of 20,000 ps/nm and at −19,750 ps/nm for
-−20,000 ps/nm (``make regress``, ``top_acq_scan_pos`` and ``top_acq_scan_neg``,
-seed 1). The first result misses the rule by one fine step. With the second the
-receiver acquired and kept the BER of the test's bound (1.4e-5 against 3.4e-5).
+We computed the metric from its form, noise-free, with the integer mask rule, the
+band-edge prefilter of tr, a roll-off of 0.1 and an offset of 200 MHz. With a mask
+that followed each candidate its peak lay at 19,750 ps/nm for a channel of 20,000.
+With the scan mask it lies at the channel's dispersion for channels of ±20,000,
+−12,000, 0 and +7,000 ps/nm, with the scan ranges of the sweep tests, and for the
+range of 11,000 to 23,000 ps/nm. A residual of 500 ps/nm lowers it by 21% at a mask
+of 20,000 ps/nm and by 23% with little of the band cut, and the mask of 20,000 ps/nm
+keeps 64% of the metric at zero dispersion. These figures were computed, not
+measured.
+
+Before the scan mask, with a mask that followed each candidate, ``W`` = 9, a
+coarse step of 2,500 and a fine step of 250 ps/nm, the scan ended at 19,500 ps/nm
+for a channel of 20,000 ps/nm and at −19,750 ps/nm for −20,000 ps/nm
+(``make regress``, ``top_acq_scan_pos`` and ``top_acq_scan_neg``, seed 1). The
+top-level scan tests, the sweep tests among them, have not yet been run with the
+scan mask.
 
 Watchdogs and restarts
 ~~~~~~~~~~~~~~~~~~~~~~

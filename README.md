@@ -156,17 +156,27 @@ or a feature or check not yet built. Tests marked `known` in `dv/tests.list` run
   on its bound (BER 2.9e-3 against 4.2e-10, 46.6% erased within its 50%).
 - A frequency step beyond π/4T (for example −3.5 to +3.5 GHz) can leave up to 47
   beats unflagged and rotated 90° per symbol before the update that sees it.
-- `top_acq_scan_pos` ends at +19,500 ps/nm on a +20,000 ps/nm channel, within its
-  500 ps/nm fine step, and fails on 126 erased symbols in a superframe after the
-  commit that follows the scan, where it allows none. Near ±20,000 ps/nm cdc's mask
-  cuts part of the roll-off band that carries the clock tone, which pulls the scan
-  toward zero, so a fine step of 250 ps/nm is not enough there.
+- `top_acq_scan_pos` ended at +19,500 ps/nm on a +20,000 ps/nm channel, within its
+  500 ps/nm fine step, and failed on 126 erased symbols in a superframe after the
+  commit that follows the scan, where it allows none. The cause was cdc's mask,
+  which followed each candidate and near ±20,000 ps/nm cut more of the clock tone
+  of a larger candidate than of a smaller one. Every candidate of a scan now gets
+  the mask of the range's largest dispersion (acq section, "Scan accuracy"), which
+  the metric's form puts at the channel's dispersion. `acq_sequence`,
+  `cdc_coef_16` and `cdc_unit_16` pass with it, but `top_acq_scan_pos`,
+  `top_acq_scan_neg` and the new sweep `top_acq_scan_sweep_m20000`, `_m12000`,
+  `_0`, `_p7000` and `_p20000` have not been run with it, so `top_acq_scan_pos`
+  stays known.
 - `top_mon_figures`: the test's own EVM arithmetic does not yet take the 5-clock
   delay of the amplitude update that the monitor section now states, and the EVM
   SNR and DGD figures have no specified tolerance, so they are printed, not checked.
 - `tr_channel_neg` and `tr_lanes80_rc_neg` (raised-cosine spectrum, roll-off 0.05,
   12 dB): the loop locks, but its step reads 10.5 ppm from the channel's against a
-  bound of 10, from detector noise on the proportional term.
+  bound of 10, from detector noise on the proportional term. Run by hand with
+  simulator seeds 1 to 8, `tr_channel_neg` read 72.5 to 91.8 ppm against 83 on
+  five seeds and did not lock within its 12,000 clocks on seeds 2, 7 and 8. A
+  larger `kp_shift` (13 or 14) locked on fewer seeds and still left seed 1 at
+  76.7 ppm, so the integrator carries part of the error too.
 - `chain_slip_back_iso` stays known: a slip and its return inside one pilot interval
   at jumps that are not weak is one of frame's stated limits, so it is neither
   corrected nor erased.
