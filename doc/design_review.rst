@@ -128,9 +128,13 @@ Findings
      - high
      - foe flags every beat whose own mean δ shows a step or whose estimate sits at
        the bound, and frame erases from the interval of that beat until two
-       references after the last flagged beat agree.
-     - ``carrier_step`` (flag), ``frame_events`` (alias case)
-     - pass
+       references after the last flagged beat agree. The flag of a step that the
+       beat condition misses comes up to a few beats late, so a rising mark also
+       erases the R beats ahead of it at frame's output (15 beats at 16 lanes, 6 at
+       80 lanes), within frame's own delay line.
+     - ``carrier_step`` (flag), ``frame_events`` (alias case), ``frame_reach`` and
+       ``frame_reach_80`` (flag R beats after the first turned beat)
+     - ``carrier_step``, ``frame_events`` and ``frame_reach`` pass
    * - foe restarts under traffic (bound restart, or acq after a loss of frequency
        lock). The estimate runs at zero for two blocks and then converges, the
        unwrap bias is wrong meanwhile, and slips made in that time can leave between

@@ -21,6 +21,7 @@ module pdsp_frame
 
   localparam int DELAY = (LANES + HDR_LEN + PILOT_PERIOD - 2) / LANES + 6;  // alignment to output
   localparam int DELAY_W = $clog2(DELAY);
+  localparam int REACH = DELAY - 3;  // beats a rising step mark erases ahead of itself
   localparam int RECORDS = 1 << $clog2(LANES * DELAY / PILOT_PERIOD + 3);
   localparam int HOLD_W = 2 * LLR_W;
   localparam int LINE_W = SF_W + 2 * LANES * HOLD_W;
@@ -267,6 +268,55 @@ module pdsp_frame
       .o_rd_data(line_out)
   );
 
+  // STEP REACH
+  // The step flag of the carrier path can come a few beats after the first rotated beat,
+  // so a rising mark erases the REACH beats before it as they leave. A second rise before
+  // the first range has left only moves the end, because the two ranges then overlap.
+  logic mark_before_r;
+  logic mark_rise;
+  logic reach_on_r;
+  sf_index_t reach_from_r;
+  sf_index_t reach_to_r;
+  sf_index_t reach_len;
+  sf_index_t reach_left;
+  logic [LANES-1:0] reach_erase;
+  logic [1:0][LANES-1:0] aligned_mark;
+
+  always_comb begin
+    for (int k = 0; k < 2; k++) begin
+      for (int i = 0; i < LANES; i++) aligned_mark[k][i] = aligned_r[k][i].mark;
+    end
+    mark_rise  = |aligned_mark && !mark_before_r;
+    reach_len  = reach_to_r - reach_from_r;
+    reach_left = reach_to_r - out_index - sf_index_t'(LANES);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mark_before_r <= 1'b0;
+      reach_on_r <= 1'b0;
+      reach_from_r <= '0;
+      reach_to_r <= '0;
+    end else if (i_valid) begin
+      mark_before_r <= |aligned_mark;
+      if (mark_rise) begin
+        reach_on_r <= 1'b1;
+        reach_to_r <= aligned_index_r;
+        if (!reach_on_r) reach_from_r <= aligned_index_r - sf_index_t'(REACH * LANES);
+      end else if (reach_left[SF_W-1] || reach_left == '0 || int'(reach_left) > DELAY * LANES) begin
+        reach_on_r <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < LANES; i++) begin
+      sf_index_t s;
+      s = out_index + sf_index_t'(i) - reach_from_r;
+      reach_erase[i] = reach_on_r && s < reach_len;
+    end
+  end
+
   // OUTPUT
   logic deliver_r, deliver_nxt;
   sf_index_t out_count_r;
@@ -298,7 +348,7 @@ module pdsp_frame
         logic erase;
         llr_t llr0;
         llr_t llr1;
-        erase = slip_erase[k][i] || missed_nxt || !locked;
+        erase = slip_erase[k][i] || reach_erase[i] || missed_nxt || !locked;
         llr0  = line_out.sym[k][i].llr0;
         llr1  = line_out.sym[k][i].llr1;
         unique case (rot[k][i])
@@ -415,6 +465,9 @@ module pdsp_frame
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> keep_mismatch == '0);
   a_erased_zero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> erased_nonzero == '0);
+  a_reach_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      reach_on_r |-> int'(reach_len) <= (REACH + DELAY) * LANES);
   a_no_hazard :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> hazard == '0);
 `endif

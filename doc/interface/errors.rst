@@ -41,8 +41,9 @@ where the data is unusable, or is followed by a superframe whose first beat has
      - FOE_BOUND
    * - a frequency step seen in one beat (its mean δ above ``step_thresh``) or in
        one update (its innovation above ``step_thresh``·2^12)
-     - frame erases from the interval of the flagged beat until two references
-       after the last flagged beat agree
+     - frame erases from R beats ahead of the first flagged beat (the frame
+       section's "Step erasure") until two references after the last flagged beat
+       agree
      - CNT_ERASED_X, CNT_ERASED_Y
      - ERASED
    * - the symbols of a polarization move by 1 or 2 in time while frame is locked

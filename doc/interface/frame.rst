@@ -419,6 +419,28 @@ happened under the flag, and payload leaves again from the interval after it. Th
 cost is the flagged time plus one to two intervals, and the position of the
 superframe is kept.
 
+The carrier path raises the flag a few beats after the first beat that it turns
+(see the frequency estimator's "Step flag"), so a mark also reaches back. An aligned
+beat that carries a marked symbol on either tx polarization, after an aligned beat
+that carries none, is a rising mark. With ``s_b`` the index of its lane 0, every
+symbol of both tx polarizations with ``s`` from ``s_b − R·LANES`` to ``s_b − 1``
+(modulo 65,536) is erased at the output, with
+
+``R = K − 3``
+
+that is 15 beats (240 symbols) at 16 lanes and 6 beats (480 symbols) at 80 lanes.
+R is frame's delay from the oldest beat that a flag can still erase to the flagged
+beat. The rising mark is seen in the step after its aligned beat is formed, and the
+oldest beat still in the delay line then is the one ``R`` beats before it, so the
+reach needs no longer delay line. A flag that comes at most ``R`` beats after the
+beat holding the first turned symbol therefore leaves no turned symbol unerased.
+The reach acts at the output alone. It counts no erasure and changes no slip state,
+and the hold decisions run from the first marked interval as above. Every flag
+episode, including those after a restart of the estimator, costs up to
+``R·LANES`` more erased symbols ahead of its first flagged beat. The hardware keeps
+one range and moves its end when a rising mark comes before the range has left,
+which gives the same symbols because the two ranges then overlap.
+
 This needs the flag on every beat whose carrier rotation is not constant from one
 pilot to the next. An alias turns the data by the same multiple of 90° at
 references 64 symbols apart, so two references agree on it and cannot see it.
@@ -527,10 +549,8 @@ left. Each one leaves payload wrongly corrected and unflagged.
 * A quadrant rotation that builds up over many symbols without any jump decision,
   when it ends in an interval whose only weak symbol passes the margin.
 * A rotation that still changes between pilots after the step flag has dropped,
-  or one that changes from symbol to symbol before the flag is raised. Marks reach
-  back only to the start of the interval of the first flagged beat, so the beats
-  of an aliasing step that the carrier path flags late (see the frequency
-  estimator's "Step flag") leave rotated.
+  or one that changes from symbol to symbol more than ``R`` beats before the flag
+  is raised.
 * Right after a move of the symbols, an interval whose references both match the
   accepted rotation by chance leaves unerased with the moved data, because the run
   at the new offset is still too short to cast doubt on it. The symbols from the
@@ -556,3 +576,10 @@ slip beside them that is still localized. The same test then sets ``loc_margin``
 45 and places two weak slips, at ``rel`` 5 and 6, each in an interval whose
 runner-up has ``rel`` 50. The first must be localized and the second erased with
 its whole interval.
+
+The test ``frame_reach`` (run by ``make test``) turns the data by 90° per symbol for
+3,000 symbols, as an aliasing step does, and raises the flag exactly ``R`` beats after
+the beat that holds the first turned symbol. It checks that every turned payload
+symbol is erased and that nothing is erased from two agreeing references after the
+last flagged beat on, and it runs the alias and foe restart cases with the reach.
+``frame_reach_80`` runs the same at 80 lanes.

@@ -7,6 +7,7 @@ module tb_frame;
   localparam int SF = 65536;
   localparam int DELAY = (LANES + 190) / LANES + 6;
   localparam int REFS = SF / 64;
+  localparam int REACH = DELAY - 3;  // beats a rising step mark erases ahead of itself
   localparam int RELOCK = 1024 + 5 * LANES;  // symbols from a move to its last erasure
 
   // TRANSMITTER AND CHANNEL
@@ -393,6 +394,26 @@ module tb_frame;
           prev_start = start;
           prev_runner = runner;
         end
+      end
+    endfunction
+
+    // A rising step mark erases the REACH beats ahead of its aligned beat on both
+    // polarizations. Aligned beats start where c + 4 + max_skew is a multiple of LANES.
+    function void reach();
+      bit marked_before;
+      int first;
+      marked_before = 1'b0;
+      first  = first_c + ((LANES - (first_c + 4 + chan.max_skew()) % LANES) % LANES);
+      for (int c0 = first; c0 + LANES <= first_c + count; c0 += LANES) begin
+        bit marked;
+        marked = 1'b0;
+        for (int c = c0; c < c0 + LANES; c++) if (chan.marked(c)) marked = 1'b1;
+        if (marked && !marked_before) begin
+          for (int c = c0 - REACH * LANES; c < c0; c++) begin
+            if (c >= first_c) for (int k = 0; k < 2; k++) exp_erase[k][c-first_c] = 1'b1;
+          end
+        end
+        marked_before = marked;
       end
     endfunction
 
@@ -984,6 +1005,15 @@ module tb_frame;
         next.flag_hi = {next.alias_c1 + 1};
         want = 3;
       end
+      "alias_late": begin
+        // flagged exactly REACH beats after the beat that holds the first turned symbol
+        next.weak_from = next.sf_start(4);
+        next.alias_c0 = next.sf_start(2) + 20000;
+        next.alias_c1 = next.alias_c0 + 3001;
+        next.flag_lo = {next.alias_c0 - next.alias_c0 % LANES + REACH * LANES};
+        next.flag_hi = {next.alias_c1 + 1};
+        want = 3;
+      end
       "late_1", "late_2", "early_1", "early_2", "lo_step": begin
         int c_shift;
         exact = 1'b0;
@@ -1054,6 +1084,7 @@ module tb_frame;
           ) + SF / 2
       );
       reference.run(int'(cfg.hdr_thresh));
+      reference.reach();
     end
     delivered = 0;
     good = 0;
@@ -1120,11 +1151,12 @@ module tb_frame;
         wait_delivered(want);
         if (!sf_payload.exists(4)) fail("no relock after reset");
       end
-      "alias": begin
+      "alias", "alias_late": begin
         int first, unerased, erased_after;
         wait_delivered(want);
         first = chan.alias_c0 - chan.alias_c0 % LANES;
         first = first - chan.sf_pos(first) % 64;
+        if (name == "alias_late") first = chan.alias_c0;
         unerased = 0;
         erased_after = 0;
         for (int c = first; c <= chan.alias_c1; c++)
@@ -1132,9 +1164,9 @@ module tb_frame;
         for (int c = chan.alias_c1 + 4 * 64; c < chan.sf_start(3); c++)
         if (chan.is_payload(chan.sf_pos(c)) && (erased_at(0, c) || erased_at(1, c)))
           erased_after++;
-        $display("alias: %0d flagged symbols left unerased, %0d erased from 256 after it", unerased,
-                 erased_after);
-        if (unerased != 0) fail("a flagged interval left unerased");
+        $display("%s: %0d turned symbols left unerased, %0d erased from 256 after it", name,
+                 unerased, erased_after);
+        if (unerased != 0) fail("a turned symbol left unerased");
         if (erased_after != 0) fail("erasure did not end after two agreeing references");
       end
       "late_1", "late_2", "early_1", "early_2", "lo_step": begin
