@@ -545,6 +545,7 @@ left. Each one leaves payload wrongly corrected and unflagged.
   The slip is localized at the weak symbol.
 * A slip and a slip back inside one interval where neither jump is weak, or where
   only one is and the other has a ``rel`` at least ``loc_margin`` above it.
+  The jump record cannot single out such a pair from routine jumps, see below.
 * Three consecutive reference errors with the same quadrant error.
 * A quadrant rotation that builds up over many symbols without any jump decision,
   when it ends in an interval whose only weak symbol passes the margin.
@@ -557,6 +558,42 @@ left. Each one leaves payload wrongly corrected and unflagged.
   move to the first moved reference leave this way at about one move in 16, and
   the whole interval after it at about one move in 64. None of the nine moves of
   the unit tests left a symbol this way.
+
+We looked at erasing an interval whose references agree but whose jump record
+holds a jump and its return. Routine jumps are frequent. Away from zero offset φ̂
+wraps once every (π/2)/(ω̂T) symbols, always in one direction, and near zero offset
+it dithers about a quadrant boundary, giving pairs of opposite jumps. The float
+model of the same algorithms on clean traffic at 11 dB and 20,000 ps/nm, with the
+whole linewidth of 0.001 of the symbol rate on the transmit laser, gives the
+following over four superframes and both polarizations (``jump_pairs.py`` in the
+frame unit's testbench folder, arguments SNR, dispersion, offset, superframes and
+seed):
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset, seed
+     - jumps per symbol
+     - intervals with two or more jumps
+     - intervals with jumps of both signs
+   * - 0 Hz, 3
+     - 0.031
+     - 42.2%
+     - 42.1%
+   * - +1 GHz, 1
+     - 0.13
+     - 100%
+     - 0.72%
+   * - −2.5 GHz, 2
+     - 0.33
+     - 100%
+     - 0.07%
+
+A rule on two jumps would erase every interval at an offset of 1 GHz or more. A rule
+on two opposite jumps needs the sign of each jump, which the unwrap does not pass on,
+and it would still erase about 42% of the payload near zero offset. Neither rule is
+built, and a slip with its return inside one interval stays a limit of the frame
+unit.
 
 The test ``frame_moves`` (run by ``make test``) moves the stream of a locked frame
 by −1, +1, −2 and +2 symbols, and by +2 with a flagged beat, and checks that lock is
