@@ -58,6 +58,17 @@ module pdsp_frame_corr
     if (i_step) hist_r <= window[HIST+LANES-1:LANES];
   end
 
+  // Balanced adder tree, so that a group costs four adder levels and not a chain of 16.
+  function automatic logic [4:0] count_group(input logic [GROUP-1:0] bits);
+    logic [7:0][1:0] pairs;
+    logic [3:0][2:0] quads;
+    logic [1:0][3:0] octets;
+    for (int k = 0; k < 8; k++) pairs[k] = 2'(bits[2*k]) + 2'(bits[2*k+1]);
+    for (int k = 0; k < 4; k++) quads[k] = 3'(pairs[2*k]) + 3'(pairs[2*k+1]);
+    for (int k = 0; k < 2; k++) octets[k] = 4'(quads[2*k]) + 4'(quads[2*k+1]);
+    return 5'(octets[0]) + 5'(octets[1]);
+  endfunction
+
   // PARTIAL SUMS
   // Rotations 2 and 3 are the negatives of 0 and 1, so only two sums are kept.
   logic [LANES-1:0][1:0][1:0][GROUPS-1:0][PART_W-1:0] part_nxt, part_r;
@@ -68,15 +79,17 @@ module pdsp_frame_corr
       for (int q = 0; q < 2; q++) begin
         for (int r = 0; r < 2; r++) begin
           for (int g = 0; g < GROUPS; g++) begin
-            part_nxt[i][q][r][g] = '0;
-            for (int j = g * GROUP; j < (g + 1) * GROUP; j++) begin
+            logic [GROUP-1:0] plus;
+            logic [GROUP-1:0] minus;
+            for (int j = 0; j < GROUP; j++) begin
               logic [1:0] quadrant;
-              logic [1:0] err;
-              quadrant = {window[i+j][1], window[i+j][1] ^ window[i+j][0]};
-              err = quadrant - ((q == 0) ? HEADER_X[j] : HEADER_Y[j]);
-              if (err == 2'(r)) part_nxt[i][q][r][g] = part_nxt[i][q][r][g] + 1'b1;
-              else if (err == 2'(r + 2)) part_nxt[i][q][r][g] = part_nxt[i][q][r][g] - 1'b1;
+              logic [1:0] known;
+              quadrant = {window[i+g*GROUP+j][1], window[i+g*GROUP+j][1] ^ window[i+g*GROUP+j][0]};
+              known = (q == 0) ? HEADER_X[g*GROUP+j] : HEADER_Y[g*GROUP+j];
+              plus[j] = quadrant == known + 2'(r);
+              minus[j] = quadrant == known + 2'(r + 2);
             end
+            part_nxt[i][q][r][g] = PART_W'(count_group(plus)) - PART_W'(count_group(minus));
           end
         end
       end

@@ -149,9 +149,10 @@ module pdsp_frame_slip
       seg_nxt[g] = tree[0];
 
       ref_num = i_index[SF_W-1:OFF_W] + REF_W'(g);
+      // at most one lane is the reference, so an OR of its selected quadrant is shallow
       quadrant = 2'b00;
       for (int i = 0; i < LANES; i++) begin
-        if (i == last) quadrant = {i_dec[i][1], i_dec[i][1] ^ i_dec[i][0]};
+        quadrant = quadrant | ({2{i == last}} & {i_dec[i][1], i_dec[i][1] ^ i_dec[i][0]});
       end
       known_nxt[g] = REFERENCE[ref_num];
       err_nxt[g]   = quadrant - known_nxt[g];
