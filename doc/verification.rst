@@ -429,17 +429,18 @@ and the loss of lock.
      - the 4,096 symbols of each polarization, read over APB, equal 256
        consecutive valid beats of the tap point starting at most 8 beats after
        the trigger, and bits 31:20 read zero
-   * - ``top_mon_figures``
-     - DGD 16 ps, slips on two pilots in superframes 7 and 8, the programmed
-       dispersion moved by 300 ps/nm in tracking
+   * - ``top_mon_figures``, ``top_mon_figures_1``, ``top_mon_figures_2``
+     - three channel points (14 dB, 0 ps/nm, no DGD; 11 dB, 20,000 ps/nm, 16 ps;
+       16 dB, −10,000 ps/nm, 40 ps), slips on two pilots in superframes 7 and 8,
+       the programmed dispersion moved by 300 ps/nm towards zero in tracking
      - err_power and sig_power equal the testbench's own arithmetic of the
-       monitor section in every window, cd_num, cd_den and dgd_num equal its tap
-       moments at one fixed latency, the tap spread grows with the residual
-       dispersion, FOE_FREQ lies within 4·fast_thresh of the channel's offset,
-       MON_SLIPS and CNT_SLIP_X/Y equal frame's slip decisions, and MON_ERASED
-       equals the erased symbols with keep that left frame. The EVM SNR and the
-       DGD figure are printed against the channel only, because the monitor
-       section gives them no tolerance
+       monitor section, with the 5-clock delay of the amplitude update, in every
+       window, cd_num, cd_den and dgd_num equal its tap moments at one fixed
+       latency, and against the channel's own values: the EVM SNR, the growth of
+       the tap spread with the residual and the DGD figure lie within the monitor
+       section's accuracy, FOE_FREQ lies within 4·fast_thresh of the channel's
+       offset, MON_SLIPS and CNT_SLIP_X/Y equal frame's slip decisions, and
+       MON_ERASED equals the erased symbols with keep that left frame
    * - ``top_nocdc``
      - ACQ_CTRL written 0, so the build alone skips the scan
      - every stage from the scan to tracking entered, ACQ_SCAN_RESULT reads 0

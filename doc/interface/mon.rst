@@ -60,12 +60,70 @@ tap p = re² + im² and o = n − (TAPS−1)/2. Over one sweep of 4·TAPS taps:
 At the end of each sweep ``cd_num`` = M2, ``cd_den`` = E, ``dgd_num`` = M1X − M1Y
 and ``dgd_den`` = E, each shifted right by 16 and saturated to 32 bits (signed for
 the numerators). sqrt(cd_num / cd_den) is the RMS spread of the taps in half-symbol
-units, which grows with residual dispersion. dgd_num / dgd_den is the difference of
-the centroids of the filters feeding output X and output Y in half-symbol units,
-which equals the DGD when the principal states are aligned with the outputs and is
-smaller otherwise. The registers refresh every 4·TAPS clocks. The taps are read
+units, which grows with residual dispersion. Because E holds both outputs,
+dgd_num / dgd_den is half the difference of the centroids of the filters feeding
+output X and output Y in half-symbol units, that is the difference in symbols. It
+equals the DGD in symbols when the principal states are aligned with the outputs and
+is smaller otherwise. The registers refresh every 4·TAPS clocks. The taps are read
 while the equalizer runs, so a sweep that spans a tap update mixes old and new
 taps, and software that needs a clean figure averages a few reports.
+
+Accuracy
+~~~~~~~~
+
+The figures below hold against the channel's own values for Es/N0 of 10 to 16 dB,
+dispersion within ±20,000 ps/nm compensated by pdsp_cdc, DGD up to 50 ps and a
+linewidth up to 0.001 of the symbol rate on the transmit laser, with the register
+reset values. They follow from the formulas above, and the windows are long enough
+(2^10 beats of 2·LANES symbols) that averaging adds under 0.05 dB.
+
+*EVM SNR.* With γ the channel's Es/N0 and a unit mean amplitude, the signal term
+holds 1 + 1/γ. The error term holds the radial noise 1/(2γ) and the tangential
+noise t/(2γ), and the phase walk of the lasers adds r·2πΔνT (Δν the sum of both
+linewidths). The tangential part is below 1/(2γ) because the phase window of
+pdsp_cpe holds the symbol itself with weight w0 = 8 out of W = 30 and so follows
+part of its noise:
+
+- t = 1 − 2·w0/W + Σw²/W² = 0.607 (Σw² = 126 over the 11 taps),
+- r = Σ (tail sums of the weights)²/W² = 382/900 = 0.424, the variance that the
+  window leaves of a random walk of unit variance per symbol.
+
+The expected reading is therefore
+
+``10·log10((1 + 1/γ) / ((1 + t)/(2γ) + r·2πΔνT))``
+
+which is 12.26 dB at 11 dB, 15.08 dB at 14 dB and 17.00 dB at 16 dB with a linewidth
+of 3.05 MHz. The reading may lie up to 1.0 dB below it, because the equalizer's 15
+taps, its adaptation noise and the timing jitter add error that the formula leaves
+out, and up to 0.3 dB above it for the linearized phase terms.
+
+*Residual CD.* Residual dispersion D is an all-pass quadratic phase, so it leaves the
+centroid of the taps in place and raises cd_num / cd_den by its group-delay spread,
+
+``(D·λ²/c·f_rms / (T/2))²`` half-symbols squared,
+
+with λ = 1,550 nm, T the symbol period and f_rms the RMS frequency of the raised-cosine
+power spectrum of the channel's roll-off (8.83 GHz for 0.1 at 30.5 GBaud). A residual of
+300 ps/nm raises it by 1.68. The growth against the same channel at zero residual
+holds within ±30%, for the equalizer's response differs from the matched filter in
+the roll-off band and its tails are cut at ±7 taps. A residual above about 600 ps/nm
+overflows the 15 taps and reads low.
+
+*DGD.* dgd_num / dgd_den reads n·τ/T, with τ the DGD and n (−1 to 1) the projection
+of the principal state on the axis of the two outputs, which the channel sets. Its
+magnitude stays below τ/T + 0.15 symbols. An integer delay of one equalizer output
+against the other, which pdsp_frame reports as ``skew``, adds to the figure, so the
+bound grows by \|skew\|.
+
+*Frequency offset.* FOE_FREQ times the symbol rate over 65,536 is the offset of the
+transmit laser from the local oscillator. In tracking it stays within the fast-mode
+threshold of the channel's offset, 4·``fast_thresh`` steps (119 MHz at reset), or of
+its alias by ±π/2T.
+
+The test ``top_mon_figures`` and its variants ``_1`` and ``_2`` check every figure at
+three channel points: 14 dB, no dispersion and no DGD; 11 dB, 20,000 ps/nm and 16 ps;
+16 dB, −10,000 ps/nm and 40 ps. Each one also retunes pdsp_cdc by 300 ps/nm towards
+zero and checks the growth of cd_num / cd_den.
 
 Frequency offset
 ~~~~~~~~~~~~~~~~

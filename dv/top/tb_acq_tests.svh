@@ -267,7 +267,24 @@
         sc.superframes = 22;
       end
       "mon_figures": begin
-        sc.dgd_ps = MON_DGD;
+        // three channel points inside the range of the monitor section's accuracy table
+        int point;
+        if (!$value$plusargs("mon_point=%d", point)) point = 0;
+        case (point)
+          1: begin
+            sc.snr_centi_db = 1100;
+            sc.cd_ps_nm = 20000;
+            sc.if_mhz = -1500;
+            sc.dgd_ps = MON_DGD;
+          end
+          2: begin
+            sc.snr_centi_db = 1600;
+            sc.cd_ps_nm = -10000;
+            sc.if_mhz = 2500;
+            sc.dgd_ps = 40;
+          end
+          default: sc.dgd_ps = 0;
+        endcase
         sc.slip_symbol.push_back(7 * SF_LEN + 64 * 200 + 63);
         sc.slip_quadrants.push_back(1);
         sc.slip_symbol.push_back(8 * SF_LEN + 64 * 500 + 63);
@@ -1300,10 +1317,19 @@
   localparam int MON_LATENCY = 32;  // clocks searched between a model value and the register
   localparam int MON_RETUNE = 300;  // ps/nm of residual dispersion programmed in mid-run
   localparam int MON_DGD = 16;  // ps
+  localparam int MON_AMP_DELAY = 5;  // clocks from a beat to the errors that see its update
+  localparam real MON_TANGENTIAL = 0.607;  // tangential error left by the phase window
+  localparam real MON_WALK = 0.424;  // phase-walk variance of the window per unit
+  localparam real MON_EVM_LOW = 1.0;  // dB the EVM SNR may read below the table
+  localparam real MON_EVM_HIGH = 0.3;  // dB it may read above
+  localparam real MON_CD_TOLERANCE = 0.3;  // relative, on the growth of cd_num / cd_den
+  localparam real MON_DGD_TOLERANCE = 0.15;  // symbols
 
   int mon_cos[129];
   int mon_sin[129];
   int mon_amp;
+  int mon_amp_step[$];  // amplitude updates not yet seen by the errors
+  longint mon_amp_at[$];
   int mon_beats;
   longint mon_err_acc;
   longint mon_sig_acc;
@@ -1372,6 +1398,12 @@
     longint quadrature;
     longint e;
     sum_e = 0;
+    while (mon_amp_at.size() != 0 && mon_amp_at[0] <= cycle - MON_AMP_DELAY) begin
+      mon_amp += mon_amp_step.pop_front();
+      void'(mon_amp_at.pop_front());
+      if (mon_amp < 0) mon_amp = 0;
+      if (mon_amp > 65535) mon_amp = 65535;
+    end
     for (int pol = 0; pol < 2; pol++) begin
       for (int i = 0; i < LANES; i++) begin
         symbol = pol ? dut.cpe_y[i] : dut.cpe_x[i];
@@ -1387,9 +1419,8 @@
         sum_e += e;
       end
     end
-    mon_amp += int'(sum_e >>> MON_EVM_SHIFT);
-    if (mon_amp < 0) mon_amp = 0;
-    if (mon_amp > 65535) mon_amp = 65535;
+    mon_amp_step.push_back(int'(sum_e >>> MON_EVM_SHIFT));
+    mon_amp_at.push_back(cycle);
     mon_beats++;
     if (mon_beats == 1 << int'(dut.cfg.mon.accum_shift)) begin
       mon_win_err.push_back(mon_shift_usat(mon_err_acc));
@@ -1483,6 +1514,8 @@
     if (ENABLE_MON && test_name == "mon_figures") begin
       if (!dut.unit_rst_n) begin
         mon_amp = 0;
+        mon_amp_step.delete();
+        mon_amp_at.delete();
         mon_beats = 0;
         mon_err_acc = 0;
         mon_sig_acc = 0;
@@ -1541,6 +1574,43 @@
     end
   endfunction
 
+  // EVM SNR of the monitor section's accuracy table for the channel's Es/N0 and linewidth
+  function automatic real mon_evm_expected_db();
+    real gamma;
+    real walk;
+    gamma = 10.0 ** (sc.snr_centi_db / 1000.0);
+    walk = 2.0 * 3.141592653589793 * sc.linewidth_khz * 1.0e3 / 30.5e9;
+    return 10.0 * $log10((1.0 + 1.0 / gamma) /
+                         ((1.0 + MON_TANGENTIAL) / (2.0 * gamma) + MON_WALK * walk));
+  endfunction
+
+  // Growth of cd_num / cd_den for a residual dispersion, in half-symbols squared, with
+  // the RMS frequency of the raised-cosine power spectrum of the channel's roll-off.
+  function automatic real mon_cd_expected(int residual_ps_nm);
+    real beta;
+    real period;
+    real f;
+    real power;
+    real num;
+    real den;
+    real spread;
+    beta = sc.rolloff_percent / 100.0;
+    period = 1.0 / 30.5e9;
+    num = 0;
+    den = 0;
+    for (int i = 0; i <= 4000; i++) begin
+      f = i * (1.0 + beta) / (2.0 * period) / 4000.0;
+      if (f <= (1.0 - beta) / (2.0 * period)) power = 1.0;
+      else
+        power = 0.5 * (1.0 + $cos(3.141592653589793 * period / beta * (f - (1.0 - beta) /
+                                                                          (2.0 * period))));
+      num += f * f * power;
+      den += power;
+    end
+    spread = residual_ps_nm * 1.0e-3 * (1550.0e-9 ** 2) / 299792458.0 * $sqrt(num / den);
+    return (spread / (period / 2.0)) ** 2;
+  endfunction
+
   task automatic mon_figures_test();
     bit [31:0] value;
     bit [31:0] slips;
@@ -1554,6 +1624,10 @@
     real dgd_after;
     real expected_freq;
     real snr_db;
+    real evm_expected;
+    real cd_growth;
+    real dgd_bound;
+    int skew;
     longint err_power;
     longint sig_power;
 
@@ -1564,17 +1638,27 @@
 
     // tap spread at the programmed dispersion, then with a residual
     mon_read_taps(8, cd_before, dgd);
-    apb.write("PDSP_CDC", 32'(unsigned'(16'(sc.cd_ps_nm + MON_RETUNE))));
+    // the residual points towards zero, so the programmed value stays inside ±20,000 ps/nm
+    apb.write("PDSP_CDC", 32'(unsigned'(16'(sc.cd_ps_nm + (sc.cd_ps_nm > 0 ? -MON_RETUNE :
+                                                                      MON_RETUNE)))));
     acq_commit();
     acq_wait_scored(sb.superframes + 1);
     mon_read_taps(8, cd_after, dgd_after);
     $display("mon: tap spread %0.3f before and %0.3f after a residual of %0d ps/nm", cd_before,
              cd_after, MON_RETUNE);
-    $display("mon: DGD figure %0.3f and %0.3f half-symbols, channel %0d ps (%0.3f half-symbols)",
-             dgd, dgd_after, sc.dgd_ps, sc.dgd_ps * 2.0 * 30.5e-3);
-    if (cd_after <= cd_before)
-      sb.fail($sformatf("tap spread %0.3f with %0d ps/nm of residual dispersion, %0.3f without",
-                        cd_after, MON_RETUNE, cd_before));
+    skew = int'($signed(dut.status.frame.skew[0]));
+    dgd_bound = sc.dgd_ps * 30.5e-3 + (skew < 0 ? -skew : skew) + MON_DGD_TOLERANCE;
+    $display("mon: DGD figure %0.3f and %0.3f symbols, channel %0d ps (%0.3f symbols), skew %0d",
+             dgd, dgd_after, sc.dgd_ps, sc.dgd_ps * 30.5e-3, skew);
+    if (dgd * dgd > dgd_bound * dgd_bound || dgd_after * dgd_after > dgd_bound * dgd_bound)
+      sb.fail($sformatf("DGD figure %0.3f and %0.3f symbols beyond %0.3f", dgd, dgd_after,
+                        dgd_bound));
+    cd_growth = mon_cd_expected(MON_RETUNE);
+    $display("mon: tap spread grew by %0.3f, %0.3f expected for %0d ps/nm", cd_after - cd_before,
+             cd_growth, MON_RETUNE);
+    if ((cd_after - cd_before - cd_growth) ** 2 > (MON_CD_TOLERANCE * cd_growth) ** 2)
+      sb.fail($sformatf("tap spread grew by %0.3f with %0d ps/nm of residual, %0.3f expected",
+                        cd_after - cd_before, MON_RETUNE, cd_growth));
 
     // the slips delivered, then a quiet stretch at frame's output
     while (sb.last_tx <= last_event_superframe() && !adc.exhausted) @(negedge clk);
@@ -1604,7 +1688,11 @@
     apb.read("PDSP_MON_SIG_POWER", value);
     sig_power = value;
     snr_db = (err_power == 0) ? 0.0 : 10.0 * $log10(real'(sig_power) / real'(err_power));
-    $display("mon: EVM SNR %0.2f dB, channel Es/N0 %0.2f dB", snr_db, sc.snr_centi_db / 100.0);
+    evm_expected = mon_evm_expected_db();
+    $display("mon: EVM SNR %0.2f dB, channel Es/N0 %0.2f dB, %0.2f dB expected", snr_db,
+             sc.snr_centi_db / 100.0, evm_expected);
+    if (snr_db < evm_expected - MON_EVM_LOW || snr_db > evm_expected + MON_EVM_HIGH)
+      sb.fail($sformatf("EVM SNR %0.2f dB, %0.2f dB expected", snr_db, evm_expected));
 
     // Frequency offset in 65,536 steps per turn per symbol. In steady state the estimate
     // stays within the fast-mode threshold of the offset, 4 steps per unit of fast_thresh.
