@@ -1006,11 +1006,15 @@ module tb_frame;
         want = 3;
       end
       "alias_late": begin
+        int lag;
         // flagged exactly REACH beats after the beat that holds the first turned symbol
+        if (!$value$plusargs("alias_lag=%d", lag)) lag = REACH;
         next.weak_from = next.sf_start(4);
-        next.alias_c0 = next.sf_start(2) + 20000;
+        // Every reference then carries rotation 0, so no decision erases the turned data
+        // before the flag and only the reach covers it.
+        next.alias_c0 = next.sf_start(2) + 20003;
         next.alias_c1 = next.alias_c0 + 3001;
-        next.flag_lo = {next.alias_c0 - next.alias_c0 % LANES + REACH * LANES};
+        next.flag_lo = {next.alias_c0 - next.alias_c0 % LANES + lag * LANES};
         next.flag_hi = {next.alias_c1 + 1};
         want = 3;
       end
