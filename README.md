@@ -155,21 +155,28 @@ or a feature or check not yet built. Tests marked `known` in `dv/tests.list` run
   injected slip through a later receiver slip. On this tree `top_random_2` fails only
   on its bound (BER 2.9e-3 against 4.2e-10, 46.6% erased within its 50%).
 - A frequency step beyond π/4T (for example −3.5 to +3.5 GHz) can leave up to 47
-  beats unflagged and rotated 90° per symbol before the update that sees it.
+  beats unflagged and rotated 90° per symbol before the update that sees it. Frame
+  now erases the R beats ahead of the first flagged beat (15 at 16 lanes, 6 at 80,
+  `frame_reach` and `frame_reach_80`), so such a step is covered once foe's flag
+  comes within R beats of the first turned beat. No top-level test has run with it.
 - `top_acq_scan_pos` ends at +19,500 ps/nm on a +20,000 ps/nm channel, within its
   500 ps/nm fine step, and fails on 126 erased symbols in a superframe after the
   commit that follows the scan, where it allows none. Near ±20,000 ps/nm cdc's mask
   cuts part of the roll-off band that carries the clock tone, which pulls the scan
   toward zero, so a fine step of 250 ps/nm is not enough there.
-- `top_mon_figures`: the test's own EVM arithmetic does not yet take the 5-clock
-  delay of the amplitude update that the monitor section now states, and the EVM
-  SNR and DGD figures have no specified tolerance, so they are printed, not checked.
+- `top_mon_figures`, `top_mon_figures_1` and `top_mon_figures_2`: the monitor
+  section now states the accuracy of every figure against the channel, and the test
+  models the 5-clock delay of the amplitude update and checks every figure at three
+  channel points. None of the three has run on this tree yet, so `top_mon_figures`
+  stays marked known.
 - `tr_channel_neg` and `tr_lanes80_rc_neg` (raised-cosine spectrum, roll-off 0.05,
   12 dB): the loop locks, but its step reads 10.5 ppm from the channel's against a
   bound of 10, from detector noise on the proportional term.
 - `chain_slip_back_iso` stays known: a slip and its return inside one pilot interval
   at jumps that are not weak is one of frame's stated limits, so it is neither
-  corrected nor erased.
+  corrected nor erased. Erasing on the jump record would cost 42% of the payload
+  near zero offset and every interval above 1 GHz (the frame section's "Limits"),
+  so it is not built.
 - Targets 1 and 3 are not measured. On the earlier tree the sweep of 11 to 17 dB did
   not reach BER 1e-3, and runs below it failed the CI erasure bound; the sweep now
   runs from 9 to 13 dB without that bound but has not been rerun. Targets 1 and 2
