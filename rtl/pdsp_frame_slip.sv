@@ -120,23 +120,41 @@ module pdsp_frame_slip
   logic [FRAME_SHIFT_MAX-1:0][1:0] dec_before_r;  // last decisions of the beat before dec_r
   logic moved_r;  // the registered beat follows a move
 
+  // Lane positions are worked out in narrow arithmetic, because the segment membership
+  // fans out to every leaf of the merge trees and sits on their critical path.
+  localparam int POS_W = $clog2(PILOT_PERIOD + TREE);
+  localparam int SEG_W = POS_W - OFF_W;
+  logic [TREE-1:0][SEG_W-1:0] lane_seg;  // segment of each lane in this beat
+  logic [TREE-1:0] lane_ref;  // the lane holds a reference
+  logic [SEG_W-1:0] seg_present;  // segments up to this one start in the beat
+  logic [SEG_W-1:0] seg_closed;  // segments below this one end in the beat
+
+  always_comb begin
+    logic [POS_W-1:0] pos;
+    for (int i = 0; i < TREE; i++) begin
+      pos = POS_W'(i_index[OFF_W-1:0]) + POS_W'(i);
+      lane_seg[i] = pos[POS_W-1:OFF_W];
+      lane_ref[i] = &pos[OFF_W-1:0];
+    end
+    pos = POS_W'(i_index[OFF_W-1:0]) + POS_W'(LANES - 1);
+    seg_present = pos[POS_W-1:OFF_W];
+    pos = POS_W'(i_index[OFF_W-1:0]) + POS_W'(LANES);
+    seg_closed = pos[POS_W-1:OFF_W];
+  end
+
   always_comb begin
     logic [OFF_W-1:0] off0;
     off0 = i_index[OFF_W-1:0];
     for (int g = 0; g < SEGS; g++) begin
       loc_t tree[TREE];
-      int last;
-      int first;
       logic [REF_W-1:0] ref_num;
       logic [1:0] quadrant;
-      first = g * PILOT_PERIOD - int'(off0);
-      last = (g + 1) * PILOT_PERIOD - 1 - int'(off0);
-      present_nxt[g] = first <= LANES - 1;
-      closed_nxt[g] = last <= LANES - 1;
+      present_nxt[g] = SEG_W'(g) <= seg_present;
+      closed_nxt[g]  = SEG_W'(g) < seg_closed;
 
       for (int i = 0; i < TREE; i++) begin
         tree[i] = LOC_EMPTY;
-        if (i < LANES && i >= first && i <= last) begin
+        if (i < LANES && lane_seg[i] == SEG_W'(g)) begin
           tree[i].key = {i_rel[i], ~i_jump[i]};
           tree[i].off = OFF_W'(int'(off0) + i);
           tree[i].weak_count = {1'b0, i_rel[i] < i_rel_thresh};
@@ -152,7 +170,8 @@ module pdsp_frame_slip
       // at most one lane is the reference, so an OR of its selected quadrant is shallow
       quadrant = 2'b00;
       for (int i = 0; i < LANES; i++) begin
-        quadrant = quadrant | ({2{i == last}} & {i_dec[i][1], i_dec[i][1] ^ i_dec[i][0]});
+        quadrant = quadrant | ({2{lane_ref[i] && lane_seg[i] == SEG_W'(g)}} &
+            {i_dec[i][1], i_dec[i][1] ^ i_dec[i][0]});
       end
       known_nxt[g] = REFERENCE[ref_num];
       err_nxt[g]   = quadrant - known_nxt[g];
