@@ -270,14 +270,12 @@ module pdsp_frame
 
   // STEP REACH
   // The step flag of the carrier path can come a few beats after the first rotated beat,
-  // so a rising mark erases the REACH beats before it as they leave. A second rise before
-  // the first range has left only moves the end, because the two ranges then overlap.
+  // so a rising mark erases the REACH beats before it as they leave. Its range starts at
+  // the next beat to leave, so a new rising mark covers whatever is left of the one before.
   logic mark_before_r;
   logic mark_rise;
   logic reach_on_r;
   sf_index_t reach_from_r;
-  sf_index_t reach_to_r;
-  sf_index_t reach_len;
   sf_index_t reach_left;
   logic [LANES-1:0] reach_erase;
   logic [1:0][LANES-1:0] aligned_mark;
@@ -287,8 +285,7 @@ module pdsp_frame
       for (int i = 0; i < LANES; i++) aligned_mark[k][i] = aligned_r[k][i].mark;
     end
     mark_rise  = |aligned_mark && !mark_before_r;
-    reach_len  = reach_to_r - reach_from_r;
-    reach_left = reach_to_r - out_index - sf_index_t'(LANES);
+    reach_left = reach_from_r + sf_index_t'((REACH - 1) * LANES) - out_index;
   end
 
   always_ff @(posedge i_clk) begin
@@ -296,13 +293,11 @@ module pdsp_frame
       mark_before_r <= 1'b0;
       reach_on_r <= 1'b0;
       reach_from_r <= '0;
-      reach_to_r <= '0;
     end else if (i_valid) begin
       mark_before_r <= |aligned_mark;
       if (mark_rise) begin
-        reach_on_r <= 1'b1;
-        reach_to_r <= aligned_index_r;
-        if (!reach_on_r) reach_from_r <= aligned_index_r - sf_index_t'(REACH * LANES);
+        reach_on_r   <= 1'b1;
+        reach_from_r <= aligned_index_r - sf_index_t'(REACH * LANES);
       end else if (reach_left[SF_W-1] || reach_left == '0 || int'(reach_left) > DELAY * LANES) begin
         reach_on_r <= 1'b0;
       end
@@ -313,7 +308,7 @@ module pdsp_frame
     for (int i = 0; i < LANES; i++) begin
       sf_index_t s;
       s = out_index + sf_index_t'(i) - reach_from_r;
-      reach_erase[i] = reach_on_r && s < reach_len;
+      reach_erase[i] = reach_on_r && int'(s) < REACH * LANES;
     end
   end
 
@@ -465,9 +460,9 @@ module pdsp_frame
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> keep_mismatch == '0);
   a_erased_zero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> erased_nonzero == '0);
-  a_reach_bound :
+  a_reach_ahead :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      reach_on_r |-> int'(reach_len) <= (REACH + DELAY) * LANES);
+      locked && reach_on_r |-> int'(reach_left) < REACH * LANES || reach_left[SF_W-1]);
   a_no_hazard :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> hazard == '0);
 `endif

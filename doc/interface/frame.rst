@@ -421,8 +421,9 @@ superframe is kept.
 
 The carrier path raises the flag a few beats after the first beat that it turns
 (see the frequency estimator's "Step flag"), so a mark also reaches back. An aligned
-beat that carries a marked symbol on either tx polarization, after an aligned beat
-that carries none, is a rising mark. With ``s_b`` the index of its lane 0, every
+beat that carries a step mark on either tx polarization, after an aligned beat that
+carries none, is a rising mark. The mark of a move (see "Position search") does not
+count here. With ``s_b`` the index of its lane 0, every
 symbol of both tx polarizations with ``s`` from ``s_b − R·LANES`` to ``s_b − 1``
 (modulo 65,536) is erased at the output, with
 
@@ -437,9 +438,9 @@ beat holding the first turned symbol therefore leaves no turned symbol unerased.
 The reach acts at the output alone. It counts no erasure and changes no slip state,
 and the hold decisions run from the first marked interval as above. Every flag
 episode, including those after a restart of the estimator, costs up to
-``R·LANES`` more erased symbols ahead of its first flagged beat. The hardware keeps
-one range and moves its end when a rising mark comes before the range has left,
-which gives the same symbols because the two ranges then overlap.
+``R·LANES`` more erased symbols ahead of its first flagged beat. The range of a
+rising mark starts at the next beat to leave, so the hardware keeps one range, and a
+new rising mark replaces it while covering whatever was left of it.
 
 This needs the flag on every beat whose carrier rotation is not constant from one
 pilot to the next. An alias turns the data by the same multiple of 90° at
