@@ -620,7 +620,9 @@ The test ``frame_reach`` (run by ``make test``) turns the data by 90° per symbo
 the beat that holds the first turned symbol. The turn starts where every reference
 carries rotation 0, so that no slip decision erases the turned data and only the
 reach covers it. With the flag one beat later (``+alias_lag=16`` at 16 lanes) the
-test fails on the first turned symbols, as it should. It checks that every turned payload
+test fails on the first turned symbols, as it should. A second case drops the flag
+for one or two beats at a time, so that rising marks follow each other every five
+beats while the range of the one before is still leaving. It checks that every turned payload
 symbol is erased and that nothing is erased from two agreeing references after the
 last flagged beat on, and it runs the alias and foe restart cases with the reach.
 ``frame_reach_80`` runs the same at 80 lanes.

@@ -1018,6 +1018,24 @@ module tb_frame;
         next.flag_hi = {next.alias_c1 + 1};
         want = 3;
       end
+      "alias_flicker": begin
+        int first_flag;
+        // a late flag that drops for a beat or two at a time, so rising marks follow
+        // each other while the range of the one before is still leaving
+        next.weak_from = next.sf_start(4);
+        next.alias_c0 = next.sf_start(2) + 20003;
+        next.alias_c1 = next.alias_c0 + 3001;
+        first_flag = next.alias_c0 - next.alias_c0 % LANES + REACH * LANES;
+        next.flag_lo = {};
+        next.flag_hi = {};
+        for (int n = 0; n < 12; n++) begin
+          next.flag_lo.push_back(first_flag + 5 * n * LANES);
+          next.flag_hi.push_back(first_flag + (5 * n + 3 + n % 2) * LANES);
+        end
+        next.flag_lo.push_back(first_flag + 60 * LANES);
+        next.flag_hi.push_back(next.alias_c1 + 1);
+        want = 3;
+      end
       "late_1", "late_2", "early_1", "early_2", "lo_step": begin
         int c_shift;
         exact = 1'b0;
@@ -1155,12 +1173,12 @@ module tb_frame;
         wait_delivered(want);
         if (!sf_payload.exists(4)) fail("no relock after reset");
       end
-      "alias", "alias_late": begin
+      "alias", "alias_late", "alias_flicker": begin
         int first, unerased, erased_after;
         wait_delivered(want);
         first = chan.alias_c0 - chan.alias_c0 % LANES;
         first = first - chan.sf_pos(first) % 64;
-        if (name == "alias_late") first = chan.alias_c0;
+        if (name != "alias") first = chan.alias_c0;
         unerased = 0;
         erased_after = 0;
         for (int c = first; c <= chan.alias_c1; c++)
