@@ -156,9 +156,12 @@ or a feature or check not yet built. Tests marked `known` in `dv/tests.list` run
   on its bound (BER 2.9e-3 against 4.2e-10, 46.6% erased within its 50%).
 - A frequency step beyond π/4T (for example −3.5 to +3.5 GHz) can leave up to 47
   beats unflagged and rotated 90° per symbol before the update that sees it. Frame
-  now erases the R beats ahead of the first flagged beat (15 at 16 lanes, 6 at 80,
-  `frame_reach` and `frame_reach_80`), so such a step is covered once foe's flag
-  comes within R beats of the first turned beat. No top-level test has run with it.
+  now erases the R beats ahead of the first flagged beat (15 at 16 lanes, 6 at 80),
+  so such a step is covered once foe's flag comes within R beats of the first turned
+  beat. `frame_reach` passes on this tree. `frame_reach_80` and the other 80-lane
+  frame tests passed on an earlier state of this change and have not been rerun
+  after the correlator, segment and reach rewrites. No top-level test has run with
+  it.
 - `top_acq_scan_pos` ends at +19,500 ps/nm on a +20,000 ps/nm channel, within its
   500 ps/nm fine step, and fails on 126 erased symbols in a superframe after the
   commit that follows the scan, where it allows none. Near ±20,000 ps/nm cdc's mask
@@ -167,8 +170,9 @@ or a feature or check not yet built. Tests marked `known` in `dv/tests.list` run
 - `top_mon_figures`, `top_mon_figures_1` and `top_mon_figures_2`: the monitor
   section now states the accuracy of every figure against the channel, and the test
   models the 5-clock delay of the amplitude update and checks every figure at three
-  channel points. None of the three has run on this tree yet, so `top_mon_figures`
-  stays marked known.
+  channel points. None of the three has run on this tree yet, and the testbench
+  change was checked by slang only, not built by Verilator, so all three are
+  marked known.
 - `tr_channel_neg` and `tr_lanes80_rc_neg` (raised-cosine spectrum, roll-off 0.05,
   12 dB): the loop locks, but its step reads 10.5 ppm from the channel's against a
   bound of 10, from detector noise on the proportional term.
