@@ -158,8 +158,8 @@ or a feature or check not yet built. Tests marked `known` in `dv/tests.list` run
   beats unflagged and rotated 90° per symbol before the update that sees it. Frame
   now erases the R beats ahead of the first flagged beat (15 at 16 lanes, 6 at 80),
   so such a step is covered once foe's flag comes within R beats of the first turned
-  beat. `frame_reach` passes on this tree. `frame_reach_80` and the other 80-lane
-  frame tests passed on an earlier state of this change and have not been rerun
+  beat. `frame_reach` passes on this tree. `frame_reach_80` passed on an earlier
+  state of this change, and neither it nor the other 80-lane frame tests have run
   after the correlator, segment and reach rewrites. No top-level test has run with
   it.
 - `top_acq_scan_pos` ends at +19,500 ps/nm on a +20,000 ps/nm channel, within its
