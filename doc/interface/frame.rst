@@ -419,6 +419,29 @@ happened under the flag, and payload leaves again from the interval after it. Th
 cost is the flagged time plus one to two intervals, and the position of the
 superframe is kept.
 
+The carrier path raises the flag a few beats after the first beat that it turns
+(see the frequency estimator's "Step flag"), so a mark also reaches back. An aligned
+beat that carries a step mark on either tx polarization, after an aligned beat that
+carries none, is a rising mark. The mark of a move (see "Position search") does not
+count here. With ``s_b`` the index of its lane 0, every
+symbol of both tx polarizations with ``s`` from ``s_b − R·LANES`` to ``s_b − 1``
+(modulo 65,536) is erased at the output, with
+
+``R = K − 3``
+
+that is 15 beats (240 symbols) at 16 lanes and 6 beats (480 symbols) at 80 lanes.
+R is frame's delay from the oldest beat that a flag can still erase to the flagged
+beat. The rising mark is seen in the step after its aligned beat is formed, and the
+oldest beat still in the delay line then is the one ``R`` beats before it, so the
+reach needs no longer delay line. A flag that comes at most ``R`` beats after the
+beat holding the first turned symbol therefore leaves no turned symbol unerased.
+The reach acts at the output alone. It counts no erasure and changes no slip state,
+and the hold decisions run from the first marked interval as above. Every flag
+episode, including those after a restart of the estimator, costs up to
+``R·LANES`` more erased symbols ahead of its first flagged beat. The range of a
+rising mark starts at the next beat to leave, so the hardware keeps one range, and a
+new rising mark replaces it while covering whatever was left of it.
+
 This needs the flag on every beat whose carrier rotation is not constant from one
 pilot to the next. An alias turns the data by the same multiple of 90° at
 references 64 symbols apart, so two references agree on it and cannot see it.
@@ -523,20 +546,55 @@ left. Each one leaves payload wrongly corrected and unflagged.
   The slip is localized at the weak symbol.
 * A slip and a slip back inside one interval where neither jump is weak, or where
   only one is and the other has a ``rel`` at least ``loc_margin`` above it.
+  The jump record cannot single out such a pair from routine jumps, see below.
 * Three consecutive reference errors with the same quadrant error.
 * A quadrant rotation that builds up over many symbols without any jump decision,
   when it ends in an interval whose only weak symbol passes the margin.
 * A rotation that still changes between pilots after the step flag has dropped,
-  or one that changes from symbol to symbol before the flag is raised. Marks reach
-  back only to the start of the interval of the first flagged beat, so the beats
-  of an aliasing step that the carrier path flags late (see the frequency
-  estimator's "Step flag") leave rotated.
+  or one that changes from symbol to symbol more than ``R`` beats before the flag
+  is raised.
 * Right after a move of the symbols, an interval whose references both match the
   accepted rotation by chance leaves unerased with the moved data, because the run
   at the new offset is still too short to cast doubt on it. The symbols from the
   move to the first moved reference leave this way at about one move in 16, and
   the whole interval after it at about one move in 64. None of the nine moves of
   the unit tests left a symbol this way.
+
+We looked at erasing an interval whose references agree but whose jump record
+holds a jump and its return. Routine jumps are frequent. Away from zero offset φ̂
+wraps once every (π/2)/(ω̂T) symbols, always in one direction, and near zero offset
+it dithers about a quadrant boundary, giving pairs of opposite jumps. The float
+model of the same algorithms on clean traffic at 11 dB and 20,000 ps/nm, with the
+whole linewidth of 0.001 of the symbol rate on the transmit laser, gives the
+following over four superframes and both polarizations (``jump_pairs.py`` in the
+frame unit's testbench folder, arguments SNR, dispersion, offset, superframes and
+seed):
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset, seed
+     - jumps per symbol
+     - intervals with two or more jumps
+     - intervals with jumps of both signs
+   * - 0 Hz, 3
+     - 0.031
+     - 42.2%
+     - 42.1%
+   * - +1 GHz, 1
+     - 0.13
+     - 100%
+     - 0.72%
+   * - −2.5 GHz, 2
+     - 0.33
+     - 100%
+     - 0.07%
+
+A rule on two jumps would erase every interval at an offset of 1 GHz or more. A rule
+on two opposite jumps needs the sign of each jump, which the unwrap does not pass on,
+and it would still erase about 42% of the payload near zero offset. Neither rule is
+built, and a slip with its return inside one interval stays a limit of the frame
+unit.
 
 The test ``frame_moves`` (run by ``make test``) moves the stream of a locked frame
 by −1, +1, −2 and +2 symbols, and by +2 with a flagged beat, and checks that lock is
@@ -556,3 +614,15 @@ slip beside them that is still localized. The same test then sets ``loc_margin``
 45 and places two weak slips, at ``rel`` 5 and 6, each in an interval whose
 runner-up has ``rel`` 50. The first must be localized and the second erased with
 its whole interval.
+
+The test ``frame_reach`` (run by ``make test``) turns the data by 90° per symbol for
+3,000 symbols, as an aliasing step does, and raises the flag exactly ``R`` beats after
+the beat that holds the first turned symbol. The turn starts where every reference
+carries rotation 0, so that no slip decision erases the turned data and only the
+reach covers it. With the flag one beat later (``+alias_lag=16`` at 16 lanes) the
+test fails on the first turned symbols, as it should. A second case drops the flag
+for one or two beats at a time, so that rising marks follow each other every five
+beats while the range of the one before is still leaving. It checks that every turned payload
+symbol is erased and that nothing is erased from two agreeing references after the
+last flagged beat on, and it runs the alias and foe restart cases with the reach.
+``frame_reach_80`` runs the same at 80 lanes.
