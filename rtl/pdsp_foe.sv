@@ -52,6 +52,23 @@ module pdsp_foe
   localparam int STEP_SHIFT = 12;  // innovation step level, a quarter of the beat level
   localparam int COUNT_W = 8;
   localparam logic signed [EST_W-1:0] EST_LIMIT = EST_W'(FREQ_LIMIT) <<< EST_FRAC_W;
+  localparam int DETECT_BEATS = (128 + LANES - 1) / LANES;  // window of the step detector
+  localparam int DETECT_DELAY = 4;
+  localparam int DETECT_LEVEL = 24;  // residual level in step_thresh units
+  localparam int DETECT_TERM_W = 6;
+  localparam int DETECT_BEAT_W = DETECT_TERM_W + $clog2(SYMBOLS);
+  localparam int DETECT_WINDOW_W = DETECT_TERM_W + $clog2(SYMBOLS * DETECT_BEATS);
+  localparam int DETECT_WORK_W = DETECT_WINDOW_W + 4;
+  localparam int DETECT_Z_W = 14;
+  localparam logic [5:0][DETECT_Z_W-1:0] DETECT_ATAN = {
+    14'd81, 14'd163, 14'd324, 14'd639, 14'd1209, 14'd2048
+  };
+
+  typedef struct packed {
+    logic signed [DETECT_WORK_W-1:0] x;
+    logic signed [DETECT_WORK_W-1:0] y;
+    logic [DETECT_Z_W-1:0] z;
+  } detect_vec_t;
 
   // CONTROL STATE
   logic aposteriori_r;
@@ -197,6 +214,7 @@ module pdsp_foe
   logic signed [COARSE_SUM_W-1:0] coarse_sum;
   logic signed [6:0] coarse_freq;
   freq_t coarse_freq_full;
+  logic [SYMBOLS-1:0][5:0] coarse_step;  // coarse difference without the estimate
 
   assign coarse_freq_full = freq_pipe[COARSE_LATENCY-1] + 16'sd128;
   assign coarse_freq = 7'(coarse_freq_full >>> 8);
@@ -211,7 +229,11 @@ module pdsp_foe
       else previous = coarse_angle[s-1][Z_W-1-:COARSE_W];
       wrapped = 6'(current - previous - COARSE_W'(coarse_freq) + 8'd32);
       coarse_delta[s] = COARSE_DELTA_W'({1'b0, wrapped}) - 7'sd32;
-      if (s % LANES == 0 && !coarse_has_prev_r) coarse_delta[s] = '0;
+      coarse_step[s] = 6'(current - previous);
+      if (s % LANES == 0 && !coarse_has_prev_r) begin
+        coarse_delta[s] = '0;
+        coarse_step[s]  = '0;
+      end
     end
   end
 
@@ -247,7 +269,164 @@ module pdsp_foe
   assign step_limit = ($bits(step_limit))'(i_cfg.step_thresh) * ($bits(step_limit))'(SYMBOLS);
   assign at_bound = freq_pipe[PIPE-1] == freq_t'(FREQ_LIMIT)
       || freq_pipe[PIPE-1] == -freq_t'(FREQ_LIMIT);
-  assign step = (32'(coarse_magnitude) > 32'(step_limit)) || at_bound || settling_pipe[PIPE-1];
+  assign step = (32'(coarse_magnitude) > 32'(step_limit)) || at_bound || settling_pipe[PIPE-1]
+      || detect_flag;
+
+  // STEP DETECTOR
+  // The window sum of e^(j4 delta) is taken over the coarse differences without the
+  // estimate, so its angle is the carrier itself modulo pi/2 per symbol and a change of
+  // the estimate inside the window cannot bias it. Every register advances on valid
+  // beats only, which fixes the delay at DETECT_DELAY beats whatever the bubbles.
+  logic signed [SYMBOLS-1:0][DETECT_TERM_W-1:0] detect_cos;
+  logic signed [SYMBOLS-1:0][DETECT_TERM_W-1:0] detect_sin;
+  logic signed [DETECT_BEAT_W-1:0] detect_beat_cos;
+  logic signed [DETECT_BEAT_W-1:0] detect_beat_sin;
+  logic signed [DETECT_BEATS-1:0][DETECT_BEAT_W-1:0] detect_history_cos_r;
+  logic signed [DETECT_BEATS-1:0][DETECT_BEAT_W-1:0] detect_history_sin_r;
+  logic signed [DETECT_WINDOW_W-1:0] detect_window_cos_r;
+  logic signed [DETECT_WINDOW_W-1:0] detect_window_sin_r;
+  detect_vec_t detect_start;
+  detect_vec_t [2:0] detect_stage_r;
+  logic [2:0] detect_fill_r;
+  logic [4:0] detect_hold_r;
+  logic detect_beat;
+  logic detect_hit;
+  logic detect_flag;
+  logic [DETECT_Z_W-1:0] detect_residual;
+  logic signed [DETECT_Z_W+1:0] detect_carrier;
+  logic [DETECT_Z_W+ANGLE_W+1:0] detect_level;
+  logic [DETECT_Z_W:0] detect_magnitude;
+
+  function automatic logic signed [DETECT_TERM_W-1:0] detect_table(input logic [5:0] index);
+    logic [4:0] k;
+    logic signed [DETECT_TERM_W-1:0] value;
+    k = index[4] ? 5'd16 - 5'(index[3:0]) : 5'(index[3:0]);
+    case (k)
+      5'd0, 5'd1, 5'd2: value = 6'sd15;
+      5'd3, 5'd4: value = 6'sd14;
+      5'd5: value = 6'sd13;
+      5'd6, 5'd7: value = 6'sd12;
+      5'd8: value = 6'sd11;
+      5'd9: value = 6'sd10;
+      5'd10: value = 6'sd8;
+      5'd11: value = 6'sd7;
+      5'd12: value = 6'sd6;
+      5'd13: value = 6'sd4;
+      5'd14: value = 6'sd3;
+      5'd15: value = 6'sd1;
+      default: value = 6'sd0;
+    endcase
+    return index[5] ^ index[4] ? -value : value;
+  endfunction
+
+  function automatic detect_vec_t detect_iterate(input detect_vec_t v, input int i);
+    detect_vec_t r;
+    if (!v.y[DETECT_WORK_W-1]) begin
+      r.x = v.x + (v.y >>> i);
+      r.y = v.y - (v.x >>> i);
+      r.z = v.z + DETECT_ATAN[i];
+    end else begin
+      r.x = v.x - (v.y >>> i);
+      r.y = v.y + (v.x >>> i);
+      r.z = v.z - DETECT_ATAN[i];
+    end
+    return r;
+  endfunction
+
+  always_comb begin
+    for (int s = 0; s < SYMBOLS; s++) begin
+      detect_cos[s] = detect_table(coarse_step[s]);
+      detect_sin[s] = detect_table(coarse_step[s] - 6'd16);
+    end
+  end
+
+  pdsp_adder_tree #(
+      .N     (SYMBOLS),
+      .IN_W  (DETECT_TERM_W),
+      .OUT_W (DETECT_BEAT_W),
+      .GROUP (26),
+      .STAGES(2)
+  ) u_detect_cos_tree (
+      .i_clk  (i_clk),
+      .i_terms(detect_cos),
+      .o_sum  (detect_beat_cos)
+  );
+
+  pdsp_adder_tree #(
+      .N     (SYMBOLS),
+      .IN_W  (DETECT_TERM_W),
+      .OUT_W (DETECT_BEAT_W),
+      .GROUP (26),
+      .STAGES(2)
+  ) u_detect_sin_tree (
+      .i_clk  (i_clk),
+      .i_terms(detect_sin),
+      .o_sum  (detect_beat_sin)
+  );
+
+  assign detect_beat = valid_pipe[PIPE-1];
+
+  always_comb begin
+    if (detect_window_cos_r[DETECT_WINDOW_W-1]) begin
+      detect_start.x = -(DETECT_WORK_W'(detect_window_cos_r) <<< 2);
+      detect_start.y = -(DETECT_WORK_W'(detect_window_sin_r) <<< 2);
+      detect_start.z = DETECT_Z_W'(1 << (DETECT_Z_W - 1));
+    end else begin
+      detect_start.x = DETECT_WORK_W'(detect_window_cos_r) <<< 2;
+      detect_start.y = DETECT_WORK_W'(detect_window_sin_r) <<< 2;
+      detect_start.z = '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      detect_history_cos_r <= '0;
+      detect_history_sin_r <= '0;
+      detect_window_cos_r <= '0;
+      detect_window_sin_r <= '0;
+      detect_stage_r <= '0;
+      detect_fill_r <= '0;
+      detect_hold_r <= '0;
+    end else if (detect_beat) begin
+      detect_history_cos_r <= {detect_history_cos_r[DETECT_BEATS-2:0], detect_beat_cos};
+      detect_history_sin_r <= {detect_history_sin_r[DETECT_BEATS-2:0], detect_beat_sin};
+      detect_window_cos_r <= detect_window_cos_r + DETECT_WINDOW_W'(detect_beat_cos)
+          - DETECT_WINDOW_W'($signed(
+          detect_history_cos_r[DETECT_BEATS-1]
+      ));
+      detect_window_sin_r <= detect_window_sin_r + DETECT_WINDOW_W'(detect_beat_sin)
+          - DETECT_WINDOW_W'($signed(
+          detect_history_sin_r[DETECT_BEATS-1]
+      ));
+      detect_stage_r[0] <= detect_iterate(detect_iterate(detect_start, 0), 1);
+      detect_stage_r[1] <= detect_iterate(detect_iterate(detect_stage_r[0], 2), 3);
+      detect_stage_r[2] <= detect_iterate(detect_iterate(detect_stage_r[1], 4), 5);
+      if (detect_fill_r != 3'(DETECT_DELAY)) detect_fill_r <= detect_fill_r + 1'b1;
+      if (detect_hit) detect_hold_r <= 5'(DETECT_BEATS - 1);
+      else if (detect_hold_r != 0) detect_hold_r <= detect_hold_r - 1'b1;
+    end
+  end
+
+  // The angle of the window is four times the carrier, which is the carrier itself in
+  // freq units. Its residual about the beat's estimate points to the nearest candidate.
+  assign detect_residual = detect_stage_r[2].z - DETECT_Z_W'(freq_pipe[PIPE-1]);
+  assign detect_carrier = (DETECT_Z_W + 2)'(freq_pipe[PIPE-1]) + (DETECT_Z_W + 2)'($signed(
+      detect_residual
+  ));
+  assign detect_magnitude = detect_residual[DETECT_Z_W-1]
+      ? (DETECT_Z_W + 1)'(-(DETECT_Z_W + 1)'($signed(
+      detect_residual
+  ))) : (DETECT_Z_W + 1)'(detect_residual);
+  assign detect_level = ($bits(
+      detect_level
+  ))'(i_cfg.step_thresh) * ($bits(
+      detect_level
+  ))'(DETECT_LEVEL);
+  assign detect_hit = detect_fill_r == 3'(DETECT_DELAY) && (($bits(
+      detect_level
+  ))'(detect_magnitude) > detect_level || detect_carrier > (DETECT_Z_W + 2)'(FREQ_LIMIT) ||
+      detect_carrier < -(DETECT_Z_W + 2)'(FREQ_LIMIT));
+  assign detect_flag = detect_hit || detect_hold_r != 0;
 
   // OUTPUT STAGE
   always_ff @(posedge i_clk) begin

@@ -167,7 +167,8 @@ what it does to the phase. The flag is raised on a beat when any of the followin
 
 * the beat's own mean difference exceeds step_thresh in magnitude,
 * its freq is ±FREQ_LIMIT,
-* the estimate is settling, as defined below.
+* the estimate is settling, as defined below,
+* the step detector flags it (see "Step detector").
 
 To keep the flag on its own beat within the 6-clock latency, the difference is taken
 from the coarse angle after six CORDIC iterations, ψ8 = z6 >> 6 (256 steps per turn,
@@ -204,17 +205,83 @@ estimate after that update leaves unflagged. fast_thresh must stay below
 4·step_thresh, or an estimate that has settled can still be off by more than the step
 level.
 
-The update that sees a step takes effect two to three blocks after it, so up to 47
-beats after a step are flagged only where their own mean is above step_thresh. At
-12 dB a step of 2.5 GHz is still mostly missed by the beat condition, because the
-wrap of noisy differences pulls the mean towards zero, and the beats it does flag
-can alternate with unflagged ones. For a step within the range the pilots see every
-rotation of those beats. For a step that aliases, they leave rotated by a multiple
-of 90° per symbol, which is a limit of this rule.
+The update that sees a step takes effect two to three blocks after it, which is up
+to 47 beats. The beat condition alone does not cover that time, because the wrap of
+noisy differences pulls a beat's mean towards zero. The step detector below flags
+such a step within a few beats, and the settling flag takes over once the update has
+seen it.
 
 pdsp_frame erases from the first flagged beat until its pilots confirm the rotation
-after the last flagged beat. At the top level a loss of frequency lock by the
-detector makes pdsp_acq restart foe, which raises the flag through i_restart.
+after the last flagged beat, and a rising edge of the flag also erases the beats that
+frame still holds before it (see the frame section). At the top level a loss of
+frequency lock by the detector makes pdsp_acq restart foe, which raises the flag
+through i_restart.
+
+Step detector
+~~~~~~~~~~~~~
+
+The detector estimates the carrier from a short window of beats and flags a beat when
+that carrier is far from the beat's estimate or beyond the range. It works on the
+coarse angles ψ8 of the step flag, but takes their plain difference without the
+estimate, so its result does not depend on the estimate in force.
+
+* Each symbol gives j(k) = (ψ8(k) − ψ8(k−1)) mod 64, with the predecessor rule of δ8,
+  and j = 0 in lane 0 of the first beat after reset.
+* Its term is (T(j), T((j − 16) mod 64)) with T(j) = round(15·cos(2π·j/64)), which is
+  e^(j4Δψ) scaled to 15. The beat sum (C_n, S_n) runs over both polarizations.
+* The window of beat n is V_n = Σ (C_i, S_i) over the beats n−W+1 to n, with
+  W = ⌈128/LANES⌉ (8 at 16 lanes, 2 at 80 lanes). Beats before reset count as zero.
+* a_n is the angle z of V_n after six iterations of the vectoring CORDIC above (same
+  pre-rotation, inputs scaled by 4), 14 bits per turn. Because the window angle is
+  four times the carrier phase step, a_n is the carrier modulo π/2 per symbol in
+  freq units.
+
+Beats are counted in valid beats, so the delays below hold whatever the bubbles.
+Beat n, with freq w_n, takes the window of beat n−4:
+
+  r = ((a_(n−4) − w_n + 8192) mod 16384) − 8192,  c = w_n + r
+
+and has a hit when \|r\| > 24·step_thresh or \|c\| > FREQ_LIMIT. The first four beats
+after reset have no hit. The detector flags beat n when any of the beats n−W+1 to n
+had a hit, so a hit holds the flag for W beats.
+
+The residual level of 24·step_thresh is 1,536 (715 MHz) at the reset value. It sits
+between the ±300 MHz step that must stay unflagged and a 1 GHz step, with more than
+five standard deviations of the window's noise on each side at 11 dB. The range
+condition catches the steps that alias. A step that keeps the carrier within
+±3.5 GHz but moves it by more than π/4T reads as its alias, and the alias lies beyond
+±(7.625 − 3.5) GHz = ±4.1 GHz, while every carrier inside the range lies within
+3.5 GHz. FREQ_LIMIT (3.81 GHz) is half way between. A step of 7 GHz, which aliases to
+a residual of only 625 MHz, is caught this way.
+
+The latency L is the number of beats from the beat holding the first symbol after a
+step to the first flagged beat. Frame erases the R beats before a rising edge of the
+flag, so a step is covered when L ≤ R. At the targets' operating point (11.1 dB,
+linewidth 0.001 of the symbol rate) the detector must meet the following figures for
+every step of 0.7 to 7 GHz that keeps the carrier within ±3.5 GHz, either way.
+
+.. list-table::
+   :header-rows: 1
+
+   * - LANES
+     - W
+     - L, stated
+     - R of frame
+   * - 16
+     - 8
+     - 12 beats (192 symbols)
+     - 15 beats
+   * - 80
+     - 2
+     - 6 beats (480 symbols)
+     - 6 beats
+
+The window's decision takes four beats (the window register and three CORDIC stages),
+and the window itself needs about half its length of the new carrier. After the
+first hit the flag stays up through the hold and then through the settling flag of
+the update that sees the step, so the beats between the first flagged beat and the
+settled estimate are flagged. A step between 300 and 700 MHz may be followed without
+a flag, as a step of 300 MHz is.
 
 Lock detector
 ~~~~~~~~~~~~~

@@ -92,6 +92,11 @@ package carrier_model_pkg;
     endcase
   endfunction
 
+  // Step detector term, 15·cos(2π·j/64) rounded
+  function automatic int detect_term(input int j);
+    return int'($floor(15.0 * $cos(3.14159265358979323846 * j / 32.0) + 0.5));
+  endfunction
+
   function automatic longint mean_of(input longint sum, input int terms, input int frac);
     int shift;
     longint recip;
@@ -117,6 +122,8 @@ package carrier_model_pkg;
     longint block_sum, block_abs;
     int block_freq;
     int bound_restarts, lock_losses;
+    int detect_cos[$], detect_sin[$], detect_angle[$];
+    int detect_beats, detect_hold;
     int beat_epochs[$];
     int theta_prev[2];
     bit theta_has_prev;
@@ -156,6 +163,11 @@ package carrier_model_pkg;
       psi_prev = '{0, 0};
       coarse_prev = '{0, 0};
       has_prev = 0;
+      detect_cos.delete();
+      detect_sin.delete();
+      detect_angle.delete();
+      detect_beats = 0;
+      detect_hold = 0;
       beat_epochs.delete();
       theta_prev = '{0, 0};
       theta_has_prev = 0;
@@ -198,6 +210,8 @@ package carrier_model_pkg;
       beat_t b;
       int commit_blocks;
       int freq, coarse_freq, coarse_sum;
+      int beat_cos, beat_sin;
+      bit detected;
       longint delta_sum, abs_sum;
       commit_blocks = mode ? 4 : 2;
       if (beat_index == 0 && block_index >= commit_blocks) begin
@@ -233,10 +247,12 @@ package carrier_model_pkg;
       coarse_sum = 0;
       delta_sum = 0;
       abs_sum = 0;
+      beat_cos = 0;
+      beat_sin = 0;
       for (int p = 0; p < 2; p++) begin
         b.sym[p] = new[lanes];
         for (int l = 0; l < lanes; l++) begin
-          int z6, z10, x10, psi, coarse, previous, previous_coarse, d8, d;
+          int z6, z10, x10, psi, coarse, previous, previous_coarse, d8, d, j;
           cordic(re[p][l], im[p][l], z6, z10, x10);
           psi = ((z10 + 8) >> 4) & 1023;
           coarse = z6 >> 6;
@@ -252,10 +268,14 @@ package carrier_model_pkg;
           end
           d8 = ((coarse - previous_coarse - coarse_freq + 32) & 63) - 32;
           d  = (((psi - previous) * 64 - freq + 8192) & 16383) - 8192;
+          j  = (coarse - previous_coarse) & 63;
           if (l == 0 && !has_prev) begin
             d8 = 0;
             d  = 0;
+            j  = 0;
           end
+          beat_cos += detect_term(j);
+          beat_sin += detect_term((j - 16) & 63);
           coarse_sum += d8;
           delta_sum += d;
           abs_sum += d < 0 ? -d : d;
@@ -266,8 +286,9 @@ package carrier_model_pkg;
         end
       end
       has_prev = 1;
+      detected = step_detector(freq, beat_cos, beat_sin);
       b.step = 4 * (coarse_sum < 0 ? -coarse_sum : coarse_sum) > foe_cfg.step_thresh * 2 * lanes
-          || freq == FREQ_LIMIT || freq == -FREQ_LIMIT || settling;
+          || freq == FREQ_LIMIT || freq == -FREQ_LIMIT || settling || detected;
 
       if (beat_index == 0) begin
         block_sum  = 0;
@@ -289,6 +310,37 @@ package carrier_model_pkg;
       beat_epochs.push_back(epoch);
       foe_out.push_back(b);
       cpe_beat(b);
+    endfunction
+
+    // Step detector of one beat: window of the last W beats, decision delayed by four beats
+    function bit step_detector(input int freq, input int beat_cos, input int beat_sin);
+      int window_beats, window_cos, window_sin, z6, z10, x10, residual, carrier, magnitude;
+      bit hit, flag;
+      window_beats = (128 + lanes - 1) / lanes;
+      hit = 0;
+      if (detect_beats >= 4) begin
+        residual = ((detect_angle[0] - freq + 8192) & 16383) - 8192;
+        carrier = freq + residual;
+        magnitude = residual < 0 ? -residual : residual;
+        hit = magnitude > 24 * int'(foe_cfg.step_thresh) || carrier > FREQ_LIMIT
+            || carrier < -FREQ_LIMIT;
+        void'(detect_angle.pop_front());
+      end
+      flag = hit || detect_hold != 0;
+      if (hit) detect_hold = window_beats - 1;
+      else if (detect_hold != 0) detect_hold--;
+      detect_cos.push_back(beat_cos);
+      detect_sin.push_back(beat_sin);
+      if (detect_cos.size() > window_beats) begin
+        void'(detect_cos.pop_front());
+        void'(detect_sin.pop_front());
+      end
+      window_cos = detect_cos.sum();
+      window_sin = detect_sin.sum();
+      cordic(window_cos, window_sin, z6, z10, x10);
+      detect_angle.push_back(z6);
+      if (detect_beats < 4) detect_beats++;
+      return flag;
     endfunction
 
     function void foe_feedback(input int theta[2][]);

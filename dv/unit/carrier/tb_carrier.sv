@@ -104,6 +104,7 @@ module tb_carrier;
   real freq_a;  // IF before the step, cycles per symbol
   real freq_b;  // IF after the step
   int step_beat;
+  int step_lane;  // first lane of step_beat at the new offset
   real noise;  // standard deviation per component
   real linewidth;  // laser linewidth times the symbol period
   int dump;  // file of stimulus and decisions, 0 when not written
@@ -151,6 +152,10 @@ module tb_carrier;
   int settled_beat;  // first unflagged beat after reset
   int flags_after_settle;  // flagged beats after it, before any step
   int late_beats;  // unflagged beats between a step and its first flag
+  int stated_latency;  // step detector latency of the specification, beats
+  int off_beats;  // beats with no majority rotation on a polarization
+  int off_unflagged;  // of them, unflagged and later than the stated latency after the step
+  int off_first_unflagged;
   int checked_foe, checked_cpe, checked_unwrap, checked_fb;
 
   function automatic void fail(input string message);
@@ -190,7 +195,7 @@ module tb_carrier;
       im[p] = new[LANES];
     end
     for (int l = 0; l < LANES; l++) begin
-      f = beat_number >= step_beat ? freq_b : freq_a;
+      f = beat_number > step_beat || beat_number == step_beat && l >= step_lane ? freq_b : freq_a;
       carrier = carrier + TWO_PI * f;
       if (linewidth > 0.0) carrier = carrier + $sqrt(TWO_PI * linewidth) * gauss();
       if (carrier > 3.14159265358979) carrier -= TWO_PI;
@@ -370,12 +375,41 @@ module tb_carrier;
             end
           end
         end
+        if (scenario == "step_sweep") watch_rotation(index, quads, unwrap_side.step);
         checked_unwrap++;
       end
     end
 
     if (foe_status.bound_restart) bound_pulses++;
     if (foe_status.lock_lost) lock_lost_pulses++;
+  endfunction
+
+  // ROTATION WATCH
+  // A beat is off when neither polarization keeps one rotation over at least half of its
+  // symbols. An aliased estimate turns each symbol by another quadrant and a run of slips
+  // does the same, while one slip or a constant rotation leaves a majority that the
+  // pilots can correct.
+  function automatic void watch_rotation(input int index, input quads_t quads, input bit flag);
+    bit off;
+    off = 1'b0;
+    for (int p = 0; p < 2; p++) begin
+      int count[4];
+      int most;
+      count = '{0, 0, 0, 0};
+      for (int l = 0; l < LANES; l++) begin
+        soft_sym_t s;
+        s = p == 0 ? unwrap_x[l] : unwrap_y[l];
+        count[(quadrant_of(s.dec[1], s.dec[0]) - quads[p][l] + 4) % 4]++;
+      end
+      most = count.max()[0];
+      if (2 * most < LANES) off = 1'b1;
+    end
+    if (!off || index < flag_settle) return;
+    off_beats++;
+    if (!flag && index >= step_beat + stated_latency) begin
+      off_unflagged++;
+      if (off_first_unflagged < 0) off_first_unflagged = index;
+    end
   endfunction
 
   // STEP FLAG WATCH
@@ -474,6 +508,7 @@ module tb_carrier;
     freq_a = 0.0;
     freq_b = 0.0;
     step_beat = 0;
+    step_lane = 0;
     noise = 0.0;
     linewidth = 0.0;
     amplitude = 700.0;
@@ -584,6 +619,20 @@ module tb_carrier;
         settle_beats = 1000000;
         expected_rotation = -1;
       end
+      "step_sweep": begin
+        // value is the step in cycles per symbol, taken symmetrically about zero, at the
+        // targets' operating point
+        freq_a = -value / 2.0;
+        freq_b = value / 2.0;
+        step_beat = 1800;
+        step_lane = $urandom % LANES;
+        linewidth = 1.0e-3;
+        noise = amplitude / $pow(10.0, snr_db / 20.0);
+        reset_foe_cfg();
+        flag_settle = 1500;
+        settle_beats = 1000000;
+        expected_rotation = -1;
+      end
       "restart_flag": begin
         freq_a = 0.05;
         freq_b = -0.1;
@@ -664,6 +713,9 @@ module tb_carrier;
     settled_beat = -1;
     flags_after_settle = 0;
     late_beats = 0;
+    off_beats = 0;
+    off_unflagged = 0;
+    off_first_unflagged = -1;
     model.bound_restarts = 0;
     model.lock_losses = 0;
     checked_foe = 0;
@@ -850,6 +902,28 @@ module tb_carrier;
         if (error_units > 4 * int'(foe_cfg.fast_thresh)) fail("estimate not captured");
         if (foe_status.lock != 1'b1) fail("foe unlocked at the end");
       end
+      "step_sweep": begin
+        int target, error_units, latency;
+        bit followed;
+        target = $rtoi(freq_b * 65536.0);
+        error_units = foe_status.freq - target;
+        if (error_units < 0) error_units = -error_units;
+        followed = value * 30500.0 < 700.0 && value * 30500.0 > -700.0;
+        latency = step_flag_beat < 0 ? -1 : step_flag_beat - step_beat;
+        $display("step %0.0f MHz at beat %0d lane %0d: flag latency %0d beats (stated %0d)",
+                 value * 30500.0, step_beat, step_lane, latency, stated_latency);
+        $display("off beats %0d, unflagged after the stated latency %0d (first %0d), last flagged %0d",
+                 off_beats, off_unflagged, off_first_unflagged, flag_last);
+        if (settled_beat < 0 || settled_beat > flag_settle)
+          fail("estimate not settled before the step");
+        if (step_flags_before != 0) fail("step flag raised before the step");
+        if (followed && step_flag_beat >= 0) fail("followed step flagged");
+        if (!followed && (latency < 0 || latency > stated_latency))
+          fail($sformatf("flag latency %0d beats above the stated %0d", latency, stated_latency));
+        if (off_unflagged != 0) fail("beats off the followed rotation left unflagged");
+        if (flag_last >= beats - 100) fail("step flag still raised at the end");
+        if (error_units > 4 * int'(foe_cfg.fast_thresh)) fail("estimate not captured");
+      end
       "fast": begin
         int target, error_units;
         target = $rtoi(freq_b * 65536.0);
@@ -887,6 +961,16 @@ module tb_carrier;
         names  = '{"capture", "capture", "capture"};
         values = '{200.0 / 30500.0, 3500.0 / 30500.0, -3500.0 / 30500.0};
       end
+      "step_sweep": begin
+        // 0.3, 1, 2, 3.5, 5 and 7 GHz, up and down
+        real sizes[6] = '{300.0, 1000.0, 2000.0, 3500.0, 5000.0, 7000.0};
+        foreach (sizes[k]) begin
+          names.push_back("step_sweep");
+          values.push_back(sizes[k] / 30500.0);
+          names.push_back("step_sweep");
+          values.push_back(-sizes[k] / 30500.0);
+        end
+      end
       "step_large": begin
         // above the beat level, between the two levels, and a step across the whole range
         // whose alias lies inside it
@@ -898,6 +982,9 @@ module tb_carrier;
         values = '{0.0};
       end
     endcase
+    // latency of the step detector stated in the specification, in beats
+    stated_latency = LANES == 16 ? 12 : LANES == 80 ? 6 : -1;
+    if (scenario == "step_sweep" && stated_latency < 0) $fatal(1, "no stated latency at %0d lanes", LANES);
     errors = 0;
     model  = new(LANES);
     foreach (names[k]) begin
