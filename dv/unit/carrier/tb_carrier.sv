@@ -156,6 +156,8 @@ module tb_carrier;
   int off_beats;  // beats with no majority rotation on a polarization
   int off_unflagged;  // of them, unflagged and later than the stated latency after the step
   int off_first_unflagged;
+  int beat_rotation[2];  // majority rotation of the last beat, -1 before the first
+  int rotation_changes[3];  // before the step, in its first 400 beats, later
   int checked_foe, checked_cpe, checked_unwrap, checked_fb;
 
   function automatic void fail(input string message);
@@ -375,7 +377,8 @@ module tb_carrier;
             end
           end
         end
-        if (scenario == "step_sweep") watch_rotation(index, quads, unwrap_side.step);
+        if (scenario == "step_sweep" || scenario == "slip_probe")
+          watch_rotation(index, quads, unwrap_side.step);
         checked_unwrap++;
       end
     end
@@ -403,6 +406,17 @@ module tb_carrier;
       end
       most = count.max()[0];
       if (2 * most < LANES) off = 1'b1;
+      else if (index >= flag_settle) begin
+        int r;
+        r = 0;
+        for (int q = 1; q < 4; q++) if (count[q] > count[r]) r = q;
+        if (beat_rotation[p] >= 0 && r != beat_rotation[p]) begin
+          rotation_changes[index < step_beat ? 0 : index < step_beat + 400 ? 1 : 2]++;
+          if (index >= step_beat && index < step_beat + 400)
+            $display("rotation change pol %0d at %0d beats after the step", p, index - step_beat);
+        end
+        beat_rotation[p] = r;
+      end
     end
     if (!off || index < flag_settle) return;
     off_beats++;
@@ -633,6 +647,18 @@ module tb_carrier;
         settle_beats = 1000000;
         expected_rotation = -1;
       end
+      "slip_probe": begin
+        // value is the step in cycles per symbol, from zero, at the targets' operating point
+        freq_b = value;
+        step_beat = beats / 2;
+        linewidth = 1.0e-3;
+        noise = amplitude / $pow(10.0, snr_db / 20.0);
+        bubble_percent = 0;
+        reset_foe_cfg();
+        flag_settle = 300;
+        settle_beats = 1000000;
+        expected_rotation = -1;
+      end
       "restart_flag": begin
         freq_a = 0.05;
         freq_b = -0.1;
@@ -716,6 +742,8 @@ module tb_carrier;
     off_beats = 0;
     off_unflagged = 0;
     off_first_unflagged = -1;
+    beat_rotation = '{-1, -1};
+    rotation_changes = '{0, 0, 0};
     model.bound_restarts = 0;
     model.lock_losses = 0;
     checked_foe = 0;
@@ -924,6 +952,17 @@ module tb_carrier;
         if (flag_last >= beats - 100) fail("step flag still raised at the end");
         if (error_units > 4 * int'(foe_cfg.fast_thresh)) fail("estimate not captured");
       end
+      "slip_probe": begin
+        $display("rotation changes: %0d in %0d beats before the step, %0d in the 400 after it, %0d in %0d later",
+                 rotation_changes[0], step_beat - flag_settle, rotation_changes[1],
+                 rotation_changes[2], beats - step_beat - 400);
+        $display("off beats %0d, last flagged %0d", off_beats, flag_last);
+        if (settled_beat < 0 || settled_beat > flag_settle)
+          fail("estimate not settled before the step");
+        if (flags_after_settle != 0) fail("step flag raised after the estimate settled");
+        if (off_beats != 0) fail("beats off the followed rotation");
+        if (bound_pulses != 0) fail("bound restart on a step inside the range");
+      end
       "fast": begin
         int target, error_units;
         target = $rtoi(freq_b * 65536.0);
@@ -970,6 +1009,10 @@ module tb_carrier;
           names.push_back("step_sweep");
           values.push_back(-sizes[k] / 30500.0);
         end
+      end
+      "slip_probe": begin
+        names  = '{"slip_probe", "slip_probe"};
+        values = '{300.0 / 30500.0, -300.0 / 30500.0};
       end
       "step_large": begin
         // above the beat level, between the two levels, and a step across the whole range
