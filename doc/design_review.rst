@@ -62,9 +62,11 @@ Findings
        at the bound, every pilot shows the same rotation, and nothing restarts.
      - high
      - An estimate held at the bound for a programmed number of updates restarts
-       foe, and a frame watchdog that expires twice restarts foe.
-     - ``carrier_step``, ``acq_sequence``, ``top_foe_alias``
-     - ``carrier_step`` and ``top_foe_alias`` pass
+       foe, and a frame watchdog that expires twice restarts foe. A step detector
+       on a short window of beats flags the alias within a few beats, because a
+       carrier on the alias lies beyond ±FREQ_LIMIT.
+     - ``carrier_step``, ``carrier_step_sweep``, ``acq_sequence``, ``top_foe_alias``
+     - ``carrier_step``, ``carrier_step_sweep`` and ``top_foe_alias`` pass
    * - 50 ps DGD is 1.525 T, so a Gardner detector summed over X and Y fades by
        22 dB in every polarization state.
      - high
@@ -112,9 +114,14 @@ Findings
        coherent gain, and restarting DD and frame would take two headers.
      - high
      - Loss of frequency lock restarts only foe, and a fast mode uses a smaller
-       gain shift while the mean δ is large.
-     - ``carrier_fast``, ``acq_sequence``, ``top_freq_step``
-     - ``carrier_fast`` and ``top_freq_step`` pass
+       gain shift while the mean δ is large. foe's step detector flags a step
+       above about 700 MHz within 12 beats at 16 lanes, and a smaller one is
+       followed unflagged.
+     - ``carrier_fast``, ``carrier_step_sweep``, ``carrier_slip_probe``,
+       ``acq_sequence``, ``top_freq_step``
+     - ``carrier_fast``, ``carrier_step_sweep`` and ``top_freq_step`` pass.
+       ``carrier_slip_probe`` shows about six times the slip rate in the 400
+       beats that follow a 300 MHz step, which is open
    * - The stream fills at 0.976 beats per clock, so 10% random backpressure
        overflows a 64-beat buffer after 847 clocks.
      - medium
@@ -126,10 +133,12 @@ Findings
        and pilots 64 symbols apart all agree on one rotation, so payload leaves
        rotated and unflagged.
      - high
-     - foe flags every beat whose own mean δ shows a step or whose estimate sits at
-       the bound, and frame erases from the interval of that beat until two
+     - foe flags every beat whose own mean δ shows a step, whose estimate sits at
+       the bound, or whose carrier from the step detector lies beyond ±FREQ_LIMIT,
+       and frame erases from the R beats before the first flagged beat until two
        references after the last flagged beat agree.
-     - ``carrier_step`` (flag), ``frame_events`` (alias case)
+     - ``carrier_step`` and ``carrier_step_sweep`` (flag), ``frame_events`` (alias
+       case)
      - pass
    * - foe restarts under traffic (bound restart, or acq after a loss of frequency
        lock). The estimate runs at zero for two blocks and then converges, the

@@ -91,7 +91,8 @@ tree unless the row says otherwise.
 | random channels at 16 lanes with LOS | seeds 1 and 3 pass, no rotated run | `make regress` (`top_random_1`, `top_random_3`) |
 | sequencer paths at the top level | every watchdog, both escalations, a held stage, LOS with the scan skipped, a commit after the scan, divergence, frame loss and a step beyond π/4T pass | `make regress` (`top_acq_*`) |
 | foe on a ±300 MHz step at reset configuration | never flagged, estimate within the fast threshold 288 to 320 beats after the step | `make test` (`carrier_step_small`) |
-| foe on steps of +2.5, −1 and +7 GHz | flagged 27 to 32 beats after the step, no unflagged beat off afterwards | `make test` (`carrier_step_large`) |
+| foe on steps of +2.5, −1 and +7 GHz | flagged 7 to 9 beats after the step, no unflagged beat off afterwards | `make test` (`carrier_step_large`) |
+| foe on steps of 0.3 to 7 GHz both ways within ±3.5 GHz, 11.1 dB, 16 lanes | 0.3 GHz never flagged, the others flagged 1 to 10 beats after the step against 12 stated, no unflagged beat off the followed rotation after that | `make test` (`carrier_step_sweep`) |
 | foe capture at 200 MHz and ±3.5 GHz | no flag after the estimate first settles | `make test` (`carrier_capture`) |
 | frame after a move of ±1 and ±2 symbols while locked | last erasure 798 to 862 symbols after the move at 16 lanes and 1,054 to 1,182 at 80, against 1,104 and 1,424 stated | `make test` (`frame_moves`), `make regress` (`frame_moves_80`) |
 | timing lock at roll-off 0.05, 12 dB, 40 ps DGD, ±3.5 GHz, ±100 ppm | locked at 16 and 80 lanes | `make test` (`tr_channel_if_pos`, `tr_channel_if_neg`), `make regress` (`tr_lanes80_rolloff_*`) |
@@ -154,8 +155,17 @@ or a feature or check not yet built. Tests marked `known` in `dv/tests.list` run
   `top_random_2`), and each restart erases data. `top_random_far_4` also misses an
   injected slip through a later receiver slip. On this tree `top_random_2` fails only
   on its bound (BER 2.9e-3 against 4.2e-10, 46.6% erased within its 50%).
-- A frequency step beyond π/4T (for example −3.5 to +3.5 GHz) can leave up to 47
-  beats unflagged and rotated 90° per symbol before the update that sees it.
+- foe's step detector flags steps of 1 to 7 GHz within 12 beats at 16 lanes
+  (`carrier_step_sweep`, at most 10 beats measured) and is stated at 6 beats at 80
+  lanes against frame's reach of 6. `carrier_step_sweep_80` has not finished on this
+  tree, and the chain models and chain tests do not have the detector yet, so
+  `chain_los_iso` fails on the step flag of the dark stretch until they do.
+- Receiver slips while foe follows a ±300 MHz step: `carrier_slip_probe` (11.1 dB,
+  linewidth 0.001 on the transmit laser) counts 5 and 6 rotation changes in the
+  400 beats after the step against 0.8 expected from the 15 to 16 in 7,700 beats
+  before it. They are spread over the whole time the estimate follows (9 to 276
+  beats after the step). A fast gain of 2^−2 instead of 2^−4 gave 3 to 5 in four
+  runs, which is not a fix, and no design change has been made for it.
 - `top_acq_scan_pos` ends at +19,500 ps/nm on a +20,000 ps/nm channel, within its
   500 ps/nm fine step, and fails on 126 erased symbols in a superframe after the
   commit that follows the scan, where it allows none. Near ±20,000 ps/nm cdc's mask
