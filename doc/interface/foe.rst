@@ -258,7 +258,7 @@ The latency L is the number of beats from the beat holding the first symbol afte
 step to the first flagged beat. Frame erases the R beats before a rising edge of the
 flag, so a step is covered when L ≤ R. At the targets' operating point (11.1 dB,
 linewidth 0.001 of the symbol rate) the detector must meet the following figures for
-every step of 0.7 to 7 GHz that keeps the carrier within ±3.5 GHz, either way.
+every step of 1 to 7 GHz that keeps the carrier within ±3.5 GHz, either way.
 
 .. list-table::
    :header-rows: 1
@@ -280,8 +280,9 @@ The window's decision takes four beats (the window register and three CORDIC sta
 and the window itself needs about half its length of the new carrier. After the
 first hit the flag stays up through the hold and then through the settling flag of
 the update that sees the step, so the beats between the first flagged beat and the
-settled estimate are flagged. A step between 300 and 700 MHz may be followed without
-a flag, as a step of 300 MHz is.
+settled estimate are flagged. A step between 300 MHz and 1 GHz may be followed
+without a flag or flagged later than L, since its residual is near the level, and the
+pilots are left to correct what it does, as for a step of 300 MHz.
 
 Lock detector
 ~~~~~~~~~~~~~
