@@ -278,9 +278,10 @@ every step of 1 to 7 GHz that keeps the carrier within ±3.5 GHz, either way.
 
 The window's decision takes four beats (the window register and three CORDIC stages),
 and the window itself needs about half its length of the new carrier. After the
-first hit the flag stays up through the hold and then through the settling flag of
-the update that sees the step, so the beats between the first flagged beat and the
-settled estimate are flagged. A step between 300 MHz and 1 GHz may be followed
+first hit the flag is held by further hits and the hold and then by the settling flag
+of the update that sees the step. Where the residual falls through the level before
+that update, a few beats can be left unflagged, and frame's reach from the next
+rising edge covers them when they are fewer than R. A step between 300 MHz and 1 GHz may be followed
 without a flag or flagged later than L, since its residual is near the level, and the
 pilots are left to correct what it does, as for a step of 300 MHz.
 
