@@ -157,9 +157,12 @@ or a feature or check not yet built. Tests marked `known` in `dv/tests.list` run
   on its bound (BER 2.9e-3 against 4.2e-10, 46.6% erased within its 50%).
 - foe's step detector flags steps of 1 to 7 GHz within 12 beats at 16 lanes
   (`carrier_step_sweep`, at most 10 beats measured) and is stated at 6 beats at 80
-  lanes against frame's reach of 6. `carrier_step_sweep_80` has not finished on this
-  tree, and the chain models and chain tests do not have the detector yet, so
-  `chain_los_iso` fails on the step flag of the dark stretch until they do.
+  lanes against frame's reach of 6. `carrier_step_sweep_80` fails (known) in its
+  first segment: 55 beats after a +300 MHz step, which is followed unflagged as
+  specified, one 80-symbol beat holds no majority rotation on one polarization, that
+  is two receiver slips inside one beat (see the slip item below). The chain models
+  and chain tests do not have the detector yet, so `chain_los_iso` fails on the step
+  flag of the dark stretch until they do.
 - Receiver slips while foe follows a ±300 MHz step: `carrier_slip_probe` (11.1 dB,
   linewidth 0.001 on the transmit laser) counts 5 and 6 rotation changes in the
   400 beats after the step against 0.8 expected from the 15 to 16 in 7,700 beats
