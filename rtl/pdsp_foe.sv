@@ -261,6 +261,7 @@ module pdsp_foe
   );
 
   logic step;
+  logic detect_flag;
   logic [COARSE_SUM_W+1:0] coarse_magnitude;
   logic [ANGLE_W+$clog2(SYMBOLS):0] step_limit;
   logic at_bound;
@@ -291,7 +292,6 @@ module pdsp_foe
   logic [4:0] detect_hold_r;
   logic detect_beat;
   logic detect_hit;
-  logic detect_flag;
   logic [DETECT_Z_W-1:0] detect_residual;
   logic signed [DETECT_Z_W+1:0] detect_carrier;
   logic [DETECT_Z_W+ANGLE_W+1:0] detect_level;
