@@ -160,7 +160,9 @@ or a feature or check not yet built. Tests marked `known` in `dv/tests.list` run
   lanes against frame's reach of 6. `carrier_step_sweep_80` fails (known) in its
   first segment: 55 beats after a +300 MHz step, which is followed unflagged as
   specified, one 80-symbol beat holds no majority rotation on one polarization, that
-  is two receiver slips inside one beat (see the slip item below). The chain models
+  is two receiver slips inside one beat (see the slip item below). Run on past that
+  error, its other segments flagged every step of 1 to 7 GHz 4 to 6 beats after it
+  and left no other beat off the followed rotation unflagged. The chain models
   and chain tests do not have the detector yet, so `chain_los_iso` (the dark
   stretch) and `chain_step_iso` (the step) fail on the step flag against the chain
   model until they do. The other 28 chain tests of the CI set passed on this tree.
