@@ -163,9 +163,9 @@ or a feature or check not yet built. Tests marked `known` in `dv/tests.list` run
   is two receiver slips inside one beat (see the slip item below). Run on past that
   error, its other segments flagged every step of 1 to 7 GHz 4 to 6 beats after it
   and left no other beat off the followed rotation unflagged. The chain models
-  and chain tests do not have the detector yet, so `chain_los_iso` (the dark
-  stretch) and `chain_step_iso` (the step) fail on the step flag against the chain
-  model until they do. The other 28 chain tests of the CI set passed on this tree.
+  in this tree do not have the detector yet, so `chain_los_iso` (the dark stretch)
+  and `chain_step_iso` (the step) fail here on the step flag against the chain model.
+  The other 28 chain tests of the CI set passed on this tree.
 - Receiver slips while foe follows a ±300 MHz step: `carrier_slip_probe` (11.1 dB,
   linewidth 0.001 on the transmit laser) counts 5 and 6 rotation changes in the
   400 beats after the step against 0.8 expected from the 15 to 16 in 7,700 beats
