@@ -774,6 +774,10 @@ module pdsp_foe
   assert property (@(posedge i_clk) disable iff (!i_rst_n) commit |-> cand_valid_r);
   a_queue_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fifo_push |-> fifo_count_r < 3'(FIFO_DEPTH));
+  a_detect_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(detect_hold_r) < DETECT_BEATS);
+  a_detect_fill :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(detect_fill_r) <= DETECT_DELAY);
   a_feedback_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fb_valid |-> outstanding_r != 0);
 `endif
