@@ -18,7 +18,7 @@ PARAMS_nomon := -GENABLE_MON=0
 
 RTL := $(wildcard rtl/*.sv)
 
-.PHONY: all lint lint-verilator lint-slang lint-format test elab formal mutants mutants-equiv mutants-draw pnr synth target1 target2 target3 clean
+.PHONY: all lint lint-verilator lint-slang lint-format test elab formal coverage mutants mutants-equiv mutants-draw pnr synth target1 target2 target3 clean
 
 # Units whose mutants run in CI: those whose rows were last run on RTL this tree still holds.
 MUTANT_UNITS ?= acq mon egress ingress tr eq cdc foe cpe unwrap frame csr
@@ -64,8 +64,23 @@ elab-%:
 target1 target2 target3:
 	python3 dv/chan/targets.py $(subst target,,$@) --build $(abspath $(BUILD))/targets
 
-formal:
-	@for f in dv/formal/*.sby; do sby -f -d $(BUILD)/formal/$$(basename $$f .sby) $$f || exit 1; done
+# One recipe per proof, so that make -j runs them side by side. sby fails on a proof
+# that is not decided.
+PROOFS := $(basename $(notdir $(wildcard dv/formal/*.sby)))
+
+formal: $(PROOFS:%=formal-%)
+
+formal-%:
+	@mkdir -p $(BUILD)/formal
+	sby -f --prefix $(BUILD)/formal/$* dv/formal/$*.sby >$(BUILD)/formal/$*.log 2>&1 \
+	  || { tail -n 20 $(BUILD)/formal/$*.log; exit 1; }
+	@grep -h "DONE" $(BUILD)/formal/$*.log
+
+# Line, branch and cover point figures over the CI set, built with coverage
+coverage:
+	JOBS=$${JOBS:-4} MARK=ci COVERAGE=1 BUILD=$(abspath $(BUILD))/coverage dv/run_tests.sh; \
+	  status=$$?; python3 dv/cover/report.py $(abspath $(BUILD))/coverage/tests || status=1; \
+	  exit $$status
 
 # LAYOUT
 # pdsp_cdc and pdsp_eq go through the flow unit by unit at reduced sizes, and

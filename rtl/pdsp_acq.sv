@@ -474,6 +474,7 @@ module pdsp_acq
   assign o_status.scan_result = result_r;
 
   // ASSERTIONS
+`ifndef SYNTHESIS
   if (!ENABLE_CDC) begin : g_no_cdc_check
     a_scan_skipped_without_cdc :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_ctrl.use_scan);
@@ -498,5 +499,6 @@ module pdsp_acq
   a_dd_only_after_cma :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_ctrl.eq_dd |-> !los_wait_r && stage_r inside {STAGE_DD, STAGE_FRAME, STAGE_TRACK});
+`endif
 
 endmodule

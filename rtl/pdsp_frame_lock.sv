@@ -247,6 +247,7 @@ module pdsp_frame_lock
   assign o_locked = state_r == LOCKED;
 
   // ASSERTIONS
+`ifndef SYNTHESIS
   a_delay_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       int'(o_delay[0]) <= DELAY_MAX && int'(o_delay[1]) <= DELAY_MAX);
@@ -254,5 +255,6 @@ module pdsp_frame_lock
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_move[0] |-> i_shift[0] != '0);
   a_shift_y :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_move[1] |-> i_shift[1] != '0);
+`endif
 
 endmodule

@@ -1,0 +1,29 @@
+bind pdsp_egress pdsp_egress_props #(
+    .LANES(LANES),
+    .DEPTH(DEPTH),
+    .SWEEP(1'b1)
+) u_props (
+    .i_clk,
+    .i_rst_n,
+    .i_pick(1'b1),
+    .i_lane('0),
+    .local_rst_n,
+    .wr_en,
+    .rd_en,
+    .occupancy_r,
+    .a_valid_r,
+    .a_mask_r,
+    .a_pair_r,
+    .b_valid_r,
+    .b_start_r,
+    .b_count_r,
+    .take,
+    .open_r,
+    .hold_r,
+    .fill_r,
+    .overflow,
+    .o_tvalid,
+    .i_tready,
+    .o_tdata,
+    .o_tkeep
+);

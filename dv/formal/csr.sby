@@ -1,0 +1,16 @@
+[options]
+timeout 900
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang -D FORMAL pdsp_pkg.sv pdsp_csr.sv pdsp_csr_props.sv formal_csr.sv --top formal_csr
+prep -top formal_csr
+
+[files]
+rtl/pdsp_pkg.sv
+rtl/pdsp_csr.sv
+dv/formal/pdsp_csr_props.sv
+dv/formal/formal_csr.sv
