@@ -13,6 +13,8 @@ unset MAKEFLAGS MFLAGS MAKELEVEL
 # The build's own make runs BUILD_THREADS compiler jobs, TOP_BUILD_THREADS for the
 # top-level testbench. Every generated file is compiled on its own, at OPT_FAST (-O1),
 # because these tests spend far longer in the compiler than in simulation.
+# COVERAGE builds every model with line, branch and covergroup coverage, and each run
+# then leaves coverage.dat in its folder. A model without coverage writes no file.
 # Where ccache is installed it keeps every object, so a rebuild with one changed module,
 # such as a mutant, compiles only the files that changed. KEEP_BUILDS reuses a finished
 # build, which is safe only while the sources stay as they were.
@@ -25,6 +27,7 @@ build_one() {
   local dir=$out/build_$key threads=${BUILD_THREADS:-2} make_args=(-MAKEFLAGS "OPT_FAST=${OPT_FAST:--O1}")
   case $filelist in dv/top/*) threads=${TOP_BUILD_THREADS:-4} ;; esac
   command -v ccache >/dev/null && make_args+=(-MAKEFLAGS OBJCACHE=ccache)
+  [ -n "${COVERAGE:-}" ] && make_args+=(--coverage-line --coverage-user)
   if [ -n "${KEEP_BUILDS:-}" ] && [ -f "$dir/ok" ]; then return; fi
   rm -rf "$dir"
   mkdir -p "$dir"
@@ -51,7 +54,8 @@ run_one() {
     echo "FAIL $name (build, see $out/build_$key/build.log)" >"$dir/result"
   else
     { time (cd "$dir" && ulimit -S -t "$cpu" && timeout "$wall" "$out/build_$key/obj/sim" \
-      +verilator+rand+reset+2 +verilator+seed+1 "$@" >"$dir/run.log" 2>&1); } 2>"$dir/time"
+      +verilator+rand+reset+2 +verilator+seed+1 +verilator+coverage+file+coverage.dat "$@" \
+      >"$dir/run.log" 2>&1); } 2>"$dir/time"
     rc=$?
     # The shell reports a signal that ended the run ahead of the times, so that line
     # moves to the log.
@@ -106,7 +110,7 @@ while read -r name filelist top marks rest; do
       +*) plusargs+=("$a") ;;
     esac
   done
-  key=$(echo "$filelist $top ${build[*]}" | md5sum | cut -c1-12)
+  key=$(echo "$filelist $top ${build[*]}${COVERAGE:+ coverage}" | md5sum | cut -c1-12)
   lanes=$(echo " ${build[*]} " | sed -n 's/.* -GLANES=\([0-9]*\) .*/\1/p')
   weight=${lanes:-16}
   case $filelist in dv/top/*) weight=$((weight + 100000)) ;; esac
