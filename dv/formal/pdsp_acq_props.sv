@@ -15,17 +15,19 @@ module pdsp_acq_props
 
   // Clocks since the stage or scan step last changed or a watchdog event was raised.
   // Waiting for the signal after LOS and tracking have no bound, and a change of the
-  // limits starts the count again.
+  // limits starts the count again, as does a limit of zero, which turns the watchdogs off.
   logic [21:0] idle_r;
   logic [2:0] stage_r;
   logic [2:0] scan_r;
   logic [19:0] watchdog_r;
   logic [15:0] settle_r;
   logic progress;
+  logic held;
   logic [21:0] bound;
 
+  assign held = watchdog == watchdog_r && settle == settle_r && watchdog != '0;
   assign progress = stage != stage_r || scan != scan_r || event_raised || los_wait || tracking ||
-      watchdog != watchdog_r || settle != settle_r;
+      !held;
   assign bound = 22'(watchdog) + 22'(settle) + 22'd2;
 
   always_ff @(posedge i_clk) begin
@@ -40,11 +42,13 @@ module pdsp_acq_props
   // PROPERTIES
 `ifdef FORMAL
   always_ff @(posedge i_clk) begin
-    if (i_rst_n && watchdog != '0) assert (idle_r <= bound);
+    if (i_rst_n && held) assert (idle_r <= bound);
   end
 `else
   p_watchdog_progress :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) watchdog != '0 |-> idle_r <= bound);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) held |-> idle_r <= bound)
+  else $error("stage %0d scan %0d idle for %0d clocks, watchdog %0d settle %0d", stage, scan, idle_r,
+              watchdog, settle);
 `endif
 
 endmodule
