@@ -4,6 +4,5 @@ bind pdsp_acq pdsp_acq_cover u_cover (
     .stage         (3'(stage_r)),
     .los_wait      (los_wait_r),
     .watchdog_event(watchdog_event_r),
-    .cma_expired   (cma_expired_r),
     .frame_expired (frame_expired_r)
 );

@@ -7,38 +7,45 @@ module pdsp_acq_cover
     input logic [2:0] stage,
     input logic       los_wait,
     input logic       watchdog_event,
-    input logic [1:0] cma_expired,
     input logic [1:0] frame_expired
 );
 
   logic [2:0] stage_r;
-  logic [1:0] cma_expired_r;
   logic [1:0] frame_expired_r;
 
   always_ff @(posedge i_clk) begin
     stage_r <= stage;
-    cma_expired_r <= cma_expired;
     frame_expired_r <= frame_expired;
   end
 
-  covergroup cg_transition @(posedge i_clk iff (i_rst_n && stage != stage_r));
-    cp_step: coverpoint {stage_r, stage} {
-      bins scan_timing = {{3'(STAGE_SCAN), 3'(STAGE_TIMING)}};
-      bins timing_cma = {{3'(STAGE_TIMING), 3'(STAGE_CMA)}};
-      bins cma_freq = {{3'(STAGE_CMA), 3'(STAGE_FREQ)}};
-      bins freq_dd = {{3'(STAGE_FREQ), 3'(STAGE_DD)}};
-      bins dd_frame = {{3'(STAGE_DD), 3'(STAGE_FRAME)}};
-      bins frame_track = {{3'(STAGE_FRAME), 3'(STAGE_TRACK)}};
-      bins cma_scan = {{3'(STAGE_CMA), 3'(STAGE_SCAN)}};
-      bins dd_cma = {{3'(STAGE_DD), 3'(STAGE_CMA)}};
-      bins track_cma = {{3'(STAGE_TRACK), 3'(STAGE_CMA)}};
-      bins track_frame = {{3'(STAGE_TRACK), 3'(STAGE_FRAME)}};
-      bins track_scan = {{3'(STAGE_TRACK), 3'(STAGE_SCAN)}};
+  localparam int SCAN = int'(STAGE_SCAN);
+  localparam int TIMING = int'(STAGE_TIMING);
+  localparam int CMA = int'(STAGE_CMA);
+  localparam int FREQ = int'(STAGE_FREQ);
+  localparam int DD = int'(STAGE_DD);
+  localparam int FRAME = int'(STAGE_FRAME);
+  localparam int TRACK = int'(STAGE_TRACK);
+
+  // A transition is sampled as 8 times the stage before plus the stage after.
+  covergroup cg_transition with function sample (int step);
+    cp_step: coverpoint step {
+      bins scan_timing = {SCAN * 8 + TIMING};
+      bins timing_cma = {TIMING * 8 + CMA};
+      bins cma_freq = {CMA * 8 + FREQ};
+      bins freq_dd = {FREQ * 8 + DD};
+      bins dd_frame = {DD * 8 + FRAME};
+      bins frame_track = {FRAME * 8 + TRACK};
+      bins cma_scan = {CMA * 8 + SCAN};
+      bins dd_cma = {DD * 8 + CMA};
+      bins track_cma = {TRACK * 8 + CMA};
+      bins track_frame = {TRACK * 8 + FRAME};
+      bins track_scan = {TRACK * 8 + SCAN};
     }
   endgroup
 
-  covergroup cg_watchdog @(posedge i_clk iff (i_rst_n && watchdog_event));
-    cp_stage: coverpoint stage_r {
+  // The event is raised in the clock after the stage that expired.
+  covergroup cg_watchdog with function sample (logic [2:0] expired);
+    cp_stage: coverpoint expired {
       bins scan = {STAGE_SCAN};
       bins timing = {STAGE_TIMING};
       bins cma = {STAGE_CMA};
@@ -49,14 +56,24 @@ module pdsp_acq_cover
   endgroup
 
   // The second expiry of the CMA or frame watchdog escalates, to the scan or to foe.
-  covergroup cg_escalation @(posedge i_clk iff i_rst_n);
-    cp_cma: coverpoint {cma_expired_r, cma_expired} {bins to_scan = {4'b0100};}
-    cp_frame: coverpoint {frame_expired_r, frame_expired} {bins to_foe = {4'b0100};}
-    cp_los: coverpoint los_wait {bins waiting = {1};}
+  covergroup cg_escalation with function sample (logic to_scan, logic to_foe, logic waiting);
+    cp_cma: coverpoint to_scan {bins to_scan = {1};}
+    cp_frame: coverpoint to_foe {bins to_foe = {1};}
+    cp_los: coverpoint waiting {bins waiting = {1};}
   endgroup
 
   cg_transition transition = new;
   cg_watchdog watchdog = new;
   cg_escalation escalation = new;
+
+  always_ff @(posedge i_clk) begin
+    if (i_rst_n && stage != stage_r) transition.sample(int'(stage_r) * 8 + int'(stage));
+    if (i_rst_n && watchdog_event) watchdog.sample(stage_r);
+    if (i_rst_n) begin
+      escalation.sample(watchdog_event && stage_r == STAGE_CMA && stage == STAGE_SCAN,
+                        watchdog_event && stage_r == STAGE_FRAME && frame_expired_r == 2'd1 &&
+                        frame_expired == 2'd0, los_wait);
+    end
+  end
 
 endmodule
