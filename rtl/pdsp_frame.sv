@@ -417,6 +417,12 @@ module pdsp_frame
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> erased_nonzero == '0);
   a_no_hazard :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> hazard == '0);
+
+  // o_valid is i_valid one clock later, and low in the first clock out of reset
+  a_valid_follows :
+  assert property (@(posedge i_clk) $past(i_rst_n) && i_rst_n |-> o_valid == $past(i_valid));
+  a_valid_after_reset :
+  assert property (@(posedge i_clk) $rose(i_rst_n) |-> !o_valid);
 `endif
 
 endmodule

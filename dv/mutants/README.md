@@ -36,18 +36,22 @@ took 95.
 
 | id | outcome as last run | note |
 | --- | --- | --- |
-| 1 | removed | its line changed when the scan condition was rewritten, no replacement drawn yet |
+| 1 | removed | its line changed when the scan condition was rewritten, replaced by row 32 |
 | 2 | killed | by `acq_sequence`. Its text appears twice in pdsp_acq since the scan keeps its own range, so its line number was set to the fine pass's clear, where the nearest-line rule applied it before, because that rule now picks the scan start, where the fault changes nothing |
 | 3 to 6, 8, 9, 12 to 14, 17, 18, 21, 23, 25, 28 to 30 | killed | on this tree's RTL |
 | 7 | killed | by `csr_regs_nomon` on this tree's RTL, added to the row after the row survived `csr_regs` |
 | 10 | killed | by `egress_lanes_80`, added after the row survived the 16-lane tests, where the fill counter wraps at a power of two, killed again on this tree's RTL |
 | 11 | proved equivalent | saturating at equality stores the same value, proved again on this tree's RTL |
-| 15 | removed | its line left with the timing detector's own CORDIC, which the shared vectoring CORDIC replaced. It had been killed by `tr_det_exact`, added to the row after the row survived |
-| 16 | removed | its line left when the step size became a registered function of the configuration, no replacement drawn yet |
+| 15 | removed | its line left with the timing detector's own CORDIC, which the shared vectoring CORDIC replaced. It had been killed by `tr_det_exact`, added to the row after the row survived. Replaced by row 33 |
+| 16 | removed | its line left when the step size became a registered function of the configuration, replaced by row 34 |
 | 19 | killed | by `carrier_aposteriori` on this tree's RTL |
 | 20 | killed | by `carrier_aposteriori_reset` on this tree's RTL. The test was added to the row after the row survived the others, and on earlier RTL the row survived it too |
 | 22 | removed | does not build: slang rejects the out-of-range port connection |
 | 24 | waived | see the row |
-| 26 | removed | its line left when frame's step erasure became hold decisions, no replacement drawn yet |
+| 26 | removed | its line left when frame's step erasure became hold decisions, replaced by row 35 |
 | 27 | killed | by the cycle watchdog of `frame_slips` |
 | 31 | waived | drawn to replace 22. Like row 24 its extra loop iteration writes past the per-lane array, and the elaborated netlists are identical (see the row) |
+| 32 | killed | by `acq_sequence`, drawn with rows 33 to 35 to bring the table back to 30 rows, and committed before it ran |
+| 33 | killed | by `tr_reset` |
+| 34 | killed | by `eq_adapt` |
+| 35 | killed | by `frame_slips`, through the assertion `a_valid_after_reset` of pdsp_frame, added after the row survived `frame_slips`, `frame_events` and `frame_start_lanes`, because no check looked at the output valid in reset |
