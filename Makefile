@@ -18,7 +18,7 @@ PARAMS_nomon := -GENABLE_MON=0
 
 RTL := $(wildcard rtl/*.sv)
 
-.PHONY: all lint lint-verilator lint-slang lint-format test elab formal coverage mutants mutants-equiv mutants-draw pnr synth target1 target2 target3 clean
+.PHONY: all lint lint-verilator lint-slang lint-format test elab elab-units formal coverage coverage-report mutants mutants-equiv mutants-draw pnr synth target1 target2 target3 clean
 
 # Units whose mutants run in CI: those whose rows were last run on RTL this tree still holds.
 MUTANT_UNITS ?= acq mon egress ingress tr eq cdc foe cpe unwrap frame csr
@@ -50,7 +50,23 @@ regress:
 	JOBS=$${JOBS:-4} BUILD=$(abspath $(BUILD)) dv/run_tests.sh; status=$$?; \
 	  python3 dv/plan_results.py $(abspath $(BUILD))/tests doc/verification.rst; exit $$status
 
-elab: $(BUILDS:%=elab-%)
+# Every unit is also read alone at its shipped size, kept hierarchical, in at most 9 GB.
+# The units that need more are left out of ELAB_UNITS and listed in the README. They
+# are read one at a time, so that make -j never holds two of them in memory.
+ELAB_UNITS ?= egress acq csr
+ELAB_MEMORY_KB ?= 9437184
+
+elab: $(BUILDS:%=elab-%) elab-units
+
+elab-units:
+	@for unit in $(ELAB_UNITS); do $(MAKE) --no-print-directory elab-unit-$$unit || exit 1; done
+
+elab-unit-%:
+	@mkdir -p $(BUILD)
+	ulimit -v $(ELAB_MEMORY_KB); yosys -q -l $(BUILD)/elab_unit_$*.log -p "read_slang \
+	  --ignore-assertions $(call UNIT_FILES,$*) --top pdsp_$*; hierarchy -check -top pdsp_$*; \
+	  proc; opt_clean; select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
+	  check -assert"
 
 elab-%:
 	@mkdir -p $(BUILD)
@@ -76,11 +92,16 @@ formal-%:
 	  || { tail -n 20 $(BUILD)/formal/$*.log; exit 1; }
 	@grep -h "DONE" $(BUILD)/formal/$*.log
 
-# Line, branch and cover point figures over the CI set, built with coverage
+# Line, branch and cover point figures over the CI set, built with coverage. After
+# make test COVERAGE=1, coverage-report reads the runs of make test, so that one build
+# of each testbench serves both.
 coverage:
 	JOBS=$${JOBS:-4} MARK=ci COVERAGE=1 BUILD=$(abspath $(BUILD))/coverage dv/run_tests.sh; \
 	  status=$$?; python3 dv/cover/report.py $(abspath $(BUILD))/coverage/tests || status=1; \
 	  exit $$status
+
+coverage-report:
+	python3 dv/cover/report.py $(abspath $(BUILD))/tests
 
 # LAYOUT
 # pdsp_cdc and pdsp_eq go through the flow unit by unit at reduced sizes, and

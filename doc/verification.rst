@@ -646,6 +646,8 @@ The flagged beats of ``chain_basic`` have not been counted again.
 Cover points
 ------------
 
+The top-level testbench samples three covergroups of its own.
+
 .. list-table::
    :header-rows: 1
 
@@ -660,8 +662,118 @@ Cover points
    * - ``cg_stream``
      - FEC mode, reset kind, reset under stall, reset kind × stall
 
-Verilator reports coverage only through its coverage data file, because
-``get_coverage()`` returns 0 there.
+The unit covergroups sit in bind modules in ``dv/cover``, which the unit file lists
+compile, so the RTL files stay as they are.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit, bound into
+     - covergroup
+     - bins
+   * - frame, ``pdsp_frame_slip``
+     - ``cg_decision``, ``cg_move``
+     - one and two intervals corrected in a decision, one and two erased, a move
+       by each offset (−2, −1, +1, +2)
+   * - unwrap, ``pdsp_unwrap``
+     - ``cg_jump``
+     - a jump up and a jump down at every lane, lane 0 being the jump across the
+       beat boundary
+   * - egress, ``pdsp_egress``
+     - ``cg_fill``
+     - every buffer fill level from 0 to ``DEPTH``, overflow, overflow with the
+       closing word written and with nothing written
+   * - acq, ``pdsp_acq``
+     - ``cg_transition``, ``cg_watchdog``, ``cg_escalation``
+     - the eleven stage transitions of the sequencer, a watchdog event in each of
+       the six stages before tracking, the CMA escalation to the scan, the frame
+       escalation to foe, LOS
+   * - csr, ``pdsp_csr``
+     - ``cg_access``, ``cg_control``
+     - read and write × without and with ``PSLVERR``, full, partial and empty write
+       strobes, a commit, a datapath reset
+
+Verilator's ``get_coverage()`` returns 0, so the figures are read from the coverage
+data file.
+
+Coverage
+~~~~~~~~
+
+``make coverage`` builds the tests of the CI set with Verilator line, branch and
+covergroup coverage (``COVERAGE=1`` in ``dv/run_tests.sh``), runs them, merges the
+data of every run with ``verilator_coverage`` and reads it with
+``dv/cover/report.py``. A line or branch counts as hit when any instance of it was
+hit. The step fails when lines or branches of ``rtl/`` are below 90%, when a bin of
+any covergroup was never hit, or when an exclusion matches nothing. Exclusions are
+kept in ``dv/cover/exclusions.tsv``, one line each with the file, the line, the
+kind of point and the reason. A point is excluded only when it cannot be reached by
+design. Every other point that no test reaches needs a test.
+
+The points that no test reached are written to ``build/coverage/coverage.missed``.
+
+Formal proofs
+-------------
+
+``make formal`` runs every ``.sby`` file in ``dv/formal``. Each harness drives a
+unit at a small size from free inputs, starting in reset, and a property module
+bound into the unit holds the checks. The same property modules are bound into the
+unit testbenches, where the checks run as concurrent assertions in Verilator. In
+the proof they are immediate assertions, because SymbiYosys takes no implication.
+Where a check follows a symbol, the harness picks the symbol freely, while the
+testbench takes every lane in turn.
+
+.. list-table::
+   :header-rows: 1
+
+   * - proof
+     - property
+     - size and inputs
+     - result
+   * - ``unwrap``
+     - the parallel quadrant prefix equals the serial recursion
+     - 4 lanes, any jumps
+     - unbounded (abc pdr)
+   * - ``egress`` bounds
+     - the elastic buffer is never written when full or read when empty
+     - 2 lanes, depth 2, any stall, datapath reset, truncation and superframe
+       phase, every lane kept
+     - unbounded (k-induction, depth 8)
+   * - ``egress`` order
+     - a symbol taken into the packer leaves the stream at its own position in
+       the count of symbols, with its own value, and the stream never moves past
+       it. The counts restart whenever the path is empty, and an overflow
+       suspends the check until then.
+     - as above
+     - bounded, 16 clocks
+   * - ``tr_gearbox``
+     - every interpolated sample leaves once, in order, at its own position in
+       the count of samples
+     - 1 lane (two samples a word), any count per clock
+     - unbounded (k-induction, depth 4)
+   * - ``csr``
+     - the configuration seen by the units changes only in the clock after a
+       commit, and then equals the whole shadow of the clock before
+     - any APB traffic, status and handshakes
+     - unbounded (abc pdr)
+   * - ``frame_lock``
+     - in CONFIRM and LOCKED the expected header arrives within
+       ``SF_LEN / LANES + 1`` steps, and a judged header ends CONFIRM or, in
+       LOCKED, passes or counts a miss
+     - 16 lanes, any hits and miss limit, raw position one beat per step, no
+       moves
+     - unbounded (k-induction, depth 4)
+   * - ``acq``
+     - before tracking and outside LOS the stage or scan step changes or a
+       watchdog event is raised within ``watchdog + settle + 2`` clocks
+     - any unit status, limits held and below 16
+     - unbounded (abc pdr)
+
+The egress order proof is bounded because an unbounded one needs the contents of
+the buffer in its induction, which we have not written. The per-superframe count
+is checked in simulation by egress's own assertion and by the scoreboards, not
+proved. The frame lock proof leaves moves out, because a move shifts the expected
+header by up to two symbols and could postpone it. A proof that is not decided
+fails ``make formal``, and each proof has a time limit of 1,800 seconds of wall time.
 
 Test runs
 ---------
@@ -866,8 +978,10 @@ CI
 --
 
 CI runs ``bash .ci/run``, which installs what the checks need and then runs
-``make lint``, ``make elab``, ``make test`` and ``make mutants``. We hold the whole
-run to 15 minutes on eight cores. The length of ``make test`` is set by the 80-lane
+``make lint``, ``make elab``, ``make formal``, ``make test`` and ``make mutants``.
+Now that every unit runs at the top level we aim at 30 minutes on eight cores from
+a cold compiler cache. ``make coverage`` is not yet part of the run (see Status).
+The length of ``make test`` is set by the 80-lane
 top-level testbench. Verilator converts it on one thread for about seven minutes,
 even when every object then comes from the compiler cache, and ``top_lanes80`` runs
 after it. In a clean run with a warm cache every other test of ``make test`` had
@@ -875,7 +989,9 @@ finished after 289 seconds, and one core then worked alone for another 222. So
 ``.ci/run`` places the other steps beside it:
 
 - ``make lint`` and ``make elab`` start with ``make test`` at a lower priority,
-  three recipes at a time, so that together they stay within about 5 GB.
+  three recipes at a time, so that together they stay within about 5 GB besides
+  the one unit that elab reads at its shipped size (up to 9 GB).
+- ``make formal`` starts with them at the same priority, three proofs at a time.
 - ``make mutants`` starts once every unit testbench of ``make test`` is built,
   because its rows take those objects from the compiler cache, and runs beside the
   rest of ``make test``.
@@ -940,6 +1056,37 @@ the early start of the mutants were checked with stand-in recipes, and with
 ``JOBS=1`` it passed every step on a clone whose test list held four tests and
 whose mutants were the acq rows. With three recipes at a time, ``make lint`` and
 ``make elab`` together took 436 CPU seconds.
+
+Before ``make formal`` joined it, a clean clone with an empty HOME and a cold
+compiler cache ran ``.ci/run`` in 36 minutes on eight cores: ``make test`` took
+2,110 s (10,912 CPU seconds), ``make lint`` and ``make elab`` 1,547 s beside it, and
+``make mutants`` 599 s. That is over the aim of 30 minutes. The steps added since
+have not been timed in a whole run. Their own CPU time, measured on a loaded
+machine, is small against ``make test``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - CPU seconds
+     - measured by
+   * - ``make formal``
+     - 19 to 49 for each of the ``acq``, ``csr`` and ``egress`` order proofs, under
+       12 for each of the others
+     - ``make formal``, each proof alone
+   * - each unit of ``make elab`` at its shipped size
+     - see the README
+     - ``make elab-unit-<unit>``
+   * - mutant rows 32 to 35
+     - not recorded
+     - ``make mutants``
+
+Two changes should bring the run under 30 minutes, and neither is made yet. The CI
+set can be built once with coverage on (``make test COVERAGE=1``, then ``make
+coverage-report``), so that coverage adds no second build, and the tests with the
+longest compile or run can be shortened without dropping their checks. The CPU time
+of every build and test is in ``build/tests/*/time`` after a run, and a list of the
+longest has not been made on this tree.
 
 Targets
 -------

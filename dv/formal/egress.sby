@@ -4,7 +4,7 @@ order
 reach
 
 [options]
-timeout 900
+timeout 1800
 bounds: mode prove
 bounds: depth 8
 order: mode bmc

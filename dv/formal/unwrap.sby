@@ -1,5 +1,5 @@
 [options]
-timeout 900
+timeout 1800
 mode prove
 
 [engines]

@@ -62,17 +62,18 @@ that changed.
 | command | what it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the default, no-cdc and no-mon builds, and a Verible format check |
-| `make elab` | Yosys reads each build and fails on a latch, a combinational loop, or an undriven or multiply driven net |
+| `make elab` | Yosys reads each build at 4 lanes and 64 cdc points, and each unit of `ELAB_UNITS` alone at its shipped size without flattening, and fails on a latch, a combinational loop, or an undriven or multiply driven net |
 | `make test` | the tests marked `ci` in `dv/tests.list`: every unit's tests at 16 lanes in each build option, `egress_lanes_80`, the 16-lane chain tests against the bit-true model, the top-level scoreboard's self-test, the six 16-lane main-path top-level tests and `top_lanes80` |
 | `make regress` | every test of `dv/tests.list`, with the result of each written into the test plan |
-| `make formal` | SymbiYosys proof of the parallel unwrap at four lanes |
+| `make formal` | SymbiYosys proofs at small sizes: the parallel unwrap, egress buffer bounds and symbol order, gearbox order, the csr commit, frame lock progress and the acq watchdogs |
+| `make coverage` | the CI set built with line, branch and covergroup coverage, with the figure of each unit and every bin never hit |
 | `make mutants` | the rows of the mutant table in `dv/mutants` for the units in `MUTANT_UNITS`, each applied to a copy and run against its tests |
 | `make target1`, `target2`, `target3` | the long measurements of the three targets |
 | `make pnr` | pdsp_eq and pdsp_cdc through OpenROAD-flow-scripts on ASAP7 at reduced sizes |
 | `make synth` | synthesis and timing per unit, pdsp_eq at 2 lanes and 3 taps and pdsp_cdc at 2 lanes and 64 points, plus one equalizer lane slice and one transform stage at full width |
 
-CI runs `make test` with `make lint` and `make elab` beside it, and `make mutants`
-once the unit testbenches are built, and fails when any step fails.
+CI runs `make test` with `make lint`, `make elab` and `make formal` beside it, and
+`make mutants` once the unit testbenches are built, and fails when any step fails.
 
 ## Measured results
 
@@ -95,8 +96,14 @@ tree unless the row says otherwise.
 | foe capture at 200 MHz and ±3.5 GHz | no flag after the estimate first settles | `make test` (`carrier_capture`) |
 | frame after a move of ±1 and ±2 symbols while locked | last erasure 798 to 862 symbols after the move at 16 lanes and 1,054 to 1,182 at 80, against 1,104 and 1,424 stated | `make test` (`frame_moves`), `make regress` (`frame_moves_80`) |
 | timing lock at roll-off 0.05, 12 dB, 40 ps DGD, ±3.5 GHz, ±100 ppm | locked at 16 and 80 lanes | `make test` (`tr_channel_if_pos`, `tr_channel_if_neg`), `make regress` (`tr_lanes80_rolloff_*`) |
-| mutant table, every unit in CI | 24 of 26 rows killed or proved equivalent, rows 24 and 31 waived | `make mutants` |
+| mutant table, every unit in CI | 28 of 30 rows killed or proved equivalent, rows 24 and 31 waived. Rows 32 to 35 were run alone (`python3 dv/mutants/mutants.py run --ids`), the others in an earlier whole run | `make mutants` |
 | unwrap prefix against the serial recursion | proved at four lanes, unbounded (abc pdr) | `make formal` |
+| egress buffer never written when full or read when empty | proved at 2 lanes and depth 2, unbounded (k-induction) | `make formal` |
+| egress symbols leave once, in order, with their values | proved at 2 lanes and depth 2, bounded at 16 clocks | `make formal` |
+| gearbox passes every interpolated sample once and in order | proved at 1 lane, unbounded (k-induction) | `make formal` |
+| csr configuration commits every field in one clock | proved, unbounded (abc pdr) | `make formal` |
+| frame lock judges each expected header within `SF_LEN / LANES + 1` steps | proved at 16 lanes without moves, unbounded (k-induction) | `make formal` |
+| acq stage, scan step or watchdog event within `watchdog + settle + 2` clocks | proved with both limits below 16, unbounded (abc pdr) | `make formal` |
 | elastic buffer depth within the FEC stall contract | 70 beats at 80 lanes, 75 at 16 lanes by worst-case analysis, default max(80, 72 + 96/LANES) | `dv/unit/egress/egress_depth.py`, `make test` (`egress_stall_limit`) |
 | equalizer update latency | at most 30 clocks against the 32-clock budget, with the feedback path modelled | `make test` (`eq_adapt`) |
 | cdc against a linear convolution of the whole stream | −38.6 dB at ±20,000 ps/nm, 16 lanes | `make test` (`cdc_unit_16`) |
@@ -183,9 +190,11 @@ or a feature or check not yet built. Tests marked `known` in `dv/tests.list` run
   aim of 15 minutes. From a cold cache it is estimated at 1,440 s from the CPU time
   of each step, so meeting 15 minutes needs CI to keep `$TMPDIR/pdsp-ccache`
   between runs.
-- Mutants: rows 1, 15, 16 and 26 left the table because their lines are gone, and no
-  replacements have been drawn, so the table holds 26 rows. Rows 24 and 31 are
-  waived.
+- Mutants: rows 32 to 35 were drawn to replace rows 1, 15, 16 and 26, whose lines
+  are gone, so the table holds 30 rows again. Rows 32, 33 and 34 were killed by
+  their tests. Row 35 (frame's output valid set in reset) survived the frame tests,
+  and is killed by two assertions added to pdsp_frame from its port table and reset
+  rule. Rows 24 and 31 are waived. A whole `make mutants` has not run on this tree.
 - Layout: no block has reached the end of the flow. A `make pnr-eq` run of pdsp_eq
   at LANES 2 and EQ_TAPS 3 (360,590 cells) passed synthesis and was in global
   placement when this tree was committed. pdsp_cdc at LANES 2 and CDC_POINTS 64
@@ -207,8 +216,17 @@ or a feature or check not yet built. Tests marked `known` in `dv/tests.list` run
   symbols leave frame. That the dark stretch is erased in every build is worked out
   from the unit latencies, not measured at the top level.
 - `make elab` reads every build at LANES 4 and CDC_POINTS 64, because Yosys runs
-  out of memory on the full-size transforms.
-- Coverage is not collected, and `make formal` runs outside CI.
+  out of memory on the full-size transforms. Of the units read alone at their
+  shipped size, pdsp_egress (80 lanes, 0.15 GB, 8 CPU seconds), pdsp_acq and
+  pdsp_csr pass and are in `ELAB_UNITS`. pdsp_frame at 80 lanes was still being read
+  after 35 minutes (6 CPU minutes, 0.8 GB), and pdsp_ingress, pdsp_tr, pdsp_foe,
+  pdsp_cpe, pdsp_unwrap and pdsp_mon have not been read at their shipped size yet.
+  pdsp_eq and pdsp_cdc are left out, because neither finished synthesis at its
+  shipped size on a 23 GB machine, and neither has been read alone at that size.
+- `make formal` proves the order of the egress symbols only to a depth of 16 clocks at
+  2 lanes and depth 2, and the exact per-superframe count is checked in simulation
+  (egress's own assertion and the scoreboards), not proved. The frame lock proof
+  leaves the position moves out, and the acq proof holds the limits below 16.
 - pdsp_egress supports up to 80 lanes.
 - pdsp_cdc bypass forces zero dispersion rather than a bit-exact delay.
 - The gate-level check from unknown state in Icarus has not been run.
