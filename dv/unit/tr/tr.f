@@ -6,4 +6,6 @@ rtl/pdsp_tr_ted.sv
 rtl/pdsp_cordic_vec.sv
 rtl/pdsp_tr_det.sv
 rtl/pdsp_tr.sv
+dv/formal/pdsp_tr_gearbox_props.sv
+dv/formal/bind_tr_gearbox.sv
 dv/unit/tr/tb_tr.sv
