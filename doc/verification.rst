@@ -1175,4 +1175,31 @@ after lock, while the float model counted from its confirming header on with its
 own erasures. Read from the failing runs, the RTL crossed BER 1e-3 near 10.6 dB
 with the static channel and near 10.7 dB at 100 krad/s and 50 ps, and the float
 model at 11.3 dB. The sweep and the scoring described under Targets replace that
-method, and target 2 has not run on this commit. No coverage has been collected.
+method, and target 2 has not run on this commit.
+
+``make coverage`` has not run over the whole CI set, so its figure is not known and
+it stays out of ``.ci/run``. The coverage builds of the unit tests ran for acq only
+(``acq_sequence`` and ``acq_sequence_nocdc``, with ``COVERAGE=1``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - lines
+     - branches
+     - bins hit
+     - measured by
+   * - acq
+     - 37 of 37 (100%), two excluded
+     - 42 of 50 (84%)
+     - 18 of 20
+     - ``dv/cover/report.py`` on the two runs
+
+The branches no acq unit test takes are the clamps of the fine scan range at either
+end, the saturation of the watchdog count, the watchdog expiry in the retune and
+measure steps of the scan and in the timing and frequency stages, and divergence
+while past CMA. The two bins never hit are the watchdog events of the timing and
+frequency stages. The top-level ``top_acq_*`` tests reach several of them, but they
+are not in the CI set, and each point needs a unit test before ``make coverage`` can
+pass. The excluded lines are the two case defaults that no encoded state reaches.
+
