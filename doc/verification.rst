@@ -693,8 +693,9 @@ compile, so the RTL files stay as they are.
      - read and write × without and with ``PSLVERR``, full, partial and empty write
        strobes, a commit, a datapath reset
 
-Verilator's ``get_coverage()`` returns 0, so the figures are read from the coverage
-data file.
+The unwrap covergroup is not yet in ``dv/unit/carrier/carrier.f``, because no
+carrier build with it has finished. Verilator's ``get_coverage()`` returns 0, so
+the figures are read from the coverage data file.
 
 Coverage
 ~~~~~~~~
@@ -1178,8 +1179,9 @@ model at 11.3 dB. The sweep and the scoring described under Targets replace that
 method, and target 2 has not run on this commit.
 
 ``make coverage`` has not run over the whole CI set, so its figure is not known and
-it stays out of ``.ci/run``. The coverage builds of the unit tests ran for acq only
-(``acq_sequence`` and ``acq_sequence_nocdc``, with ``COVERAGE=1``):
+it stays out of ``.ci/run``. The coverage builds ran only for the acq tests
+(``acq_sequence`` and ``acq_sequence_nocdc``) and for ``csr_regs``, with
+``COVERAGE=1``:
 
 .. list-table::
    :header-rows: 1
@@ -1194,6 +1196,11 @@ it stays out of ``.ci/run``. The coverage builds of the unit tests ran for acq o
      - 42 of 50 (84%)
      - 18 of 20
      - ``dv/cover/report.py`` on the two runs
+   * - csr
+     - 96 of 97 (99%)
+     - 27 of 36 (75%)
+     - 13 of 13
+     - ``dv/cover/report.py`` on ``csr_regs``
 
 The branches no acq unit test takes are the clamps of the fine scan range at either
 end, the saturation of the watchdog count, the watchdog expiry in the retune and
@@ -1202,4 +1209,7 @@ while past CMA. The two bins never hit are the watchdog events of the timing and
 frequency stages. The top-level ``top_acq_*`` tests reach several of them, but they
 are not in the CI set, and each point needs a unit test before ``make coverage`` can
 pass. The excluded lines are the two case defaults that no encoded state reaches.
+Most csr branches left are the arms of the builds without cdc or mon, which
+``csr_regs_nocdc`` and ``csr_regs_nomon`` take and which were not run with coverage.
+The saturation of the event counters is not reached.
 

@@ -225,10 +225,11 @@ or a feature or check not yet built. Tests marked `known` in `dv/tests.list` run
   shipped size on a 23 GB machine, and neither has been read alone at that size.
 - `make coverage` has not run over the whole CI set, so it is not part of CI. Over
   the acq unit tests alone, acq reaches 100% of its lines (two unreachable case
-  defaults excluded) and 84% of its branches, and 18 of its 20 bins (the test plan
-  lists what is missing). The unit covergroups of csr and unwrap are written but not
-  yet compiled into their tests' file lists, and the top-level covergroups have not
-  been read from a coverage run.
+  defaults excluded) and 84% of its branches, and 18 of its 20 bins, and over
+  `csr_regs` csr reaches 99% of its lines, 75% of its branches and all 13 bins (the
+  test plan lists what is missing). The unwrap covergroup is written but not yet in
+  the carrier file list, and the top-level covergroups have not been read from a
+  coverage run.
 - `make formal` proves the order of the egress symbols only to a depth of 16 clocks at
   2 lanes and depth 2, and the exact per-superframe count is checked in simulation
   (egress's own assertion and the scoreboards), not proved. The frame lock proof
