@@ -776,6 +776,12 @@ proved. The frame lock proof leaves moves out, because a move shifts the expecte
 header by up to two symbols and could postpone it. A proof that is not decided
 fails ``make formal``, and each proof has a time limit of 1,800 seconds of wall time.
 
+To see that the proofs can fail, four of them were run once on a copy with a planted
+fault, and each was refuted: the gearbox emitting only above a full word (its count
+invariant fails at step 3), the lock machine skipping judges once the miss count
+reaches 8 (its bound fails induction), csr copying the shadow on a snapshot as well
+as on a commit (step 8), and acq expiring its watchdog two clocks late (step 6).
+
 Test runs
 ---------
 
