@@ -782,6 +782,23 @@ invariant fails at step 3), the lock machine skipping judges once the miss count
 reaches 8 (its bound fails induction), csr copying the shadow on a snapshot as well
 as on a commit (step 8), and acq expiring its watchdog two clocks late (step 6).
 
+Mutants
+-------
+
+The mutant table ``dv/mutants/mutants.tsv`` holds 30 one-line faults, drawn with
+``shuf`` across the units by ``make mutants-draw`` and kept with their old text,
+new text and tests. They are deliberate test bugs, applied to a copy of the tree,
+and ``make mutants`` runs them in CI. ``dv/mutants/README.md`` gives the rules and
+the outcome of each row.
+
+- Rows 32 to 35 were drawn to replace the four rows whose lines are gone, and the
+  table was committed before they ran.
+- Rows 32, 33 and 34 were killed by their tests. Row 35 (frame's output valid set
+  in reset) survived the three frame tests and is now killed through two
+  assertions in pdsp_frame, taken from its port table and reset rule.
+- Rows 24 and 31 are waived, the most the rules allow. The other rows were killed
+  or proved equivalent in an earlier whole run.
+
 Test runs
 ---------
 
