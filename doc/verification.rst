@@ -1085,8 +1085,8 @@ Before ``make formal`` joined it, a clean clone with an empty HOME and a cold
 compiler cache ran ``.ci/run`` in 36 minutes on eight cores: ``make test`` took
 2,110 s (10,912 CPU seconds), ``make lint`` and ``make elab`` 1,547 s beside it, and
 ``make mutants`` 599 s. That is over the aim of 30 minutes. The steps added since
-have not been timed in a whole run. Their own CPU time, measured on a loaded
-machine, is small against ``make test``:
+have not been timed in a whole run. Their own CPU time, measured on a machine
+shared with other work, is small against ``make test``:
 
 .. list-table::
    :header-rows: 1
@@ -1095,9 +1095,8 @@ machine, is small against ``make test``:
      - CPU seconds
      - measured by
    * - ``make formal``
-     - 19 to 49 for each of the ``acq``, ``csr`` and ``egress`` order proofs, under
-       12 for each of the others
-     - ``make formal``, each proof alone
+     - 110 (207 s of wall time, two proofs at a time)
+     - ``make -j2 formal``, every proof passed
    * - each unit of ``make elab`` at its shipped size
      - see the README
      - ``make elab-unit-<unit>``
