@@ -1202,8 +1202,8 @@ method, and target 2 has not run on this commit.
 
 ``make coverage`` has not run over the whole CI set, so its figure is not known and
 it stays out of ``.ci/run``. The coverage builds ran only for the acq tests
-(``acq_sequence`` and ``acq_sequence_nocdc``) and for ``csr_regs``, with
-``COVERAGE=1``:
+(``acq_sequence`` and ``acq_sequence_nocdc``), the four csr tests and the four
+16-lane egress tests, with ``COVERAGE=1``:
 
 .. list-table::
    :header-rows: 1
@@ -1220,9 +1220,10 @@ it stays out of ``.ci/run``. The coverage builds ran only for the acq tests
      - ``dv/cover/report.py`` on the two runs
    * - csr
      - 96 of 97 (99%)
-     - 27 of 36 (75%)
+     - 33 of 36 (92%)
      - 13 of 13
-     - ``dv/cover/report.py`` on ``csr_regs``
+     - ``dv/cover/report.py`` on ``csr_regs``, ``csr_regs_16``, ``csr_regs_nocdc``
+       and ``csr_regs_nomon``
 
 The branches no acq unit test takes are the clamps of the fine scan range at either
 end, the saturation of the watchdog count, the watchdog expiry in the retune and
@@ -1231,7 +1232,12 @@ while past CMA. The two bins never hit are the watchdog events of the timing and
 frequency stages. The top-level ``top_acq_*`` tests reach several of them, but they
 are not in the CI set, and each point needs a unit test before ``make coverage`` can
 pass. The excluded lines are the two case defaults that no encoded state reaches.
-Most csr branches left are the arms of the builds without cdc or mon, which
-``csr_regs_nocdc`` and ``csr_regs_nomon`` take and which were not run with coverage.
-The saturation of the event counters is not reached.
+The csr points left are the reset function's line and one branch of it, read
+only while the configuration is elaborated, and the saturation of the event
+counters, which no test reaches.
+
+The four egress tests failed in their coverage build at time 0, on the immediate
+assertion ``a_packed`` of pdsp_egress_compact, which sits in an ``always_comb`` and
+sees the compactor before its inputs settle. They pass in the build without
+coverage. The assertion needs to be deferred before egress can be measured.
 

@@ -225,9 +225,11 @@ or a feature or check not yet built. Tests marked `known` in `dv/tests.list` run
   shipped size on a 23 GB machine, and neither has been read alone at that size.
 - `make coverage` has not run over the whole CI set, so it is not part of CI. Over
   the acq unit tests alone, acq reaches 100% of its lines (two unreachable case
-  defaults excluded) and 84% of its branches, and 18 of its 20 bins, and over
-  `csr_regs` csr reaches 99% of its lines, 75% of its branches and all 13 bins (the
-  test plan lists what is missing). The unwrap covergroup is written but not yet in
+  defaults excluded) and 84% of its branches, and 18 of its 20 bins, and over the
+  four csr tests csr reaches 99% of its lines, 92% of its branches and all 13 bins
+  (the test plan lists what is missing). The egress tests fail in a coverage build
+  at time 0 on the immediate assertion `a_packed` of pdsp_egress_compact, which
+  sees the compactor's inputs before they settle. The unwrap covergroup is written but not yet in
   the carrier file list, and the top-level covergroups have not been read from a
   coverage run.
 - `make formal` proves the order of the egress symbols only to a depth of 16 clocks at
