@@ -1,4 +1,5 @@
 [options]
+timeout 1800
 mode prove
 
 [engines]
