@@ -519,6 +519,13 @@ Beyond the comparison with the model, the testbench checks:
 - every kept payload symbol of pdsp_frame is looked up at the transmit position its
   index names, and no interval of 64 positions holds two or more wrong symbols
   that are not erased;
+- no run of wrong payload symbols that are not erased is longer than two pilot
+  intervals (128 transmit positions) on either polarization. A run spans from its
+  first to its last wrong unerased symbol and ends only after more than 8 right
+  unerased symbols in a row. Erased symbols inside it neither end nor extend it,
+  because a rotation that lasts through an erased stretch leaves wrong again after
+  it. A rotation that turns by 90° per symbol lands on the sent quadrant at every
+  fourth symbol and is still one run;
 - the scenario reached the state it was written for (listed below), so a test
   whose event never happened fails.
 
@@ -578,6 +585,16 @@ Beyond the comparison with the model, the testbench checks:
    * - ``pilot_errors``
      - one pilot symbol turned by 90°, and two consecutive ones
      - erased intervals on both polarizations
+   * - ``sweep``
+     - 17 carrier steps: 0.3, 1, 2, 3.5, 5 and 7 GHz, each up and back down about
+       zero (−0.15 to +0.15 GHz and so on to −3.5 to +3.5 GHz), with a step of
+       0.35 to 1 GHz between the pairs to the next lower level. A step lands on a
+       random lane once foe has been out of settling and frame locked for 512
+       beats, at s = 4,096 to 65,536 − 64·LANES − 4,096 of a superframe whose
+       header was found, so the 64 beats after it are never erased for a missed
+       header.
+     - every step taken, the step flag after the 7 GHz step, at least 1,024 of
+       the 2,048 payload symbols before each step left unerased
    * - ``swap``, ``skew_pos``, ``skew_neg``
      - transmit X on output Y, output Y 8 symbols late or early
      - the swap or a skew of ∓8 on tx X
@@ -636,6 +653,19 @@ limits.
 At 80 lanes the estimator's block spans five times the symbols, so every
 scenario's events and end move two superframes later, and a restart scenario runs
 three more.
+
+``chain_step_sweep`` and ``chain_step_sweep_80`` run the ``sweep`` scenario at 16
+and 80 lanes with ``+allow_silent``, so they are decided by the rotated-run check of
+the requirements (nothing rotated and unflagged for more than two pilot intervals)
+rather than by the tighter interval checks. They print, for every step, the beats
+from the step to the first flagged beat, the flagged beats, the longest run on
+each polarization and what the 64 beats after the step delivered. Both are known
+failures on the present foe and frame. At 16 lanes the step from −3.5 to +3.5 GHz
+is flagged 32 beats after it, and the beats before the flag leave 126 symbols of
+tx X wrong and not erased in a run of 487 positions, while the other 16 steps
+leave no run. An aliasing step shows only a few degrees per symbol to the beat
+condition of the step flag, so the flag waits for the update that sees it, and
+marks reach back only to the interval of the first flagged beat.
 
 Under the earlier step rule of two fast updates of one sign the flag also rose
 during an ordinary capture of the IF after the estimate first settled (528 of 16,634

@@ -229,6 +229,7 @@ module tb_chain #(
     expected = model.foe.out_q.pop_front();
     check_side("foe", count_foe, expected.side, foe_side);
     if (foe_side.step) foe_flagged++;
+    sweep_foe_beat(count_foe, foe_side.step);
     if (foe_side.freq > FREQ_LIMIT || foe_side.freq < -FREQ_LIMIT)
       mismatch("foe", count_foe, -1, "freq", "within the limit", $sformatf("%0d", foe_side.freq));
     for (int lane = 0; lane < LANES; lane++) begin
@@ -411,16 +412,72 @@ module tb_chain #(
       corrupt_kept[pol]++;
     if (seen.erase) begin
       if (position >= watch_from) watched_erased[pol]++;
+      track_run(pol, position, 1'b1, 1'b0);
+      sweep_symbol(pol, position, 1'b1, 1'b0);
       return;
     end
     decided = {seen.llr1 < 0, seen.llr0 < 0};
     wrong   = position < 0 || !stim.held(position) || decided != stim.bits_at(pol, position);
+    track_run(pol, position, 1'b0, wrong);
+    sweep_symbol(pol, position, 1'b0, wrong);
     if (wrong) begin
       wrong_count[pol]++;
       delivered_wrong[pol]++;
     end else if (position >= watch_from) begin
       watched_clean[pol]++;
     end
+  endfunction
+
+  // ROTATED RUNS
+  // A run goes from a wrong payload symbol left unerased to the last such symbol before
+  // more than RUN_GAP right ones in a row, on one polarization. Erased symbols neither
+  // end nor extend it, because a rotation that goes on through an erased stretch is
+  // still there when the erasure stops. The gap lets a run go on through the quarter
+  // of an aliased rotation that lands on the sent quadrant. Its length is counted in
+  // transmit positions, pilots and headers included.
+  localparam int RUN_GAP = 8;
+  localparam int RUN_LIMIT = 2 * PILOT_PERIOD;
+  longint run_first[2];  // transmit position of the first wrong symbol, -1 outside a run
+  longint run_last[2];
+  int unsigned run_right[2];  // right symbols since run_last
+  longint run_seen[2];  // latest kept payload position
+  longint longest_run[2];
+  int unsigned long_runs[2];  // runs longer than RUN_LIMIT
+
+  function automatic void close_run(int pol);
+    longint length;
+    if (run_first[pol] < 0) return;
+    length = run_last[pol] - run_first[pol] + 1;
+    if (length > longest_run[pol]) longest_run[pol] = length;
+    if (length > RUN_LIMIT) begin
+      long_runs[pol]++;
+      if (long_runs[pol] <= 8)
+        $display(
+            "tx %s: %0d positions rotated and not erased from transmit position %0d",
+            pol == 0 ? "X" : "Y",
+            length,
+            run_first[pol]
+        );
+    end
+    sweep_run(pol, run_first[pol], length);
+    run_first[pol] = -1;
+  endfunction
+
+  // Symbols that were not kept, beyond a header, also end a run.
+  function automatic void track_run(int pol, longint position, bit erased, bit wrong);
+    if (run_first[pol] >= 0 && position - run_seen[pol] > HDR_LEN + 2) close_run(pol);
+    run_seen[pol] = position;
+    if (erased) return;
+    if (!wrong) begin
+      if (run_first[pol] >= 0) begin
+        run_right[pol]++;
+        if (run_right[pol] > RUN_GAP) close_run(pol);
+      end
+      return;
+    end
+    if (run_first[pol] < 0) run_first[pol] = position;
+    run_last[pol]  = position;
+    run_right[pol] = 0;
   endfunction
 
   // FRAME STATUS COUNTS
@@ -644,6 +701,12 @@ module tb_chain #(
         stim.slip_at.push_back(reference - 30);
         repeat (4) stim.slip_quadrants.push_back(1);
       end
+      // Carrier steps in both directions, each taken once the estimate and frame
+      // have settled from the one before
+      "sweep": begin
+        stim.if_rs = real'(SWEEP_START_MHZ) / SYMBOL_RATE_MHZ;
+        beats_to_send = '1;
+      end
       "swap": stim.swap = 1'b1;
       "skew_pos": stim.skew = 8;
       "skew_neg": stim.skew = -8;
@@ -662,7 +725,162 @@ module tb_chain #(
     if (name == "if_pos" || name == "if_neg" || name == "fast" || name == "aposteriori")
       if_target = stim.if_rs;
     // a restart at 80 lanes needs three more superframes before lock is found again
-    if (LANES > 16) beats_to_send += (event_at != '1 ? 5 : 2) * SF_LEN / LANES;
+    if (LANES > 16 && beats_to_send != '1)
+      beats_to_send += (event_at != '1 ? 5 : 2) * SF_LEN / LANES;
+  endfunction
+
+  // STEP SWEEP
+  // Levels in MHz, one step to each. The named steps of 0.3, 1, 2, 3.5, 5 and 7 GHz go
+  // up and back down about zero, and the steps between them move the carrier to the
+  // lower level of the next pair.
+  // A step waits until foe and frame have settled from the one before and then lands
+  // between SWEEP_FIRST_S and SWEEP_LAST_S of a superframe whose header was found. A
+  // step whose aftermath covers a header makes that superframe erased whole, and a
+  // step inside such a superframe would show no rotated symbol whatever foe did.
+  localparam real SYMBOL_RATE_MHZ = 30_500.0;
+  localparam int SWEEP_START_MHZ = -150;
+  localparam int SWEEP_STEPS = 17;
+  localparam int SWEEP_MHZ[SWEEP_STEPS] = '{
+      150,
+      -150,
+      -500,
+      500,
+      -500,
+      -1000,
+      1000,
+      -1000,
+      -1750,
+      1750,
+      -1750,
+      -2500,
+      2500,
+      -2500,
+      -3500,
+      3500,
+      -3500
+  };
+  localparam int SWEEP_QUIET_BEATS = 512;  // settled time before the next step
+  localparam int SWEEP_WAIT_BEATS = 4 * SF_LEN / LANES + 2048;
+  localparam int SWEEP_WINDOW = 64 * LANES;  // positions after a step that are counted
+  localparam int SWEEP_FIRST_S = 4096;
+  localparam int SWEEP_LAST_S = SF_LEN - SWEEP_WINDOW - 4096;
+  localparam int SWEEP_BEFORE = 2048;  // payload symbols before a step, half must leave unerased
+
+  int sweep_index;  // next step to take
+  longint unsigned sweep_at[SWEEP_STEPS];  // symbol count of each step
+  longint unsigned sweep_quiet_from;  // count from which foe and frame have been settled
+  int sweep_flag_delay[SWEEP_STEPS];  // beats from the step to the first flagged beat
+  int unsigned sweep_flagged[SWEEP_STEPS];
+  longint sweep_longest[SWEEP_STEPS][2];
+  int unsigned sweep_long_runs[SWEEP_STEPS][2];
+  int unsigned sweep_before_clean[SWEEP_STEPS][2];  // unerased payload just before the step
+  int unsigned sweep_after_clean[SWEEP_STEPS][2];  // unerased payload in the window after it
+  int unsigned sweep_after_wrong[SWEEP_STEPS][2];  // of which wrong
+  int unsigned sweep_after_erased[SWEEP_STEPS][2];
+
+  // The last SWEEP_BEFORE payload symbols delivered are kept, to count those that
+  // left unerased before each step.
+  bit recent_erased[2][$];
+  int unsigned recent_clean[2];
+  int sweep_before_done[2];  // steps whose count before them is taken
+
+  function automatic void sweep_symbol(int pol, longint position, bit erased, bit wrong);
+    longint offset;
+    if (scenario != "sweep") return;
+    while (sweep_before_done[pol] < sweep_index &&
+           position >= longint'(sweep_at[sweep_before_done[pol]])) begin
+      sweep_before_clean[sweep_before_done[pol]][pol] = recent_clean[pol];
+      sweep_before_done[pol]++;
+    end
+    recent_erased[pol].push_back(erased);
+    if (!erased) recent_clean[pol]++;
+    if (recent_erased[pol].size() > SWEEP_BEFORE && !recent_erased[pol].pop_front())
+      recent_clean[pol]--;
+    for (int i = sweep_index - 1; i >= 0 && i >= sweep_index - 2; i--) begin
+      offset = position - longint'(sweep_at[i]);
+      if (offset >= 0 && offset < SWEEP_WINDOW) begin
+        if (erased) sweep_after_erased[i][pol]++;
+        else sweep_after_clean[i][pol]++;
+        if (!erased && wrong) sweep_after_wrong[i][pol]++;
+      end
+    end
+  endfunction
+
+  // Latest step taken at or before a symbol count, -1 before the first
+  function automatic int sweep_step_of(longint count);
+    int found = -1;
+    for (int i = 0; i < sweep_index; i++) if (longint'(sweep_at[i]) <= count) found = i;
+    return found;
+  endfunction
+
+  function automatic void sweep_run(int pol, longint first, longint length);
+    int i;
+    if (scenario != "sweep") return;
+    i = sweep_step_of(first);
+    if (i < 0) return;
+    if (length > sweep_longest[i][pol]) sweep_longest[i][pol] = length;
+    if (length > RUN_LIMIT) sweep_long_runs[i][pol]++;
+  endfunction
+
+  function automatic void sweep_foe_beat(int unsigned beat, bit flagged);
+    int i;
+    if (scenario != "sweep" || !flagged) return;
+    i = sweep_step_of(longint'(beat + 1) * LANES - 1);
+    if (i < 0) return;
+    sweep_flagged[i]++;
+    if (sweep_flag_delay[i] < 0) sweep_flag_delay[i] = int'(beat) - int'(sweep_at[i] / LANES);
+  endfunction
+
+  // The next step lands on a lane drawn at random in the next beat.
+  function automatic void sweep_events();
+    longint unsigned waited;
+    int unsigned s;
+    if (model.foe.settling || model.frame.state != 2) sweep_quiet_from = stim.count;
+    if (sweep_index > 0) begin
+      waited = stim.count - sweep_at[sweep_index-1];
+      if (waited > longint'(SWEEP_WAIT_BEATS) * LANES)
+        $fatal(
+            1,
+            "sweep: foe and frame not settled %0d symbols after step %0d",
+            waited,
+            sweep_index - 1
+        );
+    end
+    if (stim.count < sweep_quiet_from + longint'(SWEEP_QUIET_BEATS) * LANES) return;
+    s = index_at(stim.count);
+    if (sweep_index < SWEEP_STEPS && (s < SWEEP_FIRST_S || s > SWEEP_LAST_S ||
+                                      !model.frame.header_ok))
+      return;
+    if (sweep_index > 0 && stim.count < sweep_at[sweep_index-1] + longint'(SWEEP_QUIET_BEATS) *
+        LANES)
+      return;
+    if (sweep_index == SWEEP_STEPS) begin
+      if (beats_to_send == '1) beats_to_send = sent + 64;
+      return;
+    end
+    if (stim.count >= stim.step_at) stim.if_rs = stim.step_if_rs;
+    stim.step_at = stim.count + stim.next_u64() % LANES;
+    stim.step_if_rs = real'(SWEEP_MHZ[sweep_index]) / SYMBOL_RATE_MHZ;
+    sweep_at[sweep_index] = stim.step_at;
+    $display("sweep: step %0d to %0d MHz at symbol %0d, input beat %0d", sweep_index,
+             SWEEP_MHZ[sweep_index], stim.step_at, stim.step_at / LANES);
+    sweep_index++;
+  endfunction
+
+  function automatic void sweep_report();
+    int from;
+    from = SWEEP_START_MHZ;
+    $display(
+        "sweep: step (MHz), beats to the first flag, flagged beats, longest run X/Y, %s %0d %s",
+        "runs over", RUN_LIMIT, "X/Y, and after the step unerased, wrong and erased X/Y");
+    for (int i = 0; i < sweep_index; i++) begin
+      $display("sweep: %6d to %6d  %5d %5d  %4d/%-4d  %0d/%0d  %4d/%-4d %4d/%-4d %4d/%-4d", from,
+               SWEEP_MHZ[i], sweep_flag_delay[i], sweep_flagged[i], sweep_longest[i][0],
+               sweep_longest[i][1], sweep_long_runs[i][0], sweep_long_runs[i][1],
+               sweep_after_clean[i][0], sweep_after_clean[i][1], sweep_after_wrong[i][0],
+               sweep_after_wrong[i][1], sweep_after_erased[i][0], sweep_after_erased[i][1]);
+      from = SWEEP_MHZ[i];
+    end
   endfunction
 
   // Index of a symbol count
@@ -827,6 +1045,7 @@ module tb_chain #(
       if (isolate) model.frame.restart();
       void'(frame_restart_at.pop_front());
     end
+    if (scenario == "sweep") sweep_events();
     if (event_done || stim.count < event_at) return;
     event_done = 1'b1;
     case (scenario)
@@ -915,6 +1134,9 @@ module tb_chain #(
         model.frame.erased_events[0], model.frame.erased_events[1], model.frame.undecided);
     close_interval(0);
     close_interval(1);
+    close_run(0);
+    close_run(1);
+    if (scenario == "sweep") sweep_report();
     $display(
         "delivered payload: %0d/%0d wrong and not erased, in %0d/%0d intervals; from position %0d: %0d/%0d erased, %0d/%0d right",
         delivered_wrong[0], delivered_wrong[1], silent_intervals[0], silent_intervals[1],
@@ -922,6 +1144,8 @@ module tb_chain #(
     $display(
         "frame status: largest count of one step %0d in the model, %0d clocks with a count of 2",
         model.frame.max_count, double_counts);
+    $display("rotated runs not erased: longest %0d/%0d positions, %0d/%0d longer than %0d",
+             longest_run[0], longest_run[1], long_runs[0], long_runs[1], RUN_LIMIT);
     check_scenario();
   endfunction
 
@@ -982,6 +1206,14 @@ module tb_chain #(
         require(corrupt_kept[0] == PAYLOAD_PER_SF && corrupt_kept[1] == PAYLOAD_PER_SF,
                 "the superframe of the missed header delivered");
       end
+      "sweep": begin
+        require(sweep_index == SWEEP_STEPS, "every step of the sweep");
+        require(sweep_flagged[SWEEP_STEPS-1] > 0, "the step flag after the 7 GHz step");
+        for (int i = 0; i < SWEEP_STEPS; i++)
+        for (int pol = 0; pol < 2; pol++)
+        require(sweep_before_clean[i][pol] >= SWEEP_BEFORE / 2, $sformatf(
+                "payload unerased before step %0d on tx %0d", i, pol));
+      end
       "slip_two": begin
         require(model.frame.slip_events[0] >= 2 && model.frame.slip_events[1] >= 2,
                 "both slip pairs corrected");
@@ -992,6 +1224,8 @@ module tb_chain #(
     if (strict)
       require(silent_intervals[0] + silent_intervals[1] == 0,
               "no payload interval delivered wrong without erasure");
+    require(long_runs[0] + long_runs[1] == 0,
+            "no rotated run left unerased over two pilot intervals");
   endfunction
 
   // STREAM TIMING AND PROTOCOL
@@ -1109,6 +1343,8 @@ module tb_chain #(
     isolate = $test$plusargs("isolate");
     strict = !$test$plusargs("allow_silent");
     wrong_key = '{-1, -1};
+    run_first = '{-1, -1};
+    sweep_flag_delay = '{default: -1};
     cfg = reset_cfg();
     setup(scenario);
     model = new(cfg);
