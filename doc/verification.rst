@@ -636,8 +636,8 @@ Status of the chain tests
 Every chain test at 16 lanes passes against the model beat for beat and runs in
 CI, and the five 80-lane chain tests pass in the regression list. The model
 follows the step flag of pdsp_foe (settling from reset, from every restart and from
-every update above the step level) and reads frame's localization margin
-from the configuration. Every scenario must see at least one flagged beat after
+every update above the step level, and the step detector on a window of
+⌈128/LANES⌉ beats) and reads frame's localization margin from the configuration. Every scenario must see at least one flagged beat after
 reset, and a copy of the model without the settling term fails ``chain_basic`` at
 its first beat. Scenario checks count slips, erasures and localizations only while
 frame is locked, because before lock the slip state runs at an arbitrary alignment.

@@ -17,6 +17,9 @@ class foe_model #(
   localparam int RS = 16 + $clog2(TERMS);
   localparam longint RECIPROCAL = ((64'sd1 <<< RS) + TERMS / 2) / TERMS;
   localparam longint EST_LIMIT = longint'(FREQ_LIMIT) * 256;
+  localparam int DETECT_BEATS = (128 + LANES - 1) / LANES;  // window W of the step detector
+  localparam int DETECT_DELAY = 4;
+  localparam int DETECT_IN_W = 16;  // wide enough that no window sum wraps in the CORDIC
 
   typedef struct {
     int unsigned block;  // block whose first beat takes the update
@@ -52,6 +55,13 @@ class foe_model #(
   int unsigned pred_coarse[2];
   int unsigned pred_theta[2];
 
+  // STEP DETECTOR
+  longint window_c[$];  // beat sums of the window
+  longint window_s[$];
+  int unsigned window_angle[$];  // a of the beats whose decision is still to come
+  bit detect_hits[$];  // hits of the latest W beats
+  int unsigned detector_flags;  // beats flagged by the detector
+
   // EVENTS
   int unsigned lock_lost_events;
   int unsigned bound_restarts;
@@ -74,6 +84,11 @@ class foe_model #(
     pred_coarse = '{0, 0};
     pred_theta = '{0, 0};
     fb_expect.delete();
+    window_c.delete();
+    window_s.delete();
+    window_angle.delete();
+    detect_hits.delete();
+    detector_flags = 0;
     generation = 0;
     lock_lost_events = 0;
     lock_found_events = 0;
@@ -142,11 +157,48 @@ class foe_model #(
     if (step) settling = 1'b1;
   endfunction
 
+  // STEP DETECTOR
+  function automatic longint detector_term(longint j);
+    return longint'(int'(15.0 * $cos(2.0 * 3.14159265358979323846 * real'(j) / 64.0)));
+  endfunction
+
+  // Decision for a beat with freq w, from the window of the beat four before it
+  function bit detect(longint sum_c, longint sum_s, longint w);
+    longint c, s, r;
+    bit hit, flagged;
+    polar_result_t polar;
+    window_c.push_back(sum_c);
+    window_s.push_back(sum_s);
+    if (window_c.size() > DETECT_BEATS) begin
+      void'(window_c.pop_front());
+      void'(window_s.pop_front());
+    end
+    c = 0;
+    s = 0;
+    foreach (window_c[i]) begin
+      c += window_c[i];
+      s += window_s[i];
+    end
+    polar = cordic_vector(c, s, DETECT_IN_W);
+    window_angle.push_back(polar.z6);
+    hit = 1'b0;
+    if (window_angle.size() > DETECT_DELAY) begin
+      r   = modulo(longint'(window_angle.pop_front()) - w + 8192, 16384) - 8192;
+      hit = abs_value(r) > 24 * longint'(cfg.step_thresh) || abs_value(w + r) > FREQ_LIMIT;
+    end
+    detect_hits.push_back(hit);
+    if (detect_hits.size() > DETECT_BEATS) void'(detect_hits.pop_front());
+    flagged = 1'b0;
+    foreach (detect_hits[i]) if (detect_hits[i]) flagged = 1'b1;
+    if (flagged) detector_flags++;
+    return flagged;
+  endfunction
+
   // BEAT
   function void push_beat(tag_t tag, eq_sample_t [LANES-1:0] x, eq_sample_t [LANES-1:0] y);
     beat_t beat;
     polar_result_t polar;
-    longint w, w8, delta, coarse_sum, beat_sum, beat_abs;
+    longint w, w8, delta, coarse_sum, beat_sum, beat_abs, jump, term_c, term_s;
     int unsigned position;
 
     if (count % BLOCK_BEATS == 0) block_start(count / BLOCK_BEATS);
@@ -156,6 +208,8 @@ class foe_model #(
     coarse_sum = 0;
     beat_sum = 0;
     beat_abs = 0;
+    term_c = 0;
+    term_s = 0;
 
     for (int pol = 0; pol < 2; pol++) begin
       for (int lane = 0; lane < LANES; lane++) begin
@@ -170,13 +224,17 @@ class foe_model #(
 
         if (lane == 0 && !has_pred) begin
           delta = 0;
+          jump  = 0;
         end else begin
+          jump = modulo(longint'(polar.coarse) - longint'(pred_coarse[pol]), 64);
           delta = modulo(64 * (longint'(polar.angle) - longint'(pred_psi[pol])) - w + 8192, 16384) -
               8192;
           coarse_sum += modulo(
               longint'(polar.coarse) - longint'(pred_coarse[pol]) - w8 + 32, 64
           ) - 32;
         end
+        term_c += detector_term(jump);
+        term_s += detector_term(modulo(jump - 16, 64));
         beat_sum += delta;
         beat_abs += abs_value(delta);
         pred_psi[pol] = polar.angle;
@@ -189,6 +247,7 @@ class foe_model #(
     beat.side.freq = freq_t'(w);
     beat.side.step = 4 * abs_value(coarse_sum) > longint'(cfg.step_thresh) * 2 * LANES ||
         abs_value(w) == FREQ_LIMIT || settling;
+    if (detect(term_c, term_s, w)) beat.side.step = 1'b1;
 
     // block sums
     sum_delta += beat_sum;

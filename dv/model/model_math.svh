@@ -2,6 +2,7 @@
 typedef struct {
   int unsigned angle;  // 1,024 steps per turn
   int unsigned coarse;  // z after six iterations, 256 steps per turn
+  int unsigned z6;  // z after six iterations, 16,384 steps per turn
   int unsigned mag;
   int unsigned z;  // accumulator after ten iterations, 16,384 steps per turn
 } polar_result_t;
@@ -50,7 +51,10 @@ function automatic polar_result_t cordic_vector(longint re, longint im, int in_w
     x = wrap_signed(x, width);
     y = wrap_signed(y, width);
     z = wrap_unsigned(z, 14);
-    if (i == 5) result.coarse = int'(z >> 6);
+    if (i == 5) begin
+      result.coarse = int'(z >> 6);
+      result.z6 = int'(z);
+    end
   end
   result.z = int'(z);
   result.angle = int'(((z + 8) >> 4) % 1024);
