@@ -519,6 +519,13 @@ Beyond the comparison with the model, the testbench checks:
 - every kept payload symbol of pdsp_frame is looked up at the transmit position its
   index names, and no interval of 64 positions holds two or more wrong symbols
   that are not erased;
+- no single payload symbol that the channel left clear of noise leaves wrong and
+  not erased. The stimulus turns each received symbol back by the true carrier
+  phase and calls it clear when it lies in its own quadrant at least 30° from
+  both axes, so only a carrier estimate off by more than 30° or a wrong
+  correction can turn it. At 14 dB about 6% of the symbols are not clear by
+  calculation, and a lone noise error among them is still allowed by the interval
+  rule;
 - no run of wrong payload symbols that are not erased is longer than two pilot
   intervals (128 transmit positions) on either polarization. A run spans from its
   first to its last wrong unerased symbol and ends only after more than 8 right
@@ -657,9 +664,9 @@ three more.
 ``chain_step_sweep`` and ``chain_step_sweep_80`` run the ``sweep`` scenario at 16
 and 80 lanes with ``+allow_silent``, so they are decided by the rotated-run check of
 the requirements (nothing rotated and unflagged for more than two pilot intervals)
-rather than by the tighter interval checks. They print, for every step, the beats
-from the step to the first flagged beat, the flagged beats, the longest run on
-each polarization and what the 64 beats after the step delivered. Both are known
+rather than by the tighter interval and single-symbol checks. They print, for every
+step, the beats from the step to the first flagged beat, the flagged beats, the
+longest run on each polarization and what the 64 beats after the step delivered. Both are known
 failures on the present foe and frame. At 16 lanes the step from −3.5 to +3.5 GHz
 is flagged 32 beats after it, and the beats before the flag leave 126 symbols of
 tx X wrong and not erased in a run of 487 positions, while the other 16 steps

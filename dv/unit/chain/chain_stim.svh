@@ -30,11 +30,15 @@ class chain_stim #(
   // STATE
   longint unsigned count;  // symbols sent per polarization
   longint shift;  // transmit position minus count
+  longint unsigned last_position;  // highest transmit position sent
   bit record;
   logic [1:0] sent_x[longint unsigned];  // bits of X by transmit position, when recording
   logic [1:0] sent_y[longint unsigned];
   logic [1:0] bits_x[SF_LEN];  // bits by transmit position modulo a superframe
   logic [1:0] bits_y[SF_LEN];
+  bit clear_x[SF_LEN];  // noise left the symbol well inside its quadrant, by position
+  bit clear_y[SF_LEN];
+  real clear_deg;  // least angle from a quadrant boundary that counts as clear
   longint unsigned drawn[2];  // transmit positions drawn per polarization
   real phase;  // carrier phase at the next symbol, radians
   bit [63:0] rng;
@@ -59,6 +63,7 @@ class chain_stim #(
     dark_from = '1;
     dark_to = '1;
     corrupt_sf = -1;
+    clear_deg = 30.0;
     count = 0;
     shift = 0;
     drawn = '{0, 0};
@@ -143,6 +148,29 @@ class chain_stim #(
     return pol_y ? bits_y[position%SF_LEN] : bits_x[position%SF_LEN];
   endfunction
 
+  function automatic bit clear_at(bit pol_y, longint unsigned position);
+    return pol_y ? clear_y[position%SF_LEN] : clear_x[position%SF_LEN];
+  endfunction
+
+  // Whether a received symbol, turned back by the true carrier phase, lies in the
+  // quadrant of its bits and at least clear_deg from both axes
+  function automatic bit is_clear(eq_sample_t sample, logic [1:0] bits, real carrier);
+    real c, s, re, im, low, high;
+    c  = $cos(carrier);
+    s  = $sin(carrier);
+    re = real'(sample.re) * c + real'(sample.im) * s;
+    im = real'(sample.im) * c - real'(sample.re) * s;
+    if ((re < 0.0) != bits[0] || (im < 0.0) != bits[1]) return 1'b0;
+    low  = re < 0.0 ? -re : re;
+    high = im < 0.0 ? -im : im;
+    if (low > high) begin
+      c = low;
+      low = high;
+      high = c;
+    end
+    return low >= high * $tan(clear_deg * 3.14159265358979 / 180.0) && high > 0.0;
+  endfunction
+
   // Transmit position of the symbol sent at a count
   function automatic longint unsigned position_at(longint unsigned at);
     longint moved;
@@ -177,6 +205,7 @@ class chain_stim #(
   function void next_beat(output lane_t x, output lane_t y);
     real sigma, offset, tau, scale, turn;
     longint unsigned position;
+    bit repeated;  // a position sent again after the stream moved back
     logic [1:0] bits;
     eq_sample_t tx_x, tx_y;
     tau   = 2.0 * 3.14159265358979;
@@ -184,15 +213,19 @@ class chain_stim #(
     for (int lane = 0; lane < LANES; lane++) begin
       foreach (shift_at[i]) if (shift_at[i] == count) shift += shift_by[i];
       position = longint'(count) + shift;
+      repeated = count != 0 && position <= last_position;
       foreach (slip_at[i]) if (slip_at[i] == count) phase += slip_quadrants[i] * tau / 4.0;
       foreach (turn_at[i]) if (turn_at[i] == count) phase += turn_rad[i];
       turn = 0.0;
       foreach (error_at[i]) if (error_at[i] == count) turn = tau / 4.0;
       scale = count >= dark_from && count < dark_to ? 0.0 : amplitude;
-      bits  = transmitted(1'b0, position);
-      tx_x  = symbol(bits, phase + turn, sigma, scale);
-      bits  = transmitted(1'b1, position);
-      tx_y  = symbol(bits, phase + y_phase + turn, sigma, scale);
+      bits = transmitted(1'b0, position);
+      tx_x = symbol(bits, phase + turn, sigma, scale);
+      clear_x[position%SF_LEN] = is_clear(tx_x, bits, phase) && scale > 0.0 && !repeated;
+      bits = transmitted(1'b1, position);
+      tx_y = symbol(bits, phase + y_phase + turn, sigma, scale);
+      clear_y[position%SF_LEN] = is_clear(tx_y, bits, phase + y_phase) && scale > 0.0 && !repeated;
+      if (count == 0 || position > last_position) last_position = position;
 
       // skew and swap after the channel
       late_x.push_back(swap ? tx_y : tx_x);

@@ -366,13 +366,16 @@ module tb_chain #(
   // Each kept payload symbol is looked up at the transmit position that its index names
   // in the superframe nearest to the stream's own position. An interval of 64 positions
   // with WRONG_LIMIT or more wrong symbols left unerased is counted as delivered wrong,
-  // which a lone noise error is not.
+  // which a lone noise error is not. A single wrong symbol counts as well when the
+  // stimulus saw it clear of noise, so that only a wrong carrier estimate or a wrong
+  // correction can have turned it.
   localparam int WRONG_LIMIT = 2;
   longint watch_from;  // transmit position from which the scenario counts
   longint wrong_key[2];  // interval of the symbols counted in wrong_count
   int unsigned wrong_count[2];
   int unsigned delivered_wrong[2];  // unerased payload symbols unlike the ones sent
   int unsigned silent_intervals[2];
+  int unsigned unexplained[2];  // wrong and not erased where noise leaves the symbol clear
   int unsigned watched_erased[2];  // kept payload at or after watch_from
   int unsigned watched_clean[2];
   int unsigned corrupt_kept[2];  // kept payload of the superframe with the corrupted header
@@ -420,6 +423,15 @@ module tb_chain #(
     wrong   = position < 0 || !stim.held(position) || decided != stim.bits_at(pol, position);
     track_run(pol, position, 1'b0, wrong);
     sweep_symbol(pol, position, 1'b0, wrong);
+    if (wrong && position >= 0 && stim.held(position) && stim.clear_at(pol, position)) begin
+      unexplained[pol]++;
+      if (unexplained[pol] <= 8)
+        $display(
+            "tx %s: payload wrong and not erased at transmit position %0d, clear of noise",
+            pol == 0 ? "X" : "Y",
+            position
+        );
+    end
     if (wrong) begin
       wrong_count[pol]++;
       delivered_wrong[pol]++;
@@ -1146,6 +1158,9 @@ module tb_chain #(
         model.frame.max_count, double_counts);
     $display("rotated runs not erased: longest %0d/%0d positions, %0d/%0d longer than %0d",
              longest_run[0], longest_run[1], long_runs[0], long_runs[1], RUN_LIMIT);
+    $display(
+        "payload wrong and not erased where noise left the symbol %0.0f degrees clear: %0d/%0d",
+        stim.clear_deg, unexplained[0], unexplained[1]);
     check_scenario();
   endfunction
 
@@ -1221,9 +1236,12 @@ module tb_chain #(
       end
       default: ;
     endcase
-    if (strict)
+    if (strict) begin
       require(silent_intervals[0] + silent_intervals[1] == 0,
               "no payload interval delivered wrong without erasure");
+      require(unexplained[0] + unexplained[1] == 0,
+              "no payload symbol clear of noise delivered wrong without erasure");
+    end
     require(long_runs[0] + long_runs[1] == 0,
             "no rotated run left unerased over two pilot intervals");
   endfunction
