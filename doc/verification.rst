@@ -644,9 +644,10 @@ Every chain test at 16 lanes passes against the model beat for beat and runs in
 CI, and the five 80-lane chain tests pass in the regression list. The model
 follows the step flag of pdsp_foe (settling from reset, from every restart and from
 every update above the step level, and the step detector on a window of
-⌈128/LANES⌉ beats) and reads frame's localization margin from the configuration. Every scenario must see at least one flagged beat after
-reset, and a copy of the model without the settling term fails ``chain_basic`` at
-its first beat. Scenario checks count slips, erasures and localizations only while
+⌈128/LANES⌉ beats), erases the R beats ahead of a rising step mark at frame's
+output and reads frame's localization margin from the configuration. Every
+scenario must see at least one flagged beat after reset, and a copy of the model
+without the settling term fails ``chain_basic`` at its first beat. Scenario checks count slips, erasures and localizations only while
 frame is locked, because before lock the slip state runs at an arbitrary alignment.
 
 ``chain_slip_back_iso`` stays known. Its slip and return are whole-quadrant jumps
@@ -666,13 +667,16 @@ and 80 lanes with ``+allow_silent``, so they are decided by the rotated-run chec
 the requirements (nothing rotated and unflagged for more than two pilot intervals)
 rather than by the tighter interval and single-symbol checks. They print, for every
 step, the beats from the step to the first flagged beat, the flagged beats, the
-longest run on each polarization and what the 64 beats after the step delivered. Both are known
-failures on the present foe and frame. At 16 lanes the step from −3.5 to +3.5 GHz
-is flagged 32 beats after it, and the beats before the flag leave 126 symbols of
-tx X wrong and not erased in a run of 487 positions, while the other 16 steps
-leave no run. An aliasing step shows only a few degrees per symbol to the beat
-condition of the step flag, so the flag waits for the update that sees it, and
-marks reach back only to the interval of the first flagged beat.
+longest run on each polarization and what the 64 beats after the step delivered.
+With the step detector of foe and the reach of frame's step erasure,
+``chain_step_sweep`` passes: the steps of 0.75 GHz and more are flagged 1 to 12
+beats after them, the step of 0.5 GHz 36 beats after it by the update that sees it,
+the steps of 0.3 and 0.35 GHz are followed without a flag, and the longest run is
+one symbol. Before those two rules the step from −3.5 to +3.5 GHz was flagged 32
+beats after it and left 126 symbols of tx X wrong and not erased in a run of 487
+positions, because an aliasing step shows only a few degrees per symbol to the beat
+condition of the step flag. ``chain_step_sweep_80`` has not been run to completion,
+so it stays known.
 
 Under the earlier step rule of two fast updates of one sign the flag also rose
 during an ordinary capture of the IF after the estimate first settled (528 of 16,634

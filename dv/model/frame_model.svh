@@ -28,6 +28,7 @@ class frame_model #(
   localparam int RUN_MAX = 15;
   localparam int DELAY_MAX = 16;
   localparam int DELAY_ROOM = 4;  // delay of the output with the later header end
+  localparam int REACH = K - 3;  // beats before a rising mark that are erased
 
   typedef enum int {
     HUNT,
@@ -61,6 +62,11 @@ class frame_model #(
     aligned_t sym[2][LANES];
     int unsigned index;
   } aligned_beat_t;
+
+  typedef struct {
+    int unsigned first;  // s of the first symbol erased
+    longint beat;  // the aligned beat of the rising mark
+  } reach_t;
 
   typedef struct {
     longint seq[$];
@@ -104,6 +110,8 @@ class frame_model #(
   int unsigned next_index;
   int skew[2];
   aligned_beat_t aligned[$];
+  bit marked_before;  // the aligned beat formed before carries a mark
+  reach_t reach_q[$];  // erasures ahead of rising marks still to leave
   longint aligned_count;
   longint aligned_beats;  // aligned beats formed since reset, the first being beat -1
 
@@ -207,6 +215,8 @@ class frame_model #(
     swapped = 1'b0;
     next_index = 0;
     aligned.delete();
+    marked_before = 1'b0;
+    reach_q.delete();
     aligned_count = 0;
     aligned_beats = 0;
     for (int pol = 0; pol < 2; pol++) begin
@@ -539,6 +549,7 @@ class frame_model #(
   function void align(longint beat);
     aligned_beat_t out;
     int port;
+    bit marked;
     out.index = next_index;
     for (int pol = 0; pol < 2; pol++) begin
       port = swapped ? 1 - pol : pol;
@@ -550,10 +561,24 @@ class frame_model #(
       if (mark_next[pol]) move_beat[pol] = aligned_beats - 1;
       mark_next[pol] = 1'b0;
     end
+    marked = 1'b0;
+    for (int pol = 0; pol < 2; pol++)
+    for (int lane = 0; lane < LANES; lane++) if (out.sym[pol][lane].mark) marked = 1'b1;
+    if (marked && !marked_before)
+      reach_q.push_back('{unsigned'(int'(modulo(longint'(out.index) - REACH * LANES, SF_LEN))),
+                        aligned_beats - 1});
+    marked_before = marked;
     aligned_count += LANES;
     aligned_beats++;
     next_index = (next_index + LANES) % SF_LEN;
     aligned.push_back(out);
+  endfunction
+
+  // Whether the output erases a symbol ahead of a rising mark
+  function automatic bit reached(int unsigned s);
+    foreach (reach_q[i])
+    if (modulo(longint'(s) - reach_q[i].first, SF_LEN) < REACH * LANES) return 1'b1;
+    return 1'b0;
   endfunction
 
   // Aligned symbol by its count, from the beats still held
@@ -620,10 +645,12 @@ class frame_model #(
     return out;
   endfunction
 
-  function beat_t emit(aligned_beat_t beat);
+  function beat_t emit(aligned_beat_t beat, longint number);
     beat_t out;
     int unsigned s;
+    bit erase_all;
     out = '0;
+    while (reach_q.size() != 0 && reach_q[0].beat <= number) void'(reach_q.pop_front());
     // a delivered superframe keeps counting through a new alignment
     if (deliver) beat.index = (out_index + LANES) % SF_LEN;
     out_index = beat.index;
@@ -635,8 +662,9 @@ class frame_model #(
         missed  = !header_ok && !(agree[0] && agree[1]);
       end
       if (deliver) begin
-        out.x[lane] = output_symbol(0, beat.sym[0][lane], missed || state != LOCKED);
-        out.y[lane] = output_symbol(1, beat.sym[1][lane], missed || state != LOCKED);
+        erase_all   = missed || state != LOCKED || reached(s);
+        out.x[lane] = output_symbol(0, beat.sym[0][lane], erase_all);
+        out.y[lane] = output_symbol(1, beat.sym[1][lane], erase_all);
       end else begin
         for (int pol = 0; pol < 2; pol++)
         if (decision[pol].exists(beat.sym[pol][lane].seq))
@@ -658,7 +686,7 @@ class frame_model #(
     move_waiting = '{0, 0};
 
     // output of aligned beat n - K
-    if (n >= K - 1) out = emit(aligned.pop_front());
+    if (n >= K - 1) out = emit(aligned.pop_front(), n - K);
     else out = '0;
 
     // alignment of input beat n - 1, decisions of aligned beat n - 3

@@ -156,10 +156,9 @@ or a feature or check not yet built. Tests marked `known` in `dv/tests.list` run
   on its bound (BER 2.9e-3 against 4.2e-10, 46.6% erased within its 50%).
 - A frequency step beyond π/4T (for example −3.5 to +3.5 GHz) can leave up to 47
   beats unflagged and rotated 90° per symbol before the update that sees it.
-  `chain_step_sweep` (16 lanes) fails on it: after the step from −3.5 to +3.5 GHz,
-  126 symbols of tx X leave wrong and not erased in a run of 487 positions, against
-  the two pilot intervals (128 symbols) that the requirements allow.
-  `chain_step_sweep_80` runs the same sweep at 80 lanes.
+  The step detector of foe and the reach of frame's step erasure close this at
+  16 lanes (`chain_step_sweep`). `chain_step_sweep_80`, the same sweep of carrier
+  steps at 80 lanes, has not been run to completion.
 - `top_acq_scan_pos` ends at +19,500 ps/nm on a +20,000 ps/nm channel, within its
   500 ps/nm fine step, and fails on 126 erased symbols in a superframe after the
   commit that follows the scan, where it allows none. Near ±20,000 ps/nm cdc's mask
