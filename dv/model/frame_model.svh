@@ -110,7 +110,7 @@ class frame_model #(
   int unsigned next_index;
   int skew[2];
   aligned_beat_t aligned[$];
-  bit marked_before;  // the aligned beat formed before carries a mark
+  bit marked_before;  // the aligned beat formed before carries a step mark
   reach_t reach_q[$];  // erasures ahead of rising marks still to leave
   longint aligned_count;
   longint aligned_beats;  // aligned beats formed since reset, the first being beat -1
@@ -551,19 +551,20 @@ class frame_model #(
     int port;
     bit marked;
     out.index = next_index;
+    marked = 1'b0;
     for (int pol = 0; pol < 2; pol++) begin
       port = swapped ? 1 - pol : pol;
       for (int lane = 0; lane < LANES; lane++) begin
         out.sym[pol][lane] = raw_symbol(port, beat * LANES + lane - delay[port]);
         out.sym[pol][lane].seq = aligned_count + lane;
+        if (out.sym[pol][lane].mark) marked = 1'b1;
         if (mark_next[pol]) out.sym[pol][lane].mark = 1'b1;
       end
       if (mark_next[pol]) move_beat[pol] = aligned_beats - 1;
       mark_next[pol] = 1'b0;
     end
-    marked = 1'b0;
-    for (int pol = 0; pol < 2; pol++)
-    for (int lane = 0; lane < LANES; lane++) if (out.sym[pol][lane].mark) marked = 1'b1;
+
+    // Only a step mark rises, the mark of a move does not.
     if (marked && !marked_before)
       reach_q.push_back('{unsigned'(int'(modulo(longint'(out.index) - REACH * LANES, SF_LEN))),
                         aligned_beats - 1});
