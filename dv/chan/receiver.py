@@ -10,19 +10,39 @@ NEW = POINTS - OVERLAP
 DELAY = OVERLAP // 2
 K_Q = 1039429302
 
-# register defaults of the carrier path
+# register defaults of the carrier path, angles in radians per symbol
+ANGLE = 2 * np.pi / 1024
 FOE_M = 8
 FOE_M_FAST = 4
-FOE_FAST = np.pi / 128  # fast_thresh 64, 2^16 units of 2^-24 turn
+FOE_BLOCK = 16  # beats
+FOE_FAST = 64 * 2**10 * 2 * np.pi / 2**24  # fast_thresh
+FOE_STEP_BEAT = 64 * ANGLE  # step_thresh, mean difference of one beat
+FOE_STEP_UPDATE = 64 * 2**12 * 2 * np.pi / 2**24  # step_thresh, innovation
 FOE_LIMIT = 8191 / 65536 * 2 * np.pi
+FOE_BOUND_UPDATES = 16
+FOE_LOCK_ON = 40 * ANGLE  # mean |delta|
+FOE_LOCK_OFF = 56 * ANGLE
 WEIGHTS = np.array([1, 1, 2, 3, 4, 8, 4, 3, 2, 1, 1], dtype=float)
 
-# equalizer
+# equalizer, with the gain of one update per symbol at the nominal input level
 TAPS = 15
-MU_CMA = 2.0**-4
-MU_DD = 2.0**-5
+EQ_BLOCK_BEATS = 2  # block_shift 1
+MU = 2.0**-9  # mu_cma_shift 8 and mu_dd_shift 9 at that block length
+LEAK = 2.0**-20
+TAP_DELAY_BEATS = 30  # from a block's last beat to the first beat filtered with its taps
 CMA_SYMBOLS = 40000
-HDR_THRESH = 100 / 128 * 128 * 0.9  # complex correlation of hard decisions, out of 128
+
+# frame
+HDR_THRESH = 96
+MISS_LIMIT = 3
+REL_UNIT = 2 * np.pi / 1024
+REL_THRESH = 40
+ERASE_HALF = 4
+LOC_MARGIN = 32
+MOVE_RUN = 10
+SUSPECT_RUN = 3
+RUN_MAX = 15
+SEARCH = (-2, -1, 1, 2)
 
 
 def cd_filter(disp):
@@ -72,12 +92,19 @@ def cubic(signal, positions):
     return ((c3 * mu + c2) * mu + c1) * mu + c0
 
 
-def timing(pols, block=512, kp=0.2, ki=0.01):
-    """Cubic interpolation to two samples per symbol with the clock-tone determinant loop."""
+def timing(pols, dark, block=512, kp=0.2, ki=0.01):
+    """Cubic interpolation to two samples per symbol with the clock-tone determinant loop.
+
+    The loop holds while the converter sample at the start of a block is dark and starts
+    again from the nominal ratio when the light returns, as the sequencer restarts it.
+    Returns the samples and the converter position of each.
+    """
     nominal = channel.FS / (2 * channel.BAUD)
     limit = pols.shape[1] - 4
     count = int((limit - 2) / nominal) - block
     out = np.zeros((2, count), complex)
+    where = np.zeros(count)
+    was_dark = False
     phase = 2.0
     integral = 0.0
     done = 0
@@ -89,6 +116,15 @@ def timing(pols, block=512, kp=0.2, ki=0.01):
         y = cubic(pols[1], positions)
         out[0, done:done + block] = x
         out[1, done:done + block] = y
+        where[done:done + block] = positions
+        now_dark = bool(dark[int(positions[0])])
+        if was_dark and not now_dark:
+            integral = 0.0
+        was_dark = now_dark
+        if now_dark:
+            phase = positions[-1] + nominal + integral
+            done += block
+            continue
         s = (-1.0) ** np.arange(block)
         a_xx = np.sum(s * 2 * np.abs(x)**2)
         a_yy = np.sum(s * 2 * np.abs(y)**2)
@@ -104,35 +140,111 @@ def timing(pols, block=512, kp=0.2, ki=0.01):
         integral -= ki * error / block
         phase = positions[-1] + nominal + integral - kp * error
         done += block
-    return out[:, :done]
+    return out[:, :done], where[:done]
+
+
+def dark_samples(codes, lanes):
+    """LOS per converter sample, from the power of windows of 16 clocks.
+
+    A window is dark below a quarter of the median window power. The register thresholds
+    are in converter units that depend on the converter level, so the model takes the
+    dark stretch from the relative power.
+    """
+    window = 16 * 2 * lanes
+    count = codes.shape[1] // window
+    power = np.mean(codes[:, :count * window].astype(float).reshape(4, count, window)**2, axis=(0, 2))
+    dark = power < np.median(power) / 4
+    per_sample = np.repeat(dark, window)
+    return np.concatenate([per_sample, np.full(codes.shape[1] - per_sample.size + 8, per_sample[-1])])
+
+
+
+
+def wrap(angle, period):
+    return np.mod(angle + period / 2, period) - period / 2
 
 
 class Carrier:
-    """Frequency estimator, phase window and biased unwrap, carried from block to block."""
+    """pdsp_foe, pdsp_cpe and pdsp_unwrap on chunks of whole beats within one foe block."""
 
-    def __init__(self):
-        self.freq = 0.0
-        self.history = np.zeros((2, 5))
-        self.pending = []
+    def __init__(self, lanes):
+        self.lanes = lanes
         self.last_psi = np.zeros(2)
+        self.history = np.zeros((2, 5))
         self.last_phi = np.zeros(2)
         self.quadrant = np.zeros(2, dtype=np.int64)
+        self.locked = False
+        self.restart()
+
+    def restart(self):
+        self.est = 0.0
+        self.pending = []  # (block that applies it, measurement)
+        self.block = 0
+        self.beat = 0
+        self.sum = 0.0
+        self.abs_sum = 0.0
+        self.bound_count = 0
+        self.settling = True
+        self.locked = False
+        self.restarts = getattr(self, "restarts", -1) + 1
+
+    def block_start(self):
+        """Update taken at the first beat of a block, with a bound restart in place of it."""
+        due = [m for b, m in self.pending if b == self.block]
+        self.pending = [(b, m) for b, m in self.pending if b > self.block]
+        if not due:
+            return
+        innovation = due[0] - self.est
+        fast = abs(innovation) > FOE_FAST
+        est = self.est + innovation * 2.0**-(FOE_M_FAST if fast else FOE_M)
+        est = float(np.clip(est, -FOE_LIMIT, FOE_LIMIT))
+        if abs(est) >= FOE_LIMIT:
+            self.bound_count += 1
+            if self.bound_count >= FOE_BOUND_UPDATES:
+                self.restart()
+                return
+        else:
+            self.bound_count = 0
+        self.est = est
+        if abs(innovation) > FOE_STEP_UPDATE:
+            self.settling = True
+        elif not fast and abs(est) < FOE_LIMIT:
+            self.settling = False
 
     def estimate(self, y, ahead):
-        """Phase, decisions and reliability for block y, with ahead the next five symbols."""
-        freq = self.freq
+        """Phase, decisions, reliability, jumps and step flags of the chunk y."""
+        if self.beat == 0:
+            self.block_start()
+        freq = self.est
         psi = np.angle(y)
+        beats = y.shape[1] // self.lanes
 
-        # frequency measurement about the estimate, applied two blocks later
+        # angle differences about the estimate
         prev = np.concatenate([self.last_psi[:, None], psi[:, :-1]], axis=1)
-        delta = np.mod(psi - prev - freq + np.pi / 4, np.pi / 2) - np.pi / 4
-        self.pending.append(freq + delta.mean())
-        if len(self.pending) > 2:
-            measure = self.pending.pop(0)
-            diff = measure - self.freq
-            shift = FOE_M_FAST if abs(diff) > FOE_FAST else FOE_M
-            self.freq = float(np.clip(self.freq + diff * 2.0**-shift, -FOE_LIMIT, FOE_LIMIT))
+        delta = wrap(psi - prev - freq, np.pi / 2)
         self.last_psi = psi[:, -1].copy()
+        beat_mean = delta.reshape(2, beats, self.lanes).mean(axis=(0, 2))
+        step = np.abs(beat_mean) > FOE_STEP_BEAT
+        step |= self.settling or abs(freq) >= FOE_LIMIT
+        self.sum += delta.sum()
+        self.abs_sum += np.abs(delta).sum()
+        self.beat += beats
+        if self.beat >= FOE_BLOCK:
+            terms = 2 * FOE_BLOCK * self.lanes
+            self.pending.append((self.block + 2, freq + self.sum / terms))
+            mean_abs = self.abs_sum / terms
+            lost = False
+            if not self.locked and mean_abs < FOE_LOCK_ON:
+                self.locked = True
+            elif self.locked and mean_abs > FOE_LOCK_OFF:
+                lost = True
+            self.block += 1
+            self.beat = 0
+            self.sum = 0.0
+            self.abs_sum = 0.0
+            if lost:
+                # The sequencer answers a lost frequency lock in tracking with a restart of foe.
+                self.restart()
 
         # weighted window with frequency compensation
         full = np.concatenate([self.history, psi, np.angle(ahead)], axis=1)
@@ -153,41 +265,76 @@ class Carrier:
         theta = phi + quadrant * np.pi / 2
         reliability = np.abs(np.abs(jump_angle) - np.pi / 4)
         z = y * np.exp(-1j * theta)
-        return theta, z, reliability, jumps != 0
+        return theta, z, reliability, jumps != 0, np.repeat(step, self.lanes)
 
 
-def equalize(samples, lanes=16):
-    """2x2 butterfly, CMA then decision-directed LMS on blocks of 16 beats."""
-    block = 16 * lanes
-    symbols = (samples.shape[1] - TAPS) // 2
-    blocks = symbols // block - 2
+def centre_spike():
     taps = np.zeros((2, 2, TAPS), complex)
     taps[0, 0, TAPS // 2] = 1
     taps[1, 1, TAPS // 2] = 1
+    return taps
+
+
+def equalize(samples, where, dark, lanes=16):
+    """2x2 butterfly, CMA then decision-directed LMS, on blocks of two beats.
+
+    Errors come from the update lanes alone, and the taps of a block are used from
+    TAP_DELAY_BEATS after its last beat. LOS freezes the taps, and its end restarts the
+    equalizer and foe, as the sequencer does.
+    """
+    chunk = EQ_BLOCK_BEATS * lanes
+    symbols = (samples.shape[1] - TAPS) // 2
+    chunks = symbols // chunk - 2
+    taps = centre_spike()
     power = np.mean(np.abs(samples)**2, axis=1, keepdims=True)
     samples = samples / np.sqrt(power)
     index = 2 * np.arange(symbols)[:, None] + np.arange(TAPS)[None, ::-1]
-    carrier = Carrier()
-    outputs = np.zeros((2, blocks * block), complex)
-    reliab = np.zeros((2, blocks * block))
-    jumps = np.zeros((2, blocks * block), dtype=bool)
+    update = np.arange(0, lanes, lanes // min(8, lanes))
+    update_lanes = (np.arange(chunk) % lanes)[:, None] == update[None, :]
+    update_lanes = update_lanes.any(axis=1)
+    symbol_dark = dark[np.minimum(where[2 * np.arange(symbols) + TAPS // 2].astype(np.int64), dark.size - 1)]
+    carrier = Carrier(lanes)
+    count = chunks * chunk
+    out = {"z": np.zeros((2, count), complex), "rel": np.zeros((2, count)),
+           "jump": np.zeros((2, count), dtype=bool), "step": np.zeros(count, dtype=bool),
+           "dark": symbol_dark[:count], "los_start": [], "los_end": []}
 
-    def filtered(b):
-        window = samples[:, index[b * block:(b + 1) * block + 5]]  # (pol, symbol, tap)
+    def filtered(c, taps):
+        window = samples[:, index[c * chunk:(c + 1) * chunk + 5]]  # (pol, symbol, tap)
         return np.einsum("ipt,pst->is", taps, window), window
 
-    y_next, window_next = filtered(0)
+    queue = []  # (first chunk that uses it, tap change)
+    cma_from = 0
     seeded = False
-    for b in range(blocks):
-        y, window = y_next[:, :block], window_next[:, :block]
-        y_next, window_next = filtered(b + 1)
-        theta, z, rel, jump = carrier.estimate(y, y_next[:, :5])
-        outputs[:, b * block:(b + 1) * block] = z
-        reliab[:, b * block:(b + 1) * block] = rel
-        jumps[:, b * block:(b + 1) * block] = jump
-        if b * block < CMA_SYMBOLS:
+    was_dark = False
+    y_next, window_next = filtered(0, taps)
+    for c in range(chunks):
+        while queue and queue[0][0] <= c + 1:
+            taps -= queue.pop(0)[1]
+        y, window = y_next[:, :chunk], window_next[:, :chunk]
+        y_next, window_next = filtered(c + 1, taps)
+        now_dark = bool(symbol_dark[c * chunk])
+        if now_dark and not was_dark:
+            out["los_start"].append(c * chunk)
+        if was_dark and not now_dark:
+            out["los_end"].append(c * chunk)
+            taps = centre_spike()
+            queue = []
+            cma_from = c * chunk
+            seeded = False
+            carrier.restart()
+            y_next, window_next = filtered(c + 1, taps)
+        was_dark = now_dark
+        theta, z, rel, jump, step = carrier.estimate(y, y_next[:, :5])
+        span = slice(c * chunk, (c + 1) * chunk)
+        out["z"][:, span] = z
+        out["rel"][:, span] = rel
+        out["jump"][:, span] = jump
+        out["step"][span] = step
+        if now_dark:
+            continue
+        if c * chunk - cma_from < CMA_SYMBOLS:
             error = y * (np.abs(y)**2 - 1)
-            mu = MU_CMA
         else:
             if not seeded:
                 # Y re-seeded from X when both outputs took one input polarization
@@ -198,136 +345,302 @@ def equalize(samples, lanes=16):
                 seeded = True
             decided = (np.sign(z.real) + 1j * np.sign(z.imag)) / np.sqrt(2)
             error = y - decided * np.exp(1j * theta)
-            mu = MU_DD
-        taps -= mu * np.einsum("is,pst->ipt", error, np.conj(window)) / block
-    return outputs, reliab, jumps
+        error = error[:, update_lanes]
+        change = MU * np.einsum("is,pst->ipt", error, np.conj(window[:, update_lanes])) + LEAK * taps
+        queue.append((c + 1 + TAP_DELAY_BEATS // EQ_BLOCK_BEATS, change))
+    out["restarts"] = carrier.restarts
+    return out
 
 
 def decide(z):
     return (z.real < 0).astype(np.uint8), (z.imag < 0).astype(np.uint8)
 
 
-def header_symbols(pol):
-    b0, b1 = frame.known_bits(pol)
-    return frame.map_qpsk(b0[:frame.HDR_LEN], b1[:frame.HDR_LEN])
-
-
 def quadrant(b0, b1):
     return (b1.astype(np.int64) << 1) | (b1 ^ b0)
 
 
-def find_lock(z):
-    """First header per output that the next superframe's header confirms, as the frame unit locks."""
-    points = (np.sign(z.real) + 1j * np.sign(z.imag)) / np.sqrt(2)
-    found = []
+def known_quadrants(pol):
+    """Quadrant of every known symbol of a superframe, -1 for payload."""
+    k0, k1 = frame.known_bits(pol)
+    known = np.full(frame.SF_LEN, -1, dtype=np.int64)
+    known[frame.KNOWN_MASK] = quadrant(k0, k1)
+    return known
+
+
+KNOWN = [known_quadrants(pol) for pol in range(2)]
+
+
+def header_hits(rx_q):
+    """Best header correlation per output and end position, with its transmit polarization."""
+    best = []
     for out in range(2):
-        hits = []
+        points = 1j ** rx_q[out]
+        scores = []
         for pol in range(2):
-            corr = np.abs(np.correlate(points[out], header_symbols(pol), mode="valid"))
-            for p in np.flatnonzero(corr >= HDR_THRESH):
-                hits.append((int(p), pol))
-        hits.sort()
-        positions = {p: pol for p, pol in hits}
-        lock = None
-        for p, pol in hits:
-            if positions.get(p + frame.SF_LEN) == pol:
-                lock = (p + frame.SF_LEN, pol)
-                break
-        found.append(lock)
-    return found
-
-
-REL_UNIT = 2 * np.pi / 1024
-REL_THRESH = 32  # frame rel_thresh reset value
-ERASE_HALF = 4
+            corr = np.correlate(points, 1j ** KNOWN[pol][:frame.HDR_LEN], mode="valid")
+            scores.append(np.maximum(np.abs(corr.real), np.abs(corr.imag)))
+        score = np.maximum(scores[0], scores[1])
+        pol = (scores[1] > scores[0]).astype(np.int64)
+        ends = np.flatnonzero(score >= HDR_THRESH - 0.5)
+        best.append({int(t) + frame.HDR_LEN - 1: int(pol[t]) for t in ends})
+    return best
 
 
 class SlipState:
+    """Slip state of one transmit polarization, as in the frame section."""
+
     def __init__(self):
         self.accepted = 0
         self.last = 0
-        self.lone = False
+        self.u = False
+        self.u_before = False
+        self.weak_before = False
+        self.h = False
+        self.hold = False
+        self.header_agree = {}
+        self.errors = {d: 0 for d in (0,) + SEARCH}
+        self.runs = {d: 0 for d in (0,) + SEARCH}
 
 
-def slip_correct(b0, b1, rel, jumps, pol, state):
-    """Reference comparison and slip decisions of pdsp_frame over one superframe of one polarization."""
-    k0, k1 = frame.known_bits(pol)
-    known_q = np.zeros(frame.SF_LEN, dtype=np.int64)
-    known_q[frame.KNOWN_MASK] = quadrant(k0, k1)
-    rx_q = quadrant(b0, b1)
-    errors = np.mod(rx_q - known_q, 4)
-    rel_q = np.minimum(255, np.floor(rel / REL_UNIT)).astype(np.int64)
-    key = rel_q * 2 + (~jumps).astype(np.int64)
-    corrected = np.zeros(frame.SF_LEN, dtype=np.int64)
-    erased = np.zeros(frame.SF_LEN, dtype=bool)
-    for m in range(1024):
-        base = 64 * m
-        e = errors[base + 63]
-        dis = state.last != state.accepted
-        conf = dis and e == state.last
-        unc = dis and not conf
-        weak = int(np.sum(rel_q[base:base + 64] < REL_THRESH))
-        if conf:
-            k = int(np.argmin(key[base:base + 64]))
-            if rel_q[base + k] < REL_THRESH:
-                corrected[base:base + k] = state.accepted
-                corrected[base + k:base + 64] = state.last
-                erased[base + max(k - ERASE_HALF, 0):base + min(k + ERASE_HALF, 64)] = True
+class Framer:
+    """pdsp_frame on the two equalizer outputs: lock machine, slip decisions and delivery."""
+
+    def __init__(self, eq, lanes):
+        self.lanes = lanes
+        b0, b1 = decide(eq["z"])
+        self.rx_q = quadrant(b0, b1)
+        self.rel = np.minimum(255, np.floor(eq["rel"] / REL_UNIT)).astype(np.int64)
+        self.key = self.rel * 2 + (~eq["jump"]).astype(np.int64)
+        self.step = eq["step"]
+        self.los = sorted(eq["los_start"])
+        self.hits = header_hits(self.rx_q)
+        self.length = self.rx_q.shape[1]
+
+    def passes(self, out, end, pol):
+        return self.hits[out].get(end) == pol
+
+    def pair_after(self, start):
+        """First pair of header hits on both outputs ending after start, within 8 symbols."""
+        for t_x in sorted(t for t in self.hits[0] if t > start):
+            for t_y in range(t_x - 8, t_x + 9):
+                if t_y > start and t_y in self.hits[1]:
+                    if self.hits[0][t_x] != self.hits[1][t_y]:
+                        return t_x, t_y, self.hits[0][t_x]
+        return None
+
+    def run(self):
+        """Delivered superframes as (superframe, streams, header missed, LOS cut)."""
+        delivered = []
+        start = frame.HDR_LEN
+        while True:
+            pair = self.pair_after(start)
+            if pair is None:
+                return delivered
+            t_x, t_y, q_x = pair
+            ends = {q_x: t_x, 1 - q_x: t_y}  # header end by transmit polarization
+            outputs = {q_x: 0, 1 - q_x: 1}
+            late = max(t_x, t_y)
+            delay = {pol: 4 + late - ends[pol] for pol in range(2)}
+            los = next((l for l in self.los if l > late), None)
+            states = [SlipState(), SlipState()]
+            streams = [self.stream(pol, outputs[pol], ends[pol] - frame.HDR_LEN + 1) for pol in range(2)]
+
+            # confirm, then locked, one header judgement per superframe
+            n = 1
+            misses = 0
+            locked = False
+            while True:
+                judged_at = late + n * frame.SF_LEN
+                last = judged_at + frame.SF_LEN + 4 * 64
+                if last + 64 >= self.length:
+                    return delivered
+                if los is not None and los <= judged_at:
+                    start = los
+                    break
+                found = all(self.passes(outputs[pol], self.index(streams[pol], n * frame.SF_LEN + frame.HDR_LEN - 1),
+                                        pol) for pol in range(2))
+                for pol in range(2):
+                    self.decisions(states[pol], streams[pol], delay if locked else None, (n + 1) * 1024 + 2)
+                if not locked and not found:
+                    start = judged_at
+                    break
+                locked = True
+                misses = 0 if found else misses + 1
+                if misses >= MISS_LIMIT:
+                    start = judged_at
+                    break
+                missed_header = not found and not all(s.header_agree[n] for s in states)
+                cut = los if los is not None and los < last else None
+                delivered.append((n, streams, missed_header, cut))
+                n += 1
+
+    def stream(self, pol, out, base):
+        erased = np.zeros(self.length + 64, dtype=bool)
+        rotation = np.zeros(self.length + 64, dtype=np.int64)
+        return {"pol": pol, "out": out, "base": base, "offset": 0, "erased": erased, "rotation": rotation,
+                "moves": [], "next": 0}
+
+    def index(self, stream, a):
+        return stream["base"] + stream["offset"] + a
+
+    def interval(self, stream, m):
+        at = self.index(stream, 64 * m)
+        rel = self.rel[stream["out"], at:at + 64]
+        key = self.key[stream["out"], at:at + 64]
+        k = int(np.argmin(key))
+        r1 = int(rel[k])
+        r2 = int(np.min(np.delete(rel, k)))
+        weak = r1 < REL_THRESH
+        single = int(np.sum(rel < REL_THRESH)) == 1 and r2 >= r1 + LOC_MARGIN
+        mark = bool(self.step[at:at + 64].any()) or m in stream["moves"]
+        return {"k": k, "weak": weak, "single": single, "ambiguous": weak and not single, "mark": mark}
+
+    def reference_error(self, stream, m, d):
+        at = self.index(stream, 64 * m + 63 + d)
+        s = (64 * m + 63) % frame.SF_LEN
+        return int((self.rx_q[stream["out"], at] - KNOWN[stream["pol"]][s]) % 4)
+
+    def decisions(self, state, stream, delay, until):
+        """Decides the intervals before interval until, each when the reference after it arrives."""
+        erased = stream["erased"]
+        rotation = stream["rotation"]
+        interval = self.interval(stream, stream["next"])
+        for m in range(stream["next"], until):
+            after = self.interval(stream, m + 1)
+            e = self.reference_error(stream, m + 1, 0)
+            for d in (0,) + SEARCH:
+                error = e if d == 0 else self.reference_error(stream, m + 1, d)
+                state.runs[d] = min(RUN_MAX, state.runs[d] + 1) if error == state.errors[d] else 0
+                state.errors[d] = error
+            move = None
+            if delay is not None and state.runs[0] < MOVE_RUN:
+                for d in sorted(SEARCH, key=lambda v: (abs(v), v)):
+                    if state.runs[d] >= MOVE_RUN:
+                        move = d
+                        break
+            suspect = state.runs[0] < SUSPECT_RUN and any(state.runs[d] > state.runs[0] for d in SEARCH)
+            span = slice(self.index(stream, 64 * m), self.index(stream, 64 * m) + 64)
+            previous = slice(span.start - 64, span.start)
+            dis = state.last != state.accepted
+            conf = dis and e == state.last
+            unc = dis and not conf
+            late = state.h and e != state.accepted
+            if m % 1024 == 1:
+                state.header_agree[m // 1024] = e == state.last
+            if state.hold or interval["mark"] or move is not None:
+                rotation[span] = state.accepted
+                erased[span] = True
+                if not interval["mark"] and not after["mark"] and move is None and e == state.last:
+                    state.accepted = state.last
+                    state.hold = False
+                else:
+                    state.hold = True
+                if late:
+                    erased[previous] = True
+                state.u_before = state.u
+                state.u = False
+                state.h = False
+                localized = False
             else:
-                corrected[base:base + 64] = state.last
-                erased[base:base + 64] = True
-            state.accepted = state.last
-        else:
-            corrected[base:base + 64] = state.accepted
-        if unc or state.lone or weak >= 2:
-            erased[base:base + 64] = True
-        state.lone = unc
-        state.last = e
-    q = np.mod(rx_q - corrected, 4)
-    return ((q >> 1) ^ (q & 1)).astype(np.uint8), (q >> 1).astype(np.uint8), erased
+                localized = False
+                if conf:
+                    localized = (interval["single"] and not state.weak_before and not after["weak"]
+                                 and not after["mark"] and not state.u and not state.u_before)
+                    if localized:
+                        k = interval["k"]
+                        rotation[span.start:span.start + k] = state.accepted
+                        rotation[span.start + k:span.stop] = state.last
+                        erased[span.start + max(k - ERASE_HALF, 0):span.start + min(k + ERASE_HALF, 64)] = True
+                    else:
+                        rotation[span] = state.last
+                        erased[span] = True
+                        erased[previous] = True
+                    state.accepted = state.last
+                else:
+                    rotation[span] = state.accepted
+                if late:
+                    erased[previous] = True
+                if unc or state.u or late or interval["ambiguous"] or (suspect and not conf):
+                    erased[span] = True
+                state.u_before = state.u
+                state.u = unc or (conf and not localized) or late
+                state.h = localized
+            state.last = e
+            state.weak_before = interval["weak"]
+            if move is not None:
+                self.take_move(state, stream, delay, m + 1, move)
+                after = self.interval(stream, m + 1)
+            interval = after
+        stream["next"] = until
+
+    def take_move(self, state, stream, delay, m, d):
+        """A move of the position search, taken when the delay range allows it."""
+        pol = stream["pol"]
+        for key in state.runs:
+            state.runs[key] = 0
+        if not 0 <= delay[pol] - d <= 16:
+            return
+        delay[pol] -= d
+        stream["offset"] += d
+        stream["moves"].append(m + 1)
 
 
-def run(codes, scenario, chan, lanes=16):
+def run(codes, scenario, chan, lanes=16, per_superframe=None):
     """Float receiver over the channel's converter codes, returning errors, bits and erasures."""
+    dark = dark_samples(codes, lanes)
     pols = ingress(codes)
     if scenario.disp != 0:
         response = cd_filter(scenario.disp)
         pols = np.array([overlap_save(p, response) for p in pols])
-    samples = timing(pols)
-    z, rel, jumps = equalize(samples, lanes)
+    samples, where = timing(pols, dark)
+    eq = equalize(samples, where, dark, lanes)
+    framer = Framer(eq, lanes)
+    delivered = framer.run()
 
-    # superframes from the confirming header on
-    locks = find_lock(z)
     errors = 0
     bits = 0
     erased_total = 0
     superframes = 0
-    for out in range(2):
-        if locks[out] is None:
-            continue
-        sf_start, pol = locks[out]
-        state = SlipState()
-        while sf_start + frame.SF_LEN <= z.shape[1]:
-            seg = slice(sf_start, sf_start + frame.SF_LEN)
-            b0, b1 = decide(z[out, seg])
-            c0, c1, erased = slip_correct(b0, b1, rel[out, seg], jumps[out, seg], pol, state)
-            rx0 = c0[frame.PAYLOAD_MASK]
-            rx1 = c1[frame.PAYLOAD_MASK]
+    lines = []
+    for n, streams, missed_header, cut in delivered:
+        count_errors = 0
+        count_bits = 0
+        count_erased = 0
+        tx_match = None
+        for stream in streams:
+            pol = stream["pol"]
+            at = stream["base"] + stream["offset"] + n * frame.SF_LEN
+            span = slice(at, at + frame.SF_LEN)
+            if span.stop > framer.length:
+                break
+            q = np.mod(framer.rx_q[stream["out"], span] - stream["rotation"][span], 4)
+            erased = stream["erased"][span].copy()
+            if missed_header:
+                erased[:] = True
+            if cut is not None:
+                erased[max(cut - at, 0):] = True
+            c1 = (q >> 1).astype(np.uint8)[frame.PAYLOAD_MASK]
+            c0 = ((q >> 1) ^ (q & 1)).astype(np.uint8)[frame.PAYLOAD_MASK]
             live = ~erased[frame.PAYLOAD_MASK]
-            best = None
-            match = None
-            for sf in range(chan.bits.shape[2]):
-                t0 = chan.bits[pol, 0, sf]
-                t1 = chan.bits[pol, 1, sf]
-                count = int(np.sum((rx0 != t0)[live]) + np.sum((rx1 != t1)[live]))
-                if best is None or count < best:
-                    best = count
-                    match = sf
-            print(f"float model: output {out} superframe {match}: {best} errors in {2 * int(live.sum())} bits, "
-                  f"{int((~live).sum())} erased")
-            errors += best
-            bits += 2 * int(live.sum())
-            erased_total += int((~live).sum())
-            sf_start += frame.SF_LEN
+            if tx_match is None:
+                wrong = [int(np.sum((c0 != chan.bits[pol, 0, sf])[live]) + np.sum((c1 != chan.bits[pol, 1, sf])[live]))
+                         for sf in range(chan.bits.shape[2])]
+                tx_match = int(np.argmin(wrong))
+            count_errors += int(np.sum((c0 != chan.bits[pol, 0, tx_match])[live])
+                                + np.sum((c1 != chan.bits[pol, 1, tx_match])[live]))
+            count_bits += 2 * int(live.sum())
+            count_erased += int((~live).sum())
+        else:
+            print(f"float model: superframe {tx_match}: {count_errors} errors in {count_bits} bits, "
+                  f"{count_erased} erased")
+            lines.append(f"{tx_match} {count_errors} {count_bits} {count_erased}\n")
+            errors += count_errors
+            bits += count_bits
+            erased_total += count_erased
             superframes += 1
+    if per_superframe:
+        with open(per_superframe, "w") as handle:
+            handle.writelines(lines)
+    print(f"float model: {len(eq['los_start'])} LOS, {eq['restarts']} foe restarts")
     return errors, bits, erased_total, superframes

@@ -154,7 +154,8 @@ def generate(args):
         handle.write(f"ber_theory {qpsk_ber(args.snr_db):.6e}\n")
         handle.write(f"ber_bound {qpsk_ber(args.snr_db - args.penalty_db):.6e}\n")
     if args.float_model:
-        errors, bits, erased, superframes = receiver.run(chan.codes, scenario, chan, args.lanes)
+        errors, bits, erased, superframes = receiver.run(chan.codes, scenario, chan, args.lanes,
+                                                         f"{args.out}/float_sf.txt")
         with open(f"{args.out}/meta.txt", "a") as handle:
             handle.write(f"float_errors {errors}\nfloat_bits {bits}\nfloat_erased {erased}\n")
             handle.write(f"float_superframes {superframes}\n")
