@@ -27,9 +27,9 @@ def build(folder, lanes):
     return sim
 
 
-def simulate(sim, folder, plusargs, timeout):
+def simulate(sim, folder, plusargs, timeout, launcher=()):
     os.makedirs(folder, exist_ok=True)
-    command = [sim, "+verilator+rand+reset+2", "+verilator+seed+1", "+verilator+error+limit+10000", "+test=target"]
+    command = list(launcher) + [sim, "+verilator+rand+reset+2", "+verilator+seed+1", "+verilator+error+limit+10000", "+test=target"]
     command += plusargs
     env = dict(os.environ, root=ROOT)
     try:
@@ -66,69 +66,204 @@ def crossing(snrs, bers):
     return None
 
 
-def sweep(args, sim, name, snrs, extra, float_model, lo_share=None):
-    share = args.lo_share if lo_share is None else lo_share
-    plus = [f"+seed={args.seed}", "+need=2", f"+lo_share={share}"] + extra + (["+float"] if float_model else [])
-    jobs = {}
+# Channels of targets 1 and 3, as (CD in ps/nm, IF in MHz).
+CHANNELS = [(cd, if_mhz) for cd in (20000, -20000) for if_mhz in (-3500, 0, 3500)]
+MIN_ERRORS = 100
+
+
+def counted(errors, bits, erased):
+    """Bit errors and bits with every erased symbol taken as one of its two bits wrong."""
+    return errors + erased, bits + 2 * erased
+
+
+def float_run(args, log, folder):
+    """Float model on the channel of a finished simulation, from the generator command it printed."""
+    result = {}
+    line = next((l for l in open(log) if l.startswith("chan: ")), None)
+    if line is None:
+        return result
+    command = line[len("chan: "):].split()
+    command[command.index("--out") + 1] = folder
+    command += ["--float-model"]
+    os.makedirs(folder, exist_ok=True)
+    with open(f"{folder}.log", "w") as output:
+        code = subprocess.run(list(args.launcher) + command, stdout=output, stderr=subprocess.STDOUT,
+                              env=dict(os.environ, CHAN_CACHE=""), timeout=args.timeout).returncode
+    if code == 0 and os.path.exists(f"{folder}/meta.txt"):
+        for entry in open(f"{folder}/meta.txt"):
+            key, value = entry.split()
+            if key.startswith("float_"):
+                result[key] = int(value)
+    return result
+
+
+def point(args, sim, folder, plusargs, float_model):
+    """One SNR point: the RTL run and, on the same channel, the float model."""
+    done = os.path.exists(f"{folder}/run.log") and "RESULT errors" in open(f"{folder}/run.log").read()
+    if done and args.reuse:
+        r = simulate_reread(folder)
+    else:
+        r = simulate(sim, folder, plusargs, args.timeout, args.launcher)
+    if float_model:
+        r["float"] = float_run(args, r["log"], f"{folder}/float")
+    return r
+
+
+def simulate_reread(folder):
+    text = open(f"{folder}/run.log").read()
+    result = {"ok": "TEST PASSED" in text, "log": f"{folder}/run.log", "events": []}
+    match = re.search(r"RESULT errors (\d+) bits (\d+) erased (\d+) symbols (\d+) superframes (\d+)", text)
+    if match:
+        result.update(zip(("errors", "bits", "erased", "symbols", "superframes"), map(int, match.groups())))
+    return result
+
+
+def rtl_figures(r):
+    """Counted errors, counted bits and erased fraction of the RTL run, or None."""
+    if not r.get("symbols"):
+        return None
+    errors, bits = counted(r["errors"], r["bits"], r["erased"])
+    return errors, bits, r["erased"] / r["symbols"], r["superframes"]
+
+
+def float_figures(r):
+    f = r.get("float", {})
+    if not f.get("float_bits"):
+        return None
+    errors, bits = counted(f["float_errors"], f["float_bits"], f["float_erased"])
+    return errors, bits, f["float_erased"] / (f["float_erased"] + f["float_bits"] // 2), f["float_superframes"]
+
+
+def curve_crossing(points):
+    """SNR of BER 1e-3 by interpolation in log BER between the nearest points on either side.
+
+    Every point is (snr, errors, bits). A point with fewer than MIN_ERRORS errors is not used.
+    """
+    usable = sorted((s, e / b) for s, e, b in points if e >= MIN_ERRORS)
+    for (s0, b0), (s1, b1) in zip(usable, usable[1:]):
+        if b0 >= BER_POINT > b1:
+            l0, l1, lt = math.log10(b0), math.log10(b1), math.log10(BER_POINT)
+            return s0 + (s1 - s0) * (l0 - lt) / (l0 - l1)
+    return None
+
+
+def channel_name(cd, if_mhz):
+    return f"cd{cd}_if{if_mhz}"
+
+
+def run_points(args, sim, jobs):
+    """Runs (key, folder, plusargs, float_model) in parallel and returns results by key."""
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for snr in snrs:
-            folder = f"{args.build}/{name}_{int(snr * 100)}"
-            jobs[snr] = pool.submit(simulate, sim, folder, plus + [f"+snr_centi={int(round(snr * 100))}"],
-                                    args.timeout)
-    results = {snr: job.result() for snr, job in jobs.items()}
-    for snr, r in results.items():
-        rtl = r["errors"] / r["bits"] if r.get("bits") else None
-        flt = r["float_errors"] / r["float_bits"] if r.get("float_bits") else None
-        rtl_erased = r["erased"] / r["symbols"] if r.get("symbols") else None
-        flt_erased = r["float_erased"] / (r["float_erased"] + r["float_bits"] // 2) if r.get("float_bits") else None
-        line = (f"  {name} SNR {snr:5.2f} dB: RTL BER {fmt(rtl)} over {r.get('superframes', 0)} superframes, "
-                f"{fmt(rtl_erased)} erased ({'ok' if r['ok'] else 'run failed, ' + r['log']})")
+        futures = {key: pool.submit(point, args, sim, folder, plus, flt) for key, folder, plus, flt in jobs}
+    return {key: future.result() for key, future in futures.items()}
+
+
+def channel_plusargs(args, cd, if_mhz, share, snr):
+    return [f"+seed={args.seed}", f"+lo_share={share}", f"+cd={cd}", f"+if_mhz={if_mhz}",
+            f"+snr_centi={int(round(snr * 100))}"]
+
+
+def curves(args, sim, name, extra, float_model, share=0):
+    """RTL and float curves per channel. Extends the sweep by one dB on a side that is not reached."""
+    results = {}
+    snrs = {c: list(args.snrs) for c in CHANNELS}
+    for attempt in range(3):
+        jobs = []
+        for cd, if_mhz in CHANNELS:
+            for snr in snrs[(cd, if_mhz)]:
+                key = (cd, if_mhz, snr)
+                if key in results:
+                    continue
+                folder = f"{args.build}/{name}_{channel_name(cd, if_mhz)}_{int(round(snr * 100))}"
+                jobs.append((key, folder, channel_plusargs(args, cd, if_mhz, share, snr) + extra, float_model))
+        if not jobs:
+            break
+        results.update(run_points(args, sim, jobs))
+        for channel in CHANNELS:
+            sides = [rtl_figures] + ([float_figures] if float_model else [])
+            for figures in sides:
+                extend(snrs[channel], [(s, figures(results[channel + (s,)])) for s in snrs[channel]])
+            snrs[channel] = sorted(set(snrs[channel]))
+    for (cd, if_mhz, snr), r in sorted(results.items()):
+        rtl = rtl_figures(r)
+        line = f"  {name} CD {cd:+d} ps/nm IF {if_mhz:+d} MHz SNR {snr:5.2f} dB: RTL {describe(rtl, r)}"
         if float_model:
-            line += (f", float BER {fmt(flt)} over {r.get('float_superframes', 0)} superframes of one polarization, "
-                     f"{fmt(flt_erased)} erased")
+            line += f", float {describe(float_figures(r), r)}"
         print(line)
     return results
+
+
+def extend(snrs, figures):
+    """Adds an SNR to a curve that has no usable point on one side of BER 1e-3."""
+    above = [s for s, f in figures if f and f[0] >= MIN_ERRORS and f[0] / f[1] >= BER_POINT]
+    below = [s for s, f in figures if f and f[0] >= MIN_ERRORS and f[0] / f[1] < BER_POINT]
+    few = [s for s, f in figures if f and f[0] < MIN_ERRORS]
+    if not above:
+        snrs.append(min(snrs) - 1.0)
+    if not below:
+        # A point too clean to count is replaced by one half-way down to the last noisy one.
+        snrs.append(max(snrs) + 1.0 if not few else (min(few) + max(above or [min(few) - 1.0])) / 2)
+
+
+def describe(figures, r):
+    if figures is None:
+        return f"no figure ({r['log']})"
+    errors, bits, erased, superframes = figures
+    text = f"BER {errors / bits:.2e} ({errors} of {bits} bits, {superframes} superframes), {erased:.2%} erased"
+    return text if r.get("ok", True) or figures is None else f"{text}, run failed ({r['log']})"
+
+
+def crossing_of(results, channel, figures):
+    points = []
+    for (cd, if_mhz, snr), r in results.items():
+        f = figures(r)
+        if (cd, if_mhz) == channel and f:
+            points.append((snr, f[0], f[1]))
+    return curve_crossing(points)
 
 
 def fmt(value):
     return "none" if value is None else f"{value:.2e}"
 
 
-def rtl_curve(results):
-    return crossing(list(results), [r["errors"] / r["bits"] if r.get("bits") and r["ok"] else None
-                                    for r in results.values()])
-
-
-def float_curve(results):
-    return crossing(list(results), [r["float_errors"] / r["float_bits"] if r.get("float_bits") else None
-                                    for r in results.values()])
-
-
 def target1(args, sim):
-    results = sweep(args, sim, "target1", args.snrs, [], True)
-    rtl = rtl_curve(results)
-    flt = float_curve(results)
-    if rtl is None or flt is None:
-        print(f"target 1: fixed-point penalty not measured, BER 1e-3 not bracketed (RTL {rtl}, float {flt}), "
-              f"target at most {LIMITS[1]} dB: FAIL")
-        return False
-    penalty = rtl - flt
-    ok = penalty <= LIMITS[1]
-    print(f"target 1: fixed-point penalty {penalty:.2f} dB at BER 1e-3 (float {flt:.2f} dB, RTL {rtl:.2f} dB), "
-          f"target at most {LIMITS[1]} dB: {'PASS' if ok else 'FAIL'}")
+    results = curves(args, sim, "target1", [], True)
+    penalties = []
+    for channel in CHANNELS:
+        rtl = crossing_of(results, channel, rtl_figures)
+        flt = crossing_of(results, channel, float_figures)
+        penalty = None if rtl is None or flt is None else rtl - flt
+        penalties.append(penalty)
+        print(f"  CD {channel[0]:+d} ps/nm IF {channel[1]:+d} MHz: BER 1e-3 at "
+              f"{'none' if flt is None else f'{flt:.2f} dB'} float, {'none' if rtl is None else f'{rtl:.2f} dB'} RTL, "
+              f"penalty {'none' if penalty is None else f'{penalty:+.2f} dB'}")
+    if any(p is None for p in penalties):
+        print(f"target 1: fixed-point penalty not measured on every channel, target at most {LIMITS[1]} dB: FAIL")
+        ok = False
+    else:
+        worst = max(penalties)
+        ok = worst <= LIMITS[1]
+        print(f"target 1: fixed-point penalty {worst:.2f} dB at BER 1e-3, the largest over {len(CHANNELS)} "
+              f"channels, target at most {LIMITS[1]} dB: {'PASS' if ok else 'FAIL'}")
     if args.split_share:
-        split(args, sim, flt)
+        split(args, sim, results)
     return ok
 
 
-def split(args, sim, snr):
+def split(args, sim, results):
     """Float and fixed-point BER with part of the linewidth in the LO, for information only."""
-    results = sweep(args, sim, f"split{args.split_share}", [round(snr, 2)], [], True, args.split_share)
-    r = results[round(snr, 2)]
-    rtl = r["errors"] / r["bits"] if r.get("bits") and r["ok"] else None
-    flt = r["float_errors"] / r["float_bits"] if r.get("float_bits") else None
-    print(f"information: {args.split_share}% of the linewidth in the LO at {snr:.2f} dB: float BER {fmt(flt)}, "
-          f"RTL BER {fmt(rtl)}")
+    jobs = []
+    for channel in [(cd, 0) for cd in (20000, -20000)]:
+        snr = crossing_of(results, channel, float_figures)
+        if snr is None:
+            print(f"information: split share not run on CD {channel[0]:+d}, no float crossing")
+            continue
+        snr = round(snr, 2)
+        folder = f"{args.build}/split{args.split_share}_{channel_name(*channel)}"
+        jobs.append((channel + (snr,), folder, channel_plusargs(args, *channel, args.split_share, snr), True))
+    for (cd, if_mhz, snr), r in run_points(args, sim, jobs).items():
+        print(f"information: {args.split_share}% of the linewidth in the LO, CD {cd:+d} ps/nm IF {if_mhz:+d} MHz "
+              f"at {snr:.2f} dB: float {describe(float_figures(r), r)}, RTL {describe(rtl_figures(r), r)}")
 
 
 def float_only(args, folder, snr, if_mhz):
@@ -188,16 +323,28 @@ def target2(args, sim):
 
 
 def target3(args, sim):
-    base = rtl_curve(sweep(args, sim, "target3_static", args.snrs, ["+rot=0", "+dgd=0"], False))
-    moving = rtl_curve(sweep(args, sim, "target3_moving", args.snrs, ["+rot=100", "+dgd=50"], False))
-    if base is None or moving is None:
-        print(f"target 3: penalty not measured, BER 1e-3 not bracketed (static {base}, moving {moving}), "
-              f"target at most {LIMITS[3]} dB: FAIL")
+    # The static curve is target 1's, and its finished points are taken as they are.
+    reuse = args.reuse
+    args.reuse = True
+    static = curves(args, sim, "target1", [], False)
+    args.reuse = reuse
+    moving = curves(args, sim, "target3", ["+rot=100", "+dgd=50"], False)
+    added = []
+    for channel in CHANNELS:
+        base = crossing_of(static, channel, rtl_figures)
+        turned = crossing_of(moving, channel, rtl_figures)
+        added.append(None if base is None or turned is None else turned - base)
+        print(f"  CD {channel[0]:+d} ps/nm IF {channel[1]:+d} MHz: BER 1e-3 at "
+              f"{'none' if base is None else f'{base:.2f} dB'} static, "
+              f"{'none' if turned is None else f'{turned:.2f} dB'} at 100 krad/s and 50 ps, added "
+              f"{'none' if added[-1] is None else f'{added[-1]:+.2f} dB'}")
+    if any(a is None for a in added):
+        print(f"target 3: added penalty not measured on every channel, target at most {LIMITS[3]} dB: FAIL")
         return False
-    penalty = moving - base
-    ok = penalty <= LIMITS[3]
-    print(f"target 3: {penalty:.2f} dB added at 100 krad/s and 50 ps DGD (static {base:.2f} dB, moving "
-          f"{moving:.2f} dB), target at most {LIMITS[3]} dB: {'PASS' if ok else 'FAIL'}")
+    worst = max(added)
+    ok = worst <= LIMITS[3]
+    print(f"target 3: {worst:.2f} dB added at 100 krad/s and 50 ps DGD, the largest over {len(CHANNELS)} channels, "
+          f"target at most {LIMITS[3]} dB: {'PASS' if ok else 'FAIL'}")
     return ok
 
 
@@ -207,7 +354,8 @@ def main():
     parser.add_argument("--build", default=os.path.join(ROOT, "build", "targets"))
     parser.add_argument("--lanes", type=int, default=16)
     parser.add_argument("--seed", type=int, default=7)
-    parser.add_argument("--snrs", type=lambda t: [float(v) for v in t.split(",")], default=[9.0, 10.0, 11.0, 12.0, 13.0])
+    parser.add_argument("--snrs", type=lambda t: [float(v) for v in t.split(",")], default=None,
+                        help="SNR points, 10, 11 and 12 dB for targets 1 and 3 and 9 to 13 dB for target 2")
     parser.add_argument("--snr", type=float, default=None, help="operating point of target 2")
     parser.add_argument("--slips", type=int, default=40)
     parser.add_argument("--steps", type=int, default=2)
@@ -215,9 +363,14 @@ def main():
     parser.add_argument("--split-share", type=int, default=50,
                         help="LO percent of the information point of target 1, 0 to skip it")
     parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--launcher", type=str.split, default=[],
+                        help="command put before every simulation and float run, for a job queue")
+    parser.add_argument("--reuse", action="store_true", help="take the result of a point that has already run")
     parser.add_argument("--timeout", type=int, default=3600)
     args = parser.parse_args()
     args.build = os.path.abspath(args.build)
+    if args.snrs is None:
+        args.snrs = [9.0, 10.0, 11.0, 12.0, 13.0] if args.target == 2 else [10.0, 11.0, 12.0]
     sim = build(f"{args.build}/lanes{args.lanes}", args.lanes)
     ok = (target1, target2, target3)[args.target - 1](args, sim)
     return 0 if ok else 1
