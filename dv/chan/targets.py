@@ -5,12 +5,14 @@ import math
 import os
 import random
 import re
+import shlex
 import subprocess
 import sys
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 BER_POINT = 1e-3
 LIMITS = {1: 0.3, 2: 0.99, 3: 0.5}
+LAUNCH = shlex.split(os.environ.get("PDSP_LAUNCH", ""))
 
 
 def build(folder, lanes):
@@ -18,7 +20,7 @@ def build(folder, lanes):
     if os.path.exists(sim):
         return sim
     os.makedirs(folder, exist_ok=True)
-    command = ["verilator", "--binary", "--timing", "--assert", "-j", "2", "-O2", "-Wno-fatal", "-Wno-lint",
+    command = LAUNCH + ["verilator", "--binary", "--timing", "--assert", "-j", "2", "-O2", "-Wno-fatal", "-Wno-lint",
                "-Wno-style", "--x-assign", "unique", "--x-initial", "unique", "-Irtl", "-f", "dv/top/tb.f",
                "--top-module", "tb_top", f"-GLANES={lanes}", "--Mdir", f"{folder}/obj", "-o", "sim"]
     with open(f"{folder}/build.log", "w") as log:
@@ -27,9 +29,9 @@ def build(folder, lanes):
     return sim
 
 
-def simulate(sim, folder, plusargs, timeout, launcher=()):
+def simulate(sim, folder, plusargs, timeout):
     os.makedirs(folder, exist_ok=True)
-    command = list(launcher) + [sim, "+verilator+rand+reset+2", "+verilator+seed+1", "+verilator+error+limit+10000", "+test=target"]
+    command = LAUNCH + [sim, "+verilator+rand+reset+2", "+verilator+seed+1", "+verilator+error+limit+10000", "+test=target"]
     command += plusargs
     env = dict(os.environ, root=ROOT)
     try:
@@ -87,7 +89,7 @@ def float_run(args, log, folder):
     command += ["--float-model"]
     os.makedirs(folder, exist_ok=True)
     with open(f"{folder}.log", "w") as output:
-        code = subprocess.run(list(args.launcher) + command, stdout=output, stderr=subprocess.STDOUT,
+        code = subprocess.run(LAUNCH + command, stdout=output, stderr=subprocess.STDOUT,
                               env=dict(os.environ, CHAN_CACHE=""), timeout=args.timeout).returncode
     if code == 0 and os.path.exists(f"{folder}/meta.txt"):
         for entry in open(f"{folder}/meta.txt"):
@@ -103,7 +105,7 @@ def point(args, sim, folder, plusargs, float_model):
     if done and args.reuse:
         r = simulate_reread(folder)
     else:
-        r = simulate(sim, folder, plusargs, args.timeout, args.launcher)
+        r = simulate(sim, folder, plusargs, args.timeout)
     if float_model:
         r["float"] = float_run(args, r["log"], f"{folder}/float")
     return r
@@ -363,8 +365,6 @@ def main():
     parser.add_argument("--split-share", type=int, default=50,
                         help="LO percent of the information point of target 1, 0 to skip it")
     parser.add_argument("--jobs", type=int, default=2)
-    parser.add_argument("--launcher", type=str.split, default=[],
-                        help="command put before every simulation and float run, for a job queue")
     parser.add_argument("--reuse", action="store_true", help="take the result of a point that has already run")
     parser.add_argument("--timeout", type=int, default=3600)
     args = parser.parse_args()
