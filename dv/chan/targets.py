@@ -162,7 +162,7 @@ def run_points(args, sim, jobs):
 
 def channel_plusargs(args, cd, if_mhz, share, snr):
     return [f"+seed={args.seed}", f"+lo_share={share}", f"+cd={cd}", f"+if_mhz={if_mhz}",
-            f"+snr_centi={int(round(snr * 100))}"]
+            f"+snr_centi={int(round(snr * 100))}", f"+superframes={args.superframes}"]
 
 
 def curves(args, sim, name, extra, float_model, share=0):
@@ -357,7 +357,7 @@ def main():
     parser.add_argument("--lanes", type=int, default=16)
     parser.add_argument("--seed", type=int, default=7)
     parser.add_argument("--snrs", type=lambda t: [float(v) for v in t.split(",")], default=None,
-                        help="SNR points, 10, 11 and 12 dB for targets 1 and 3 and 9 to 13 dB for target 2")
+                        help="SNR points, 11, 12 and 13 dB for targets 1 and 3 and 9 to 13 dB for target 2")
     parser.add_argument("--snr", type=float, default=None, help="operating point of target 2")
     parser.add_argument("--slips", type=int, default=40)
     parser.add_argument("--steps", type=int, default=2)
@@ -365,12 +365,13 @@ def main():
     parser.add_argument("--split-share", type=int, default=50,
                         help="LO percent of the information point of target 1, 0 to skip it")
     parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--superframes", type=int, default=12, help="superframes per run of targets 1 and 3")
     parser.add_argument("--reuse", action="store_true", help="take the result of a point that has already run")
     parser.add_argument("--timeout", type=int, default=3600)
     args = parser.parse_args()
     args.build = os.path.abspath(args.build)
     if args.snrs is None:
-        args.snrs = [9.0, 10.0, 11.0, 12.0, 13.0] if args.target == 2 else [10.0, 11.0, 12.0]
+        args.snrs = [9.0, 10.0, 11.0, 12.0, 13.0] if args.target == 2 else [11.0, 12.0, 13.0]
     sim = build(f"{args.build}/lanes{args.lanes}", args.lanes)
     ok = (target1, target2, target3)[args.target - 1](args, sim)
     return 0 if ok else 1
