@@ -6,6 +6,7 @@ import os
 import random
 import re
 import shlex
+import shutil
 import subprocess
 import sys
 
@@ -20,11 +21,18 @@ def build(folder, lanes):
     if os.path.exists(sim):
         return sim
     os.makedirs(folder, exist_ok=True)
-    command = LAUNCH + ["verilator", "--binary", "--timing", "--assert", "-j", "2", "-O2", "-Wno-fatal", "-Wno-lint",
-               "-Wno-style", "--x-assign", "unique", "--x-initial", "unique", "-Irtl", "-f", "dv/top/tb.f",
-               "--top-module", "tb_top", f"-GLANES={lanes}", "--Mdir", f"{folder}/obj", "-o", "sim"]
+    # The flags of the test runner, so that its compiler cache serves this build too.
+    command = LAUNCH + ["verilator", "--binary", "--timing", "--assert", "-j", "4", "--output-groups", "0",
+                        "-MAKEFLAGS", "OPT_FAST=-O1", "-O2", "-Wno-fatal", "-Wno-lint", "-Wno-style", "--x-assign",
+                        "unique", "--x-initial", "unique", "-f", "dv/top/tb.f", "--top-module", "tb_top",
+                        f"-GLANES={lanes}", "--Mdir", f"{folder}/obj", "-o", "sim"]
+    if shutil.which("ccache"):
+        command[command.index("-O2"):command.index("-O2")] = ["-MAKEFLAGS", "OBJCACHE=ccache"]
     with open(f"{folder}/build.log", "w") as log:
-        if subprocess.run(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT).returncode != 0:
+        env = dict(os.environ, CCACHE_DIR=os.environ.get("CCACHE_DIR", os.path.join(os.environ.get("TMPDIR", "/tmp"),
+                                                                                   "pdsp-ccache")),
+                   CCACHE_SLOPPINESS="pch_defines,time_macros,locale")
+        if subprocess.run(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT, env=env).returncode != 0:
             sys.exit(f"targets: testbench build failed, see {folder}/build.log")
     return sim
 
