@@ -734,6 +734,71 @@ module tb_top #(
 
   `include "tb_acq_tests.svh"
 
+  // FLOAT MODEL REFERENCE
+  // A random channel with local-oscillator linewidth at high dispersion carries
+  // equalization-enhanced phase noise that the float model of the same algorithms cannot
+  // follow either, so its BER bound is the float model's on the same samples, over the
+  // superframes that both deliver, rather than ideal QPSK.
+  localparam real FLOAT_FACTOR = 2.0;
+  localparam int FLOAT_FLOOR = 5;  // bit errors
+  localparam int FLOAT_CD_LOW = 2000;  // ps/nm
+  bit float_bound;
+
+  function automatic bit float_bound_applies();
+    return test_name inside {"random", "random_far"} && sc.linewidth_khz * sc.lo_share_percent > 0 &&
+        (sc.cd_ps_nm >= FLOAT_CD_LOW || sc.cd_ps_nm <= -FLOAT_CD_LOW);
+  endfunction
+
+  function automatic void check_float_bound();
+    int fd;
+    int superframe;
+    int errors;
+    int bits;
+    int erased;
+    longint float_errors[int];
+    longint float_bits[int];
+    longint rtl_errors;
+    longint rtl_bits;
+    longint common_errors;
+    longint common_bits;
+    real bound;
+    fd = $fopen({sc.folder, "/float_sf.txt"}, "r");
+    if (fd == 0) begin
+      sb.fail("the float model wrote no float_sf.txt");
+      return;
+    end
+    while ($fscanf(
+        fd, "%d %d %d %d", superframe, errors, bits, erased
+    ) == 4) begin
+      float_errors[superframe] = errors;
+      float_bits[superframe]   = bits;
+    end
+    $fclose(fd);
+    foreach (sb.results[i]) begin
+      if (!float_bits.exists(sb.results[i].tx_index)) continue;
+      rtl_errors += sb.results[i].errors;
+      rtl_bits += sb.results[i].bits;
+      common_errors += float_errors[sb.results[i].tx_index];
+      common_bits += float_bits[sb.results[i].tx_index];
+    end
+    if (common_bits == 0 || rtl_bits == 0) begin
+      sb.fail("no superframe delivered by both the RTL and the float model");
+      return;
+    end
+    bound = FLOAT_FACTOR * real'(common_errors) / real'(common_bits);
+    if (bound < real'(FLOAT_FLOOR) / real'(rtl_bits)) bound = real'(FLOAT_FLOOR) / real'(rtl_bits);
+    $display(
+        "float reference: RTL BER %0.3e (%0d in %0d bits), float BER %0.3e (%0d in %0d bits), bound %0.3e",
+        real'(rtl_errors) / real'(rtl_bits), rtl_errors, rtl_bits,
+        real'(common_errors) / real'(common_bits), common_errors, common_bits, bound);
+    if (real'(rtl_errors) / real'(rtl_bits) > bound)
+      sb.fail($sformatf(
+              "BER %0.3e above the float reference bound %0.3e",
+              real'(rtl_errors) / real'(rtl_bits),
+              bound
+              ));
+  endfunction
+
   // MAIN
   initial begin
     bit [31:0] value;
@@ -755,6 +820,8 @@ module tb_top #(
 
     set_scenario();
     if ($test$plusargs("float")) sc.extra = "--float-model";
+    float_bound = float_bound_applies();
+    if (float_bound) sc.extra = "--float-model";
     sc.describe();
     sc.generate_channel();
     apb.load_map({sc.folder, "/regs.txt"});
@@ -767,7 +834,7 @@ module tb_top #(
                sc.lo_step_symbol[i] - lo_step_lead(), sc.lo_step_symbol[i] + lo_step_lead());
     end
     cov.sample_scenario(sc);
-    ber_limit = (test_name == "target") ? 1.0 : sc.ber_bound;
+    ber_limit = (test_name == "target" || float_bound) ? 1.0 : sc.ber_bound;
     watchdog_limit = sc.clocks + 2000;
     if (sc.los_symbol.size() != 0 || sc.tx_step_symbol.size() != 0 || sc.lo_step_symbol.size() != 0)
       sb.erase_limit = 0.5;
@@ -853,6 +920,7 @@ module tb_top #(
     foreach (sb.event_outcome[i])
     cov.sample_event(sb.event_kind[i] == "slip" ? ((sb.event_symbol[i] % 64 == 63) ? 1 : 0) : 2,
                      sb.event_outcome[i]);
+    if (float_bound) check_float_bound();
     sb.check(need_superframes, ber_limit);
     $display("stream: %0d beats, %0d stalled of %0d clocks, highest stall level %0d/65000",
              mon.beats, mon.stalled, mon.clocks, mon.max_bucket);
