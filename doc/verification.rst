@@ -71,17 +71,56 @@ superframes at 16 lanes takes a few seconds.
 Float receiver model
 --------------------
 
-The float model runs the same algorithms as the RTL on the same converter codes:
-DC removal and orthogonalization, overlap-save CD compensation with the mask and
-taper of the cdc section, a cubic interpolator to two samples per symbol steered by
-the phase of the clock-tone determinant, a 15-tap 2x2 equalizer with block CMA
-then decision-directed LMS, and the carrier path of the reference paper
-("Frequency and Phase Estimation for Coherent QPSK Transmission With Unlocked DFB
-Lasers", Sections II and III) with the register defaults of pdsp_foe (16-beat
-blocks, gain 2^−8, fast gain 2^−4). Frame lock takes the first header that the
-next one confirms, and the slip decisions follow the frame section. The model is
-not bit-true. It gives the baseline BER of target 1 and prints its errors per
-superframe and output.
+The float model runs the algorithms of the specification on the same converter
+codes, with the register reset values and without fixed-point widths. Its ingress
+removes DC and orthogonalizes with statistics of the whole capture, pdsp_cdc is
+overlap-save with the mask and taper of the cdc section, and timing is a cubic
+interpolator to two samples per symbol steered by the phase of the clock-tone
+determinant. From the equalizer on it follows the unit sections step by step:
+
+- Equalizer. 15 taps, errors from the update lanes only, blocks of two beats, a
+  gain of 2^−9 per error term in both modes (the tap update of the eq section with
+  ``block_shift`` 1, ``mu_cma_shift`` 8 and ``mu_dd_shift`` 9 at the nominal input
+  level), leakage 2^−20 per block, and the taps of a block in use 30 beats after
+  its last beat. CMA runs for 40,000 symbols after a restart.
+- Frequency estimator. 16-beat blocks, the update of block j taken at the first
+  beat of block j+2, gain 2^−8 and fast gain 2^−4 above ``fast_thresh``, the bound
+  and its restart after 16 updates, the lock detector with ``lock_on`` 40 and
+  ``lock_off`` 56, and a restart of foe when lock is lost, as the sequencer does in
+  tracking. The step flag is raised on a beat by its own mean difference, at the
+  bound and while the estimate settles.
+- Phase window and unwrap. The weighted 11-symbol window across beat boundaries
+  with per-tap frequency compensation, the biased quadrant jumps, angle-based
+  decisions and ``rel`` in units of 2π/1024.
+- Frame. Header correlation ``n_r − n_{r+2}`` against ``hdr_thresh`` 96 on both
+  outputs, a pair within 8 symbols on different transmit polarizations, confirm on
+  the next header and lock lost after 3 missed headers. The slip decisions of the
+  frame section with ``rel_thresh`` 40, ``erase_half`` 4 and ``loc_margin`` 32
+  (single, weak and ambiguous intervals, ``late``, the suspected move, the position
+  search with its moves and hold decisions on step marks), and the delivery rules
+  (the confirming superframe first, a superframe with a missed header and
+  disagreeing references after it erased whole).
+- LOS. A dark stretch erases the rest of the superframe and sends frame to hunt,
+  holds the timing loop and the taps, and at its end the equalizer, its CMA count,
+  foe and the timing loop's integrator start again.
+
+These differences from the specification remain:
+
+- The timing loop is a PI loop on blocks of 512 output samples, not the detector
+  and loop of the tr section, and ingress uses whole-capture statistics in place
+  of its adaptive loops.
+- LOS is found from the window power against a quarter of the median window
+  power, not from ``los_on`` and ``los_off``, and the model has no sequencer
+  stages. CMA lasts a fixed 40,000 symbols and the singularity check runs once, at
+  the change to DD. There is no divergence restart.
+- Frame works at symbol level. The beat timing of the lock machine (hits kept for
+  8 symbols, judgement in the beat of ``T_L``) is left out.
+- Angles, windows and taps are not quantized.
+
+None of these is expected to move the BER at the targets' operating point by more
+than quantization would, except through timing jitter, whose size in the two loops
+has not been compared. The model prints its errors per delivered superframe and
+writes them to ``float_sf.txt``.
 
 Scoreboard checks
 -----------------
@@ -182,6 +221,18 @@ The CI tests bound the BER by that of ideal QPSK at the set SNR less 2 dB, and t
 erased fraction by 2% (50% in tests with LOS, laser steps, a late Y or a forced
 foe or divergence restart, because the step erasure of the frame section costs up
 to one superframe per restart). These limits catch a broken path. The penalty figures are the targets below.
+
+A random test whose channel has local-oscillator linewidth and at least
+2,000 ps/nm of CD of either sign is bounded by the float model instead. Such a
+channel carries equalization-enhanced phase noise, which the float model of the
+same algorithms cannot follow either, so ideal QPSK would test the channel rather
+than the receiver. The generator then also runs the float model on the same samples
+and lists the errors, compared bits and erased symbols of every superframe it
+delivers. Over the superframes that both deliver, the RTL's BER (unerased bits
+only, as the scoreboard counts them) must not exceed twice the float model's, or
+5 bit errors over the RTL's compared bits where that is larger. The erased fraction
+keeps its own bound, and the exact counts, the rotated-run rule and the event
+outcomes stay as they are.
 
 Protocol assertions
 -------------------
@@ -945,13 +996,29 @@ Targets
 -------
 
 The targets run outside CI. Each prints one line with the figure and the limit and
-exits non-zero when the limit is missed or the measurement could not be made. All
-three run at the operating point of the requirements (linewidth-to-symbol rate
-ratio 0.001, IF random within ±3.5 GHz, CD 20,000 ps/nm) at 16 lanes, sweeping
-Es/N0 over 9, 10, 11, 12 and 13 dB and interpolating log BER to find the SNR at
-BER 1e-3. A target run scores every superframe that ends before the samples do, and
-the 2% erasure bound of the CI tests does not fail it. The erased fraction is
-printed beside each BER.
+exits non-zero when the limit is missed or the measurement could not be made. They
+run at 16 lanes at the operating point of the requirements (linewidth-to-symbol
+rate ratio 0.001, CD 20,000 ps/nm, IF within ±3.5 GHz). A target run scores every
+superframe that ends before the samples do, and the 2% erasure bound of the CI
+tests does not fail it.
+
+Targets 1 and 3 are measured on six channels, CD +20,000 and −20,000 ps/nm at IF
+−3.5, 0 and +3.5 GHz, each on seed 7. Every channel is swept over Es/N0 of 11, 12
+and 13 dB, and a curve with no point on one side of BER 1e-3 gets one more point
+1 dB beyond its end, up to two times. The SNR at BER 1e-3 is interpolated in log BER
+between the nearest points on either side, and a point with fewer than 100 bit
+errors is not used. The penalty of a target is the largest difference over the six
+channels.
+
+Both sides count erased symbols the same way: every erased payload symbol is taken
+as one of its two bits wrong, so the BER of a point is (bit errors + erased symbols)
+/ (compared bits + 2·erased symbols), and erasing cannot make a curve look better.
+The erased fraction is printed beside every point. For target 1 the float model
+runs on the channel of each RTL run, generated again from the command that the
+testbench printed, and counts the superframes that it delivers itself. Target 3
+compares the RTL at 100 krad/s and 50 ps DGD with target 1's RTL points on the
+same channels, and takes those points as they are when they have run in the same
+build folder.
 
 Targets 1 and 2 put the whole ratio of 0.001 (30.5 MHz) on the transmit laser, and
 the local oscillator's linewidth is zero. Target 3 runs at the operating point of
@@ -960,15 +1027,13 @@ whether target 1 has a reference point at all. The oscillator's phase noise ente
 before the CD compensation, which turns it into equalization-enhanced phase noise
 that no carrier recovery after it can follow. With half of the linewidth in the
 oscillator its variance at 20,000 ps/nm is about 0.12 rad², and the float model
-of the same algorithms has its own floor above BER 1e-3:
-``python3 dv/chan/targets.py 1 --snrs 12,16 --lo-share 50`` gave a float BER of
-2.7e-2 at 12 dB and 1.4e-2 at 16 dB. With the whole linewidth in the transmit
-laser the generator's float model gave 2.8e-3 at 11 dB and 2.6e-4 at 13 dB.
+of the same algorithms had its own floor above BER 1e-3 on the earlier float model
+(2.7e-2 at 12 dB and 1.4e-2 at 16 dB).
 
 The equal split is still measured, as information and not as a target. After its
 figure, ``targets.py 1`` runs the float model and the RTL with half of the linewidth
-in the oscillator at the SNR where the float model reaches BER 1e-3 with none, and
-prints both BERs side by side. ``--lo-share`` and ``--split-share`` change the two
+in the oscillator on the two channels at IF 0, each at the SNR where the float
+model reaches BER 1e-3 with none, and prints both BERs side by side. ``--lo-share`` and ``--split-share`` change the two
 shares.
 
 .. list-table::
@@ -1015,6 +1080,10 @@ fail as known and one fails.
   1e-9.
 - ``tr_channel_neg`` does not reach timing lock within 12,000 clocks.
 - ``chain_slip_back_iso`` stays known for the reason given with the chain tests.
+
+The float model has since been changed to follow the unit sections (see "Float
+receiver model"), so every float figure below and in the Targets section was taken
+with the earlier model and is stale.
 
 ``make target1`` and ``make target3`` ran on commit 5abcbf7 with the sweep of 11,
 13, 15 and 17 dB and ended without a figure. At 11 dB the RTL BER is already below
