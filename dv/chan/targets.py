@@ -92,7 +92,7 @@ def float_run(args, log, folder):
     line = next((l for l in open(log) if l.startswith("chan: ")), None)
     if line is None:
         return result
-    command = line[len("chan: "):].split()
+    command = line[len("chan: "):].replace("${root:?}", ROOT).split()
     command[command.index("--out") + 1] = folder
     command += ["--float-model"]
     os.makedirs(folder, exist_ok=True)
