@@ -102,9 +102,9 @@ tree unless the row says otherwise.
 | cdc against a linear convolution of the whole stream | −38.6 dB at ±20,000 ps/nm, 16 lanes | `make test` (`cdc_unit_16`) |
 | cdc coefficients from the shared sine table | 1.11 LSB worst error against a bound of 4 | `make test` (`cdc_coef_16`) |
 | timing detector gain under DGD at 45° | +0.09 dB at 16 and 49.5 ps against zero DGD | `make test` (`tr_dgd`) |
-| target 1, fixed-point penalty | not measured, BER 1e-3 not bracketed by the sweep of the earlier tree | `make target1` |
+| target 1, fixed-point penalty | not measured, the runs of the six-channel sweep had not finished | `make target1` |
 | target 2, slips and steps corrected by the second pilot | 81.0% (34 of 42 events), 6 flagged, 2 missed, at 11.09 dB | `python3 dv/chan/targets.py 2 --snr 11.09` (`make target2` with the operating point given) |
-| target 3, penalty at 100 krad/s and 50 ps DGD | not measured, BER 1e-3 not bracketed by the sweep of the earlier tree | `make target3` |
+| target 3, penalty at 100 krad/s and 50 ps DGD | not measured, not run on this tree | `make target3` |
 
 Synthesis at 384 MHz (2,604 ps) on ASAP7, slow corner, data pins only, before
 placement. Units not in the table have not finished synthesis on this machine.
@@ -144,16 +144,19 @@ or a feature or check not yet built. Tests marked `known` in `dv/tests.list` run
   the frame section's 1,104 symbols from the move. The move reaches frame only once
   the timing loop and the equalizer have followed it, and no section states that
   time yet.
-- The random tests `top_random_2` and `top_random_far_4` to `_7` and `_80` fail. Their
-  BER bound is ideal QPSK 2 dB below the channel's SNR, and they draw 32% to 95% of a
-  27 to 30 MHz linewidth into the local oscillator at 14,500 to 18,700 ps/nm. On the
-  same channels the float model of the same algorithms gives 4.8e-3 to 1.9e-2 before
-  the LOS and the RTL 6.5e-4 to 4.3e-3, so the bound is beyond what the architecture
-  can reach under equalization-enhanced phase noise. The earlier tree's runs also
-  showed the foe lock detector dropping lock under that noise (17 times in
-  `top_random_2`), and each restart erases data. `top_random_far_4` also misses an
-  injected slip through a later receiver slip. On this tree `top_random_2` fails only
-  on its bound (BER 2.9e-3 against 4.2e-10, 46.6% erased within its 50%).
+- The random tests `top_random_2` and `top_random_far_4` to `_7` and `_80` failed on
+  the earlier tree. They draw 32% to 95% of a 27 to 30 MHz linewidth into the local
+  oscillator at 14,500 to 18,700 ps/nm, where equalization-enhanced phase noise put
+  the earlier float model at 4.8e-3 to 1.9e-2, beyond the ideal-QPSK bound of 2 dB
+  below the channel's SNR. Random tests with oscillator linewidth and at least
+  2,000 ps/nm of CD are now bounded by twice the float model's BER on the same
+  samples over the superframes that both deliver (the test plan's "Scoreboard
+  checks"), and every other check stays absolute. Under the ideal-QPSK bound
+  `top_random_2` failed on this tree only on its bound (BER 2.9e-3 against 4.2e-10,
+  46.6% erased within its 50%). With the new bound the random tests have been built
+  but have not run to completion, so their outcome is open. The earlier tree's runs showed the foe lock detector dropping lock under
+  that noise (17 times in `top_random_2`), each restart erasing data, and
+  `top_random_far_4` missing an injected slip through a later receiver slip.
 - A frequency step beyond π/4T (for example −3.5 to +3.5 GHz) can leave up to 47
   beats unflagged and rotated 90° per symbol before the update that sees it.
 - `top_acq_scan_pos` ends at +19,500 ps/nm on a +20,000 ps/nm channel, within its
@@ -170,12 +173,21 @@ or a feature or check not yet built. Tests marked `known` in `dv/tests.list` run
 - `chain_slip_back_iso` stays known: a slip and its return inside one pilot interval
   at jumps that are not weak is one of frame's stated limits, so it is neither
   corrected nor erased.
-- Targets 1 and 3 are not measured. On the earlier tree the sweep of 11 to 17 dB did
-  not reach BER 1e-3, and runs below it failed the CI erasure bound; the sweep now
-  runs from 9 to 13 dB without that bound but has not been rerun. Targets 1 and 2
-  put the whole linewidth of 0.001 of the symbol rate on the transmit laser, because
-  with half of it in the local oscillator the float model itself stays above BER
-  1e-3 at 20,000 ps/nm.
+- Targets 1 and 3 are not measured. `make target1` now runs six channels (CD
+  ±20,000 ps/nm at IF −3.5, 0 and +3.5 GHz) from 11 to 13 dB, counts an erased
+  symbol as one of its two bits wrong on both sides and needs 100 errors per point,
+  and `make target3` takes target 1's RTL points as its static curve. Neither has
+  finished on this tree. Targets 1 and 2 put the whole linewidth of 0.001 of the
+  symbol rate on the transmit laser, because with half of it in the local
+  oscillator the earlier float model stayed above BER 1e-3 at 20,000 ps/nm.
+- The float model now follows the unit sections from the equalizer on and relocks
+  after LOS, so every float figure taken before (the target-2 operating point of
+  11.09 dB among them) is stale. The differences that remain (timing loop, ingress
+  statistics, LOS detection, no sequencer stages, symbol-level frame timing, no
+  quantization) are listed in the test plan's "Float receiver model". On a capture
+  at 11 dB and IF +3.5 GHz it shows frequent quadrant slips and a loss of foe lock
+  followed by a recapture of about one superframe, as the foe and sequencer
+  sections make the RTL do as well.
 - `.ci/run` runs lint and elab beside `make test` and starts the mutants once the
   unit testbenches are built. A clean clone with an empty HOME took 901 s here on
   eight cores with a warm compiler cache, while a layout run held two of them
