@@ -89,7 +89,7 @@ def counted(errors, bits, erased):
 def float_run(args, log, folder):
     """Float model on the channel of a finished simulation, from the generator command it printed."""
     result = {}
-    line = next((l for l in open(log) if l.startswith("chan: ")), None)
+    line = next((l for l in open(log) if l.startswith("chan: python3")), None)
     if line is None:
         return result
     command = line[len("chan: "):].replace("${root:?}", ROOT).split()
@@ -109,7 +109,7 @@ def float_run(args, log, folder):
 
 def point(args, sim, folder, plusargs, float_model):
     """One SNR point: the RTL run and, on the same channel, the float model."""
-    done = os.path.exists(f"{folder}/run.log") and "RESULT errors" in open(f"{folder}/run.log").read()
+    done = os.path.exists(f"{folder}/run.log") and "TEST PASSED" in open(f"{folder}/run.log").read()
     if done and args.reuse:
         r = simulate_reread(folder)
     else:
