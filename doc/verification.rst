@@ -1084,10 +1084,10 @@ fail as known and one fails.
 The float model has since been changed to follow the unit sections (see "Float
 receiver model"), so every float figure below and in the Targets section was taken
 with the earlier model and is stale. On the tree with the new model, the 16-lane
-top-level testbench with the float reference of the random tests builds, but
-``make target1`` and the random tests ``top_random_1`` to ``_3`` and
-``top_random_far_4`` to ``_7`` had not run to completion, and ``make target3`` and
-``top_random_far_80`` were not started.
+top-level testbench with the float reference of the random tests builds and
+``top_random_1`` passes under that reference. ``make target1``, the random tests
+``top_random_2``, ``_3`` and ``top_random_far_4`` to ``_7`` had not run to
+completion, and ``make target3`` and ``top_random_far_80`` were not started.
 
 ``make target1`` and ``make target3`` ran on commit 5abcbf7 with the sweep of 11,
 13, 15 and 17 dB and ended without a figure. At 11 dB the RTL BER is already below

@@ -102,7 +102,7 @@ tree unless the row says otherwise.
 | cdc against a linear convolution of the whole stream | −38.6 dB at ±20,000 ps/nm, 16 lanes | `make test` (`cdc_unit_16`) |
 | cdc coefficients from the shared sine table | 1.11 LSB worst error against a bound of 4 | `make test` (`cdc_coef_16`) |
 | timing detector gain under DGD at 45° | +0.09 dB at 16 and 49.5 ps against zero DGD | `make test` (`tr_dgd`) |
-| target 1, fixed-point penalty | not measured, the runs of the six-channel sweep had not finished | `make target1` |
+| target 1, fixed-point penalty | not measured. RTL alone on CD +20,000 ps/nm at IF 0, 2 superframes per point, erasures counted as half wrong: BER 7.7e-3 at 11 dB (1.40% erased) and 8.7e-4 at 12 dB (0.13% erased). The float runs and the other channels had not finished | `targets.py 1 --superframes 6` |
 | target 2, slips and steps corrected by the second pilot | 81.0% (34 of 42 events), 6 flagged, 2 missed, at 11.09 dB | `python3 dv/chan/targets.py 2 --snr 11.09` (`make target2` with the operating point given) |
 | target 3, penalty at 100 krad/s and 50 ps DGD | not measured, not run on this tree | `make target3` |
 
@@ -153,8 +153,10 @@ or a feature or check not yet built. Tests marked `known` in `dv/tests.list` run
   samples over the superframes that both deliver (the test plan's "Scoreboard
   checks"), and every other check stays absolute. Under the ideal-QPSK bound
   `top_random_2` failed on this tree only on its bound (BER 2.9e-3 against 4.2e-10,
-  46.6% erased within its 50%). With the new bound the random tests have been built
-  but have not run to completion, so their outcome is open. The earlier tree's runs showed the foe lock detector dropping lock under
+  46.6% erased within its 50%). With the new bound `top_random_1` passes (float model
+  53 errors in 1,349,460 bits over the common superframes after relocking from its
+  LOS, RTL none in 1,338,272), and the other random tests had not run to
+  completion, so their outcome is open. The earlier tree's runs showed the foe lock detector dropping lock under
   that noise (17 times in `top_random_2`), each restart erasing data, and
   `top_random_far_4` missing an injected slip through a later receiver slip.
 - A frequency step beyond π/4T (for example −3.5 to +3.5 GHz) can leave up to 47
@@ -177,7 +179,9 @@ or a feature or check not yet built. Tests marked `known` in `dv/tests.list` run
   ±20,000 ps/nm at IF −3.5, 0 and +3.5 GHz) from 11 to 13 dB, counts an erased
   symbol as one of its two bits wrong on both sides and needs 100 errors per point,
   and `make target3` takes target 1's RTL points as its static curve. Neither has
-  finished on this tree. Targets 1 and 2 put the whole linewidth of 0.001 of the
+  finished on this tree. At IF −3.5 GHz on CD +20,000 ps/nm, runs of 6 superframes
+  did not reach timing lock before the samples ran out, so the sweep keeps 12
+  superframes per run. Targets 1 and 2 put the whole linewidth of 0.001 of the
   symbol rate on the transmit laser, because with half of it in the local
   oscillator the earlier float model stayed above BER 1e-3 at 20,000 ps/nm.
 - The float model now follows the unit sections from the equalizer on and relocks
