@@ -179,9 +179,11 @@ or a feature or check not yet built. Tests marked `known` in `dv/tests.list` run
   ±20,000 ps/nm at IF −3.5, 0 and +3.5 GHz) from 11 to 13 dB, counts an erased
   symbol as one of its two bits wrong on both sides and needs 100 errors per point,
   and `make target3` takes target 1's RTL points as its static curve. Neither has
-  finished on this tree. At IF −3.5 GHz on CD +20,000 ps/nm, runs of 6 superframes
-  did not reach timing lock before the samples ran out, so the sweep keeps 12
-  superframes per run. Targets 1 and 2 put the whole linewidth of 0.001 of the
+  finished on this tree. At IF −3.5 GHz on CD +20,000 ps/nm (seed 7, LO −293 MHz)
+  the sequencer never left the timing stage: tr did not lock in 21,956 clocks at 11
+  and 12 dB (6 superframes) nor in 46,743 clocks at 13 dB (12 superframes), so that
+  channel delivers nothing and target 1 cannot be measured on it until tr locks
+  there. Targets 1 and 2 put the whole linewidth of 0.001 of the
   symbol rate on the transmit laser, because with half of it in the local
   oscillator the earlier float model stayed above BER 1e-3 at 20,000 ps/nm.
 - The float model now follows the unit sections from the equalizer on and relocks
