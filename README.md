@@ -102,7 +102,7 @@ tree unless the row says otherwise.
 | cdc against a linear convolution of the whole stream | −38.6 dB at ±20,000 ps/nm, 16 lanes | `make test` (`cdc_unit_16`) |
 | cdc coefficients from the shared sine table | 1.11 LSB worst error against a bound of 4 | `make test` (`cdc_coef_16`) |
 | timing detector gain under DGD at 45° | +0.09 dB at 16 and 49.5 ps against zero DGD | `make test` (`tr_dgd`) |
-| target 1, fixed-point penalty | not measured. RTL alone on CD +20,000 ps/nm at IF 0, 2 superframes per point, erasures counted as half wrong: BER 7.7e-3 at 11 dB (1.40% erased) and 8.7e-4 at 12 dB (0.13% erased). The float runs and the other channels had not finished | `targets.py 1 --superframes 6` |
+| target 1, fixed-point penalty | not measured on every channel. On CD +20,000 ps/nm at IF 0, erasures counted as half wrong: RTL 7.7e-3, 8.7e-4 and 5.7e-4 at 11, 12 and 13 dB (1.40%, 0.13% and 0.11% erased), float model 8.4e-3, 2.4e-3 and 4.5e-4 (1.54%, 0.44% and 0.08%), so BER 1e-3 at 11.93 dB RTL against 12.52 dB float, −0.59 dB. At IF −3.5 GHz tr did not lock, and the other channels had not finished | `targets.py 1` (`--superframes 6` for 11 and 12 dB, 12 for 13 dB) |
 | target 2, slips and steps corrected by the second pilot | 81.0% (34 of 42 events), 6 flagged, 2 missed, at 11.09 dB | `python3 dv/chan/targets.py 2 --snr 11.09` (`make target2` with the operating point given) |
 | target 3, penalty at 100 krad/s and 50 ps DGD | not measured, not run on this tree | `make target3` |
 
@@ -153,10 +153,15 @@ or a feature or check not yet built. Tests marked `known` in `dv/tests.list` run
   samples over the superframes that both deliver (the test plan's "Scoreboard
   checks"), and every other check stays absolute. Under the ideal-QPSK bound
   `top_random_2` failed on this tree only on its bound (BER 2.9e-3 against 4.2e-10,
-  46.6% erased within its 50%). With the new bound `top_random_1` passes (float model
-  53 errors in 1,349,460 bits over the common superframes after relocking from its
-  LOS, RTL none in 1,338,272), and the other random tests had not run to
-  completion, so their outcome is open. The earlier tree's runs showed the foe lock detector dropping lock under
+  46.6% erased within its 50%). With the new bound, on this tree:
+  `top_random_1`, `_2`, `_3` and `top_random_far_5` to `_7` pass, with the RTL at
+  0.95 to 1.22 times the float model's BER over the common superframes (none against
+  3.9e-5 in `top_random_1`, 3.3e-3 against 2.7e-3 in `top_random_2`), and the
+  known marks of `top_random_2`, `_far_5` and `_far_6` are cleared. In
+  `top_random_far_7` the float model lost the channel after its LOS (BER 0.20), so
+  that bound (0.41) tests nothing and the test stays known. `top_random_far_4`
+  fails on a missed injected slip (symbol 496,954), and `top_random_far_80` was
+  not run. The earlier tree's runs showed the foe lock detector dropping lock under
   that noise (17 times in `top_random_2`), each restart erasing data, and
   `top_random_far_4` missing an injected slip through a later receiver slip.
 - A frequency step beyond π/4T (for example −3.5 to +3.5 GHz) can leave up to 47
