@@ -1084,10 +1084,12 @@ fail as known and one fails.
 The float model has since been changed to follow the unit sections (see "Float
 receiver model"), so every float figure below and in the Targets section was taken
 with the earlier model and is stale. On the tree with the new model, the 16-lane
-top-level testbench with the float reference of the random tests builds and
-``top_random_1`` passes under that reference. ``make target1``, the random tests
-``top_random_2``, ``_3`` and ``top_random_far_4`` to ``_7`` had not run to
-completion, and ``make target3`` and ``top_random_far_80`` were not started.
+top-level testbench with the float reference of the random tests builds.
+``top_random_1`` to ``_3`` and ``top_random_far_5`` to ``_7`` pass under that
+reference and ``top_random_far_4`` fails on a missed slip. In ``top_random_far_7``
+the float model lost the channel after its LOS (BER 0.20), so its bound tests
+nothing there. ``make target1`` finished one channel of six, ``make target3`` and
+``top_random_far_80`` were not run.
 
 ``make target1`` and ``make target3`` ran on commit 5abcbf7 with the sweep of 11,
 13, 15 and 17 dB and ended without a figure. At 11 dB the RTL BER is already below
