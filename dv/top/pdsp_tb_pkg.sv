@@ -32,6 +32,7 @@ package pdsp_tb_pkg;
     // events, absolute transmit symbol index
     int slip_symbol[$];
     int slip_quadrants[$];
+    int slip_pol[$];  // 0 both, 1 X only, 2 Y only, both where the list is short
     int tx_step_symbol[$];
     int tx_step_mhz[$];
     int lo_step_symbol[$];
@@ -95,6 +96,7 @@ package pdsp_tb_pkg;
       int symbol;
       slip_symbol.delete();
       slip_quadrants.delete();
+      slip_pol.delete();
       los_symbol.delete();
       los_length.delete();
       for (int i = 0; i < slips; i++) begin
@@ -118,6 +120,20 @@ package pdsp_tb_pkg;
       foreach (symbols[i])
       text = {text, $sformatf("%s%0d:%0d", i ? "," : "", symbols[i], values[i])};
       return text;
+    endfunction
+
+    // Slips of both transmit polarizations go to --slip, slips of one to --slip-x or --slip-y.
+    function string slip_option(int pol);
+      int symbols[$];
+      int values[$];
+      foreach (slip_symbol[i]) begin
+        if ((i < slip_pol.size() ? slip_pol[i] : 0) == pol) begin
+          symbols.push_back(slip_symbol[i]);
+          values.push_back(slip_quadrants[i]);
+        end
+      end
+      if (symbols.size() == 0) return "";
+      return {pol == 0 ? " --slip " : pol == 1 ? " --slip-x " : " --slip-y ", event_list(symbols, values)};
     endfunction
 
     function string command();
@@ -157,8 +173,7 @@ package pdsp_tb_pkg;
       };
       if (rot_angle_milli >= 0)
         text = {text, $sformatf(" --rot-angle %0.3f", rot_angle_milli / 1000.0)};
-      if (slip_symbol.size() != 0)
-        text = {text, " --slip ", event_list(slip_symbol, slip_quadrants)};
+      for (int pol = 0; pol < 3; pol++) text = {text, slip_option(pol)};
       if (tx_step_symbol.size() != 0)
         text = {text, " --tx-step ", event_list(tx_step_symbol, tx_step_mhz)};
       if (lo_step_symbol.size() != 0)
@@ -456,6 +471,19 @@ package pdsp_tb_pkg;
     int event_outcome[$];  // 0 not seen, 1 corrected, 2 flagged, 3 missed
     longint event_miss_at[$];  // first rotated symbol after the second pilot
     int event_erased_after[$];  // erased or absent payload symbols in the interval after it
+    int event_miss_pol[$];
+    string event_miss_cause[$];
+
+    // rotated runs in the order found, and the receiver slips among them
+    longint run_first[$];
+    longint run_last[$];
+    int run_pol[$];
+    int run_q[$];
+    int run_rotated[$];
+    int run_owner[$];  // event whose span holds the first symbol, -1 for a receiver slip
+    int receiver_slips;
+    int receiver_slips_flagged;
+    int receiver_slips_charged;  // unflagged rotation after an event's second pilot
 
     // quadrant error of every delivered payload symbol, by (superframe, polarization, index)
     byte unsigned symbol_error[];
@@ -534,6 +562,8 @@ package pdsp_tb_pkg;
       event_kind.push_back(kind);
       event_outcome.push_back(0);
       event_miss_at.push_back(-1);
+      event_miss_pol.push_back(-1);
+      event_miss_cause.push_back("");
       event_erased_after.push_back(0);
     endfunction
 
@@ -872,6 +902,12 @@ package pdsp_tb_pkg;
       length = last - first + 1;
       owner  = event_span_of(first);
       runs++;
+      run_first.push_back(first);
+      run_last.push_back(last);
+      run_pol.push_back(pol);
+      run_q.push_back(q);
+      run_rotated.push_back(rotated);
+      run_owner.push_back(owner);
       $display(
           "scoreboard: rotated run on %s by %0d: superframe %0d symbol %0d, %0d symbols long, %0d rotated, %s",
           pol ? "Y" : "X", q, first / SF_LEN, first % SF_LEN, length, rotated,
@@ -975,66 +1011,153 @@ package pdsp_tb_pkg;
       end
     endfunction
 
+    // Start of the first interval after a second pilot that holds payload.
+    function longint interval_after(longint second_pilot);
+      longint interval;
+      interval = second_pilot / PILOT_PERIOD + 1;
+      while ((interval * PILOT_PERIOD) % SF_LEN < HDR_LEN) interval++;
+      return interval * PILOT_PERIOD;
+    endfunction
+
+    // Payload symbols of one polarization in [from, to) that are erased or were not
+    // delivered.
+    function int lost_on(int pol, longint from, longint to);
+      int sf;
+      int p;
+      int lost;
+      lost = 0;
+      for (longint at = from; at < to; at++) begin
+        sf = int'(at / SF_LEN);
+        p  = payload_p[at%SF_LEN];
+        if (p < 0) continue;
+        if (sf >= tx_superframes) lost++;
+        else if (symbol_error[slot(sf, pol, p)] inside {ERROR_ABSENT, ERROR_ERASED}) lost++;
+      end
+      return lost;
+    endfunction
+
+    function string run_text(int r);
+      return $sformatf(
+          "%s by %0d from superframe %0d symbol %0d, %0d symbols long, %0d rotated",
+          run_pol[r] ? "Y" : "X",
+          run_q[r],
+          run_first[r] / SF_LEN,
+          run_first[r] % SF_LEN,
+          run_last[r] - run_first[r] + 1,
+          run_rotated[r]
+      );
+    endfunction
+
+    // A receiver slip is flagged when a payload symbol of its polarization from its first
+    // rotated symbol to the end of the first payload interval after its second pilot is
+    // erased or was not delivered, the rule of an injected event's flag.
+    function bit slip_flagged(int r);
+      longint second_pilot;
+      second_pilot = (run_first[r] / PILOT_PERIOD) * PILOT_PERIOD + 2 * PILOT_PERIOD - 1;
+      return lost_on(run_pol[r], run_first[r], interval_after(second_pilot) + PILOT_PERIOD) != 0;
+    endfunction
+
+    // Run that holds a rotated symbol, or -1.
+    function int run_at(int pol, longint at);
+      foreach (run_first[r]) if (run_pol[r] == pol && run_first[r] <= at && run_last[r] >= at) return r;
+      return -1;
+    endfunction
+
+    // A miss is looked for up to the next event's first symbol, at most 65,536 symbols on.
+    function longint scope_end_of(int i);
+      longint scope_end;
+      scope_end = longint'(event_symbol[i]) + SF_LEN;
+      foreach (event_symbol[j])
+      if (event_symbol[j] > event_symbol[i] && event_first[j] < scope_end) scope_end = event_first[j];
+      return scope_end;
+    endfunction
+
     // Outcome of each injected event, as the test plan defines it for target 2.
     function void classify_events();
       longint symbol;
       longint second_pilot;
       longint scope_end;
-      longint interval;
+      longint after;
       int sf;
       int p;
-      int erased_count;
-      bit flagged;
+      int r;
       for (int i = 0; i < event_symbol.size(); i++) begin
         symbol = event_symbol[i];
         sf = int'(symbol / SF_LEN);
         event_outcome[i] = 0;
         if (sf >= tx_superframes || symbol_error[slot(sf, 0, 0)] == ERROR_ABSENT) continue;
         second_pilot = second_pilot_of(i);
-        scope_end = symbol + SF_LEN;
-        foreach (event_symbol[j])
-        if (event_symbol[j] > symbol && event_first[j] < scope_end) scope_end = event_first[j];
+        scope_end = scope_end_of(i);
 
         // missed: a rotated symbol after the second pilot, before the next event
         for (longint at = second_pilot + 1; at < scope_end && event_miss_at[i] < 0; at++) begin
           sf = int'(at / SF_LEN);
           p  = payload_p[at%SF_LEN];
           if (sf >= tx_superframes || p < 0) continue;
-          for (int pol = 0; pol < 2; pol++)
-          if (symbol_rotated[slot(sf, pol, p)] && event_miss_at[i] < 0) event_miss_at[i] = at;
+          for (int pol = 0; pol < 2; pol++) begin
+            if (symbol_rotated[slot(sf, pol, p)] && event_miss_at[i] < 0) begin
+              event_miss_at[i]  = at;
+              event_miss_pol[i] = pol;
+            end
+          end
         end
 
         // flagged: a payload symbol of the first interval after the second pilot that holds
         // payload is erased, or was not delivered, on either polarization
-        flagged  = 0;
-        interval = second_pilot / PILOT_PERIOD + 1;
-        while ((interval * PILOT_PERIOD) % SF_LEN < HDR_LEN) interval++;
-        erased_count = 0;
-        for (int pol = 0; pol < 2; pol++) begin
-          for (longint at = interval * PILOT_PERIOD; at < (interval + 1) * PILOT_PERIOD; at++) begin
-            sf = int'(at / SF_LEN);
-            p  = payload_p[at%SF_LEN];
-            if (p < 0) continue;
-            if (sf >= tx_superframes) erased_count++;
-            else if (symbol_error[slot(sf, pol, p)] inside {ERROR_ABSENT, ERROR_ERASED})
-              erased_count++;
-          end
-        end
-        flagged = erased_count != 0;
-        event_erased_after[i] = erased_count;
+        after = interval_after(second_pilot);
+        event_erased_after[i] = lost_on(0, after, after + PILOT_PERIOD) +
+            lost_on(1, after, after + PILOT_PERIOD);
 
         if (event_miss_at[i] >= 0) event_outcome[i] = 3;
-        else if (flagged) event_outcome[i] = 2;
+        else if (event_erased_after[i] != 0) event_outcome[i] = 2;
         else event_outcome[i] = 1;
         if (event_outcome[i] == 3) begin
+          r = run_at(event_miss_pol[i], event_miss_at[i]);
+          if (r < 0) event_miss_cause[i] = "no run holds the rotated symbol";
+          else if (run_first[r] <= second_pilot)
+            event_miss_cause[i] = {"its own rotation runs past the second pilot, run on ", run_text(r)};
+          else begin
+            event_miss_cause[i] = {
+              "receiver slip on ", run_text(r), slip_flagged(r) ? ", flagged" : ", unflagged"
+            };
+          end
           $display(
-              "MISS %s at symbol %0d (superframe %0d symbol %0d): rotated symbol at superframe %0d symbol %0d, after the second pilot at %0d",
+              "MISS %s at symbol %0d (superframe %0d symbol %0d): rotated symbol on %s at superframe %0d symbol %0d, after the second pilot at %0d, cause: %s",
               event_kind[i], event_symbol[i], event_symbol[i] / SF_LEN, event_symbol[i] % SF_LEN,
-              event_miss_at[i] / SF_LEN, event_miss_at[i] % SF_LEN, second_pilot % SF_LEN);
+              event_miss_pol[i] ? "Y" : "X", event_miss_at[i] / SF_LEN, event_miss_at[i] % SF_LEN,
+              second_pilot % SF_LEN, event_miss_cause[i]);
           if (fail_on_miss)
             fail($sformatf("%s at symbol %0d missed", event_kind[i], event_symbol[i]));
         end
       end
+    endfunction
+
+    // Receiver slips are the runs that start outside every event's span. One that leaves
+    // rotated after an event's second pilot is also charged to that event as its miss.
+    function void report_receiver_slips();
+      bit flagged;
+      int charged;
+      receiver_slips = 0;
+      receiver_slips_flagged = 0;
+      receiver_slips_charged = 0;
+      foreach (run_first[r]) begin
+        if (run_owner[r] >= 0) continue;
+        receiver_slips++;
+        flagged = slip_flagged(r);
+        receiver_slips_flagged += int'(flagged);
+        charged = -1;
+        foreach (event_outcome[i])
+        if (event_outcome[i] == 3 && run_last[r] > second_pilot_of(i) &&
+            run_first[r] < scope_end_of(i))
+          charged = i;
+        receiver_slips_charged += int'(charged >= 0);
+        $display("scoreboard: receiver slip at symbol %0d on %s, %s%s", run_first[r], run_text(r),
+                 flagged ? "flagged" : "unflagged", charged < 0 ? "" : $sformatf(
+                 ", a miss of the %s at %0d", event_kind[charged], event_symbol[charged]));
+      end
+      $display("scoreboard: %0d receiver slips, %0d flagged, %0d unflagged, %0d charged to events",
+               receiver_slips, receiver_slips_flagged, receiver_slips - receiver_slips_flagged,
+               receiver_slips_charged);
     endfunction
 
     function void finish();
@@ -1042,6 +1165,7 @@ package pdsp_tb_pkg;
       finished = 1;
       find_runs();
       classify_events();
+      report_receiver_slips();
     endfunction
 
     // Payload symbols of both polarizations in [from, to), and those of them that are

@@ -99,6 +99,22 @@ module tb_scoreboard;
     if (!ok) wrong++;
   endfunction
 
+  // Receiver slips found by the last expect_result, and the cause given for a miss.
+  function automatic void expect_slips(string name, int slips, int flagged, int charged,
+                                       string cause = "");
+    bit ok;
+    string given;
+    given = sb.event_miss_cause.size() ? sb.event_miss_cause[0] : "";
+    ok = sb.receiver_slips == slips && sb.receiver_slips_flagged == flagged &&
+        sb.receiver_slips_charged == charged && given.substr(0, cause.len() - 1) == cause;
+    cases++;
+    $display(
+        "case %-24s %0d receiver slips (%0d expected), %0d flagged (%0d), %0d charged (%0d), cause \"%s\": %s",
+        name, sb.receiver_slips, slips, sb.receiver_slips_flagged, flagged,
+        sb.receiver_slips_charged, charged, given, ok ? "as expected" : "WRONG");
+    if (!ok) wrong++;
+  endfunction
+
   // Transmit position of payload symbol p of superframe sf.
   function automatic longint position(int sf, int p);
     return longint'(sf) * SF_LEN + sb.payload_s[p];
@@ -143,6 +159,17 @@ module tb_scoreboard;
     rotate_span(1, pilot2 + 1, pilot2 + 60, 2);
     for (int sf = 0; sf < 3; sf++) deliver(sf);
     expect_result("missed", 1, 1, 0, 3);
+    expect_slips("missed by a receiver slip", 1, 0, 1, "receiver slip on Y by 2");
+
+    // the event's own rotation runs ten symbols past its second pilot
+    start_case();
+    event_at = 1 * SF_LEN + 64 * 300 + 50;
+    sb.add_event(int'(event_at), "slip");
+    rotate_span(0, event_at, pilot2 + 10, 1);
+    for (int sf = 0; sf < 3; sf++) deliver(sf);
+    expect_result("own rotation past", 1, 1, 0, 3);
+    expect_slips("own rotation past", 0, 0, 0, "its own rotation");
+    event_at = 1 * SF_LEN + 64 * 300 + 17;
 
     // corrected at its first pilot, but ten symbols erased after the second pilot
     start_case();
@@ -194,6 +221,20 @@ module tb_scoreboard;
     rotate_span(0, first, first + 128, 1);
     for (int sf = 0; sf < 3; sf++) deliver(sf);
     expect_result("run of 129", 1, 1, 1);
+
+    // receiver slips of 40 symbols with no event, one corrected and one with the rest of its
+    // interval and the next erased
+    start_case();
+    rotate_span(1, first, first + 39, 1);
+    for (int sf = 0; sf < 3; sf++) deliver(sf);
+    expect_result("receiver slip", 0, 1, 0);
+    expect_slips("receiver slip", 1, 0, 0);
+    start_case();
+    rotate_span(0, first, first + 39, 3);
+    erase_span(0, first + 40, first + 139);
+    for (int sf = 0; sf < 3; sf++) deliver(sf);
+    expect_result("flagged receiver slip", 0, 1, 0);
+    expect_slips("flagged receiver slip", 1, 1, 0);
 
     // 6 of every 8 symbols rotated form a run, 5 of every 8 do not (40 symbols, no pilot)
     start_case();
