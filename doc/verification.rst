@@ -176,7 +176,20 @@ equalizer and the phase window.
 
 A rotated symbol after P2 counts against the event even when the receiver slipped
 on its own there, because the stream cannot tell the two apart. Every miss is
-printed, and any miss fails the test.
+printed with its cause, and any miss fails the test. The cause is the run that
+holds the first rotated symbol after P2: either the event's own rotation, when that
+run starts at or before P2, or a receiver slip.
+
+A receiver slip is a quadrant error that the receiver made itself. The scoreboard
+counts every run whose first symbol lies outside the span of every injected event
+(from its first affected symbol to its P2) as a receiver slip, and prints it with
+its polarization, turn, position, length and whether it was flagged. Like an event,
+a receiver slip is flagged when a payload symbol of its polarization from its first
+rotated symbol to the end of the first payload interval after its own P2 is erased
+or was not delivered. A receiver slip after an event's P2 and before the next event
+is also that event's miss, and the summary line counts these as charged to events.
+Receiver slips are reported and do not fail a test on their own, but the limit of
+128 symbols on every run still applies to them.
 
 The CI tests bound the BER by that of ideal QPSK at the set SNR less 2 dB, and the
 erased fraction by 2% (50% in tests with LOS, laser steps, a late Y or a forced
@@ -219,11 +232,14 @@ and scores two superframes.
      - build or change
      - checks beyond the scoreboard
    * - ``top_scoreboard``
-     - the scoreboard alone, without RTL (``dv/top/tb_scoreboard.f``), fed 21
+     - the scoreboard alone, without RTL (``dv/top/tb_scoreboard.f``), fed 29
        synthetic cases
      - each case gives its known outcome: noise at a symbol error ratio of 1e-2
-       forms no run, a slip corrected at its pilot, a flagged and a missed event,
-       an event partly erased after its second pilot, an event in the last
+       forms no run, a slip corrected at its pilot, a flagged event, an event
+       missed through a receiver slip after its second pilot and one missed
+       through its own rotation running past it, each with the cause it prints,
+       an unflagged and a flagged receiver slip with no event, an event partly
+       erased after its second pilot, an event in the last
        interval of a superframe with the next superframe delivered, not
        delivered, and with one symbol erased after the header, runs of 128 and
        129 symbols, windows with 6 and 5 of 8, runs across 30 erased symbols and
@@ -478,9 +494,12 @@ bring-up and the target runs, and no CI test uses them.
      - superframes the generator writes
    * - ``+float``
      - the generator also runs the float model and writes its BER to ``meta.txt``
-   * - ``+snr_centi``, ``+if_mhz``, ``+cd``, ``+dgd``, ``+rot``, ``+slips``,
-       ``+steps``, ``+lo_share`` (percent)
+   * - ``+snr_centi``, ``+if_mhz``, ``+cd``, ``+dgd``, ``+rot``, ``+lo_share``
+       (percent)
      - scenario of the ``target`` test
+   * - ``+slips=N``, ``+steps=N``
+     - events of the ``target`` test, placed as target 2 describes, with the
+       superframe count set to hold them
 
 A progress line every 4,096 clocks shows the sequencer stage and the lock flags.
 
@@ -980,15 +999,41 @@ shares.
    * - fixed-point penalty against the float model at BER 1e-3
      - at most 0.3 dB
      - ``python3 dv/chan/targets.py 1``
-   * - slips and frequency steps (±300 MHz) corrected by the second following
-       pilot, 40 slips and two steps, at the SNR where the generator's float
-       model alone reaches BER 1e-3 (8 superframes, seed 7, with the IF drawn
-       from the seed and passed to the RTL run)
+   * - slips and laser steps corrected by the second following pilot, 312 events
+       in six simulations (see below)
      - at least 99%, the rest flagged, misses printed
-     - ``python3 dv/chan/targets.py 2``
+     - ``make target2``
    * - added penalty at 100 krad/s with 50 ps DGD
      - at most 0.5 dB
      - ``python3 dv/chan/targets.py 3``
+
+Target 2 runs at the SNR where the generator's float model alone reaches BER 1e-3
+(8 superframes, seed 7, with the IF drawn from the seed), or at ``--snr``. It then
+runs six simulations side by side (``--shards``), seeds 7 to 12, each with its IF
+drawn from its own seed within ±3.5 GHz. Each simulation places 42 slips and ten
+laser steps (``--slips``, ``--steps``) one after another from superframe 7 on, so
+the target injects 252 slips and 60 steps:
+
+- Slips cycle through three places (the pilot symbol, the first symbol of a stream
+  beat, a random symbol inside an interval), three polarizations (both, X alone, Y
+  alone) and four turns (+1, −1, +2, −2 quadrants), so every combination comes
+  once in 36 slips. A slip of one polarization turns that transmitted field alone.
+- Five transmit laser steps follow, then five local oscillator steps, each of 300
+  to 1,000 MHz in either direction, turned round where the offset would leave
+  ±3.5 GHz.
+- The next event starts 2,048 to 3,071 symbols after a slip, 24,576 to 25,599
+  after a transmit step and four superframes (262,144 to 270,335 symbols) after an
+  oscillator step, and never in a header or the interval after it. An oscillator
+  step of more than about 400 MHz at 20,000 ps/nm moves the symbols by more than
+  the two positions that frame's position search follows, so frame loses its lock
+  and delivers again from the second header after the loss.
+
+A simulation holds about 34 superframes. ``make target2`` prints each simulation's
+figures, every miss with its position and cause, the outcome per class of event,
+the receiver slips and the total. The fraction is taken over the delivered events,
+and events whose superframe was not delivered are printed apart. The environment
+variable ``PDSP_LAUNCH`` puts a command in front of every build, generator run and
+simulation of the targets, for a machine that queues its large jobs.
 
 Status
 ------

@@ -106,6 +106,7 @@ class Scenario:
         self.tx_steps = []  # (symbol, Hz)
         self.lo_steps = []
         self.slips = []  # (symbol, quadrants)
+        self.pol_slips = []  # (symbol, quadrants, polarization), one transmit polarization only
         self.los = []  # (symbol, symbols)
         self.y_off_until = 0  # Y transmitter dark before this symbol
         self.noiseless = False
@@ -165,6 +166,11 @@ class Channel:
         for symbol, symbols in sc.los:
             dark = (times >= symbol * period) & (times < (symbol + symbols) * period)
             field[:, dark] = 0
+
+        # A slip of one polarization turns that transmit field alone, as a receiver slip
+        # of one polarization would, so frame must correct X and Y on their own.
+        for symbol, quadrants, pol in sc.pol_slips:
+            field[pol] *= np.where(times >= (symbol - 0.5) * period, 1j ** quadrants, 1.0)
 
         # transmit laser
         tx_phase = laser_phase(times, self.rng, sc.linewidth * (1 - sc.lo_share), sc.tx_offset, sc.tx_steps, sc.slips, period)

@@ -95,6 +95,8 @@ def main():
     parser.add_argument("--tx-step", default="", help="SYMBOL:MHZ,...")
     parser.add_argument("--lo-step", default="", help="SYMBOL:MHZ,...")
     parser.add_argument("--slip", default="", help="SYMBOL:QUADRANTS,...")
+    parser.add_argument("--slip-x", default="", help="SYMBOL:QUADRANTS,... on X only")
+    parser.add_argument("--slip-y", default="", help="SYMBOL:QUADRANTS,... on Y only")
     parser.add_argument("--los", default="", help="SYMBOL:SYMBOLS,...")
     parser.add_argument("--y-off-until", type=int, default=0)
     parser.add_argument("--noiseless", action="store_true")
@@ -137,6 +139,7 @@ def generate(args):
         tx_steps=[(s, v * 1e6) for s, v in events(args.tx_step)],
         lo_steps=[(s, v * 1e6) for s, v in events(args.lo_step)],
         slips=events(args.slip, int),
+        pol_slips=[(s, q, 0) for s, q in events(args.slip_x, int)] + [(s, q, 1) for s, q in events(args.slip_y, int)],
         los=events(args.los, int),
         y_off_until=args.y_off_until,
         noiseless=args.noiseless,

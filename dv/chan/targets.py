@@ -5,12 +5,15 @@ import math
 import os
 import random
 import re
+import shlex
+import shutil
 import subprocess
 import sys
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 BER_POINT = 1e-3
 LIMITS = {1: 0.3, 2: 0.99, 3: 0.5}
+LAUNCH = shlex.split(os.environ.get("PDSP_LAUNCH", ""))
 
 
 def build(folder, lanes):
@@ -18,18 +21,25 @@ def build(folder, lanes):
     if os.path.exists(sim):
         return sim
     os.makedirs(folder, exist_ok=True)
-    command = ["verilator", "--binary", "--timing", "--assert", "-j", "2", "-O2", "-Wno-fatal", "-Wno-lint",
+    # the compiler options and object cache of the test runner, so unchanged files come from the cache
+    command = LAUNCH + ["verilator", "--binary", "--timing", "--assert", "-j", "4", "--output-groups", "0",
+               "-MAKEFLAGS", "OPT_FAST=-O1", "-O2", "-Wno-fatal", "-Wno-lint",
                "-Wno-style", "--x-assign", "unique", "--x-initial", "unique", "-Irtl", "-f", "dv/top/tb.f",
                "--top-module", "tb_top", f"-GLANES={lanes}", "--Mdir", f"{folder}/obj", "-o", "sim"]
+    env = dict(os.environ)
+    if shutil.which("ccache"):
+        command[command.index("-O2"):command.index("-O2")] = ["-MAKEFLAGS", "OBJCACHE=ccache"]
+        env.setdefault("CCACHE_DIR", os.path.join(env.get("TMPDIR", "/tmp"), "pdsp-ccache"))
+        env.setdefault("CCACHE_SLOPPINESS", "pch_defines,time_macros,locale")
     with open(f"{folder}/build.log", "w") as log:
-        if subprocess.run(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT).returncode != 0:
+        if subprocess.run(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT, env=env).returncode != 0:
             sys.exit(f"targets: testbench build failed, see {folder}/build.log")
     return sim
 
 
 def simulate(sim, folder, plusargs, timeout):
     os.makedirs(folder, exist_ok=True)
-    command = [sim, "+verilator+rand+reset+2", "+verilator+seed+1", "+verilator+error+limit+10000", "+test=target"]
+    command = LAUNCH + [sim, "+verilator+rand+reset+2", "+verilator+seed+1", "+verilator+error+limit+10000", "+test=target"]
     command += plusargs
     env = dict(os.environ, root=ROOT)
     try:
@@ -139,7 +149,7 @@ def float_only(args, folder, snr, if_mhz):
                "--lo-share", f"{args.lo_share / 100:.2f}", "--float-model"]
     os.makedirs(folder, exist_ok=True)
     with open(f"{folder}.log", "w") as log:
-        code = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT, timeout=args.timeout).returncode
+        code = subprocess.run(LAUNCH + command, stdout=log, stderr=subprocess.STDOUT, timeout=args.timeout).returncode
     values = {}
     if code == 0 and os.path.exists(f"{folder}/meta.txt"):
         for line in open(f"{folder}/meta.txt"):
@@ -151,9 +161,37 @@ def float_only(args, folder, snr, if_mhz):
     return values["float_errors"] / values["float_bits"]
 
 
+# TARGET 2
+# The events are split over several simulations that run side by side, each with its own
+# seed and IF. Every simulation gets the same number of slips and steps.
+MISS_LINE = re.compile(r"MISS (.+?) at symbol (\d+) \(superframe (\d+) symbol (\d+)\): (.*)")
+SLIP_LINE = re.compile(r"scoreboard: (\d+) receiver slips, (\d+) flagged, (\d+) unflagged, (\d+) charged")
+OUTCOMES = ("corrected", "flagged", "missed", "not delivered")
+
+
+def target2_shard(args, sim, shard, snr):
+    seed = args.seed + shard
+    if_mhz = random.Random(seed).randint(-3500, 3500)
+    folder = f"{args.build}/target2_{shard}"
+    r = simulate(sim, folder, [f"+seed={seed}", f"+lo_share={args.lo_share}", f"+snr_centi={int(round(snr * 100))}",
+                               f"+if_mhz={if_mhz}", f"+slips={args.slips}", f"+steps={args.steps}"], args.timeout)
+    text = open(r["log"]).read() if os.path.exists(r["log"]) else ""
+    r.update(shard=shard, seed=seed, if_mhz=if_mhz, misses=MISS_LINE.findall(text),
+             slips=[int(v) for v in SLIP_LINE.search(text).groups()] if SLIP_LINE.search(text) else None)
+    return r
+
+
+def event_class(kind):
+    """Class of an event for the summary: the slip's place, or the step's laser."""
+    for place in ("on a pilot", "on a beat boundary", "inside an interval"):
+        if kind.endswith(place):
+            return f"slip {place}"
+    return " ".join(kind.split()[:2])
+
+
 def target2(args, sim):
     # The operating point needs the float model alone, so the generator runs without the
-    # RTL. The RTL run takes the same IF.
+    # RTL, at the IF of the first simulation.
     if_mhz = random.Random(args.seed).randint(-3500, 3500)
     snr = args.snr
     if snr is None:
@@ -167,23 +205,52 @@ def target2(args, sim):
         if snr is None:
             print("target 2: operating point not found, float BER 1e-3 not bracketed: FAIL")
             return False
-    r = simulate(sim, f"{args.build}/target2", [f"+seed={args.seed}", f"+lo_share={args.lo_share}",
-                                                 f"+snr_centi={int(round(snr * 100))}", f"+if_mhz={if_mhz}",
-                                                 f"+slips={args.slips}", f"+steps={args.steps}",
-                                                 f"+superframes={8 + args.steps + 2}"], args.timeout)
-    delivered = [e for e in r["events"] if e[2] != "not delivered"]
-    corrected = sum(1 for e in delivered if e[2] == "corrected")
-    missed = [e for e in delivered if e[2] == "missed"]
-    for kind, symbol, outcome in missed:
-        print(f"  miss: {kind} at symbol {symbol}")
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.shards) as pool:
+        shards = [job.result() for job in [pool.submit(target2_shard, args, sim, k, snr) for k in range(args.shards)]]
+
+    counts = {outcome: 0 for outcome in OUTCOMES}
+    classes = {}
+    slips = [0, 0, 0, 0]
+    complete = True
+    for r in shards:
+        seen = {outcome: 0 for outcome in OUTCOMES}
+        for kind, symbol, outcome in r["events"]:
+            seen[outcome] += 1
+            counts[outcome] += 1
+            classes.setdefault(event_class(kind), {o: 0 for o in OUTCOMES})[outcome] += 1
+        if r["slips"]:
+            slips = [a + b for a, b in zip(slips, r["slips"])]
+        # a miss fails the simulation, so only a run without a miss must pass
+        finished = "RESULT errors" in open(r["log"]).read() if os.path.exists(r["log"]) else False
+        good = finished and r["events"] and (r["ok"] or seen["missed"] != 0)
+        complete = complete and good
+        print(f"  seed {r['seed']}, IF {r['if_mhz']} MHz, {r.get('superframes', 0)} superframes scored: "
+              f"{len(r['events'])} events, {seen['corrected']} corrected, {seen['flagged']} flagged, "
+              f"{seen['missed']} missed, {seen['not delivered']} not delivered, "
+              f"BER {fmt(r['errors'] / r['bits'] if r.get('bits') else None)}, "
+              f"{fmt(r['erased'] / r['symbols'] if r.get('symbols') else None)} erased "
+              f"({'ok' if good else 'run failed'}, {r['log']})")
+    for r in shards:
+        for kind, symbol, superframe, position, detail in r["misses"]:
+            print(f"  miss: seed {r['seed']}, {kind} at symbol {symbol} (superframe {superframe} symbol {position}): "
+                  f"{detail}")
+    for name in sorted(classes):
+        c = classes[name]
+        print(f"  {name}: " + ", ".join(f"{c[o]} {o}" for o in OUTCOMES))
+    print(f"  receiver slips: {slips[0]}, {slips[1]} flagged, {slips[2]} unflagged, {slips[3]} charged to events")
+
+    delivered = counts["corrected"] + counts["flagged"] + counts["missed"]
     if not delivered:
-        print(f"target 2: no injected event was delivered ({r['log']}): FAIL")
+        print("target 2: no injected event was delivered: FAIL")
         return False
-    fraction = corrected / len(delivered)
-    ok = fraction >= LIMITS[2] and not missed and r["ok"]
-    print(f"target 2: {corrected} of {len(delivered)} slips and steps corrected by the second pilot "
-          f"({100 * fraction:.1f}%), {len(delivered) - corrected - len(missed)} flagged, {len(missed)} missed, "
-          f"at {snr:.2f} dB, target at least 99% and no miss: {'PASS' if ok else 'FAIL'}")
+    fraction = counts["corrected"] / delivered
+    ok = fraction >= LIMITS[2] and not counts["missed"] and complete
+    print(f"target 2: {counts['corrected']} of {delivered} delivered slips and steps corrected by the second pilot "
+          f"({100 * fraction:.1f}%), {counts['flagged']} flagged, {counts['missed']} missed, "
+          f"{counts['not delivered']} not delivered, in {args.shards} simulations at {snr:.2f} dB"
+          f"{'' if complete else ', a simulation failed'}, target at least 99% and no miss: "
+          f"{'PASS' if ok else 'FAIL'}")
     return ok
 
 
@@ -209,8 +276,9 @@ def main():
     parser.add_argument("--seed", type=int, default=7)
     parser.add_argument("--snrs", type=lambda t: [float(v) for v in t.split(",")], default=[9.0, 10.0, 11.0, 12.0, 13.0])
     parser.add_argument("--snr", type=float, default=None, help="operating point of target 2")
-    parser.add_argument("--slips", type=int, default=40)
-    parser.add_argument("--steps", type=int, default=2)
+    parser.add_argument("--slips", type=int, default=42, help="slips of each target 2 simulation")
+    parser.add_argument("--steps", type=int, default=10, help="laser steps of each target 2 simulation")
+    parser.add_argument("--shards", type=int, default=6, help="target 2 simulations")
     parser.add_argument("--lo-share", type=int, default=0, help="percent of the linewidth in the LO")
     parser.add_argument("--split-share", type=int, default=50,
                         help="LO percent of the information point of target 1, 0 to skip it")

@@ -163,7 +163,8 @@ module tb_top #(
   // Operating point of the targets, with the figures the measurement script sweeps.
   function automatic void set_target_scenario();
     int value;
-    int events;
+    int slips;
+    int steps;
     sc.srandom(seed);
     sc.linewidth_khz = 30500;
     sc.cd_ps_nm = 20000;
@@ -178,27 +179,113 @@ module tb_top #(
     if ($value$plusargs("cd=%d", value)) sc.cd_ps_nm = value;
     if ($value$plusargs("dgd=%d", value)) sc.dgd_ps = value;
     if ($value$plusargs("rot=%d", value)) sc.rot_krad = value;
-    if ($value$plusargs("superframes=%d", value)) sc.superframes = value;
     if ($value$plusargs("lo_share=%d", value)) sc.lo_share_percent = value;
+    if (!$value$plusargs("slips=%d", slips)) slips = 0;
+    if (!$value$plusargs("steps=%d", steps)) steps = 0;
+    if (slips + steps != 0) place_target_events(slips, steps);
+  endfunction
 
-    // slips every 3,000 symbols or so and one laser step per superframe from superframe 7
-    if ($value$plusargs("slips=%d", events)) begin
-      for (int i = 0; i < events; i++) begin
-        sc.slip_symbol.push_back(7 * SF_LEN + i * 3001 + $urandom_range(0, 1000));
-        sc.slip_quadrants.push_back($urandom_range(0, 1) ? 1 : -1);
+  // TARGET 2 EVENTS
+  // Slips come first, then the transmit laser steps, then the oscillator steps, each
+  // event far enough past the one before that no two spans meet. An oscillator step
+  // that moves the symbols beyond frame's position search costs a frame relock, and
+  // frame delivers again from the second header after its lock loss, so such a step
+  // is given four superframes.
+  localparam int SLIP_GAP = 2048;  // symbols, plus up to 1,023 at random
+  localparam int TX_STEP_GAP = 24576;
+  localparam int LO_STEP_GAP = 4 * SF_LEN;
+  localparam int FIRST_EVENT_SUPERFRAME = 7;
+
+  // Moves a position out of the header and the first interval after it.
+  function automatic longint clear_of_header(longint at);
+    if (at % SF_LEN < HDR_LEN + PILOT_PERIOD) return (at / SF_LEN) * SF_LEN + HDR_LEN + PILOT_PERIOD;
+    return at;
+  endfunction
+
+  // Slip n cycles through the three places (on a pilot, on the first symbol of a stream
+  // beat, inside an interval), then the polarizations (both, X, Y), then the turns
+  // (+1, -1, +2, -2 quadrants), so every combination comes once in 36 slips.
+  function automatic longint place_slip(int n, longint at);
+    int turns[4] = '{1, -1, 2, -2};
+    longint symbol;
+    int s;
+    case (n % 3)
+      0: symbol = (at / PILOT_PERIOD) * PILOT_PERIOD + PILOT_PERIOD - 1;
+      1: begin
+        if (at % SF_LEN > SF_LEN - 2 * PILOT_PERIOD) at = clear_of_header((at / SF_LEN + 1) * SF_LEN);
+        s = int'(at % SF_LEN);
+        while (sb.payload_p[s] < 0 || sb.payload_p[s] % LANES != 0) s++;
+        symbol = (at / SF_LEN) * SF_LEN + s;
+      end
+      default: begin
+        do
+          symbol = (at / PILOT_PERIOD) * PILOT_PERIOD + $urandom_range(1, PILOT_PERIOD - 2);
+        while (sb.payload_p[symbol%SF_LEN] % LANES == 0);
+      end
+    endcase
+    sc.slip_symbol.push_back(int'(symbol));
+    sc.slip_pol.push_back((n / 3) % 3);
+    sc.slip_quadrants.push_back(turns[(n/9)%4]);
+    return symbol;
+  endfunction
+
+  // A step of 300 to 1,000 MHz either way, turned round where it would take the offset
+  // beyond ±3.5 GHz. A transmit step raises the offset and an oscillator step lowers it.
+  function automatic int step_size(ref int offset, input bit local_oscillator);
+    int size;
+    int change;
+    size = $urandom_range(300, 1000) * ($urandom_range(0, 1) ? 1 : -1);
+    change = local_oscillator ? -size : size;
+    if (offset + change > 3500 || offset + change < -3500) begin
+      size = -size;
+      change = -change;
+    end
+    offset += change;
+    return size;
+  endfunction
+
+  function automatic void place_target_events(int slips, int steps);
+    longint at;
+    longint symbol;
+    int offset;
+    offset = sc.if_mhz;
+    at = longint'(FIRST_EVENT_SUPERFRAME) * SF_LEN + HDR_LEN + PILOT_PERIOD * $urandom_range(1, 64);
+    for (int n = 0; n < slips; n++) begin
+      symbol = place_slip(n, clear_of_header(at));
+      at = symbol + SLIP_GAP + $urandom_range(0, 1023);
+    end
+    for (int n = 0; n < steps; n++) begin
+      at = clear_of_header(at);
+      if (n < (steps + 1) / 2) begin
+        sc.tx_step_symbol.push_back(int'(at));
+        sc.tx_step_mhz.push_back(step_size(offset, 0));
+        at += TX_STEP_GAP + $urandom_range(0, 1023);
+      end else begin
+        at += lo_step_lead();
+        sc.lo_step_symbol.push_back(int'(at));
+        sc.lo_step_mhz.push_back(step_size(offset, 1));
+        at += LO_STEP_GAP + $urandom_range(0, 8191);
       end
     end
-    if ($value$plusargs("steps=%d", events)) begin
-      for (int i = 0; i < events; i++) begin
-        if (i % 2 == 0) begin
-          sc.lo_step_symbol.push_back((7 + i) * SF_LEN + $urandom_range(1000, 60000));
-          sc.lo_step_mhz.push_back($urandom_range(0, 1) ? 300 : -300);
-        end else begin
-          sc.tx_step_symbol.push_back((7 + i) * SF_LEN + $urandom_range(1000, 60000));
-          sc.tx_step_mhz.push_back($urandom_range(0, 1) ? 300 : -300);
-        end
-      end
-    end
+
+    // the superframe after the last event's is delivered whole and the one after it is
+    // the last that the samples hold completely
+    sc.superframes = int'(at / SF_LEN) + 3;
+    $display("target events: %0d slips and %0d steps from superframe %0d to %0d, %0d superframes",
+             slips, steps, FIRST_EVENT_SUPERFRAME, at / SF_LEN, sc.superframes);
+  endfunction
+
+  // Name of an injected event in the scoreboard's lines.
+  function automatic string slip_name(int i);
+    string place;
+    int s;
+    s = sc.slip_symbol[i] % SF_LEN;
+    if (s % PILOT_PERIOD == PILOT_PERIOD - 1) place = "on a pilot";
+    else if (sb.payload_p[s] >= 0 && sb.payload_p[s] % LANES == 0) place = "on a beat boundary";
+    else place = "inside an interval";
+    return $sformatf("slip %s%0d %s %s", sc.slip_quadrants[i] > 0 ? "+" : "", sc.slip_quadrants[i],
+                     i < sc.slip_pol.size() ? (sc.slip_pol[i] == 1 ? "X" : sc.slip_pol[i] == 2 ?
+                     "Y" : "XY") : "XY", place);
   endfunction
 
   // Progress line every 4,096 clocks.
@@ -759,10 +846,12 @@ module tb_top #(
     sc.generate_channel();
     apb.load_map({sc.folder, "/regs.txt"});
     sb.load({sc.folder, "/payload.bin"}, sc.superframes);
-    foreach (sc.slip_symbol[i]) sb.add_event(sc.slip_symbol[i], "slip");
-    foreach (sc.tx_step_symbol[i]) sb.add_event(sc.tx_step_symbol[i], "tx step");
+    foreach (sc.slip_symbol[i]) sb.add_event(sc.slip_symbol[i], slip_name(i));
+    foreach (sc.tx_step_symbol[i])
+    sb.add_event(sc.tx_step_symbol[i], $sformatf("tx step %0d MHz", sc.tx_step_mhz[i]));
     foreach (sc.lo_step_symbol[i]) begin
-      sb.add_event(sc.lo_step_symbol[i], "lo step", lo_step_lead());
+      sb.add_event(sc.lo_step_symbol[i], $sformatf("lo step %0d MHz", sc.lo_step_mhz[i]),
+                   lo_step_lead());
       $display("lo step at symbol %0d reaches symbols %0d to %0d", sc.lo_step_symbol[i],
                sc.lo_step_symbol[i] - lo_step_lead(), sc.lo_step_symbol[i] + lo_step_lead());
     end
@@ -851,7 +940,7 @@ module tb_top #(
     check_counters();
     sb.finish();
     foreach (sb.event_outcome[i])
-    cov.sample_event(sb.event_kind[i] == "slip" ? ((sb.event_symbol[i] % 64 == 63) ? 1 : 0) : 2,
+    cov.sample_event(sb.event_kind[i].substr(0, 3) == "slip" ? ((sb.event_symbol[i] % 64 == 63) ? 1 : 0) : 2,
                      sb.event_outcome[i]);
     sb.check(need_superframes, ber_limit);
     $display("stream: %0d beats, %0d stalled of %0d clocks, highest stall level %0d/65000",
