@@ -467,7 +467,8 @@ package pdsp_tb_pkg;
     int event_symbol[$];
     int event_first[$];
     int event_last[$];
-    string event_kind[$];
+    string event_kind[$];  // slip, tx step or lo step
+    string event_detail[$];  // turn, polarization and place, or size
     int event_outcome[$];  // 0 not seen, 1 corrected, 2 flagged, 3 missed
     longint event_miss_at[$];  // first rotated symbol after the second pilot
     int event_erased_after[$];  // erased or absent payload symbols in the interval after it
@@ -555,7 +556,8 @@ package pdsp_tb_pkg;
       $fclose(fd);
     endfunction
 
-    function void add_event(int symbol, string kind, int spread = 0);
+    function void add_event(int symbol, string kind, int spread = 0, string detail = "");
+      event_detail.push_back(detail);
       event_symbol.push_back(symbol);
       event_first.push_back(symbol - spread);
       event_last.push_back(symbol + spread);
@@ -892,6 +894,10 @@ package pdsp_tb_pkg;
       return -1;
     endfunction
 
+    function string event_name(int i);
+      return event_detail[i] == "" ? event_kind[i] : {event_kind[i], " ", event_detail[i]};
+    endfunction
+
     function longint second_pilot_of(int i);
       return (event_last[i] / PILOT_PERIOD) * PILOT_PERIOD + 2 * PILOT_PERIOD - 1;
     endfunction
@@ -911,7 +917,7 @@ package pdsp_tb_pkg;
       $display(
           "scoreboard: rotated run on %s by %0d: superframe %0d symbol %0d, %0d symbols long, %0d rotated, %s",
           pol ? "Y" : "X", q, first / SF_LEN, first % SF_LEN, length, rotated,
-          owner < 0 ? "receiver slip" : $sformatf("after the %s at %0d", event_kind[owner],
+          owner < 0 ? "receiver slip" : $sformatf("after the %s at %0d", event_name(owner),
                                                   event_symbol[owner]));
       if (length > RUN_LIMIT) begin
         long_runs++;
@@ -1123,11 +1129,11 @@ package pdsp_tb_pkg;
           end
           $display(
               "MISS %s at symbol %0d (superframe %0d symbol %0d): rotated symbol on %s at superframe %0d symbol %0d, after the second pilot at %0d, cause: %s",
-              event_kind[i], event_symbol[i], event_symbol[i] / SF_LEN, event_symbol[i] % SF_LEN,
+              event_name(i), event_symbol[i], event_symbol[i] / SF_LEN, event_symbol[i] % SF_LEN,
               event_miss_pol[i] ? "Y" : "X", event_miss_at[i] / SF_LEN, event_miss_at[i] % SF_LEN,
               second_pilot % SF_LEN, event_miss_cause[i]);
           if (fail_on_miss)
-            fail($sformatf("%s at symbol %0d missed", event_kind[i], event_symbol[i]));
+            fail($sformatf("%s at symbol %0d missed", event_name(i), event_symbol[i]));
         end
       end
     endfunction
@@ -1153,7 +1159,7 @@ package pdsp_tb_pkg;
         receiver_slips_charged += int'(charged >= 0);
         $display("scoreboard: receiver slip at symbol %0d on %s, %s%s", run_first[r], run_text(r),
                  flagged ? "flagged" : "unflagged", charged < 0 ? "" : $sformatf(
-                 ", a miss of the %s at %0d", event_kind[charged], event_symbol[charged]));
+                 ", a miss of the %s at %0d", event_name(charged), event_symbol[charged]));
       end
       $display("scoreboard: %0d receiver slips, %0d flagged, %0d unflagged, %0d charged to events",
                receiver_slips, receiver_slips_flagged, receiver_slips - receiver_slips_flagged,
@@ -1241,7 +1247,7 @@ package pdsp_tb_pkg;
       for (int i = 0; i < event_symbol.size(); i++)
       $display(
           "scoreboard: event %s at symbol %0d: %s, %0d of %0d payload symbols erased or absent in the interval after the second pilot",
-          event_kind[i],
+          event_name(i),
           event_symbol[i],
           event_outcome[i] == 1 ? "corrected" : event_outcome[i] == 2 ? "flagged" :
                  event_outcome[i] == 3 ? "missed" : "not delivered",

@@ -275,15 +275,15 @@ module tb_top #(
              slips, steps, FIRST_EVENT_SUPERFRAME, at / SF_LEN, sc.superframes);
   endfunction
 
-  // Name of an injected event in the scoreboard's lines.
-  function automatic string slip_name(int i);
+  // Turn, polarization and place of a slip in the scoreboard's lines.
+  function automatic string slip_detail(int i);
     string place;
     int s;
     s = sc.slip_symbol[i] % SF_LEN;
     if (s % PILOT_PERIOD == PILOT_PERIOD - 1) place = "on a pilot";
     else if (sb.payload_p[s] >= 0 && sb.payload_p[s] % LANES == 0) place = "on a beat boundary";
     else place = "inside an interval";
-    return $sformatf("slip %s%0d %s %s", sc.slip_quadrants[i] > 0 ? "+" : "", sc.slip_quadrants[i],
+    return $sformatf("%s%0d %s %s", sc.slip_quadrants[i] > 0 ? "+" : "", sc.slip_quadrants[i],
                      i < sc.slip_pol.size() ? (sc.slip_pol[i] == 1 ? "X" : sc.slip_pol[i] == 2 ?
                      "Y" : "XY") : "XY", place);
   endfunction
@@ -846,12 +846,12 @@ module tb_top #(
     sc.generate_channel();
     apb.load_map({sc.folder, "/regs.txt"});
     sb.load({sc.folder, "/payload.bin"}, sc.superframes);
-    foreach (sc.slip_symbol[i]) sb.add_event(sc.slip_symbol[i], slip_name(i));
+    foreach (sc.slip_symbol[i]) sb.add_event(sc.slip_symbol[i], "slip", 0, slip_detail(i));
     foreach (sc.tx_step_symbol[i])
-    sb.add_event(sc.tx_step_symbol[i], $sformatf("tx step %0d MHz", sc.tx_step_mhz[i]));
+    sb.add_event(sc.tx_step_symbol[i], "tx step", 0, $sformatf("%0d MHz", sc.tx_step_mhz[i]));
     foreach (sc.lo_step_symbol[i]) begin
-      sb.add_event(sc.lo_step_symbol[i], $sformatf("lo step %0d MHz", sc.lo_step_mhz[i]),
-                   lo_step_lead());
+      sb.add_event(sc.lo_step_symbol[i], "lo step", lo_step_lead(), $sformatf(
+                   "%0d MHz", sc.lo_step_mhz[i]));
       $display("lo step at symbol %0d reaches symbols %0d to %0d", sc.lo_step_symbol[i],
                sc.lo_step_symbol[i] - lo_step_lead(), sc.lo_step_symbol[i] + lo_step_lead());
     end
@@ -940,7 +940,7 @@ module tb_top #(
     check_counters();
     sb.finish();
     foreach (sb.event_outcome[i])
-    cov.sample_event(sb.event_kind[i].substr(0, 3) == "slip" ? ((sb.event_symbol[i] % 64 == 63) ? 1 : 0) : 2,
+    cov.sample_event(sb.event_kind[i] == "slip" ? ((sb.event_symbol[i] % 64 == 63) ? 1 : 0) : 2,
                      sb.event_outcome[i]);
     sb.check(need_superframes, ber_limit);
     $display("stream: %0d beats, %0d stalled of %0d clocks, highest stall level %0d/65000",
