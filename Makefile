@@ -60,9 +60,10 @@ elab-%:
 	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
 	  check -assert"
 
-# Targets of the requirements, long runs outside CI
+# Targets of the requirements, long runs outside CI. TARGET_ARGS passes options to the
+# script, for example --snr to give target 2 its operating point.
 target1 target2 target3:
-	python3 dv/chan/targets.py $(subst target,,$@) --build $(abspath $(BUILD))/targets
+	python3 dv/chan/targets.py $(subst target,,$@) --build $(abspath $(BUILD))/targets $(TARGET_ARGS)
 
 formal:
 	@for f in dv/formal/*.sby; do sby -f -d $(BUILD)/formal/$$(basename $$f .sby) $$f || exit 1; done
