@@ -1142,6 +1142,7 @@ package pdsp_tb_pkg;
     // rotated after an event's second pilot is also charged to that event as its miss.
     function void report_receiver_slips();
       bit flagged;
+      string outcome;
       int charged;
       receiver_slips = 0;
       receiver_slips_flagged = 0;
@@ -1157,8 +1158,9 @@ package pdsp_tb_pkg;
             run_first[r] < scope_end_of(i))
           charged = i;
         receiver_slips_charged += int'(charged >= 0);
+        outcome = flagged ? "flagged" : "unflagged";
         $display("scoreboard: receiver slip at symbol %0d on %s, %s%s", run_first[r], run_text(r),
-                 flagged ? "flagged" : "unflagged", charged < 0 ? "" : $sformatf(
+                 outcome, charged < 0 ? "" : $sformatf(
                  ", a miss of the %s at %0d", event_name(charged), event_symbol[charged]));
       end
       $display("scoreboard: %0d receiver slips, %0d flagged, %0d unflagged, %0d charged to events",

@@ -278,14 +278,20 @@ module tb_top #(
   // Turn, polarization and place of a slip in the scoreboard's lines.
   function automatic string slip_detail(int i);
     string place;
+    string polarization;
+    string sign;
     int s;
     s = sc.slip_symbol[i] % SF_LEN;
     if (s % PILOT_PERIOD == PILOT_PERIOD - 1) place = "on a pilot";
     else if (sb.payload_p[s] >= 0 && sb.payload_p[s] % LANES == 0) place = "on a beat boundary";
     else place = "inside an interval";
-    return $sformatf("%s%0d %s %s", sc.slip_quadrants[i] > 0 ? "+" : "", sc.slip_quadrants[i],
-                     i < sc.slip_pol.size() ? (sc.slip_pol[i] == 1 ? "X" : sc.slip_pol[i] == 2 ?
-                     "Y" : "XY") : "XY", place);
+    // string variables, because a conditional of literals pads the shorter one
+    polarization = "XY";
+    if (i < sc.slip_pol.size() && sc.slip_pol[i] == 1) polarization = "X";
+    if (i < sc.slip_pol.size() && sc.slip_pol[i] == 2) polarization = "Y";
+    sign = sc.slip_quadrants[i] > 0 ? "+" : "-";
+    return $sformatf("%s%0d %s %s", sign, sc.slip_quadrants[i] > 0 ? sc.slip_quadrants[i] :
+                     -sc.slip_quadrants[i], polarization, place);
   endfunction
 
   // Progress line every 4,096 clocks.
