@@ -67,7 +67,7 @@ that changed.
 | `make regress` | every test of `dv/tests.list`, with the result of each written into the test plan |
 | `make formal` | SymbiYosys proof of the parallel unwrap at four lanes |
 | `make mutants` | the rows of the mutant table in `dv/mutants` for the units in `MUTANT_UNITS`, each applied to a copy and run against its tests |
-| `make target1`, `target2`, `target3` | the long measurements of the three targets |
+| `make target1`, `target2`, `target3` | the long measurements of the three targets, with `PDSP_LAUNCH` in the environment put in front of each build and simulation they start |
 | `make pnr` | pdsp_eq and pdsp_cdc through OpenROAD-flow-scripts on ASAP7 at reduced sizes |
 | `make synth` | synthesis and timing per unit, pdsp_eq at 2 lanes and 3 taps and pdsp_cdc at 2 lanes and 64 points, plus one equalizer lane slice and one transform stage at full width |
 
@@ -103,7 +103,7 @@ tree unless the row says otherwise.
 | cdc coefficients from the shared sine table | 1.11 LSB worst error against a bound of 4 | `make test` (`cdc_coef_16`) |
 | timing detector gain under DGD at 45° | +0.09 dB at 16 and 49.5 ps against zero DGD | `make test` (`tr_dgd`) |
 | target 1, fixed-point penalty | not measured, BER 1e-3 not bracketed by the sweep of the earlier tree | `make target1` |
-| target 2, slips and steps corrected by the second pilot | 81.0% (34 of 42 events), 6 flagged, 2 missed, at 11.09 dB | `python3 dv/chan/targets.py 2 --snr 11.09` (`make target2` with the operating point given) |
+| target 2, slips and steps corrected by the second pilot | 77.5% (158 of 204 delivered events), 37 flagged, 9 missed, 4 not delivered, in four of the six simulations (208 events), at 11.09 dB | `make target2 TARGET_ARGS="--snr 11.09"` |
 | target 3, penalty at 100 krad/s and 50 ps DGD | not measured, BER 1e-3 not bracketed by the sweep of the earlier tree | `make target3` |
 
 Synthesis at 384 MHz (2,604 ps) on ASAP7, slow corner, data pins only, before
@@ -132,13 +132,18 @@ or a feature or check not yet built. Tests marked `known` in `dv/tests.list` run
   29 passed and five failed as known (`top_lo_step_pos`, `top_lo_step_neg`,
   `top_acq_scan_pos`, `top_mon_figures`, `top_random_2`). The unit tests outside the
   CI set and the random far tests were not run on this tree.
-- Target 2 misses: 34 of 42 events corrected by the second pilot (81.0%), 6 flagged
-  and 2 missed. Both misses are short receiver slips on Y (12 and 8 symbols, within
-  one pilot interval) after the local-oscillator step of superframe 7, which the
-  scoreboard charges to the slips before them. A slip and its return inside one
-  pilot interval is one of frame's stated limits. The figure was taken at the
-  operating point found earlier (11.09 dB); `make target2`, which searches it with
-  the float model first, was not rerun.
+- Target 2 is not met. In the four of its six simulations that finished here (seeds
+  8, 9, 11 and 12, 168 slips and 40 laser steps), 158 of the 204 delivered events
+  were corrected by the second pilot (77.5%), 37 flagged and 9 missed. Slips alone
+  reach 157 of 168 (93.5%), with 6 of the 56 slips on a pilot symbol flagged. Only
+  1 of the 20 transmit laser steps of 300 to 1,000 MHz is corrected and the rest
+  are flagged, and no oscillator step is corrected: 8 flagged, 8 missed and 4 in a
+  superframe that was not delivered. Every miss is a short receiver slip of 6 to 26
+  symbols on one polarization that turns and returns inside one pilot interval,
+  1,100 to 18,500 symbols after an oscillator step (8) or a slip (1), which frame
+  cannot see at its pilots (one of its stated limits). The scoreboard found 88
+  receiver slips in all, 82 of them with erasure near them. Seeds 7 and 10 were
+  still running when this tree was committed.
 - `top_lo_step_pos` and `top_lo_step_neg` (±300 MHz local-oscillator step at
   20,000 ps/nm): the link is back 4,816 and 7,632 symbols after the step, against
   the frame section's 1,104 symbols from the move. The move reaches frame only once
