@@ -1039,54 +1039,54 @@ Status
 ------
 
 ``make target2 TARGET_ARGS="--snr 11.09"`` ran on commit 654ad59 (the RTL of
-6e364db). The operating point of 11.09 dB is the crossing of the generator's float
-model at 11 and 12 dB (BER 1.12e-3 and 3.0e-4) for seed 7, run by hand with the
-script's command for those two points. Four of the six simulations had finished
-when the results below were taken, and seeds 7 and 10 were still running.
+6e364db), its six simulations three at a time, and took 38 minutes from the first
+simulation's start. The operating point of 11.09 dB is the crossing of the
+generator's float model at 11 and 12 dB (BER 1.12e-3 and 3.0e-4) for seed 7, run by
+hand with the script's command for those two points.
 
 .. list-table::
    :header-rows: 1
 
-   * - events (four simulations)
+   * - events
      - corrected
      - flagged
      - missed
      - not delivered
-   * - 56 slips on a pilot
-     - 50
+   * - 84 slips on a pilot
+     - 78
      - 6
      - 0
      - 0
-   * - 56 slips on a beat boundary
-     - 54
+   * - 84 slips on a beat boundary
+     - 82
      - 2
      - 0
      - 0
-   * - 56 slips inside an interval
-     - 53
+   * - 84 slips inside an interval
+     - 80
+     - 3
+     - 1
+     - 0
+   * - 30 transmit laser steps
+     - 1
+     - 27
      - 2
-     - 1
      - 0
-   * - 20 transmit laser steps
-     - 1
-     - 19
+   * - 30 oscillator steps
      - 0
-     - 0
-   * - 20 oscillator steps
-     - 0
+     - 10
+     - 12
      - 8
+   * - all 312
+     - 241 (79.3% of 304 delivered)
+     - 48
+     - 15
      - 8
-     - 4
-   * - all 208
-     - 158 (77.5% of 204 delivered)
-     - 37
-     - 9
-     - 4
 
 Every miss is a receiver slip of 6 to 26 symbols on one polarization, turned and
-back inside one pilot interval, 1,100 to 18,500 symbols after an oscillator step
-(8) or a slip (1). The scoreboard found 88 receiver slips, 82 of them flagged and 48
-of them in the scope of a missed event.
+back inside one pilot interval, 69 to 18,500 symbols after an oscillator step (12),
+a transmit step (2) or a slip (1). The scoreboard found 118 receiver slips, 106 of
+them flagged and 77 of them in the scope of a missed event.
 
 On commit 5abcbf7 ``make regress`` ran every line of the list with ``JOBS=3`` on a
 machine shared with other work. It took two hours, 4,577 CPU seconds in 51 builds

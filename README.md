@@ -103,7 +103,7 @@ tree unless the row says otherwise.
 | cdc coefficients from the shared sine table | 1.11 LSB worst error against a bound of 4 | `make test` (`cdc_coef_16`) |
 | timing detector gain under DGD at 45° | +0.09 dB at 16 and 49.5 ps against zero DGD | `make test` (`tr_dgd`) |
 | target 1, fixed-point penalty | not measured, BER 1e-3 not bracketed by the sweep of the earlier tree | `make target1` |
-| target 2, slips and steps corrected by the second pilot | 77.5% (158 of 204 delivered events), 37 flagged, 9 missed, 4 not delivered, in four of the six simulations (208 events), at 11.09 dB | `make target2 TARGET_ARGS="--snr 11.09"` |
+| target 2, slips and steps corrected by the second pilot | 79.3% (241 of 304 delivered events), 48 flagged, 15 missed, 8 not delivered, 312 events in six simulations, at 11.09 dB | `make target2 TARGET_ARGS="--snr 11.09"` |
 | target 3, penalty at 100 krad/s and 50 ps DGD | not measured, BER 1e-3 not bracketed by the sweep of the earlier tree | `make target3` |
 
 Synthesis at 384 MHz (2,604 ps) on ASAP7, slow corner, data pins only, before
@@ -132,18 +132,17 @@ or a feature or check not yet built. Tests marked `known` in `dv/tests.list` run
   29 passed and five failed as known (`top_lo_step_pos`, `top_lo_step_neg`,
   `top_acq_scan_pos`, `top_mon_figures`, `top_random_2`). The unit tests outside the
   CI set and the random far tests were not run on this tree.
-- Target 2 is not met. In the four of its six simulations that finished here (seeds
-  8, 9, 11 and 12, 168 slips and 40 laser steps), 158 of the 204 delivered events
-  were corrected by the second pilot (77.5%), 37 flagged and 9 missed. Slips alone
-  reach 157 of 168 (93.5%), with 6 of the 56 slips on a pilot symbol flagged. Only
-  1 of the 20 transmit laser steps of 300 to 1,000 MHz is corrected and the rest
-  are flagged, and no oscillator step is corrected: 8 flagged, 8 missed and 4 in a
-  superframe that was not delivered. Every miss is a short receiver slip of 6 to 26
-  symbols on one polarization that turns and returns inside one pilot interval,
-  1,100 to 18,500 symbols after an oscillator step (8) or a slip (1), which frame
-  cannot see at its pilots (one of its stated limits). The scoreboard found 88
-  receiver slips in all, 82 of them with erasure near them. Seeds 7 and 10 were
-  still running when this tree was committed.
+- Target 2 is not met. Of the 312 events of its six simulations (252 slips and
+  60 laser steps), 241 of the 304 delivered were corrected by the second pilot
+  (79.3%), 48 flagged and 15 missed. Slips alone reach 240 of 252 (95.2%), with 6
+  of the 84 slips on a pilot symbol flagged. Only 1 of the 30 transmit laser steps
+  of 300 to 1,000 MHz is corrected, 27 are flagged and 2 missed, and no oscillator
+  step is corrected: 10 flagged, 12 missed and 8 in a superframe that was not
+  delivered. Every miss is a short receiver slip of 6 to 26 symbols on one
+  polarization that turns and returns inside one pilot interval, 69 to 18,500
+  symbols after an oscillator step (12), a transmit step (2) or a slip (1), which
+  frame cannot see at its pilots (one of its stated limits). The scoreboard found
+  118 receiver slips in all, 106 of them with erasure near them.
 - `top_lo_step_pos` and `top_lo_step_neg` (±300 MHz local-oscillator step at
   20,000 ps/nm): the link is back 4,816 and 7,632 symbols after the step, against
   the frame section's 1,104 symbols from the move. The move reaches frame only once
