@@ -68,7 +68,7 @@ that changed.
 | `make formal` | SymbiYosys proofs at small sizes: the parallel unwrap, egress buffer bounds and symbol order, gearbox order, the csr commit, frame lock progress and the acq watchdogs |
 | `make coverage` | the CI set built with line, branch and covergroup coverage, with the figure of each unit and every bin never hit |
 | `make mutants` | the rows of the mutant table in `dv/mutants` for the units in `MUTANT_UNITS`, each applied to a copy and run against its tests |
-| `make target1`, `target2`, `target3` | the long measurements of the three targets |
+| `make target1`, `target2`, `target3` | the long measurements of the three targets, with `PDSP_LAUNCH` in the environment put in front of each build and simulation they start |
 | `make pnr` | pdsp_eq and pdsp_cdc through OpenROAD-flow-scripts on ASAP7 at reduced sizes |
 | `make synth` | synthesis and timing per unit, pdsp_eq at 2 lanes and 3 taps and pdsp_cdc at 2 lanes and 64 points, plus one equalizer lane slice and one transform stage at full width |
 
@@ -111,7 +111,7 @@ tree unless the row says otherwise.
 | cdc coefficients from the shared sine table | 1.11 LSB worst error against a bound of 4 | `make test` (`cdc_coef_16`) |
 | timing detector gain under DGD at 45° | +0.09 dB at 16 and 49.5 ps against zero DGD | `make test` (`tr_dgd`) |
 | target 1, fixed-point penalty | not measured on every channel. On CD +20,000 ps/nm at IF 0, erasures counted as half wrong: RTL 7.7e-3, 8.7e-4 and 5.7e-4 at 11, 12 and 13 dB (1.40%, 0.13% and 0.11% erased), float model 8.4e-3, 2.4e-3 and 4.5e-4 (1.54%, 0.44% and 0.08%), so BER 1e-3 at 11.93 dB RTL against 12.52 dB float, −0.59 dB. At IF −3.5 GHz tr did not lock, and the other channels had not finished | `targets.py 1` (`--superframes 6` for 11 and 12 dB, 12 for 13 dB) |
-| target 2, slips and steps corrected by the second pilot | 81.0% (34 of 42 events), 6 flagged, 2 missed, at 11.09 dB | `python3 dv/chan/targets.py 2 --snr 11.09` (`make target2` with the operating point given) |
+| target 2, slips and steps corrected by the second pilot | 79.3% (241 of 304 delivered events), 48 flagged, 15 missed, 8 not delivered, 312 events in six simulations, at 11.09 dB, on the RTL before foe's step detector and frame's step reach | `make target2 TARGET_ARGS="--snr 11.09"` |
 | target 3, penalty at 100 krad/s and 50 ps DGD | not measured, not run on this tree | `make target3` |
 
 Synthesis at 384 MHz (2,604 ps) on ASAP7, slow corner, data pins only, before
@@ -140,13 +140,17 @@ or a feature or check not yet built. Tests marked `known` in `dv/tests.list` run
   29 passed and five failed as known (`top_lo_step_pos`, `top_lo_step_neg`,
   `top_acq_scan_pos`, `top_mon_figures`, `top_random_2`). The unit tests outside the
   CI set and the random far tests were not run on this tree.
-- Target 2 misses: 34 of 42 events corrected by the second pilot (81.0%), 6 flagged
-  and 2 missed. Both misses are short receiver slips on Y (12 and 8 symbols, within
-  one pilot interval) after the local-oscillator step of superframe 7, which the
-  scoreboard charges to the slips before them. A slip and its return inside one
-  pilot interval is one of frame's stated limits. The figure was taken at the
-  operating point found earlier (11.09 dB); `make target2`, which searches it with
-  the float model first, was not rerun.
+- Target 2 is not met. Of the 312 events of its six simulations (252 slips and
+  60 laser steps), 241 of the 304 delivered were corrected by the second pilot
+  (79.3%), 48 flagged and 15 missed. Slips alone reach 240 of 252 (95.2%), with 6
+  of the 84 slips on a pilot symbol flagged. Only 1 of the 30 transmit laser steps
+  of 300 to 1,000 MHz is corrected, 27 are flagged and 2 missed, and no oscillator
+  step is corrected: 10 flagged, 12 missed and 8 in a superframe that was not
+  delivered. Every miss is a short receiver slip of 6 to 26 symbols on one
+  polarization that turns and returns inside one pilot interval, 69 to 18,500
+  symbols after an oscillator step (12), a transmit step (2) or a slip (1), which
+  frame cannot see at its pilots (one of its stated limits). The scoreboard found
+  118 receiver slips in all, 106 of them with erasure near them.
 - `top_lo_step_pos` and `top_lo_step_neg` (±300 MHz local-oscillator step at
   20,000 ps/nm): the link is back 4,816 and 7,632 symbols after the step, against
   the frame section's 1,104 symbols from the move. The move reaches frame only once
