@@ -68,56 +68,104 @@ formal:
 	@for f in dv/formal/*.sby; do sby -f -d $(BUILD)/formal/$$(basename $$f .sby) $$f || exit 1; done
 
 # LAYOUT
-# pdsp_cdc and pdsp_eq go through the flow unit by unit at reduced sizes, and
-# synth takes every unit at full size through synthesis and timing only.
+# pdsp_eq and pdsp_cdc are far past 40,000 cells at any size that keeps the specified
+# throughput, so the flow takes them module by module at the shipped parameters (80 lanes,
+# 15 taps, 1,024 points). A module past 40,000 cells is taken through its children.
 FLOW_WORK ?= $(TMPDIR)/pdsp-flow
 FLOW_CORES ?= 4
-PNR_UNITS := eq cdc
-UNIT_FILES = rtl/pdsp_pkg.sv rtl/pdsp_ram_1r1w.sv rtl/pdsp_ram_1p.sv $(SHARED_$(1)) \
-  $(filter-out rtl/pdsp_pkg.sv,$(wildcard rtl/pdsp_$(1).sv rtl/pdsp_$(1)_*.sv))
-# Shared blocks that a unit instantiates
+# Files of module $(1) taken by run $(2)
+UNIT_FILES = rtl/pdsp_pkg.sv rtl/pdsp_ram_1r1w.sv rtl/pdsp_ram_1p.sv $(SHARED_$(2)) \
+  $(filter-out rtl/pdsp_pkg.sv $(SHARED_$(2)),$(wildcard rtl/pdsp_$(1).sv rtl/pdsp_$(1)_*.sv))
+
+# Shared blocks and packages that a unit or module instantiates
 SHARED_eq := rtl/pdsp_adder_tree.sv
 SHARED_cdc := rtl/pdsp_sincos.sv rtl/pdsp_cos_table.sv
 SHARED_foe := rtl/pdsp_adder_tree.sv rtl/pdsp_cordic_vec.sv
 SHARED_cpe := rtl/pdsp_cordic_vec.sv rtl/pdsp_sincos.sv rtl/pdsp_cos_table.sv
 SHARED_unwrap := rtl/pdsp_adder_tree.sv rtl/pdsp_sincos.sv rtl/pdsp_cos_table.sv
 SHARED_mon := rtl/pdsp_adder_tree.sv rtl/pdsp_sincos.sv rtl/pdsp_cos_table.sv
-SHARED_tr := rtl/pdsp_cordic_vec.sv
-# Repeated modules of the units that cannot finish at full size, taken alone at full width
+SHARED_tr := rtl/pdsp_cordic_vec.sv rtl/pdsp_adder_tree.sv
+SHARED_tr_det := rtl/pdsp_tr_ted.sv rtl/pdsp_cordic_vec.sv rtl/pdsp_adder_tree.sv
+SHARED_tr_ted := rtl/pdsp_adder_tree.sv
 SHARED_eq_slice := rtl/pdsp_adder_tree.sv
-SHARED_cdc_spatial_stage := rtl/pdsp_cdc_pkg.sv
-PNR_PARAMS_eq := LANES 2 TAPS 3
-PNR_PARAMS_cdc := LANES 2 POINTS 64
-SYNTH_UNITS := ingress cdc tr eq foe cpe unwrap frame egress acq mon csr
+SHARED_eq_tap := rtl/pdsp_adder_tree.sv
+SHARED_eq_check := rtl/pdsp_adder_tree.sv
+SHARED_eq_adapt := rtl/pdsp_adder_tree.sv rtl/pdsp_eq_tap.sv rtl/pdsp_eq_cma.sv \
+  rtl/pdsp_eq_ref_rom.sv rtl/pdsp_eq_check.sv
+CDC_PKG := rtl/pdsp_cdc_pkg.sv
+$(foreach m,cdc_cmul cdc_cmul_coef cdc_bank_lane cdc_bank cdc_block cdc_outbuf \
+  cdc_spatial_stage,$(eval SHARED_$(m) := $(CDC_PKG)))
+$(foreach s,fft0 fft1 ifft0 ifft1,$(eval SHARED_cdc_sdf_$(s) := $(CDC_PKG) rtl/pdsp_cdc_cmul.sv))
+SHARED_cdc_coef := $(CDC_PKG) rtl/pdsp_sincos.sv rtl/pdsp_cos_table.sv
+SHARED_cdc_sincos := rtl/pdsp_cos_table.sv
+SHARED_ingress_lane := rtl/pdsp_ingress_frac.sv rtl/pdsp_ingress_frac_table.sv
+
+# A run named after a module variant sets MODULE_<run> to the module it takes.
+MODULE_cdc_cmul_coef := cdc_cmul
+MODULE_cdc_sincos := sincos
+MODULE_cdc_cos_table := cos_table
+MODULE_eq_slice_sum := adder_tree
+MODULE_eq_err_sum := adder_tree
+$(foreach s,fft0 fft1 ifft0 ifft1,$(eval MODULE_cdc_sdf_$(s) := cdc_sdf))
+module_of = $(or $(MODULE_$(1)),$(1))
+
+# Parameters of each module as the shipped build instantiates it
+PARAMS_eq_check := TAPS 15
+PARAMS_eq_slice := TAPS 15
+PARAMS_eq_slice_sum := N 60 IN_W 26 OUT_W 32 GROUP 4 STAGES 3
+PARAMS_eq_err_sum := N 16 IN_W 27 OUT_W 31 GROUP 4 STAGES 2
+PARAMS_cdc_cmul_coef := B_W 12 SHIFT 11
+PARAMS_cdc_sincos := ANGLE_W 16 OUT_W 14
+PARAMS_cdc_cos_table := VALUE_W 13
+PARAMS_cdc_coef := PAR 256 POINTS 1024
+PARAMS_cdc_bank_lane := PAR 256 SLOTS 4 WRITERS 8
+PARAMS_cdc_bank := PAR 256 SLOTS 4 WRITERS 8
+PARAMS_cdc_block := LANES 80 POINTS 1024 PAR 256
+PARAMS_cdc_outbuf := LANES 80 POINTS 1024 PAR 256
+PARAMS_cdc_sdf_fft0 := PAR 256 DELAY 2 SLOT_BITS 2 DIT 0 INVERSE 0 SHIFT 0
+PARAMS_cdc_sdf_fft1 := PAR 256 DELAY 1 SLOT_BITS 2 DIT 0 INVERSE 0 SHIFT 1
+PARAMS_cdc_sdf_ifft0 := PAR 256 DELAY 1 SLOT_BITS 2 DIT 1 INVERSE 1 SHIFT 0
+PARAMS_cdc_sdf_ifft1 := PAR 256 DELAY 2 SLOT_BITS 2 DIT 1 INVERSE 1 SHIFT 1
+PARAMS_cdc_spatial_stage := PAR 256 STAGE 0 SHIFT 0 INVERSE 0
+
+# Layout runs, smallest first. pdsp_eq_adapt, pdsp_eq, pdsp_cdc_bank and the transforms are
+# taken through their children, so they have no run of their own.
+PNR_MODULES := cdc_cos_table eq_ref_rom eq_cma cdc_cmul_coef cdc_cmul eq_err_sum \
+  cdc_sincos eq_check eq_tap eq_slice_sum cdc_bank_lane cdc_coef cdc_sdf_fft1 \
+  cdc_sdf_ifft0 cdc_sdf_fft0 cdc_sdf_ifft1 cdc_outbuf cdc_block cdc_spatial_stage eq_slice
 
 define flow_run
 	mkdir -p $(FLOW_WORK)/$(1)
 	cd $(FLOW_WORK)/$(1) && $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
-	  DESIGN_NAME=pdsp_$(2) PDSP_ROOT=$(abspath .) PDSP_FILES="$(abspath $(call UNIT_FILES,$(2)))" \
+	  DESIGN_NAME=pdsp_$(call module_of,$(2)) PDSP_ROOT=$(abspath .) \
+	  PDSP_FILES="$(abspath $(call UNIT_FILES,$(call module_of,$(2)),$(2)))" \
 	  PDSP_PARAMS="$(3)" WORK_HOME=$(FLOW_WORK)/$(1) NUM_CORES=$(FLOW_CORES) $(4)
 endef
 
-pnr: $(PNR_UNITS:%=pnr-%)
+pnr: $(PNR_MODULES:%=pnr-%)
 
 pnr-%:
-	$(call flow_run,pnr_$*,$*,$(PNR_PARAMS_$*),)
-	python3 syn/check_layout.py $(FLOW_WORK)/pnr_$*/reports/asap7/pdsp_$*/base \
-	  $(FLOW_WORK)/pnr_$*/logs/asap7/pdsp_$*/base
+	$(call flow_run,pnr_$*,$*,$(PARAMS_$*),)
+	python3 syn/check_layout.py $(FLOW_WORK)/pnr_$*/reports/asap7/pdsp_$(call module_of,$*)/base \
+	  $(FLOW_WORK)/pnr_$*/logs/asap7/pdsp_$(call module_of,$*)/base
 
-# A unit that does not finish at full size on a 23 GB machine is taken at the largest
-# size that finished, and its repeated module alone at full width.
-SYNTH_PARTS := eq_slice cdc_spatial_stage
+# SYNTHESIS AND TIMING
+# Every unit at 80 lanes where Yosys fits the machine. A unit that does not is taken at
+# the largest lane count that fits, with its repeated module alone at full width and every
+# structure whose depth grows with the lane count alone at 80 lanes.
+SYNTH_UNITS := ingress cdc tr eq foe cpe unwrap frame egress acq mon csr
 SYNTH_SIZE_eq := LANES 2 TAPS 3
 SYNTH_SIZE_cdc := LANES 2 POINTS 64
+SYNTH_PARTS := eq_slice cdc_spatial_stage
 SYNTH_SIZE_eq_slice := TAPS 15
-SYNTH_SIZE_cdc_spatial_stage := PAR 256 STAGE 0
+SYNTH_SIZE_cdc_spatial_stage := $(PARAMS_cdc_spatial_stage)
 
 synth: $(SYNTH_UNITS:%=synth-%) $(SYNTH_PARTS:%=synth-%)
 
 # SYNTH_PARAMS (for example LANES 8) overrides a unit's size.
 synth-%:
-	$(call flow_run,synth_$*,$*,$(or $(SYNTH_PARAMS),$(SYNTH_SIZE_$*)),synth)
-	head -4 $(FLOW_WORK)/synth_$*/reports/asap7/pdsp_$*/base/1_synth_timing.rpt
+	$(call flow_run,synth_$*,$*,$(or $(SYNTH_PARAMS),$(SYNTH_SIZE_$*),$(PARAMS_$*)),synth)
+	head -4 $(FLOW_WORK)/synth_$*/reports/asap7/pdsp_$(call module_of,$*)/base/1_synth_timing.rpt
 
 mutants:
 	python3 dv/mutants/mutants.py run --units "$(MUTANT_UNITS)" --jobs $${JOBS:-4}
