@@ -18,7 +18,7 @@ PARAMS_nomon := -GENABLE_MON=0
 
 RTL := $(wildcard rtl/*.sv)
 
-.PHONY: all lint lint-verilator lint-slang lint-format test elab formal mutants mutants-equiv mutants-draw pnr synth target1 target2 target3 clean
+.PHONY: all lint lint-verilator lint-slang lint-format test elab formal mutants mutants-equiv mutants-draw pnr synth gatesim target1 target2 target3 clean
 
 # Units whose mutants run in CI: those whose rows were last run on RTL this tree still holds.
 MUTANT_UNITS ?= acq mon egress ingress tr eq cdc foe cpe unwrap frame csr
@@ -166,6 +166,26 @@ synth: $(SYNTH_UNITS:%=synth-%) $(SYNTH_PARTS:%=synth-%)
 synth-%:
 	$(call flow_run,synth_$*,$*,$(or $(SYNTH_PARAMS),$(SYNTH_SIZE_$*),$(PARAMS_$*)),synth)
 	head -4 $(FLOW_WORK)/synth_$*/reports/asap7/pdsp_$(call module_of,$*)/base/1_synth_timing.rpt
+
+# GATE LEVEL
+# The top does not synthesize here at its smallest size, so the reset check from unknown
+# state runs on the netlists of pdsp_csr and pdsp_egress, which drive every control output.
+# The egress depth is the top's default at GATE_LANES (72 + 96 / 4).
+GATE_LANES ?= 4
+GATE_DEPTH ?= 96
+GATE_WORK = $(abspath $(BUILD))/gate
+GATE_NETLIST = $(GATE_WORK)/synth_$(1)/results/asap7/pdsp_$(1)/base/1_2_yosys.v
+STDCELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+
+gatesim:
+	$(MAKE) synth-csr FLOW_WORK=$(GATE_WORK) SYNTH_PARAMS="LANES $(GATE_LANES)"
+	$(MAKE) synth-egress FLOW_WORK=$(GATE_WORK) SYNTH_PARAMS="LANES $(GATE_LANES) DEPTH $(GATE_DEPTH)"
+	iverilog -g2012 -o $(GATE_WORK)/reset -P tb_gate_reset.LANES=$(GATE_LANES) \
+	  rtl/pdsp_pkg.sv dv/unit/ram/pdk_macros.sv dv/gate/tb_gate_reset.sv \
+	  $(call GATE_NETLIST,csr) $(call GATE_NETLIST,egress) $(STDCELL_MODELS)
+	vvp -n $(GATE_WORK)/reset | tee $(GATE_WORK)/reset.log
+	grep -q "gate reset check passed" $(GATE_WORK)/reset.log
 
 mutants:
 	python3 dv/mutants/mutants.py run --units "$(MUTANT_UNITS)" --jobs $${JOBS:-4}
