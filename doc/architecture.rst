@@ -99,4 +99,5 @@ Budgets
   against an average fill of 0.976 beats per clock.
 - At 80 lanes the design is about 15 to 18 million ASAP7 cells. Per-lane logic sits
   in small modules instantiated by generate, so synthesis can run hierarchically.
-  Layout runs take pdsp_cdc and pdsp_eq at reduced sizes.
+  No reduced size of pdsp_cdc or pdsp_eq comes near 40,000 cells at the specified
+  throughput, so layout takes both units module by module at the shipped sizes.

@@ -68,8 +68,9 @@ that changed.
 | `make formal` | SymbiYosys proof of the parallel unwrap at four lanes |
 | `make mutants` | the rows of the mutant table in `dv/mutants` for the units in `MUTANT_UNITS`, each applied to a copy and run against its tests |
 | `make target1`, `target2`, `target3` | the long measurements of the three targets |
-| `make pnr` | pdsp_eq and pdsp_cdc through OpenROAD-flow-scripts on ASAP7 at reduced sizes |
-| `make synth` | synthesis and timing per unit, pdsp_eq at 2 lanes and 3 taps and pdsp_cdc at 2 lanes and 64 points, plus one equalizer lane slice and one transform stage at full width |
+| `make pnr` | every module of pdsp_eq and pdsp_cdc at the shipped parameters through OpenROAD-flow-scripts on ASAP7, smallest first (`make pnr-<run>` takes one) |
+| `make synth` | synthesis and timing per unit at 80 lanes, pdsp_eq at 2 lanes and 3 taps and pdsp_cdc at 2 lanes and 64 points, plus one equalizer lane slice and one transform stage at full width (`make synth-<unit>` takes one, `SYNTH_PARAMS` sets its size) |
+| `make gatesim` | synthesizes pdsp_csr and pdsp_egress at 4 lanes and checks in Icarus that every control output is known after reset from unknown state |
 
 CI runs `make test` with `make lint` and `make elab` beside it, and `make mutants`
 once the unit testbenches are built, and fails when any step fails.
