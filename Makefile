@@ -128,11 +128,12 @@ PARAMS_cdc_sdf_ifft0 := PAR 256 DELAY 1 SLOT_BITS 2 DIT 1 INVERSE 1 SHIFT 0
 PARAMS_cdc_sdf_ifft1 := PAR 256 DELAY 2 SLOT_BITS 2 DIT 1 INVERSE 1 SHIFT 1
 PARAMS_cdc_spatial_stage := PAR 256 STAGE 0 SHIFT 0 INVERSE 0
 
-# Layout runs, smallest first. pdsp_eq_adapt, pdsp_eq, pdsp_cdc_bank and the transforms are
-# taken through their children, so they have no run of their own.
-PNR_MODULES := cdc_cos_table eq_ref_rom eq_cma cdc_cmul_coef cdc_cmul eq_err_sum \
-  cdc_sincos eq_check eq_tap eq_slice_sum cdc_bank_lane cdc_coef cdc_sdf_fft1 \
-  cdc_sdf_ifft0 cdc_sdf_fft0 cdc_sdf_ifft1 cdc_outbuf cdc_block cdc_spatial_stage eq_slice
+# Layout runs, smallest first by synthesized size, then those not yet sized. pdsp_eq_adapt,
+# pdsp_eq, pdsp_cdc_bank and the transforms are taken through their children, so they
+# have no run of their own.
+PNR_MODULES := cdc_cos_table eq_ref_rom eq_err_sum eq_cma cdc_sincos cdc_cmul_coef cdc_cmul \
+  eq_tap eq_slice_sum cdc_bank_lane eq_check cdc_coef cdc_sdf_fft1 cdc_sdf_ifft0 \
+  cdc_sdf_fft0 cdc_sdf_ifft1 cdc_outbuf cdc_block cdc_spatial_stage eq_slice
 
 define flow_run
 	mkdir -p $(FLOW_WORK)/$(1)

@@ -102,12 +102,14 @@ Findings
    * - Full size is 15 to 18 million cells, and even one lane leaves a
        180,000-cell equalizer.
      - high
-     - ``EQ_TAPS`` and ``CDC_POINTS`` reduce the layout runs, and lane logic sits
-       in small modules for hierarchical synthesis.
+     - No reduced size of pdsp_eq or pdsp_cdc comes near 40,000 cells at the
+       specified throughput, so layout takes both module by module at the shipped
+       sizes, a module past 40,000 cells through its children. Lane logic sits in
+       small modules for hierarchical synthesis.
      - ``make pnr``, ``make synth``
-     - missed: pdsp_eq at the reduced size is about 360,000 cells, pdsp_cdc runs
-       Yosys out of memory, and neither can reach 40,000 cells at the specified
-       throughput
+     - open: no module layout has finished yet, several large modules keep their
+       arithmetic inline and have no children to go through, and the units are not
+       timed at 80 lanes (the README's synthesis and layout tables)
    * - A 300 MHz to 1 GHz laser step: foe settles slowly while the window loses
        coherent gain, and restarting DD and frame would take two headers.
      - high

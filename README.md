@@ -107,18 +107,92 @@ tree unless the row says otherwise.
 | target 2, slips and steps corrected by the second pilot | 81.0% (34 of 42 events), 6 flagged, 2 missed, at 11.09 dB | `python3 dv/chan/targets.py 2 --snr 11.09` (`make target2` with the operating point given) |
 | target 3, penalty at 100 krad/s and 50 ps DGD | not measured, BER 1e-3 not bracketed by the sweep of the earlier tree | `make target3` |
 
-Synthesis at 384 MHz (2,604 ps) on ASAP7, slow corner, data pins only, before
-placement. Units not in the table have not finished synthesis on this machine.
+## Synthesis and layout
 
-| unit | size | cells | area (µm²) | worst setup slack | measured by |
+We run the stock OpenROAD-flow-scripts on ASAP7 with the single clock at 384 MHz
+(2,604 ps), from one configuration (`syn/config.mk`) and one SDC
+(`syn/constraint.sdc`). Every port has a maximum delay of 30% and a minimum delay
+of 5% of the period, and the clock has 50 ps of uncertainty. Synthesis slack is at
+the slow corner on data pins only, before placement, because the reset net has no
+buffer tree yet.
+
+### Layout
+
+pdsp_eq and pdsp_cdc are mostly multipliers that work at full width every clock, so
+no reduced size comes near 40,000 cells (pdsp_eq at 2 lanes and 3 taps synthesizes
+to 360,590). Both units go through the flow module by module at the shipped
+parameters (80 lanes, 15 taps, 1,024 points), and a module past 40,000 cells goes
+through as its children. `make pnr-<run>` lays out one module and fails unless every
+net is routed, the router reports no DRC violation, and neither setup nor hold slack
+is negative at the slow (WC) or fast (BC) corner (`syn/check_layout.py`). `make pnr`
+runs them all, smallest first. One layout runs at a time on this machine, so only
+the runs below were started. Cells and area come from the synthesis step.
+
+| run | module and parameters | cells | area (µm²) | slack | outcome |
 | --- | --- | --- | --- | --- | --- |
-| pdsp_csr | LANES 80 | 10,161 | 1,422 | +455 ps | `make synth-csr` |
-| pdsp_acq | full | 2,546 | 311 | +970 ps | `make synth-acq` |
-| pdsp_eq | LANES 2, EQ_TAPS 3 | 360,590 | 46,016 | +646 ps | synthesis step of `make pnr-eq` |
+| `make pnr-eq_tap` | pdsp_eq_tap, 8 update lanes, tap reset 0 | 35,495 | 4,343 | WC setup +358 ps after synthesis, +283 ps after global routing | not finished, in detailed routing when this tree was committed |
+| `make pnr-eq_ref_rom` | pdsp_eq_ref_rom | 714 | 72 | WC setup +411 ps after synthesis | not started, queued behind pdsp_eq_tap |
+| `make pnr-eq_err_sum` | pdsp_adder_tree, the error power sum of pdsp_eq_adapt (16 terms, 27 to 31 bits) | 2,222 | 318 | WC setup +943 ps after synthesis | not started, queued behind pdsp_eq_tap |
+| `make pnr-eq_cma` | pdsp_eq_cma | 4,610 | 554 | WC setup +701 ps after synthesis | not started, queued behind pdsp_eq_tap |
+| `make pnr-cdc_cmul_coef` | pdsp_cdc_cmul, 12-bit coefficient, shift 11 (bin product) | 5,726 | 691 | WC setup +669 ps after synthesis | not started, queued behind pdsp_eq_tap |
+| `make pnr-cdc_cmul` | pdsp_cdc_cmul, 16-bit twiddle, shift 14 | 7,844 | 947 | WC setup +507 ps after synthesis | not started, queued behind pdsp_eq_tap |
+| `make pnr-cdc_cos_table` | pdsp_cos_table, 13-bit values | 619 | 63 | WC setup +644 ps after synthesis | not started |
+| `make pnr-cdc_sincos` | pdsp_sincos, 16-bit angle, 14-bit output | 5,677 | 624 | WC setup −1,029 ps after synthesis | not started, misses alone (see below) |
+| `make pnr-eq_check` | pdsp_eq_check, 15 taps | not known | | | not started, its synthesis was stopped after 40 minutes in technology mapping |
 
-pdsp_eq and pdsp_cdc go through the flow unit by unit from one configuration and
-SDC in `syn/` (`make pnr`), and `make pnr` fails unless every net is routed with no
-DRC violation and no negative setup or hold slack at the slow and fast corners.
+The other runs of `make pnr` (`eq_slice_sum`, `cdc_bank_lane`, `cdc_coef`, the four
+`cdc_sdf_*` stages, `cdc_outbuf`, `cdc_block`, `cdc_spatial_stage` and `eq_slice`) have
+not been started or synthesized. pdsp_eq, pdsp_eq_adapt (60 taps), pdsp_cdc_bank
+(256 bank lanes) and the two transforms go through as their children and have no run
+of their own. pdsp_eq_slice (240 products at 15 taps), pdsp_eq_check, the lane
+stages of the transforms at 256 lanes, pdsp_cdc_block and pdsp_cdc_outbuf are
+expected past 40,000 cells from their arithmetic and stores, but they keep that logic
+inline, so they have no children to go through yet.
+
+pdsp_sincos is combinational. Alone, the SDC's port budgets leave it 992 ps, and the
+step interpolation of the 16-bit angle takes about 2,020 ps. In pdsp_cdc_coef it runs
+from a register to a register, which by the same figures leaves about +530 ps, but
+pdsp_cdc_coef has not been synthesized, so that is not measured.
+
+### Synthesis
+
+`make synth-<run>` synthesizes and times one unit or module, and `SYNTH_PARAMS` sets
+its size. Rows without a note were run on this tree.
+
+| unit or module | size | cells | area (µm²) | worst setup slack | measured by |
+| --- | --- | --- | --- | --- | --- |
+| pdsp_csr | LANES 80 | 10,161 | 1,422 | +455 ps | `make synth-csr` (earlier tree) |
+| pdsp_acq | full | 2,546 | 311 | +970 ps | `make synth-acq` (earlier tree) |
+| pdsp_eq | LANES 2, EQ_TAPS 3 | 360,590 | 46,016 | +646 ps | `make synth-eq` (the same synthesis, as the first step of an earlier reduced-size layout run) |
+| pdsp_eq_tap | 8 update lanes | 35,495 | 4,343 | +358 ps | `make synth-eq_tap` (as the first step of `make pnr-eq_tap`) |
+| pdsp_eq_cma | full | 4,610 | 554 | +701 ps | `make synth-eq_cma` |
+| pdsp_eq_ref_rom | full | 714 | 72 | +411 ps | `make synth-eq_ref_rom` |
+| pdsp_adder_tree (error power sum of pdsp_eq_adapt) | 16 terms | 2,222 | 318 | +943 ps | `make synth-eq_err_sum` |
+| pdsp_cdc_cmul | 16-bit twiddle | 7,844 | 947 | +507 ps | `make synth-cdc_cmul` |
+| pdsp_cdc_cmul | 12-bit coefficient | 5,726 | 691 | +669 ps | `make synth-cdc_cmul_coef` |
+| pdsp_sincos | 16-bit angle, 14-bit output | 5,677 | 624 | −1,029 ps alone (combinational) | `make synth-cdc_sincos` |
+| pdsp_cos_table | 13-bit values | 619 | 63 | +644 ps | `make synth-cdc_cos_table` |
+| pdsp_unwrap_prefix | LANES 80 | 2,201 | 291 | +338 ps | `make synth-unwrap_prefix SYNTH_PARAMS="LANES 80"` |
+| pdsp_frame_slip | LANES 80 | 85,414 | 8,602 | −725 ps | `make synth-frame_slip SYNTH_PARAMS="LANES 80"` |
+pdsp_frame_slip misses from i_index (with the SDC's input budget) to the segment
+records: the lane membership of each segment and its 7-level merge tree over 128
+leaves sit in one clock, 2,478 ps from the pin. The path went to the owner with a
+proposed split.
+
+Not timed at full size: pdsp_ingress, pdsp_cdc, pdsp_tr, pdsp_eq, pdsp_foe,
+pdsp_cpe, pdsp_unwrap, pdsp_frame, pdsp_egress and pdsp_mon at 80 lanes, the
+ingress lane, equalizer lane slice and transform stage at full width, and the
+LANES-deep structures other than the unwrap prefix and the frame segment trees
+(frame localization, egress compaction, the gearbox's word packing, and the adder
+trees of foe, cpe, mon and the timing detector with its 128 elements per word).
+pdsp_csr's counter sums were timed at 80 lanes on the earlier tree. pdsp_ingress at
+80 lanes ran Yosys out of memory (8.3 GB) on the earlier tree. pdsp_tr and
+pdsp_frame do not finish in Yosys at 80 lanes: pdsp_tr's tap selection builds a
+full window multiplexer for each of its 4·2·LANES taps (quadratic in LANES) and its
+detector holds 2,560 products, and pdsp_frame's header correlation unrolls
+LANES·HDR_LEN·4 chained conditional counts (two instances of 84,596 cells after
+elaboration at 32 lanes, 220 s before mapping). Both causes and their fixes went to
+the owners.
 
 ## Known issues
 
@@ -187,21 +261,16 @@ or a feature or check not yet built. Tests marked `known` in `dv/tests.list` run
 - Mutants: rows 1, 15, 16 and 26 left the table because their lines are gone, and no
   replacements have been drawn, so the table holds 26 rows. Rows 24 and 31 are
   waived.
-- Layout: no block has reached the end of the flow. A `make pnr-eq` run of pdsp_eq
-  at LANES 2 and EQ_TAPS 3 (360,590 cells) passed synthesis and was in global
-  placement when this tree was committed. pdsp_cdc at LANES 2 and CDC_POINTS 64
-  now has every complex multiplier and transform stage in a module of its own, but
-  its synthesis had mapped only 24 of about 151 modules after 45 minutes and was
-  stopped. Both blocks are mostly multipliers that work at full width every clock,
-  so the reduced sizes cannot come under 40,000 cells at the specified throughput
-  (see "Stores and size" in the eq and cdc sections).
-- `make synth` has finished only for pdsp_csr and pdsp_acq. pdsp_ingress at
-  80 lanes ran Yosys out of memory (8.3 GB), and pdsp_tr and pdsp_frame were
-  stopped unfinished. pdsp_foe, pdsp_cpe, pdsp_unwrap, pdsp_egress, pdsp_mon and the
-  two full-width repeated modules have not been run. No 384 MHz timing is closed
-  after placement.
-- The timing detector at 80 lanes now reads 128 of 160 elements per word, and those
-  extra products have not been synthesized.
+- Layout: no module has yet passed `make pnr-<run>`. The run of pdsp_eq_tap
+  (35,495 cells) was in detailed routing when this tree was committed, and the other
+  runs of `make pnr` wait behind it or have not been synthesized (see "Layout"
+  above). pdsp_sincos misses alone at the SDC's port budgets, and pdsp_eq_slice,
+  pdsp_eq_check, the transform lane stages, pdsp_cdc_block and pdsp_cdc_outbuf have
+  their bulk inline, so they cannot go through as their children until it moves into
+  modules of its own.
+- Synthesis: the units at 80 lanes and the full-width repeated modules are not timed
+  (see "Synthesis" above for the list and the reasons). pdsp_frame_slip misses by
+  725 ps at 80 lanes. No 384 MHz timing is closed after placement.
 - `ingress_frozen_clean` passes with a thin margin (−25.4 dB against −25 dB) on one
   seed.
 - The LOS window resets to 16 clocks so that LOS is asserted before the first dark
@@ -212,4 +281,8 @@ or a feature or check not yet built. Tests marked `known` in `dv/tests.list` run
 - Coverage is not collected, and `make formal` runs outside CI.
 - pdsp_egress supports up to 80 lanes.
 - pdsp_cdc bypass forces zero dispersion rather than a bit-exact delay.
-- The gate-level check from unknown state in Icarus has not been run.
+- The gate-level check runs on the pdsp_csr and pdsp_egress netlists at 4 lanes, not
+  on the top, and `make gatesim` runs outside CI. It has not completed on this tree, because the synthesis slot of the machine was taken. The top does not
+  synthesize here at its smallest size: pdsp_eq alone is 360,590 cells at 2 lanes and
+  3 taps, and pdsp_cdc at 2 lanes and 64 points did not finish synthesis in 45 minutes,
+  so no top-level test has run on a netlist.
