@@ -125,8 +125,8 @@ parameters (80 lanes, 15 taps, 1,024 points), and a module past 40,000 cells goe
 through as its children. `make pnr-<run>` lays out one module and fails unless every
 net is routed, the router reports no DRC violation, and neither setup nor hold slack
 is negative at the slow (WC) or fast (BC) corner (`syn/check_layout.py`). `make pnr`
-runs them all, smallest first. One layout runs at a time on this machine, so only
-the runs below were started. Cells and area come from the synthesis step.
+runs them all, smallest first. Layout runs one module at a time here, and only the
+first run below has started. Cells and area come from the synthesis step.
 
 | run | module and parameters | cells | area (µm²) | slack | outcome |
 | --- | --- | --- | --- | --- | --- |
@@ -174,10 +174,11 @@ its size. Rows without a note were run on this tree.
 | pdsp_cos_table | 13-bit values | 619 | 63 | +644 ps | `make synth-cdc_cos_table` |
 | pdsp_unwrap_prefix | LANES 80 | 2,201 | 291 | +338 ps | `make synth-unwrap_prefix SYNTH_PARAMS="LANES 80"` |
 | pdsp_frame_slip | LANES 80 | 85,414 | 8,602 | −725 ps | `make synth-frame_slip SYNTH_PARAMS="LANES 80"` |
+
 pdsp_frame_slip misses from i_index (with the SDC's input budget) to the segment
 records: the lane membership of each segment and its 7-level merge tree over 128
-leaves sit in one clock, 2,478 ps from the pin. The path went to the owner with a
-proposed split.
+leaves sit in one clock, 2,478 ps from the pin. It needs a register after the
+membership decode and one inside the merge tree.
 
 Not timed at full size: pdsp_ingress, pdsp_cdc, pdsp_tr, pdsp_eq, pdsp_foe,
 pdsp_cpe, pdsp_unwrap, pdsp_frame, pdsp_egress and pdsp_mon at 80 lanes, the
@@ -191,8 +192,9 @@ pdsp_frame do not finish in Yosys at 80 lanes: pdsp_tr's tap selection builds a
 full window multiplexer for each of its 4·2·LANES taps (quadratic in LANES) and its
 detector holds 2,560 products, and pdsp_frame's header correlation unrolls
 LANES·HDR_LEN·4 chained conditional counts (two instances of 84,596 cells after
-elaboration at 32 lanes, 220 s before mapping). Both causes and their fixes went to
-the owners.
+elaboration at 32 lanes, 220 s before mapping). The tap selection needs a 4:1
+multiplexer over the four window positions that the select can reach, and the
+correlation a balanced count of its match bits.
 
 ## Known issues
 
@@ -282,7 +284,7 @@ or a feature or check not yet built. Tests marked `known` in `dv/tests.list` run
 - pdsp_egress supports up to 80 lanes.
 - pdsp_cdc bypass forces zero dispersion rather than a bit-exact delay.
 - The gate-level check runs on the pdsp_csr and pdsp_egress netlists at 4 lanes, not
-  on the top, and `make gatesim` runs outside CI. It has not completed on this tree, because the synthesis slot of the machine was taken. The top does not
+  on the top, and `make gatesim` runs outside CI. It has not completed on this tree. The top does not
   synthesize here at its smallest size: pdsp_eq alone is 360,590 cells at 2 lanes and
   3 taps, and pdsp_cdc at 2 lanes and 64 points did not finish synthesis in 45 minutes,
   so no top-level test has run on a netlist.
