@@ -1,4 +1,6 @@
 // Reset from unknown state of the synthesized register file and stream netlists.
+`timescale 1ps / 1ps
+
 module tb_gate_reset;
   import pdsp_pkg::*;
 
