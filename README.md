@@ -125,17 +125,18 @@ parameters (80 lanes, 15 taps, 1,024 points), and a module past 40,000 cells goe
 through as its children. `make pnr-<run>` lays out one module and fails unless every
 net is routed, the router reports no DRC violation, and neither setup nor hold slack
 is negative at the slow (WC) or fast (BC) corner (`syn/check_layout.py`). `make pnr`
-runs them all, smallest first. Layout runs one module at a time here, and only the
-first run below has started. Cells and area come from the synthesis step.
+runs them all, smallest first. Layout runs one module at a time here, so only some
+of the runs below have started. Cells and area come from the synthesis step, and the
+slack of a passed run is after routing.
 
 | run | module and parameters | cells | area (µm²) | slack | outcome |
 | --- | --- | --- | --- | --- | --- |
-| `make pnr-eq_tap` | pdsp_eq_tap, 8 update lanes, tap reset 0 | 35,495 | 4,343 | WC setup +358 ps after synthesis, +283 ps after global routing | not finished, in detailed routing when this tree was committed |
-| `make pnr-eq_ref_rom` | pdsp_eq_ref_rom | 714 | 72 | WC setup +411 ps after synthesis | not started, queued behind pdsp_eq_tap |
-| `make pnr-eq_err_sum` | pdsp_adder_tree, the error power sum of pdsp_eq_adapt (16 terms, 27 to 31 bits) | 2,222 | 318 | WC setup +943 ps after synthesis | not started, queued behind pdsp_eq_tap |
-| `make pnr-eq_cma` | pdsp_eq_cma | 4,610 | 554 | WC setup +701 ps after synthesis | not started, queued behind pdsp_eq_tap |
-| `make pnr-cdc_cmul_coef` | pdsp_cdc_cmul, 12-bit coefficient, shift 11 (bin product) | 5,726 | 691 | WC setup +669 ps after synthesis | not started, queued behind pdsp_eq_tap |
-| `make pnr-cdc_cmul` | pdsp_cdc_cmul, 16-bit twiddle, shift 14 | 7,844 | 947 | WC setup +507 ps after synthesis | not started, queued behind pdsp_eq_tap |
+| `make pnr-eq_tap` | pdsp_eq_tap, 8 update lanes, tap reset 0 | 35,495 | 4,343 | WC setup +358 ps after synthesis, +283 ps after global routing | not finished: the router was killed when the machine ran out of memory (7.2 GB in the router), at 20% of its first pass with no violation so far |
+| `make pnr-eq_ref_rom` | pdsp_eq_ref_rom | 714 | 72 | setup +169.6 ps WC and +608.2 ps BC, hold +341.3 ps WC and +270.1 ps BC | passed: every net routed, no router violation |
+| `make pnr-eq_err_sum` | pdsp_adder_tree, the error power sum of pdsp_eq_adapt (16 terms, 27 to 31 bits) | 2,222 | 318 | WC setup +943 ps after synthesis | not started |
+| `make pnr-eq_cma` | pdsp_eq_cma | 4,610 | 554 | WC setup +701 ps after synthesis | not started |
+| `make pnr-cdc_cmul_coef` | pdsp_cdc_cmul, 12-bit coefficient, shift 11 (bin product) | 5,726 | 691 | WC setup +669 ps after synthesis | not started |
+| `make pnr-cdc_cmul` | pdsp_cdc_cmul, 16-bit twiddle, shift 14 | 7,844 | 947 | WC setup +507 ps after synthesis | not started |
 | `make pnr-cdc_cos_table` | pdsp_cos_table, 13-bit values | 619 | 63 | WC setup +644 ps after synthesis | not started |
 | `make pnr-cdc_sincos` | pdsp_sincos, 16-bit angle, 14-bit output | 5,677 | 624 | WC setup −1,029 ps after synthesis | not started, misses alone (see below) |
 | `make pnr-eq_check` | pdsp_eq_check, 15 taps | not known | | | not started, its synthesis was stopped after 40 minutes in technology mapping |
@@ -263,10 +264,10 @@ or a feature or check not yet built. Tests marked `known` in `dv/tests.list` run
 - Mutants: rows 1, 15, 16 and 26 left the table because their lines are gone, and no
   replacements have been drawn, so the table holds 26 rows. Rows 24 and 31 are
   waived.
-- Layout: no module has yet passed `make pnr-<run>`. The run of pdsp_eq_tap
-  (35,495 cells) was in detailed routing when this tree was committed, and the other
-  runs of `make pnr` wait behind it or have not been synthesized (see "Layout"
-  above). pdsp_sincos misses alone at the SDC's port budgets, and pdsp_eq_slice,
+- Layout: of the runs of `make pnr`, only pdsp_eq_ref_rom has passed. The run of
+  pdsp_eq_tap (35,495 cells) was killed in detailed routing when the machine ran out
+  of memory, and most other runs have not started or have not been synthesized (see
+  "Layout" above). pdsp_sincos misses alone at the SDC's port budgets, and pdsp_eq_slice,
   pdsp_eq_check, the transform lane stages, pdsp_cdc_block and pdsp_cdc_outbuf have
   their bulk inline, so they cannot go through as their children until it moves into
   modules of its own.
