@@ -107,9 +107,10 @@ Findings
        sizes, a module past 40,000 cells through its children. Lane logic sits in
        small modules for hierarchical synthesis.
      - ``make pnr``, ``make synth``
-     - open: no module layout has finished yet, several large modules keep their
-       arithmetic inline and have no children to go through, and the units are not
-       timed at 80 lanes (the README's synthesis and layout tables)
+     - open: of the module layouts only pdsp_eq_ref_rom has passed so far, several
+       large modules keep their arithmetic inline and have no children to go
+       through, and the units are not timed at 80 lanes (the README's synthesis and
+       layout tables)
    * - A 300 MHz to 1 GHz laser step: foe settles slowly while the window loses
        coherent gain, and restarting DD and frame would take two headers.
      - high
