@@ -136,6 +136,7 @@ module tb_gate_reset;
     paddr = '0;
     @(negedge clk);
     penable = 1'b1;
+    #1;
     for (int wait_clocks = 0; wait_clocks < 16 && pready !== 1'b1; wait_clocks++) @(negedge clk);
     if (prdata !== BLOCK_ID) begin
       $display("identity read %h, expected %h", prdata, BLOCK_ID);

@@ -284,8 +284,12 @@ or a feature or check not yet built. Tests marked `known` in `dv/tests.list` run
 - Coverage is not collected, and `make formal` runs outside CI.
 - pdsp_egress supports up to 80 lanes.
 - pdsp_cdc bypass forces zero dispersion rather than a bit-exact delay.
-- The gate-level check runs on the pdsp_csr and pdsp_egress netlists at 4 lanes, not
-  on the top, and `make gatesim` runs outside CI. It has not completed on this tree. The top does not
+- `make gatesim` fails. It runs outside CI on the pdsp_csr and pdsp_egress netlists
+  at 4 lanes, not on the top. After reset from unknown state o_tvalid, o_pready,
+  o_pslverr and o_irq are known and an identity read returns the block ID, but
+  o_tuser and o_tlast stay unknown in all 64 clocks checked, because pdsp_egress
+  drives them from the elastic buffer's read word, which no reset reaches, rather
+  than gating them with o_tvalid. The top does not
   synthesize here at its smallest size: pdsp_eq alone is 360,590 cells at 2 lanes and
   3 taps, and pdsp_cdc at 2 lanes and 64 points did not finish synthesis in 45 minutes,
   so no top-level test has run on a netlist.
