@@ -175,6 +175,7 @@ its size. Rows without a note were run on this tree.
 | pdsp_cos_table | 13-bit values | 619 | 63 | +644 ps | `make synth-cdc_cos_table` |
 | pdsp_unwrap_prefix | LANES 80 | 2,201 | 291 | +338 ps | `make synth-unwrap_prefix SYNTH_PARAMS="LANES 80"` |
 | pdsp_frame_slip | LANES 80 | 85,414 | 8,602 | −725 ps | `make synth-frame_slip SYNTH_PARAMS="LANES 80"` |
+| pdsp_tr_gearbox | LANES 80 | 169,864 | 19,896 | +1,211 ps | `make synth-tr_gearbox SYNTH_PARAMS="LANES 80"` |
 
 pdsp_frame_slip misses from i_index (with the SDC's input budget) to the segment
 records: the lane membership of each segment and its 7-level merge tree over 128
@@ -184,9 +185,9 @@ membership decode and one inside the merge tree.
 Not timed at full size: pdsp_ingress, pdsp_cdc, pdsp_tr, pdsp_eq, pdsp_foe,
 pdsp_cpe, pdsp_unwrap, pdsp_frame, pdsp_egress and pdsp_mon at 80 lanes, the
 ingress lane, equalizer lane slice and transform stage at full width, and the
-LANES-deep structures other than the unwrap prefix and the frame segment trees
-(frame localization, egress compaction, the gearbox's word packing, and the adder
-trees of foe, cpe, mon and the timing detector with its 128 elements per word).
+LANES-deep structures other than the unwrap prefix, the frame segment trees and the
+gearbox's word packing (frame localization, egress compaction, and the adder trees
+of foe, cpe, mon and the timing detector with its 128 elements per word).
 pdsp_csr's counter sums were timed at 80 lanes on the earlier tree. pdsp_ingress at
 80 lanes ran Yosys out of memory (8.3 GB) on the earlier tree. pdsp_tr and
 pdsp_frame do not finish in Yosys at 80 lanes: pdsp_tr's tap selection builds a
