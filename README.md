@@ -268,13 +268,14 @@ or a feature or check not yet built. Tests marked `known` in `dv/tests.list` run
 - Layout: of the runs of `make pnr`, only pdsp_eq_ref_rom has passed. The run of
   pdsp_eq_tap (35,495 cells) was killed in detailed routing when the machine ran out
   of memory, and most other runs have not started or have not been synthesized (see
-  "Layout" above). pdsp_sincos misses alone at the SDC's port budgets, and pdsp_eq_slice,
-  pdsp_eq_check, the transform lane stages, pdsp_cdc_block and pdsp_cdc_outbuf have
-  their bulk inline, so they cannot go through as their children until it moves into
-  modules of its own.
+  "Layout" above). pdsp_sincos misses alone at the SDC's port budgets, and
+  pdsp_eq_slice, pdsp_eq_check, the transform lane stages, pdsp_cdc_block and
+  pdsp_cdc_outbuf have their bulk inline, so they cannot go through as their children
+  until it moves into modules of its own.
 - Synthesis: the units at 80 lanes and the full-width repeated modules are not timed
   (see "Synthesis" above for the list and the reasons). pdsp_frame_slip misses by
-  725 ps at 80 lanes. No 384 MHz timing is closed after placement.
+  725 ps at 80 lanes. Apart from pdsp_eq_ref_rom, no 384 MHz timing is closed
+  after placement.
 - `ingress_frozen_clean` passes with a thin margin (−25.4 dB against −25 dB) on one
   seed.
 - The LOS window resets to 16 clocks so that LOS is asserted before the first dark
@@ -290,7 +291,7 @@ or a feature or check not yet built. Tests marked `known` in `dv/tests.list` run
   o_pslverr and o_irq are known and an identity read returns the block ID, but
   o_tuser and o_tlast stay unknown in all 64 clocks checked, because pdsp_egress
   drives them from the elastic buffer's read word, which no reset reaches, rather
-  than gating them with o_tvalid. The top does not
-  synthesize here at its smallest size: pdsp_eq alone is 360,590 cells at 2 lanes and
-  3 taps, and pdsp_cdc at 2 lanes and 64 points did not finish synthesis in 45 minutes,
-  so no top-level test has run on a netlist.
+  than gating them with o_tvalid. The top does not synthesize here at its smallest
+  size: pdsp_eq alone is 360,590 cells at 2 lanes and 3 taps, and pdsp_cdc at 2 lanes
+  and 64 points did not finish synthesis in 45 minutes, so no top-level test has run
+  on a netlist.
