@@ -107,7 +107,8 @@ Findings
        sizes, a module past 40,000 cells through its children. Lane logic sits in
        small modules for hierarchical synthesis.
      - ``make pnr``, ``make synth``
-     - open: of the module layouts only pdsp_eq_ref_rom has passed so far, several
+     - open: of the module layouts only pdsp_eq_ref_rom and the error power sum of
+       pdsp_eq_adapt have passed so far, several
        large modules keep their arithmetic inline and have no children to go
        through, and the units are not timed at 80 lanes (the README's synthesis and
        layout tables)
