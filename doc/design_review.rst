@@ -108,10 +108,9 @@ Findings
        small modules for hierarchical synthesis.
      - ``make pnr``, ``make synth``
      - open: of the module layouts only pdsp_eq_ref_rom and the error power sum of
-       pdsp_eq_adapt have passed so far, several
-       large modules keep their arithmetic inline and have no children to go
-       through, and the units are not timed at 80 lanes (the README's synthesis and
-       layout tables)
+       pdsp_eq_adapt have passed so far, several large modules keep their
+       arithmetic inline and have no children to go through, and the units are not
+       timed at 80 lanes (the README's synthesis and layout tables)
    * - A 300 MHz to 1 GHz laser step: foe settles slowly while the window loses
        coherent gain, and restarting DD and frame would take two headers.
      - high
