@@ -134,7 +134,7 @@ slack of a passed run is after routing.
 | `make pnr-eq_tap` | pdsp_eq_tap, 8 update lanes, tap reset 0 | 35,495 | 4,343 | WC setup +358 ps after synthesis, +283 ps after global routing | not finished: the router was killed when the machine ran out of memory (7.2 GB in the router), at 20% of its first pass with no violation so far |
 | `make pnr-eq_ref_rom` | pdsp_eq_ref_rom | 714 | 72 | setup +169.6 ps WC and +608.2 ps BC, hold +341.3 ps WC and +270.1 ps BC | passed: every net routed, no router violation |
 | `make pnr-eq_err_sum` | pdsp_adder_tree, the error power sum of pdsp_eq_adapt (16 terms, 27 to 31 bits) | 2,222 | 318 | setup +984.3 ps WC and +1,409.3 ps BC, hold +7.8 ps WC and +23.1 ps BC | passed: every net routed, no router violation |
-| `make pnr-eq_cma` | pdsp_eq_cma | 4,610 | 554 | WC setup +701 ps after synthesis | not finished, running when this tree was committed |
+| `make pnr-eq_cma` | pdsp_eq_cma | 4,610 | 554 | setup +613.7 ps WC and +1,253.3 ps BC, hold +11.3 ps WC and −0.9 ps BC | failed on BC hold (−0.86 ps), every net routed, no router violation, one attempt |
 | `make pnr-cdc_cmul_coef` | pdsp_cdc_cmul, 12-bit coefficient, shift 11 (bin product) | 5,726 | 691 | WC setup +669 ps after synthesis | not started |
 | `make pnr-cdc_cmul` | pdsp_cdc_cmul, 16-bit twiddle, shift 14 | 7,844 | 947 | WC setup +507 ps after synthesis | not started |
 | `make pnr-cdc_cos_table` | pdsp_cos_table, 13-bit values | 619 | 63 | WC setup +644 ps after synthesis | not started |
@@ -265,7 +265,8 @@ or a feature or check not yet built. Tests marked `known` in `dv/tests.list` run
 - Mutants: rows 1, 15, 16 and 26 left the table because their lines are gone, and no
   replacements have been drawn, so the table holds 26 rows. Rows 24 and 31 are
   waived.
-- Layout: of the runs of `make pnr`, only pdsp_eq_ref_rom and eq_err_sum have passed. The run of
+- Layout: of the runs of `make pnr`, only pdsp_eq_ref_rom and eq_err_sum have passed.
+  pdsp_eq_cma misses hold at the fast corner by 0.86 ps after routing. The run of
   pdsp_eq_tap (35,495 cells) was killed in detailed routing when the machine ran out
   of memory, and most other runs have not started or have not been synthesized (see
   "Layout" above). pdsp_sincos misses alone at the SDC's port budgets, and
