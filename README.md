@@ -69,8 +69,9 @@ that changed.
 | `make coverage` | the CI set built with line, branch and covergroup coverage, with the figure of each unit and every bin never hit |
 | `make mutants` | the rows of the mutant table in `dv/mutants` for the units in `MUTANT_UNITS`, each applied to a copy and run against its tests |
 | `make target1`, `target2`, `target3` | the long measurements of the three targets, with `PDSP_LAUNCH` in the environment put in front of each build and simulation they start |
-| `make pnr` | pdsp_eq and pdsp_cdc through OpenROAD-flow-scripts on ASAP7 at reduced sizes |
-| `make synth` | synthesis and timing per unit, pdsp_eq at 2 lanes and 3 taps and pdsp_cdc at 2 lanes and 64 points, plus one equalizer lane slice and one transform stage at full width |
+| `make pnr` | every module of pdsp_eq and pdsp_cdc at the shipped parameters through OpenROAD-flow-scripts on ASAP7, smallest first (`make pnr-<run>` takes one) |
+| `make synth` | synthesis and timing per unit at 80 lanes, pdsp_eq at 2 lanes and 3 taps and pdsp_cdc at 2 lanes and 64 points, plus one equalizer lane slice and one transform stage at full width (`make synth-<unit>` takes one, `SYNTH_PARAMS` sets its size) |
+| `make gatesim` | synthesizes pdsp_csr and pdsp_egress at 4 lanes and checks in Icarus that every control output is known after reset from unknown state |
 
 CI runs `make test` with `make lint`, `make elab` and `make formal` beside it, and
 `make mutants` once the unit testbenches are built, and fails when any step fails.
@@ -114,18 +115,96 @@ tree unless the row says otherwise.
 | target 2, slips and steps corrected by the second pilot | 79.3% (241 of 304 delivered events), 48 flagged, 15 missed, 8 not delivered, 312 events in six simulations, at 11.09 dB, on the RTL before foe's step detector and frame's step reach | `make target2 TARGET_ARGS="--snr 11.09"` |
 | target 3, penalty at 100 krad/s and 50 ps DGD | not measured, not run on this tree | `make target3` |
 
-Synthesis at 384 MHz (2,604 ps) on ASAP7, slow corner, data pins only, before
-placement. Units not in the table have not finished synthesis on this machine.
+## Synthesis and layout
 
-| unit | size | cells | area (µm²) | worst setup slack | measured by |
+We run the stock OpenROAD-flow-scripts on ASAP7 with the single clock at 384 MHz
+(2,604 ps), from one configuration (`syn/config.mk`) and one SDC
+(`syn/constraint.sdc`). Every port has a maximum delay of 30% and a minimum delay
+of 5% of the period, and the clock has 50 ps of uncertainty. Synthesis slack is at
+the slow corner on data pins only, before placement, because the reset net has no
+buffer tree yet.
+
+### Layout
+
+pdsp_eq and pdsp_cdc are mostly multipliers that work at full width every clock, so
+no reduced size comes near 40,000 cells (pdsp_eq at 2 lanes and 3 taps synthesizes
+to 360,590). Both units go through the flow module by module at the shipped
+parameters (80 lanes, 15 taps, 1,024 points), and a module past 40,000 cells goes
+through as its children. `make pnr-<run>` lays out one module and fails unless every
+net is routed, the router reports no DRC violation, and neither setup nor hold slack
+is negative at the slow (WC) or fast (BC) corner (`syn/check_layout.py`). `make pnr`
+runs them all, smallest first. Layout runs one module at a time here, so only some
+of the runs below have started. Cells and area come from the synthesis step, and the
+slack of a passed run is after routing.
+
+| run | module and parameters | cells | area (µm²) | slack | outcome |
 | --- | --- | --- | --- | --- | --- |
-| pdsp_csr | LANES 80 | 10,161 | 1,422 | +455 ps | `make synth-csr` |
-| pdsp_acq | full | 2,546 | 311 | +970 ps | `make synth-acq` |
-| pdsp_eq | LANES 2, EQ_TAPS 3 | 360,590 | 46,016 | +646 ps | synthesis step of `make pnr-eq` |
+| `make pnr-eq_tap` | pdsp_eq_tap, 8 update lanes, tap reset 0 | 35,495 | 4,343 | WC setup +358 ps after synthesis, +283 ps after global routing | not finished: the router was killed when the machine ran out of memory (7.2 GB in the router), at 20% of its first pass with no violation so far |
+| `make pnr-eq_ref_rom` | pdsp_eq_ref_rom | 714 | 72 | setup +169.6 ps WC and +608.2 ps BC, hold +341.3 ps WC and +270.1 ps BC | passed: every net routed, no router violation |
+| `make pnr-eq_err_sum` | pdsp_adder_tree, the error power sum of pdsp_eq_adapt (16 terms, 27 to 31 bits) | 2,222 | 318 | setup +984.3 ps WC and +1,409.3 ps BC, hold +7.8 ps WC and +23.1 ps BC | passed: every net routed, no router violation |
+| `make pnr-eq_cma` | pdsp_eq_cma | 4,610 | 554 | setup +613.7 ps WC and +1,253.3 ps BC, hold +11.3 ps WC and −0.9 ps BC | failed on BC hold (−0.86 ps), every net routed, no router violation, one attempt |
+| `make pnr-cdc_cmul_coef` | pdsp_cdc_cmul, 12-bit coefficient, shift 11 (bin product) | 5,726 | 691 | WC setup +669 ps after synthesis | not started |
+| `make pnr-cdc_cmul` | pdsp_cdc_cmul, 16-bit twiddle, shift 14 | 7,844 | 947 | WC setup +507 ps after synthesis | not started |
+| `make pnr-cdc_cos_table` | pdsp_cos_table, 13-bit values | 619 | 63 | WC setup +644 ps after synthesis | not started |
+| `make pnr-cdc_sincos` | pdsp_sincos, 16-bit angle, 14-bit output | 5,677 | 624 | WC setup −1,029 ps after synthesis | not started, misses alone (see below) |
+| `make pnr-eq_check` | pdsp_eq_check, 15 taps | not known | | | not started, its synthesis was stopped after 40 minutes in technology mapping |
 
-pdsp_eq and pdsp_cdc go through the flow unit by unit from one configuration and
-SDC in `syn/` (`make pnr`), and `make pnr` fails unless every net is routed with no
-DRC violation and no negative setup or hold slack at the slow and fast corners.
+The other runs of `make pnr` (`eq_slice_sum`, `cdc_bank_lane`, `cdc_coef`, the four
+`cdc_sdf_*` stages, `cdc_outbuf`, `cdc_block`, `cdc_spatial_stage` and `eq_slice`) have
+not been started or synthesized. pdsp_eq, pdsp_eq_adapt (60 taps), pdsp_cdc_bank
+(256 bank lanes) and the two transforms go through as their children and have no run
+of their own. pdsp_eq_slice (240 products at 15 taps), pdsp_eq_check, the lane
+stages of the transforms at 256 lanes, pdsp_cdc_block and pdsp_cdc_outbuf are
+expected past 40,000 cells from their arithmetic and stores, but they keep that logic
+inline, so they have no children to go through yet.
+
+pdsp_sincos is combinational. Alone, the SDC's port budgets leave it 992 ps, and the
+step interpolation of the 16-bit angle takes about 2,020 ps. In pdsp_cdc_coef it runs
+from a register to a register, which by the same figures leaves about +530 ps, but
+pdsp_cdc_coef has not been synthesized, so that is not measured.
+
+### Synthesis
+
+`make synth-<run>` synthesizes and times one unit or module, and `SYNTH_PARAMS` sets
+its size. Rows without a note were run on this tree.
+
+| unit or module | size | cells | area (µm²) | worst setup slack | measured by |
+| --- | --- | --- | --- | --- | --- |
+| pdsp_csr | LANES 80 | 10,161 | 1,422 | +455 ps | `make synth-csr` (earlier tree) |
+| pdsp_acq | full | 2,546 | 311 | +970 ps | `make synth-acq` (earlier tree) |
+| pdsp_eq | LANES 2, EQ_TAPS 3 | 360,590 | 46,016 | +646 ps | `make synth-eq` (the same synthesis, as the first step of an earlier reduced-size layout run) |
+| pdsp_eq_tap | 8 update lanes | 35,495 | 4,343 | +358 ps | `make synth-eq_tap` (as the first step of `make pnr-eq_tap`) |
+| pdsp_eq_cma | full | 4,610 | 554 | +701 ps | `make synth-eq_cma` |
+| pdsp_eq_ref_rom | full | 714 | 72 | +411 ps | `make synth-eq_ref_rom` |
+| pdsp_adder_tree (error power sum of pdsp_eq_adapt) | 16 terms | 2,222 | 318 | +943 ps | `make synth-eq_err_sum` |
+| pdsp_cdc_cmul | 16-bit twiddle | 7,844 | 947 | +507 ps | `make synth-cdc_cmul` |
+| pdsp_cdc_cmul | 12-bit coefficient | 5,726 | 691 | +669 ps | `make synth-cdc_cmul_coef` |
+| pdsp_sincos | 16-bit angle, 14-bit output | 5,677 | 624 | −1,029 ps alone (combinational) | `make synth-cdc_sincos` |
+| pdsp_cos_table | 13-bit values | 619 | 63 | +644 ps | `make synth-cdc_cos_table` |
+| pdsp_unwrap_prefix | LANES 80 | 2,201 | 291 | +338 ps | `make synth-unwrap_prefix SYNTH_PARAMS="LANES 80"` |
+| pdsp_frame_slip | LANES 80 | 85,414 | 8,602 | −725 ps | `make synth-frame_slip SYNTH_PARAMS="LANES 80"` |
+| pdsp_tr_gearbox | LANES 80 | 169,864 | 19,896 | +1,211 ps | `make synth-tr_gearbox SYNTH_PARAMS="LANES 80"` |
+
+pdsp_frame_slip misses from i_index (with the SDC's input budget) to the segment
+records: the lane membership of each segment and its 7-level merge tree over 128
+leaves sit in one clock, 2,478 ps from the pin. It needs a register after the
+membership decode and one inside the merge tree.
+
+Not timed at full size: pdsp_ingress, pdsp_cdc, pdsp_tr, pdsp_eq, pdsp_foe,
+pdsp_cpe, pdsp_unwrap, pdsp_frame, pdsp_egress and pdsp_mon at 80 lanes, the
+ingress lane, equalizer lane slice and transform stage at full width, and the
+LANES-deep structures other than the unwrap prefix, the frame segment trees and the
+gearbox's word packing (frame localization, egress compaction, and the adder trees
+of foe, cpe, mon and the timing detector with its 128 elements per word).
+pdsp_csr's counter sums were timed at 80 lanes on the earlier tree. pdsp_ingress at
+80 lanes ran Yosys out of memory (8.3 GB) on the earlier tree. pdsp_tr and
+pdsp_frame do not finish in Yosys at 80 lanes: pdsp_tr's tap selection builds a
+full window multiplexer for each of its 4·2·LANES taps (quadratic in LANES) and its
+detector holds 2,560 products, and pdsp_frame's header correlation unrolls
+LANES·HDR_LEN·4 chained conditional counts (two instances of 84,596 cells after
+elaboration at 32 lanes, 220 s before mapping). The tap selection needs a 4:1
+multiplexer over the four window positions that the select can reach, and the
+correlation a balanced count of its match bits.
 
 ## Known issues
 
@@ -261,21 +340,18 @@ or a feature or check not yet built. Tests marked `known` in `dv/tests.list` run
   their tests. Row 35 (frame's output valid set in reset) survived the frame tests,
   and is killed by two assertions added to pdsp_frame from its port table and reset
   rule. Rows 24 and 31 are waived. A whole `make mutants` has not run on this tree.
-- Layout: no block has reached the end of the flow. A `make pnr-eq` run of pdsp_eq
-  at LANES 2 and EQ_TAPS 3 (360,590 cells) passed synthesis and was in global
-  placement when this tree was committed. pdsp_cdc at LANES 2 and CDC_POINTS 64
-  now has every complex multiplier and transform stage in a module of its own, but
-  its synthesis had mapped only 24 of about 151 modules after 45 minutes and was
-  stopped. Both blocks are mostly multipliers that work at full width every clock,
-  so the reduced sizes cannot come under 40,000 cells at the specified throughput
-  (see "Stores and size" in the eq and cdc sections).
-- `make synth` has finished only for pdsp_csr and pdsp_acq. pdsp_ingress at
-  80 lanes ran Yosys out of memory (8.3 GB), and pdsp_tr and pdsp_frame were
-  stopped unfinished. pdsp_foe, pdsp_cpe, pdsp_unwrap, pdsp_egress, pdsp_mon and the
-  two full-width repeated modules have not been run. No 384 MHz timing is closed
-  after placement.
-- The timing detector at 80 lanes now reads 128 of 160 elements per word, and those
-  extra products have not been synthesized.
+- Layout: of the runs of `make pnr`, only pdsp_eq_ref_rom and eq_err_sum have passed.
+  pdsp_eq_cma misses hold at the fast corner by 0.86 ps after routing. The run of
+  pdsp_eq_tap (35,495 cells) was killed in detailed routing when the machine ran out
+  of memory, and most other runs have not started or have not been synthesized (see
+  "Layout" above). pdsp_sincos misses alone at the SDC's port budgets, and
+  pdsp_eq_slice, pdsp_eq_check, the transform lane stages, pdsp_cdc_block and
+  pdsp_cdc_outbuf have their bulk inline, so they cannot go through as their children
+  until it moves into modules of its own.
+- Synthesis: the units at 80 lanes and the full-width repeated modules are not timed
+  (see "Synthesis" above for the list and the reasons). pdsp_frame_slip misses by
+  725 ps at 80 lanes. Apart from the two passed layouts, no 384 MHz timing is
+  closed after placement.
 - `ingress_frozen_clean` passes with a thin margin (−25.4 dB against −25 dB) on one
   seed.
 - The LOS window resets to 16 clocks so that LOS is asserted before the first dark
@@ -304,4 +380,12 @@ or a feature or check not yet built. Tests marked `known` in `dv/tests.list` run
   leaves the position moves out, and the acq proof holds the limits below 16.
 - pdsp_egress supports up to 80 lanes.
 - pdsp_cdc bypass forces zero dispersion rather than a bit-exact delay.
-- The gate-level check from unknown state in Icarus has not been run.
+- `make gatesim` fails. It runs outside CI on the pdsp_csr and pdsp_egress netlists
+  at 4 lanes, not on the top. After reset from unknown state o_tvalid, o_pready,
+  o_pslverr and o_irq are known and an identity read returns the block ID, but
+  o_tuser and o_tlast stay unknown in all 64 clocks checked, because pdsp_egress
+  drives them from the elastic buffer's read word, which no reset reaches, rather
+  than gating them with o_tvalid. The top does not synthesize here at its smallest
+  size: pdsp_eq alone is 360,590 cells at 2 lanes and 3 taps, and pdsp_cdc at 2 lanes
+  and 64 points did not finish synthesis in 45 minutes, so no top-level test has run
+  on a netlist.
