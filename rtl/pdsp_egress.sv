@@ -365,10 +365,12 @@ module pdsp_egress
   );
 
   // STREAM
+  // The buffer's read word is not reset, so tlast and tuser are held low while tvalid
+  // is, to keep them known from reset on.
   assign out_word = rd_data;
   assign o_tvalid = out_valid_r && i_rst_n;
-  assign o_tlast  = out_word.last;
-  assign o_tuser  = {out_word.trunc, out_word.first};
+  assign o_tlast  = o_tvalid && out_word.last;
+  assign o_tuser  = o_tvalid ? {out_word.trunc, out_word.first} : 2'b00;
 
   always_comb begin
     o_tdata = '0;

@@ -85,6 +85,8 @@ one of 66 symbols, and at 16 lanes 4,024 full beats and one of 2.
    * - ``o_tuser[1]``
      - on a first beat, the previous superframe was truncated. Zero on other beats.
 
+``o_tlast`` and ``o_tuser`` are low whenever ``o_tvalid`` is low, from reset on.
+
 When a superframe's last input beat completes a full beat and leaves more symbols
 for the tlast beat, two beats fall due in one clock. The buffer takes one write per
 clock, so the tlast beat is written one clock later. The next input beat holds only
