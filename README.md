@@ -40,15 +40,18 @@ uses `sw/pdsp_regs.h`.
   its own estimate, with fast mode, a-posteriori mode and bound restart, and a step
   flag on the beats whose rotation the estimator cannot vouch for (from a restart
   until the estimate settles, at the bound, and from a step above the step level
-  until it settles), the weighted 11-symbol phase window with per-tap frequency
-  compensation, and a parallel unwrap proved equal to the serial recursion.
+  until it settles, or from a windowed step detector that sees a step beyond the
+  estimator's reach within a few beats), the weighted 11-symbol phase window with
+  per-tap frequency compensation, and a parallel unwrap proved equal to the serial
+  recursion.
 - Superframe lock on headers over four rotations and a polarization swap, pilot
   slip correction and erasure, a pilot position search that follows a move of the
   symbols by up to two positions while locked, erasure of a superframe whose header
-  is missed, and a stream with an elastic buffer, exact per-superframe counts and
-  overflow accounting.
-- Recovery sequencer with a CD scan, per-stage watchdogs and escalation, and a link
-  monitor with EVM, tap moments, counters and a 4,096-symbol capture RAM.
+  is missed and of the beats ahead of a rising step flag, and a stream with an
+  elastic buffer, exact per-superframe counts and overflow accounting.
+- Recovery sequencer with a CD scan under one mask for every candidate, per-stage
+  watchdogs and escalation, and a link monitor with EVM, tap moments, counters and a
+  4,096-symbol capture RAM.
 - `ENABLE_CDC` and `ENABLE_MON` remove pdsp_cdc and pdsp_mon.
 
 ## Build and test
@@ -83,7 +86,7 @@ tree unless the row says otherwise.
 
 | result | figure | measured by |
 | --- | --- | --- |
-| unit tests and chain tests of the CI set | 91 of 91 pass | `make test` |
+| unit tests and chain tests of the CI set | 94 of 94 pass | `make test` |
 | end to end, 16 lanes, CD 0, 14 dB, IF 200 MHz, 3.05 MHz linewidth | 3 bit errors in 515,088 with cdc, 1 without, no erasures, exact superframe counts | `make test` (`top_basic`, `top_basic_nocdc`) |
 | end to end, 80 lanes, every register at reset | 3 bit errors in 515,088 bits, no erasures | `make test` (`top_lanes80`) |
 | end to end at ±100 ppm, 16 lanes | 1 and 3 bit errors in 515,088 bits, no erasures | `make test` (`top_ppm_pos`, `top_ppm_neg`) |
@@ -95,10 +98,11 @@ tree unless the row says otherwise.
 | foe on a ±300 MHz step at reset configuration | never flagged, estimate within the fast threshold 288 to 320 beats after the step | `make test` (`carrier_step_small`) |
 | foe on steps of +2.5, −1 and +7 GHz | flagged 7 to 9 beats after the step, no unflagged beat off afterwards | `make test` (`carrier_step_large`) |
 | foe on steps of 0.3 to 7 GHz both ways within ±3.5 GHz, 11.1 dB, 16 lanes | 0.3 GHz never flagged, the others flagged 1 to 10 beats after the step against 12 stated, no unflagged beat off the followed rotation after that | `make test` (`carrier_step_sweep`) |
+| CD scan from reset on a +20,000 and a −20,000 ps/nm channel, 16 lanes | ends at +20,000 exactly (+19,500 before the common scan mask), and `top_acq_scan_neg` passes, run on this tree's cdc, tr and acq with the earlier foe and frame | `make regress` (`top_acq_scan_pos`, `top_acq_scan_neg`) |
 | foe capture at 200 MHz and ±3.5 GHz | no flag after the estimate first settles | `make test` (`carrier_capture`) |
 | frame after a move of ±1 and ±2 symbols while locked | last erasure 798 to 862 symbols after the move at 16 lanes and 1,054 to 1,182 at 80, against 1,104 and 1,424 stated | `make test` (`frame_moves`), `make regress` (`frame_moves_80`) |
 | timing lock at roll-off 0.05, 12 dB, 40 ps DGD, ±3.5 GHz, ±100 ppm | locked at 16 and 80 lanes | `make test` (`tr_channel_if_pos`, `tr_channel_if_neg`), `make regress` (`tr_lanes80_rolloff_*`) |
-| mutant table, every unit in CI | 28 of 30 rows killed or proved equivalent, rows 24 and 31 waived. Rows 32 to 35 were run alone (`python3 dv/mutants/mutants.py run --ids`), the others in an earlier whole run | `make mutants` |
+| mutant table, every unit in CI | 28 of 30 rows killed or proved equivalent, rows 24 and 31 waived | `make mutants` |
 | unwrap prefix against the serial recursion | proved at four lanes, unbounded (abc pdr) | `make formal` |
 | egress buffer never written when full or read when empty | proved at 2 lanes and depth 2, unbounded (k-induction) | `make formal` |
 | egress symbols leave once, in order, with their values | proved at 2 lanes and depth 2, bounded at 16 clocks | `make formal` |
@@ -111,7 +115,7 @@ tree unless the row says otherwise.
 | cdc against a linear convolution of the whole stream | −38.6 dB at ±20,000 ps/nm, 16 lanes | `make test` (`cdc_unit_16`) |
 | cdc coefficients from the shared sine table | 1.11 LSB worst error against a bound of 4 | `make test` (`cdc_coef_16`) |
 | timing detector gain under DGD at 45° | +0.09 dB at 16 and 49.5 ps against zero DGD | `make test` (`tr_dgd`) |
-| target 1, fixed-point penalty | not measured on every channel. On CD +20,000 ps/nm at IF 0, erasures counted as half wrong: RTL 7.7e-3, 8.7e-4 and 5.7e-4 at 11, 12 and 13 dB (1.40%, 0.13% and 0.11% erased), float model 8.4e-3, 2.4e-3 and 4.5e-4 (1.54%, 0.44% and 0.08%), so BER 1e-3 at 11.93 dB RTL against 12.52 dB float, −0.59 dB. At IF −3.5 GHz tr did not lock, and the other channels had not finished | `targets.py 1` (`--superframes 6` for 11 and 12 dB, 12 for 13 dB) |
+| target 1, fixed-point penalty | not measured on every channel. On CD +20,000 ps/nm at IF 0, erasures counted as half wrong: RTL 7.7e-3, 8.7e-4 and 5.7e-4 at 11, 12 and 13 dB (1.40%, 0.13% and 0.11% erased), float model 8.4e-3, 2.4e-3 and 4.5e-4 (1.54%, 0.44% and 0.08%), so BER 1e-3 at 11.93 dB RTL against 12.52 dB float, −0.59 dB. At IF −3.5 GHz tr did not lock, and the other channels had not finished | `make target1` (`TARGET_ARGS="--superframes 6"` for 11 and 12 dB, 12 for 13 dB), on the RTL before foe's step detector and frame's step reach |
 | target 2, slips and steps corrected by the second pilot | 79.3% (241 of 304 delivered events), 48 flagged, 15 missed, 8 not delivered, 312 events in six simulations, at 11.09 dB, on the RTL before foe's step detector and frame's step reach | `make target2 TARGET_ARGS="--snr 11.09"` |
 | target 3, penalty at 100 krad/s and 50 ps DGD | not measured, not run on this tree | `make target3` |
 
@@ -143,7 +147,7 @@ slack of a passed run is after routing.
 | `make pnr-eq_ref_rom` | pdsp_eq_ref_rom | 714 | 72 | setup +169.6 ps WC and +608.2 ps BC, hold +341.3 ps WC and +270.1 ps BC | passed: every net routed, no router violation |
 | `make pnr-eq_err_sum` | pdsp_adder_tree, the error power sum of pdsp_eq_adapt (16 terms, 27 to 31 bits) | 2,222 | 318 | setup +984.3 ps WC and +1,409.3 ps BC, hold +7.8 ps WC and +23.1 ps BC | passed: every net routed, no router violation |
 | `make pnr-eq_cma` | pdsp_eq_cma | 4,610 | 554 | setup +613.7 ps WC and +1,253.3 ps BC, hold +11.3 ps WC and −0.9 ps BC | failed on BC hold (−0.86 ps), every net routed, no router violation, one attempt |
-| `make pnr-cdc_cmul_coef` | pdsp_cdc_cmul, 12-bit coefficient, shift 11 (bin product) | 5,726 | 691 | WC setup +669 ps after synthesis | not started |
+| `make pnr-cdc_cmul_coef` | pdsp_cdc_cmul, 12-bit coefficient, shift 11 (bin product) | 5,726 | 691 | setup +567.2 ps WC and +1,217.6 ps BC, hold +51.6 ps WC and +9.2 ps BC | passed: every net routed, no router violation |
 | `make pnr-cdc_cmul` | pdsp_cdc_cmul, 16-bit twiddle, shift 14 | 7,844 | 947 | WC setup +507 ps after synthesis | not started |
 | `make pnr-cdc_cos_table` | pdsp_cos_table, 13-bit values | 619 | 63 | WC setup +644 ps after synthesis | not started |
 | `make pnr-cdc_sincos` | pdsp_sincos, 16-bit angle, 14-bit output | 5,677 | 624 | WC setup −1,029 ps after synthesis | not started, misses alone (see below) |
@@ -212,135 +216,133 @@ Each item is a test that fails or has not run, a target not yet met or measured,
 or a feature or check not yet built. Tests marked `known` in `dv/tests.list` run in
 `make regress` and are reported without failing it.
 
-- The last complete `make regress` ran on the tree before the latest changes to
-  tr, foe, frame, acq, cdc and the chain model: 128 tests passed, 11 failed as known
-  and `top_acq_cma_watchdog` failed on a testbench fault that is now fixed (the test
-  plan's table). On this tree the CI set passed, and of 34 other top-level tests
-  29 passed and five failed as known (`top_lo_step_pos`, `top_lo_step_neg`,
-  `top_acq_scan_pos`, `top_mon_figures`, `top_random_2`). The unit tests outside the
-  CI set and the random far tests were not run on this tree.
-- Target 2 is not met. Of the 312 events of its six simulations (252 slips and
-  60 laser steps), 241 of the 304 delivered were corrected by the second pilot
-  (79.3%), 48 flagged and 15 missed. Slips alone reach 240 of 252 (95.2%), with 6
-  of the 84 slips on a pilot symbol flagged. Only 1 of the 30 transmit laser steps
-  of 300 to 1,000 MHz is corrected, 27 are flagged and 2 missed, and no oscillator
-  step is corrected: 10 flagged, 12 missed and 8 in a superframe that was not
-  delivered. Every miss is a short receiver slip of 6 to 26 symbols on one
-  polarization that turns and returns inside one pilot interval, 69 to 18,500
-  symbols after an oscillator step (12), a transmit step (2) or a slip (1), which
-  frame cannot see at its pilots (one of its stated limits). The scoreboard found
-  118 receiver slips in all, 106 of them with erasure near them.
+- No complete `make regress` has run since commit 5abcbf7 (the test plan's table:
+  128 passed, 11 known, one testbench fault since fixed). On this tree the CI set
+  passed (`make test`), and 13 other top-level tests ran: `top_random_1`, `_2` and
+  `_3`, `top_freq_step`, `top_foe_restart`, `top_slip_pilot` and `top_tx_step_cd`
+  pass, and `top_acq_scan_pos`, `top_lo_step_pos`, `top_lo_step_neg` and the three
+  `top_mon_figures` tests fail as known (items below). The other top-level tests, the
+  random far tests and the 80-lane unit and chain tests were not run on this tree.
+- Target 2 is not met. Its six simulations inject 312 events (252 slips and 60
+  laser steps). On the RTL before foe's step detector and frame's step reach, 241 of
+  the 304 delivered were corrected by the second pilot (79.3%), 48 flagged and 15
+  missed. Slips alone reach 240 of 252 (95.2%), with 6 of the 84 slips on a pilot
+  symbol flagged. Only 1 of the 30 transmit laser steps of 300 to 1,000 MHz is
+  corrected, 27 are flagged and 2 missed, and no oscillator step is corrected: 10
+  flagged, 12 missed and 8 in a superframe that was not delivered. Every miss is a
+  short receiver slip of 6 to 26 symbols on one polarization that turns and returns
+  inside one pilot interval, 69 to 18,500 symbols after an oscillator step (12), a
+  transmit step (2) or a slip (1), which frame cannot see at its pilots (one of its
+  stated limits). The scoreboard found 118 receiver slips in all, 106 of them with
+  erasure near them. `make target2` has not run on this tree, and its operating
+  point of 11.09 dB was taken from the float model before its changes.
+- Receiver slips while foe follows a step of 300 to 700 MHz, which the step
+  detector leaves unflagged: `carrier_slip_probe` (11.1 dB, linewidth 0.001 on the
+  transmit laser) counts 5 and 6 rotation changes in the 400 beats after a 300 MHz
+  step against 0.8 expected from the 15 to 16 in 7,700 beats before it, spread over
+  9 to 276 beats after the step, so both the lagging unwrap bias and the window's
+  loss at the lagging estimate take part. A fast gain of 2^−2 instead of 2^−4 gave 3
+  to 5 in four runs, which is not a fix, and no design change has been made. Erasing
+  on frame's jump record instead would cost 42% of the payload near zero offset and
+  every interval above 1 GHz (the frame section's "Limits"), so it is not built, and
+  `chain_slip_back_iso` stays known for the same limit.
+- Steps beyond the estimator's reach: foe's step detector flags steps of 1 to
+  7 GHz, and frame erases the R beats ahead of the first flagged beat (15 at 16
+  lanes, 6 at 80). At 16 lanes `carrier_step_sweep` flags them 1 to 10 beats after
+  the step against 12 stated, and `chain_step_sweep` (steps of 0.3 to 7 GHz both
+  ways against the bit-true model) leaves no rotated, unflagged run over two pilot
+  intervals. At 80 lanes the stated latency of 6 beats equals the reach of 6 with no
+  margin, `carrier_step_sweep_80` fails (known) on two receiver slips inside one beat
+  55 beats after a followed 300 MHz step (its other segments flagged every step 4 to
+  6 beats after it), and `chain_step_sweep_80`, `frame_reach_80` and the other
+  80-lane frame tests have not run on this tree. A step of 0.5 GHz was flagged 36
+  beats after it in `chain_step_sweep`, followed without a long rotated run. No
+  top-level test has run with the detector and the reach.
 - `top_lo_step_pos` and `top_lo_step_neg` (±300 MHz local-oscillator step at
-  20,000 ps/nm): the link is back 4,816 and 7,632 symbols after the step, against
-  the frame section's 1,104 symbols from the move. The move reaches frame only once
-  the timing loop and the equalizer have followed it, and no section states that
-  time yet.
-- The random tests `top_random_2` and `top_random_far_4` to `_7` and `_80` failed on
-  the earlier tree. They draw 32% to 95% of a 27 to 30 MHz linewidth into the local
-  oscillator at 14,500 to 18,700 ps/nm, where equalization-enhanced phase noise put
-  the earlier float model at 4.8e-3 to 1.9e-2, beyond the ideal-QPSK bound of 2 dB
-  below the channel's SNR. Random tests with oscillator linewidth and at least
-  2,000 ps/nm of CD are now bounded by twice the float model's BER on the same
-  samples over the superframes that both deliver (the test plan's "Scoreboard
-  checks"), and every other check stays absolute. Under the ideal-QPSK bound
-  `top_random_2` failed on this tree only on its bound (BER 2.9e-3 against 4.2e-10,
-  46.6% erased within its 50%). With the new bound, on this tree:
-  `top_random_1`, `_2`, `_3` and `top_random_far_5` to `_7` pass, with the RTL at
-  0.95 to 1.22 times the float model's BER over the common superframes (none against
-  3.9e-5 in `top_random_1`, 3.3e-3 against 2.7e-3 in `top_random_2`), and the
-  known marks of `top_random_2`, `_far_5` and `_far_6` are cleared. In
-  `top_random_far_7` the float model lost the channel after its LOS (BER 0.20), so
-  that bound (0.41) tests nothing and the test stays known. `top_random_far_4`
-  fails on a missed injected slip (symbol 496,954), and `top_random_far_80` was
-  not run. The earlier tree's runs showed the foe lock detector dropping lock under
-  that noise (17 times in `top_random_2`), each restart erasing data, and
-  `top_random_far_4` missing an injected slip through a later receiver slip.
-- A frequency step beyond π/4T (for example −3.5 to +3.5 GHz) can leave up to 47
-  beats unflagged and rotated 90° per symbol before the update that sees it. Frame
-  now erases the R beats ahead of the first flagged beat (15 at 16 lanes, 6 at 80),
-  so such a step is covered once foe's flag comes within R beats of the first turned
-  beat. `frame_reach` passes on this tree. `frame_reach_80` passed on an earlier
-  state of this change, and neither it nor the other 80-lane frame tests have run
-  after the correlator, segment and reach rewrites. No top-level test has run with
-  it.
-- foe's step detector flags steps of 1 to 7 GHz within 12 beats at 16 lanes
-  (`carrier_step_sweep`, at most 10 beats measured) and is stated at 6 beats at 80
-  lanes against frame's reach of 6. `carrier_step_sweep_80` fails (known) in its
-  first segment: 55 beats after a +300 MHz step, which is followed unflagged as
-  specified, one 80-symbol beat holds no majority rotation on one polarization, that
-  is two receiver slips inside one beat (see the slip item below). Run on past that
-  error, its other segments flagged every step of 1 to 7 GHz 4 to 6 beats after it
-  and left no other beat off the followed rotation unflagged. The chain models
-  in this tree do not have the detector yet, so `chain_los_iso` (the dark stretch)
-  and `chain_step_iso` (the step) fail here on the step flag against the chain model.
-  The other 28 chain tests of the CI set passed on this tree.
-- Receiver slips while foe follows a ±300 MHz step: `carrier_slip_probe` (11.1 dB,
-  linewidth 0.001 on the transmit laser) counts 5 and 6 rotation changes in the
-  400 beats after the step against 0.8 expected from the 15 to 16 in 7,700 beats
-  before it. They are spread over the whole time the estimate follows (9 to 276
-  beats after the step). A fast gain of 2^−2 instead of 2^−4 gave 3 to 5 in four
-  runs, which is not a fix, and no design change has been made for it.
-- `top_acq_scan_pos` ended at +19,500 ps/nm on a +20,000 ps/nm channel, within its
-  500 ps/nm fine step, and failed on 126 erased symbols in a superframe after the
-  commit that follows the scan, where it allows none. The cause was cdc's mask,
-  which followed each candidate and near ±20,000 ps/nm cut more of the clock tone
-  of a larger candidate than of a smaller one. Every candidate of a scan now gets
-  the mask of the range's largest dispersion (acq section, "Scan accuracy"), which
-  the metric's form puts at the channel's dispersion. `acq_sequence`,
-  `cdc_coef_16` and `cdc_unit_16` pass with it, but `top_acq_scan_pos`,
-  `top_acq_scan_neg` and the new sweep `top_acq_scan_sweep_m20000`, `_m12000`,
-  `_0`, `_p7000` and `_p20000` have not been run with it, so `top_acq_scan_pos`
-  stays known.
+  ±20,000 ps/nm): the link was back 4,816 and 7,632 symbols after the step on the
+  earlier tree, against the frame section's 1,104 symbols from the move. Both steps
+  move the compensated signal by about −2.95 input samples, of which the timing
+  loop sees only the fractional part, so the equalizer must walk its taps on
+  degraded decisions, which is the likely slow part. No section states the
+  whole-chain recovery time yet. On this tree the link is back 4,816 and 7,632
+  symbols after the step, as before.
+- Random tests with oscillator linewidth and at least 2,000 ps/nm of CD are now
+  bounded by twice the float model's BER on the same samples over the superframes
+  that both deliver (the test plan's "Scoreboard checks"), with every other check
+  absolute. On the RTL before this tree's foe and frame changes, `top_random_1`,
+  `_2`, `_3` and `top_random_far_5` to `_7` passed with the RTL at 0.95 to 1.22 times
+  the float model's BER, and the known marks of `top_random_2`, `_far_5` and `_far_6`
+  were cleared. On this tree `top_random_1`, `_2` and `_3` pass, and the far tests
+  were not run. In `top_random_far_7` the float model lost the channel after its
+  LOS (BER 0.20), so that bound (0.41) tests nothing and the test stays known.
+  `top_random_far_4` fails on a missed injected slip (symbol 496,954), and
+  `top_random_far_80` was not run. The foe lock detector dropped lock under
+  equalization-enhanced phase noise on the earlier tree (17 times in
+  `top_random_2`), and each restart erases data.
+- `top_acq_scan_pos`: every candidate of a scan now gets the mask of the range's
+  largest dispersion, and the scan ends exactly at +20,000 ps/nm on the
+  +20,000 ps/nm channel (it ended at +19,500 before). The test still fails on 126
+  erased symbols (one payload interval on each polarization) in every other
+  superframe after the commit (35 and 37, none in 36), on this tree as with the
+  earlier foe and frame, so the erasures were not the scan's. Their cause has not
+  been found. With this tree's cdc, tr and acq and the earlier foe and frame,
+  `top_acq_scan_neg` and the sweep from reset at −20,000, −12,000, 0, +7,000 and
+  +20,000 ps/nm (`top_acq_scan_sweep_m20000`, `_m12000`, `_0`, `_p7000`, `_p20000`)
+  pass, each ending within the fine step of the channel's dispersion. They were not
+  rerun with this tree's foe and frame.
 - `top_mon_figures`, `top_mon_figures_1` and `top_mon_figures_2`: the monitor
   section now states the accuracy of every figure against the channel, and the test
   models the 5-clock delay of the amplitude update and checks every figure at three
-  channel points. None of the three has run on this tree yet, and the testbench
-  change was checked by slang only, not built by Verilator, so all three are
-  marked known.
+  channel points. All three fail on this tree (known). In every one the reported
+  tap moments match no latency of 0 to 31 clocks of the testbench's model. At the
+  second point (11 dB, 16 ps) MON_ERASED differs from the erasures of frame's
+  output and 3.5% of the symbols are erased against the test's 2%. Frame's step
+  reach erases symbols without counting them in its erased status (the frame
+  section, "Step erasure"), which is a likely cause of the first and has not been
+  checked. At the third point (16 dB, 40 ps, skew 2) the EVM SNR reads 15.95 dB
+  against 17.00 dB, outside its stated tolerance, the DGD figure reads −2.16
+  symbols against 1.22, the tap spread grows by 2.20 against 1.68, and the BER and
+  erased fraction exceed their bounds. The DGD orientation is drawn at random by the channel
+  generator, so the DGD check is a bound only.
 - `tr_channel_neg` and `tr_lanes80_rc_neg` (raised-cosine spectrum, roll-off 0.05,
   12 dB): the loop locks, but its step reads 10.5 ppm from the channel's against a
-  bound of 10, from detector noise on the proportional term. Run by hand with
-  simulator seeds 1 to 8, `tr_channel_neg` read 72.5 to 91.8 ppm against 83 on
-  five seeds and did not lock within its 12,000 clocks on seeds 2, 7 and 8. A
-  larger `kp_shift` (13 or 14) locked on fewer seeds and still left seed 1 at
-  76.7 ppm, so the integrator carries part of the error too.
-- `chain_slip_back_iso` stays known: a slip and its return inside one pilot interval
-  at jumps that are not weak is one of frame's stated limits, so it is neither
-  corrected nor erased. Erasing on the jump record would cost 42% of the payload
-  near zero offset and every interval above 1 GHz (the frame section's "Limits"),
-  so it is not built.
-- Targets 1 and 3 are not measured. `make target1` now runs six channels (CD
+  bound of 10. Run by hand with simulator seeds 1 to 8, `tr_channel_neg` read 72.5
+  to 91.8 ppm against 83 on five seeds and did not lock within its 12,000 clocks on
+  seeds 2, 7 and 8. A larger `kp_shift` (13 or 14) locked on fewer seeds and still
+  left seed 1 at 76.7 ppm, so the integrator carries part of the error too.
+- Targets 1 and 3 are not measured. `make target1` runs six channels (CD
   ±20,000 ps/nm at IF −3.5, 0 and +3.5 GHz) from 11 to 13 dB, counts an erased
   symbol as one of its two bits wrong on both sides and needs 100 errors per point,
-  and `make target3` takes target 1's RTL points as its static curve. Neither has
-  finished on this tree. At IF −3.5 GHz on CD +20,000 ps/nm (seed 7, LO −293 MHz)
-  the sequencer never left the timing stage: tr did not lock in 21,956 clocks at 11
-  and 12 dB (6 superframes) nor in 46,743 clocks at 13 dB (12 superframes), so that
-  channel delivers nothing and target 1 cannot be measured on it until tr locks
-  there. Targets 1 and 2 put the whole linewidth of 0.001 of the
-  symbol rate on the transmit laser, because with half of it in the local
-  oscillator the earlier float model stayed above BER 1e-3 at 20,000 ps/nm.
+  and `make target3` takes target 1's RTL points as its static curve. On the RTL
+  before this tree's foe and frame changes only the channel at +20,000 ps/nm and
+  IF 0 finished (the results table), with the RTL 0.59 dB better than the float
+  model, so the float model is not yet a tight reference. At IF −3.5 GHz on
+  +20,000 ps/nm (seed 7, LO −293 MHz) the sequencer never left the timing stage in
+  21,956 clocks at 11 and 12 dB nor in 46,743 at 13 dB, so that channel delivers
+  nothing until tr locks there. Target 3 and the split case have not run. Targets 1
+  and 2 put the whole linewidth of 0.001 of the symbol rate on the transmit laser,
+  because with half of it in the local oscillator the earlier float model stayed
+  above BER 1e-3 at 20,000 ps/nm.
 - The float model now follows the unit sections from the equalizer on and relocks
-  after LOS, so every float figure taken before (the target-2 operating point of
-  11.09 dB among them) is stale. The differences that remain (timing loop, ingress
-  statistics, LOS detection, no sequencer stages, symbol-level frame timing, no
-  quantization) are listed in the test plan's "Float receiver model". On a capture
-  at 11 dB and IF +3.5 GHz it shows frequent quadrant slips and a loss of foe lock
-  followed by a recapture of about one superframe, as the foe and sequencer
-  sections make the RTL do as well.
-- `.ci/run` runs lint and elab beside `make test` and starts the mutants once the
-  unit testbenches are built. A clean clone with an empty HOME took 901 s here on
-  eight cores with a warm compiler cache, while a layout run held two of them
-  (`make test` 900 s, lint and elab 752 s beside it, mutants 308 s), just over the
-  aim of 15 minutes. From a cold cache it is estimated at 1,440 s from the CPU time
-  of each step, so meeting 15 minutes needs CI to keep `$TMPDIR/pdsp-ccache`
-  between runs.
+  after LOS, but it does not have foe's step detector or frame's step reach yet. The
+  differences that remain (timing loop, ingress statistics, LOS detection, no
+  sequencer stages, symbol-level frame timing, no quantization) are listed in the
+  test plan's "Float receiver model". At 11 dB and IF +3.5 GHz its capture takes
+  50,000 to 85,000 symbols and its foe lock detector drops lock, so on those
+  channels it is worse than the RTL.
+- `.ci/run` runs lint, elab and formal beside `make test` and starts the mutants
+  once the unit testbenches are built. A clean clone with an empty HOME passed it
+  here in 2,011 s with `JOBS=5`, a partly warm compiler cache and other simulations
+  and a layout run on the same eight cores: `make test` 2,010 s (9,150 CPU seconds),
+  lint and elab 1,062 s, formal 369 s and mutants 678 s beside it. The aim of half
+  an hour from a cold cache on eight cores, with coverage added, is not shown.
 - Mutants: rows 32 to 35 were drawn to replace rows 1, 15, 16 and 26, whose lines
-  are gone, so the table holds 30 rows again. Rows 32, 33 and 34 were killed by
-  their tests. Row 35 (frame's output valid set in reset) survived the frame tests,
-  and is killed by two assertions added to pdsp_frame from its port table and reset
-  rule. Rows 24 and 31 are waived. A whole `make mutants` has not run on this tree.
-- Layout: of the runs of `make pnr`, only pdsp_eq_ref_rom and eq_err_sum have passed.
+  are gone, so the table holds 30 rows again. In `make mutants` on this tree 28 rows
+  are killed or proved equivalent and rows 24 and 31 are waived. Row 35 (frame's
+  output valid set in reset) survived the frame tests until two assertions were
+  added to pdsp_frame from its port table and reset rule.
+- Layout: of the runs of `make pnr`, only pdsp_eq_ref_rom, eq_err_sum and
+  cdc_cmul_coef have passed.
   pdsp_eq_cma misses hold at the fast corner by 0.86 ps after routing. The run of
   pdsp_eq_tap (35,495 cells) was killed in detailed routing when the machine ran out
   of memory, and most other runs have not started or have not been synthesized (see
@@ -350,7 +352,7 @@ or a feature or check not yet built. Tests marked `known` in `dv/tests.list` run
   until it moves into modules of its own.
 - Synthesis: the units at 80 lanes and the full-width repeated modules are not timed
   (see "Synthesis" above for the list and the reasons). pdsp_frame_slip misses by
-  725 ps at 80 lanes. Apart from the two passed layouts, no 384 MHz timing is
+  725 ps at 80 lanes. Apart from the three passed layouts, no 384 MHz timing is
   closed after placement.
 - `ingress_frozen_clean` passes with a thin margin (−25.4 dB against −25 dB) on one
   seed.
@@ -371,8 +373,8 @@ or a feature or check not yet built. Tests marked `known` in `dv/tests.list` run
   four csr tests csr reaches 99% of its lines, 92% of its branches and all 13 bins
   (the test plan lists what is missing). The egress tests fail in a coverage build
   at time 0 on the immediate assertion `a_packed` of pdsp_egress_compact, which
-  sees the compactor's inputs before they settle. The unwrap covergroup is written but not yet in
-  the carrier file list, and the top-level covergroups have not been read from a
+  sees the compactor's inputs before they settle. The unwrap covergroup is written
+  but not yet in the carrier file list, and the top-level covergroups have not been read from a
   coverage run.
 - `make formal` proves the order of the egress symbols only to a depth of 16 clocks at
   2 lanes and depth 2, and the exact per-superframe count is checked in simulation
@@ -380,12 +382,10 @@ or a feature or check not yet built. Tests marked `known` in `dv/tests.list` run
   leaves the position moves out, and the acq proof holds the limits below 16.
 - pdsp_egress supports up to 80 lanes.
 - pdsp_cdc bypass forces zero dispersion rather than a bit-exact delay.
-- `make gatesim` fails. It runs outside CI on the pdsp_csr and pdsp_egress netlists
-  at 4 lanes, not on the top. After reset from unknown state o_tvalid, o_pready,
-  o_pslverr and o_irq are known and an identity read returns the block ID, but
-  o_tuser and o_tlast stay unknown in all 64 clocks checked, because pdsp_egress
-  drives them from the elastic buffer's read word, which no reset reaches, rather
-  than gating them with o_tvalid. The top does not synthesize here at its smallest
-  size: pdsp_eq alone is 360,590 cells at 2 lanes and 3 taps, and pdsp_cdc at 2 lanes
-  and 64 points did not finish synthesis in 45 minutes, so no top-level test has run
+- `make gatesim` checks the pdsp_csr and pdsp_egress netlists at 4 lanes, not the
+  top, and runs outside CI. It passes: after reset from unknown state o_tvalid,
+  o_tlast, o_tuser, o_pready, o_pslverr and o_irq are known, and an identity read
+  returns the block ID. The top does not synthesize here at its smallest size
+  (pdsp_eq alone is 360,590 cells at 2 lanes and 3 taps, and pdsp_cdc at 2 lanes and
+  64 points did not finish synthesis in 45 minutes), so no top-level test has run
   on a netlist.
