@@ -148,7 +148,7 @@ slack of a passed run is after routing.
 | `make pnr-eq_err_sum` | pdsp_adder_tree, the error power sum of pdsp_eq_adapt (16 terms, 27 to 31 bits) | 2,222 | 318 | setup +984.3 ps WC and +1,409.3 ps BC, hold +7.8 ps WC and +23.1 ps BC | passed: every net routed, no router violation |
 | `make pnr-eq_cma` | pdsp_eq_cma | 4,610 | 554 | setup +613.7 ps WC and +1,253.3 ps BC, hold +11.3 ps WC and −0.9 ps BC | failed on BC hold (−0.86 ps), every net routed, no router violation, one attempt |
 | `make pnr-cdc_cmul_coef` | pdsp_cdc_cmul, 12-bit coefficient, shift 11 (bin product) | 5,726 | 691 | setup +567.2 ps WC and +1,217.6 ps BC, hold +51.6 ps WC and +9.2 ps BC | passed: every net routed, no router violation |
-| `make pnr-cdc_cmul` | pdsp_cdc_cmul, 16-bit twiddle, shift 14 | 7,844 | 947 | WC setup +507 ps after synthesis | not started |
+| `make pnr-cdc_cmul` | pdsp_cdc_cmul, 16-bit twiddle, shift 14 | 7,844 | 947 | setup +374.0 ps WC and +1,131.7 ps BC, hold +54.4 ps WC and +23.5 ps BC | passed: every net routed, no router violation |
 | `make pnr-cdc_cos_table` | pdsp_cos_table, 13-bit values | 619 | 63 | WC setup +644 ps after synthesis | not started |
 | `make pnr-cdc_sincos` | pdsp_sincos, 16-bit angle, 14-bit output | 5,677 | 624 | WC setup −1,029 ps after synthesis | not started, misses alone (see below) |
 | `make pnr-eq_check` | pdsp_eq_check, 15 taps | not known | | | not started, its synthesis was stopped after 40 minutes in technology mapping |
@@ -341,8 +341,8 @@ or a feature or check not yet built. Tests marked `known` in `dv/tests.list` run
   are killed or proved equivalent and rows 24 and 31 are waived. Row 35 (frame's
   output valid set in reset) survived the frame tests until two assertions were
   added to pdsp_frame from its port table and reset rule.
-- Layout: of the runs of `make pnr`, only pdsp_eq_ref_rom, eq_err_sum and
-  cdc_cmul_coef have passed.
+- Layout: of the runs of `make pnr`, only pdsp_eq_ref_rom, eq_err_sum,
+  cdc_cmul_coef and cdc_cmul have passed.
   pdsp_eq_cma misses hold at the fast corner by 0.86 ps after routing. The run of
   pdsp_eq_tap (35,495 cells) was killed in detailed routing when the machine ran out
   of memory, and most other runs have not started or have not been synthesized (see
@@ -352,7 +352,7 @@ or a feature or check not yet built. Tests marked `known` in `dv/tests.list` run
   until it moves into modules of its own.
 - Synthesis: the units at 80 lanes and the full-width repeated modules are not timed
   (see "Synthesis" above for the list and the reasons). pdsp_frame_slip misses by
-  725 ps at 80 lanes. Apart from the three passed layouts, no 384 MHz timing is
+  725 ps at 80 lanes. Apart from the four passed layouts, no 384 MHz timing is
   closed after placement.
 - `ingress_frozen_clean` passes with a thin margin (−25.4 dB against −25 dB) on one
   seed.
