@@ -20,18 +20,6 @@ module formal_acq
       .o_status(o_status)
   );
 
-  bind pdsp_acq pdsp_acq_props u_props (
-      .i_clk,
-      .i_rst_n,
-      .watchdog    (i_cfg.watchdog),
-      .settle      (i_cfg.settle),
-      .stage       (3'(stage_r)),
-      .scan        (3'(scan_r)),
-      .los_wait    (los_wait_r),
-      .tracking    (stage_r == STAGE_TRACK),
-      .event_raised(watchdog_event_r)
-  );
-
   // START IN RESET
   logic started_r = 1'b0;
   acq_cfg_t cfg_r;

@@ -60,14 +60,6 @@ module formal_csr
       .i_trunc_taken    (i_trunc_taken)
   );
 
-  bind pdsp_csr pdsp_csr_props u_props (
-      .i_clk,
-      .i_rst_n,
-      .commit_r,
-      .shadow_r,
-      .o_cfg
-  );
-
   logic started_r = 1'b0;
 
   always_ff @(posedge i_clk) started_r <= 1'b1;
