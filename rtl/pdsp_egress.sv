@@ -455,6 +455,14 @@ module pdsp_egress
   a_no_read_when_empty :
   assert property (rd_en |-> occupancy_r != '0);
 
+  // compaction
+  // Sampled on the clock, because the compactor's shift network settles only within the cycle.
+  localparam int PACK_LEVELS = (LANES > 1) ? $clog2(LANES) : 1;
+  for (genvar k = 0; k < LANES; k++) begin : g_packed
+    a_packed :
+    assert property (u_compact.level_valid[PACK_LEVELS][k] == (k < int'(packed_count)));
+  end
+
   // packing
   a_hold_then_nothing :
   assert property (hold_r |-> !(take && b_count_r != '0));

@@ -72,12 +72,4 @@ module pdsp_egress_compact #(
     o_data[k] = level_valid[SHIFT_W][k] ? level_data[SHIFT_W][k] : '0;
   end
 
-  // ASSERTIONS
-`ifndef SYNTHESIS
-  for (genvar k = 0; k < LANES; k++) begin : g_check
-    always_comb
-      if (!$isunknown(i_mask)) a_packed : assert (level_valid[SHIFT_W][k] == (k < int'(o_count)));
-  end
-`endif
-
 endmodule
