@@ -21,6 +21,11 @@ export GDS_ALLOW_EMPTY = fake.*
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.55
 
+# Hold is repaired to 20 ps above zero at CTS and global routing, because detailed
+# routing can take a few ps of what the global route estimate left (pdsp_eq_cma ended
+# at -0.86 ps at BC with no margin).
+export HOLD_SLACK_MARGIN = 20
+
 # RAM macros behind the wrappers
 export VERILOG_DEFINES = -D PDSP_RAM_MACROS
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef $(PLATFORM_DIR)/lef/fakeram7_256x32.lef
