@@ -37,6 +37,7 @@ rtl/pdsp_cordic_vec.sv
 rtl/pdsp_adder_tree.sv
 rtl/pdsp_cos_table.sv
 rtl/pdsp_sincos.sv
+rtl/pdsp_sincos_reg.sv
 rtl/pdsp_unwrap_prefix.sv
 rtl/pdsp_foe.sv
 rtl/pdsp_cpe.sv

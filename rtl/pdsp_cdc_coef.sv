@@ -175,7 +175,6 @@ module pdsp_cdc_coef
   end
 
   // TAPER AND ADDRESS
-  logic [WRITERS-1:0][ANGLE_IN_W-1:0] angle_r;
   logic [WRITERS-1:0][AMP_W-1:0] amp_r;
   logic [WRITE_DEPTH-1:0] wr_valid_r;
   logic [WRITE_DEPTH-1:0][WRITERS-1:0][SLOT_BITS-1:0] wr_word_r;
@@ -201,7 +200,6 @@ module pdsp_cdc_coef
     for (int w = 0; w < WRITERS; w++) begin
       logic [POINT_W-1:0] bin;
       bin = (w < COEF_LANES) ? base + POINT_W'(w) : -(base + POINT_W'(w - COEF_LANES + 1));
-      angle_r[w] <= theta_r[w][PHASE_W-1-:ANGLE_IN_W];
       amp_r[w] <= taper_table[taper_step(group_r[w])];
       wr_word_r[0][w] <= SLOT_BITS'(bitrev(int'(bin[SLOT_BITS-1:0]), SLOT_BITS));
       wr_lane_r[0][w] <= bin[POINT_W-1:SLOT_BITS];
@@ -222,8 +220,6 @@ module pdsp_cdc_coef
   endfunction
 
   for (genvar w = 0; w < WRITERS; w++) begin : g_sincos
-    logic signed [TRIG_W-1:0] cos_w;
-    logic signed [TRIG_W-1:0] sin_w;
     logic signed [TRIG_W-1:0] cos_r;
     logic signed [TRIG_W-1:0] sin_r;
     logic signed [AMP_W:0] amp_hold_r;
@@ -231,18 +227,19 @@ module pdsp_cdc_coef
     logic signed [TRIG_W+AMP_W:0] im_r;
     coef_t coef_r;
 
-    pdsp_sincos #(
+    // The sine stage registers its angle and its outputs, so that it closes timing as a
+    // layout run of its own.
+    pdsp_sincos_reg #(
         .ANGLE_W(ANGLE_IN_W),
         .OUT_W  (TRIG_W)
     ) u_sincos (
-        .i_angle(angle_r[w]),
-        .o_cos  (cos_w),
-        .o_sin  (sin_w)
+        .i_clk  (i_clk),
+        .i_angle(theta_r[w][PHASE_W-1-:ANGLE_IN_W]),
+        .o_cos  (cos_r),
+        .o_sin  (sin_r)
     );
 
     always_ff @(posedge i_clk) begin
-      cos_r <= cos_w;
-      sin_r <= sin_w;
       amp_hold_r <= $signed({1'b0, amp_r[w]});
       re_r <= cos_r * amp_hold_r;
       im_r <= sin_r * amp_hold_r;

@@ -8,6 +8,7 @@ rtl/pdsp_cdc_fft.sv
 rtl/pdsp_cdc_ifft.sv
 rtl/pdsp_cos_table.sv
 rtl/pdsp_sincos.sv
+rtl/pdsp_sincos_reg.sv
 rtl/pdsp_cdc_coef.sv
 rtl/pdsp_cdc_bank_lane.sv
 rtl/pdsp_cdc_bank.sv
