@@ -29,52 +29,21 @@ module pdsp_cdc_sdf
     return INDEX_W'(int'(slot) & (DELAY - 1));
   endfunction
 
-  // MULTIPLY STAGE
-  // The same two-clock multiply sits before the butterfly (DIT) or after it (DIF). With at
-  // most two table entries every twiddle is 1 or -j, and the product is exact in the first
-  // clock, so no multiplier is built.
-  localparam bit TRIVIAL = DELAY <= 2;
-
+  // CONTROL
+  // The same two-clock multiply sits before the butterfly (DIT) or after it (DIF).
   logic mul_valid;
   logic [SLOT_BITS-1:0] mul_slot;
-  cpx_t [PAR-1:0] mul_data;
-  cpx_t [PAR-1:0] mul_out_r;
   logic [MUL_DEPTH-1:0] mul_valid_r;
   logic [MUL_DEPTH-1:0][SLOT_BITS-1:0] mul_slot_r;
+  twiddle_t [DELAY-1:0] table_w;
+  twiddle_t mul_w;
 
-  if (TRIVIAL) begin : g_trivial
-    logic rotate;
-    cpx_t [PAR-1:0] rotated_r;
-
-    assign rotate = DELAY == 2 && twiddle_index(mul_slot) != '0;
-
-    always_ff @(posedge i_clk) begin
-      for (int p = 0; p < PAR; p++) begin
-        rotated_r[p] <= rotate ? quarter_turn(mul_data[p], INVERSE) : mul_data[p];
-      end
-      mul_out_r <= rotated_r;
-    end
-  end else begin : g_multiply
-    twiddle_t [DELAY-1:0] table_w;
-    twiddle_t mul_w;
-
-    for (genvar m = 0; m < DELAY; m++) begin : g_table
-      localparam twiddle_t W = twiddle(m, 2 * DELAY, INVERSE);
-      assign table_w[m] = W;
-    end
-
-    assign mul_w = table_w[twiddle_index(mul_slot)];
-
-    for (genvar p = 0; p < PAR; p++) begin : g_lane
-      pdsp_cdc_cmul u_cmul (
-          .i_clk    (i_clk),
-          .i_a      (mul_data[p]),
-          .i_b_re   (mul_w.re),
-          .i_b_im   (mul_w.im),
-          .o_product(mul_out_r[p])
-      );
-    end
+  for (genvar m = 0; m < DELAY; m++) begin : g_table
+    localparam twiddle_t W = twiddle(m, 2 * DELAY, INVERSE);
+    assign table_w[m] = W;
   end
+
+  assign mul_w = table_w[twiddle_index(mul_slot)];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) mul_valid_r <= '0;
@@ -82,32 +51,16 @@ module pdsp_cdc_sdf
     mul_slot_r <= {mul_slot_r[MUL_DEPTH-2:0], mul_slot};
   end
 
-  // DELAY LINE AND BUTTERFLY
   // The line runs every clock, so a block's last differences leave in the clocks after it.
   logic bf_valid;
   logic [SLOT_BITS-1:0] bf_slot;
-  cpx_t [PAR-1:0] bf_data;
-  cpx_t [DELAY-1:0][PAR-1:0] line_r;
   logic [DELAY-1:0] line_valid_r;
   logic [DELAY-1:0][SLOT_BITS-1:0] line_slot_r;
   logic second;
   logic out_valid_r;
   logic [SLOT_BITS-1:0] out_slot_r;
-  cpx_t [PAR-1:0] out_r;
 
   assign second = bf_valid && ((int'(bf_slot) & DELAY) != 0);
-
-  always_ff @(posedge i_clk) begin
-    for (int p = 0; p < PAR; p++) begin
-      if (second) begin
-        line_r[0][p] <= butterfly(line_r[DELAY-1][p], bf_data[p], 1'b1, SHIFT);
-        out_r[p] <= butterfly(line_r[DELAY-1][p], bf_data[p], 1'b0, SHIFT);
-      end else begin
-        line_r[0][p] <= bf_data[p];
-        out_r[p] <= line_r[DELAY-1][p];
-      end
-    end
-  end
 
   if (DELAY == 1) begin : g_line_one
     always_ff @(posedge i_clk) begin
@@ -117,7 +70,6 @@ module pdsp_cdc_sdf
     end
   end else begin : g_line
     always_ff @(posedge i_clk) begin
-      line_r[DELAY-1:1] <= line_r[DELAY-2:0];
       line_slot_r <= {line_slot_r[DELAY-2:0], bf_slot};
       if (!i_rst_n) line_valid_r <= '0;
       else line_valid_r <= {line_valid_r[DELAY-2:0], bf_valid};
@@ -130,7 +82,6 @@ module pdsp_cdc_sdf
     else out_valid_r <= line_valid_r[DELAY-1];
   end
 
-  // ORDER
   if (DIT) begin : g_dit
     assign mul_valid = i_valid;
     assign mul_slot  = i_slot;
@@ -138,12 +89,6 @@ module pdsp_cdc_sdf
     assign bf_slot   = mul_slot_r[MUL_DEPTH-1];
     assign o_valid   = out_valid_r;
     assign o_slot    = out_slot_r;
-
-    for (genvar p = 0; p < PAR; p++) begin : g_lane
-      assign mul_data[p] = i_data[p];
-      assign bf_data[p]  = mul_out_r[p];
-      assign o_data[p]   = out_r[p];
-    end
   end else begin : g_dif
     assign bf_valid  = i_valid;
     assign bf_slot   = i_slot;
@@ -151,12 +96,22 @@ module pdsp_cdc_sdf
     assign mul_slot  = out_slot_r;
     assign o_valid   = mul_valid_r[MUL_DEPTH-1];
     assign o_slot    = mul_slot_r[MUL_DEPTH-1];
+  end
 
-    for (genvar p = 0; p < PAR; p++) begin : g_lane
-      assign bf_data[p]  = i_data[p];
-      assign mul_data[p] = out_r[p];
-      assign o_data[p]   = mul_out_r[p];
-    end
+  // LANES
+  for (genvar p = 0; p < PAR; p++) begin : g_lane
+    pdsp_cdc_sdf_lane #(
+        .DELAY  (DELAY),
+        .DIT    (DIT),
+        .INVERSE(INVERSE),
+        .SHIFT  (SHIFT)
+    ) u_lane (
+        .i_clk    (i_clk),
+        .i_second (second),
+        .i_twiddle(mul_w),
+        .i_data   (i_data[p]),
+        .o_data   (o_data[p])
+    );
   end
 
   // ASSERTIONS

@@ -9,7 +9,9 @@ rtl/pdsp_ingress_lane.sv
 rtl/pdsp_ingress.sv
 rtl/pdsp_cdc_pkg.sv
 rtl/pdsp_cdc_cmul.sv
+rtl/pdsp_cdc_sdf_lane.sv
 rtl/pdsp_cdc_sdf.sv
+rtl/pdsp_cdc_spatial_lane.sv
 rtl/pdsp_cdc_spatial_stage.sv
 rtl/pdsp_cdc_spatial.sv
 rtl/pdsp_cdc_fft.sv
