@@ -109,7 +109,20 @@ module pdsp_frame_slip
   endfunction
 
   // SEGMENTS AND REFERENCES
+  // The localization of a beat takes three steps: the lane membership of each segment,
+  // the lower levels of its merge tree, then the upper levels. The references and the
+  // position search keep the earlier timing, and the interval decisions wait for the trees.
+  localparam int SPLIT = (LANE_W + 1) / 2;  // merge levels ahead of the tree register
+  localparam int NODES = TREE >> SPLIT;
+
   loc_t [SEGS-1:0] seg_nxt, seg_r;
+  loc_t [SEGS-1:0][NODES-1:0] node_nxt, node_r;
+  logic [SEGS-1:0][LANES-1:0] member_nxt, member_r;
+  rel_t [LANES-1:0] lane_rel_r;
+  logic [LANES-1:0] lane_jump_r;
+  logic [LANES-1:0] lane_weak_r;
+  logic [LANES-1:0] lane_mark_r;
+  logic [OFF_W-1:0] lane_off_r;
   logic [SEGS-1:0] present_nxt, present_r;
   logic [SEGS-1:0] closed_nxt, closed_r;
   logic [SEGS-1:0][1:0] err_nxt, err_r;
@@ -121,7 +134,7 @@ module pdsp_frame_slip
   logic moved_r;  // the registered beat follows a move
 
   // Lane positions are worked out in narrow arithmetic, because the segment membership
-  // fans out to every leaf of the merge trees and sits on their critical path.
+  // fans out to every leaf of the merge trees.
   localparam int POS_W = $clog2(PILOT_PERIOD + TREE);
   localparam int SEG_W = POS_W - OFF_W;
   logic [TREE-1:0][SEG_W-1:0] lane_seg;  // segment of each lane in this beat
@@ -142,35 +155,20 @@ module pdsp_frame_slip
     seg_closed = pos[POS_W-1:OFF_W];
   end
 
+  // Membership and references
   always_comb begin
-    logic [OFF_W-1:0] off0;
-    off0 = i_index[OFF_W-1:0];
     for (int g = 0; g < SEGS; g++) begin
-      loc_t tree[TREE];
       logic [REF_W-1:0] ref_num;
       logic [1:0] quadrant;
       present_nxt[g] = SEG_W'(g) <= seg_present;
       closed_nxt[g]  = SEG_W'(g) < seg_closed;
+      for (int i = 0; i < LANES; i++) member_nxt[g][i] = lane_seg[i] == SEG_W'(g);
 
-      for (int i = 0; i < TREE; i++) begin
-        tree[i] = LOC_EMPTY;
-        if (i < LANES && lane_seg[i] == SEG_W'(g)) begin
-          tree[i].key = {i_rel[i], ~i_jump[i]};
-          tree[i].off = OFF_W'(int'(off0) + i);
-          tree[i].weak_count = {1'b0, i_rel[i] < i_rel_thresh};
-          tree[i].mark = i_mark[i] || i_move_mark[i];
-        end
-      end
-      for (int width = TREE / 2; width >= 1; width = width / 2) begin
-        for (int i = 0; i < width; i++) tree[i] = merge(tree[2*i], tree[2*i+1]);
-      end
-      seg_nxt[g] = tree[0];
-
-      ref_num = i_index[SF_W-1:OFF_W] + REF_W'(g);
+      ref_num  = i_index[SF_W-1:OFF_W] + REF_W'(g);
       // at most one lane is the reference, so an OR of its selected quadrant is shallow
       quadrant = 2'b00;
       for (int i = 0; i < LANES; i++) begin
-        quadrant = quadrant | ({2{lane_ref[i] && lane_seg[i] == SEG_W'(g)}} &
+        quadrant = quadrant | ({2{lane_ref[i] && member_nxt[g][i]}} &
             {i_dec[i][1], i_dec[i][1] ^ i_dec[i][0]});
       end
       known_nxt[g] = REFERENCE[ref_num];
@@ -178,8 +176,47 @@ module pdsp_frame_slip
     end
   end
 
+  // Lower levels of the merge trees
+  always_comb begin
+    for (int g = 0; g < SEGS; g++) begin
+      loc_t tree[TREE];
+      for (int i = 0; i < TREE; i++) begin
+        tree[i] = LOC_EMPTY;
+        if (i < LANES && member_r[g][i]) begin
+          tree[i].key = {lane_rel_r[i], ~lane_jump_r[i]};
+          tree[i].off = OFF_W'(int'(lane_off_r) + i);
+          tree[i].weak_count = {1'b0, lane_weak_r[i]};
+          tree[i].mark = lane_mark_r[i];
+        end
+      end
+      for (int width = TREE / 2; width >= NODES; width = width / 2) begin
+        for (int i = 0; i < width; i++) tree[i] = merge(tree[2*i], tree[2*i+1]);
+      end
+      for (int i = 0; i < NODES; i++) node_nxt[g][i] = tree[i];
+    end
+  end
+
+  // Upper levels
+  always_comb begin
+    for (int g = 0; g < SEGS; g++) begin
+      loc_t tree[NODES];
+      for (int i = 0; i < NODES; i++) tree[i] = node_r[g][i];
+      for (int width = NODES / 2; width >= 1; width = width / 2) begin
+        for (int i = 0; i < width; i++) tree[i] = merge(tree[2*i], tree[2*i+1]);
+      end
+      seg_nxt[g] = tree[0];
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (i_step) begin
+      member_r <= member_nxt;
+      lane_rel_r <= i_rel;
+      lane_jump_r <= i_jump;
+      lane_mark_r <= i_mark | i_move_mark;
+      for (int i = 0; i < LANES; i++) lane_weak_r[i] <= i_rel[i] < i_rel_thresh;
+      lane_off_r <= i_index[OFF_W-1:0];
+      node_r <= node_nxt;
       seg_r <= seg_nxt;
       err_r <= err_nxt;
       known_r <= known_nxt;
@@ -202,24 +239,22 @@ module pdsp_frame_slip
     end
   end
 
-  // DECISIONS
-  logic [1:0] accepted_r, accepted_nxt;
-  logic [1:0] last_err_r, last_err_nxt;
-  logic erase_next_r, erase_next_nxt;  // erase the next interval whole
-  logic erase_was_r, erase_was_nxt;  // erase_next at the decision before
-  logic weak_before_r, weak_before_nxt;  // the interval before the latest one has a weak symbol
-  logic tentative_r, tentative_nxt;  // the decision before localized a change
-  logic hold_r, hold_nxt;  // erase until two references agree
+  // POSITION SEARCH
+  typedef struct packed {
+    logic present;
+    logic closed;
+    logic [1:0] err;
+    logic move;
+    logic suspect;
+    logic pending;  // pending after this reference
+  } search_t;
+
   logic pending_r, pending_nxt;  // a move was asked for and its first beat is still to come
   logic [OFFSETS-1:0][1:0] offset_err_r, offset_err_nxt;  // latest error at each offset
   logic [OFFSETS-1:0][RUN_W-1:0] run_r, run_nxt;  // agreeing errors in a row at each offset
-  loc_t open_r, open_nxt;
-  loc_t done_r, done_nxt;  // latest complete interval
-  record_t [RECORDS-1:0] record_r, record_nxt;
-  logic [1:0] slip_nxt, erased_nxt;
+  search_t [SEGS-1:0] search_nxt;
   logic move_nxt;
   frame_shift_t shift_nxt;
-  logic header_agree_nxt;
   logic [LANES+2*FRAME_SHIFT_MAX-1:0][1:0] around;  // registered beat with its neighbours
 
   always_comb begin
@@ -231,64 +266,28 @@ module pdsp_frame_slip
   end
 
   always_comb begin
-    accepted_nxt = accepted_r;
-    last_err_nxt = last_err_r;
-    erase_next_nxt = erase_next_r;
-    erase_was_nxt = erase_was_r;
-    weak_before_nxt = weak_before_r;
-    tentative_nxt = tentative_r;
-    hold_nxt = hold_r;
     pending_nxt = pending_r && !moved_r;
     offset_err_nxt = offset_err_r;
     run_nxt = run_r;
-    open_nxt = open_r;
-    done_nxt = done_r;
-    record_nxt = record_r;
-    slip_nxt = 2'd0;
-    erased_nxt = 2'd0;
     move_nxt = 1'b0;
     shift_nxt = '0;
-    header_agree_nxt = o_header_agree;
 
     for (int g = 0; g < SEGS; g++) begin
-      loc_t whole;
-      logic disagree;
-      logic confirm;
-      logic lone;
-      logic has_weak;
-      logic single;
-      logic localized;
-      logic unconfirmed;
       logic move;
-      logic hold;
-      logic settled;
       logic suspect;
       logic [RUN_W-1:0] best_other;
       int last;
-      record_t rec;
       logic [OFFSETS-1:0][1:0] offset_now;
-      whole = merge(open_nxt, seg_r[g]);
-      last  = (g + 1) * PILOT_PERIOD - 1 - int'(first_off_r);
+      last = (g + 1) * PILOT_PERIOD - 1 - int'(first_off_r);
       if (last > LANES - 1) last = LANES - 1;
       for (int o = 0; o < OFFSETS; o++) begin
         offset_now[o] = (o == HOME) ? err_r[g] : quadrant_of(around[last+o]) - known_r[g];
       end
       move = 1'b0;
-      disagree = 1'b0;
-      confirm = 1'b0;
-      lone = 1'b0;
-      has_weak = 1'b0;
-      single = 1'b0;
-      localized = 1'b0;
-      unconfirmed = 1'b0;
-      hold = 1'b0;
-      settled = 1'b0;
       suspect = 1'b0;
       best_other = '0;
-      rec = '0;
 
       if (present_r[g] && closed_r[g]) begin
-        // POSITION SEARCH
         for (int o = 0; o < OFFSETS; o++) begin
           if (offset_now[o] != offset_err_nxt[o]) run_nxt[o] = '0;
           else if (run_nxt[o] != '1) run_nxt[o] = run_nxt[o] + 1'b1;
@@ -313,31 +312,138 @@ module pdsp_frame_slip
           pending_nxt = 1'b1;
           move_nxt = 1'b1;
         end
+      end
 
-        // INTERVAL DECISION
+      search_nxt[g] = '{
+          present: present_r[g],
+          closed: closed_r[g],
+          err: err_r[g],
+          move: move,
+          suspect: suspect,
+          pending: pending_nxt
+      };
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pending_r <= 1'b0;
+      offset_err_r <= '0;
+      run_r <= '0;
+      o_move <= 1'b0;
+      o_shift <= '0;
+    end else begin
+      if (i_step) begin
+        pending_r <= pending_nxt;
+        offset_err_r <= offset_err_nxt;
+        run_r <= run_nxt;
+      end
+      o_move <= i_step && move_nxt;
+      if (i_step && move_nxt) o_shift <= shift_nxt;
+    end
+  end
+
+  // The search results and the live thresholds of a beat wait two steps for its trees.
+  search_t [1:0][SEGS-1:0] search_r;
+  logic [1:0][REF_W-1:0] search_ref_r;
+  rel_t [1:0] rel_thresh_r;
+  rel_t [1:0] loc_margin_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      search_r <= '0;
+    end else if (i_step) begin
+      search_r <= {search_r[0], search_nxt};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_step) begin
+      search_ref_r <= {search_ref_r[0], first_ref_r};
+      rel_thresh_r <= {rel_thresh_r[0], i_rel_thresh};
+      loc_margin_r <= {loc_margin_r[0], i_loc_margin};
+    end
+  end
+
+  // DECISIONS
+  logic [1:0] accepted_r, accepted_nxt;
+  logic [1:0] last_err_r, last_err_nxt;
+  logic erase_next_r, erase_next_nxt;  // erase the next interval whole
+  logic erase_was_r, erase_was_nxt;  // erase_next at the decision before
+  logic weak_before_r, weak_before_nxt;  // the interval before the latest one has a weak symbol
+  logic tentative_r, tentative_nxt;  // the decision before localized a change
+  logic hold_r, hold_nxt;  // erase until two references agree
+  loc_t open_r, open_nxt;
+  loc_t done_r, done_nxt;  // latest complete interval
+  record_t [RECORDS-1:0] record_r, record_nxt;
+  logic [1:0] slip_nxt, erased_nxt;
+  logic header_agree_nxt;
+
+  always_comb begin
+    accepted_nxt = accepted_r;
+    last_err_nxt = last_err_r;
+    erase_next_nxt = erase_next_r;
+    erase_was_nxt = erase_was_r;
+    weak_before_nxt = weak_before_r;
+    tentative_nxt = tentative_r;
+    hold_nxt = hold_r;
+    open_nxt = open_r;
+    done_nxt = done_r;
+    record_nxt = record_r;
+    slip_nxt = 2'd0;
+    erased_nxt = 2'd0;
+    header_agree_nxt = o_header_agree;
+
+    for (int g = 0; g < SEGS; g++) begin
+      search_t found;
+      loc_t whole;
+      logic disagree;
+      logic confirm;
+      logic lone;
+      logic has_weak;
+      logic single;
+      logic localized;
+      logic unconfirmed;
+      logic hold;
+      logic settled;
+      record_t rec;
+      found = search_r[1][g];
+      whole = merge(open_nxt, seg_r[g]);
+      disagree = 1'b0;
+      confirm = 1'b0;
+      lone = 1'b0;
+      has_weak = 1'b0;
+      single = 1'b0;
+      localized = 1'b0;
+      unconfirmed = 1'b0;
+      hold = 1'b0;
+      settled = 1'b0;
+      rec = '0;
+
+      if (found.present && found.closed) begin
         disagree = last_err_nxt != accepted_nxt;
-        confirm = disagree && (err_r[g] == last_err_nxt);
+        confirm = disagree && (found.err == last_err_nxt);
         lone = disagree && !confirm;
-        has_weak = done_nxt.key[KEY_W-1:1] < i_rel_thresh;
+        has_weak = done_nxt.key[KEY_W-1:1] < rel_thresh_r[1];
         single = done_nxt.weak_count == 2'd1 &&
-            {1'b0, done_nxt.runner} >= {1'b0, done_nxt.key[KEY_W-1:1]} + {1'b0, i_loc_margin};
+            {1'b0, done_nxt.runner} >= {1'b0, done_nxt.key[KEY_W-1:1]} + {1'b0, loc_margin_r[1]};
         localized = confirm && single && !weak_before_nxt &&
-            whole.key[KEY_W-1:1] >= i_rel_thresh && !whole.mark && !erase_next_nxt &&
+            whole.key[KEY_W-1:1] >= rel_thresh_r[1] && !whole.mark && !erase_next_nxt &&
             !erase_was_nxt;
-        unconfirmed = tentative_nxt && err_r[g] != accepted_nxt;
-        hold = hold_nxt || move || done_nxt.mark;
-        settled = hold && !move && !pending_nxt && !done_nxt.mark && !whole.mark &&
-            err_r[g] == last_err_nxt;
-        rec.ref_num = first_ref_r + REF_W'(g) - 1'b1;
+        unconfirmed = tentative_nxt && found.err != accepted_nxt;
+        hold = hold_nxt || found.move || done_nxt.mark;
+        settled = hold && !found.move && !found.pending && !done_nxt.mark && !whole.mark &&
+            found.err == last_err_nxt;
+        rec.ref_num = search_ref_r[1] + REF_W'(g) - 1'b1;
         rec.old_rot = accepted_nxt;
         rec.new_rot = (confirm && !hold) ? last_err_nxt : accepted_nxt;
         rec.split = (!confirm || hold) ? (OFF_W + 1)'(PILOT_PERIOD) :
             localized ? {1'b0, done_nxt.off} : '0;
         rec.window = localized && !hold;
-        rec.all = hold || (suspect && !confirm) || (confirm && !localized) || lone ||
+        rec.all = hold || (found.suspect && !confirm) || (confirm && !localized) || lone ||
             erase_next_nxt || (has_weak && !single) || unconfirmed;
         record_nxt[rec.ref_num[REC_W-1:0]] = rec;
-        if (rec.ref_num == REF_W'(1)) header_agree_nxt = err_r[g] == last_err_nxt;
+        if (rec.ref_num == REF_W'(1)) header_agree_nxt = found.err == last_err_nxt;
 
         // A change that no single weak symbol explains may come from a slip in the interval
         // before, hidden by an error on its reference, so that interval is erased as well.
@@ -361,10 +467,10 @@ module pdsp_frame_slip
           tentative_nxt  = localized;
         end
         weak_before_nxt = has_weak;
-        last_err_nxt = err_r[g];
+        last_err_nxt = found.err;
         done_nxt = whole;
         open_nxt = LOC_EMPTY;
-      end else if (present_r[g]) begin
+      end else if (found.present) begin
         open_nxt = whole;
       end
     end
@@ -379,9 +485,6 @@ module pdsp_frame_slip
       weak_before_r <= 1'b0;
       tentative_r <= 1'b0;
       hold_r <= 1'b0;
-      pending_r <= 1'b0;
-      offset_err_r <= '0;
-      run_r <= '0;
       open_r <= LOC_EMPTY;
       done_r <= LOC_EMPTY;
       for (int r = 0; r < RECORDS; r++) begin
@@ -396,8 +499,6 @@ module pdsp_frame_slip
       end
       o_slip <= '0;
       o_erased <= '0;
-      o_move <= 1'b0;
-      o_shift <= '0;
       o_header_agree <= 1'b0;
     end else begin
       if (i_step) begin
@@ -408,9 +509,6 @@ module pdsp_frame_slip
         weak_before_r <= weak_before_nxt;
         tentative_r <= tentative_nxt;
         hold_r <= hold_nxt;
-        pending_r <= pending_nxt;
-        offset_err_r <= offset_err_nxt;
-        run_r <= run_nxt;
         open_r <= open_nxt;
         done_r <= done_nxt;
         record_r <= record_nxt;
@@ -418,8 +516,6 @@ module pdsp_frame_slip
       end
       o_slip   <= i_step ? slip_nxt : 2'd0;
       o_erased <= i_step ? erased_nxt : 2'd0;
-      o_move   <= i_step && move_nxt;
-      if (i_step && move_nxt) o_shift <= shift_nxt;
     end
   end
 

@@ -171,8 +171,10 @@ from step ``n + 1`` on.
      - input beat ``n − 4``
    * - alignment (deskew, swap, index)
      - input beat ``n − 1`` and the tail of ``n − 2``, forming aligned beat ``n − 1``
-   * - slip decisions
+   * - position search
      - aligned beat ``n − 3``
+   * - slip decisions
+     - aligned beat ``n − 5``
    * - output
      - aligned beat ``n − K``
 
@@ -288,7 +290,8 @@ whose error equals the one before (0 to 15, saturating). Errors and runs reset t
 After a reference, a move is asked for when the run at ``d = 0`` is below
 ``FRAME_MOVE_RUN`` (10) and the run at another offset has reached it. The smallest
 ``|d|`` wins, then the negative one. Every run becomes 0, and no further move is
-asked for until the first aligned beat after the move has reached the decisions.
+asked for until the first aligned beat after the move has reached the position
+search.
 A moved stream gives the home position random errors, and the pilots then agree at
 the offset, so about 11 references after the move the run there reaches 10. On an
 unmoved stream one of the four data offsets reaches 10 by chance at about one
@@ -309,7 +312,7 @@ while the machine is locked, and no header ends in that time after the move, loc
 is kept and every payload symbol from that time after the move on leaves at its
 own index, corrected and not erased by the move. The time adds up from the run of
 10 agreeing references after the first moved one (704 symbols), the beats already
-past the decisions when the move is taken (5 beats), the interval of the marked
+past the position search when the move is taken (5 beats), the interval of the marked
 beat and the two references that settle the hold, and one interval that a
 suspected move can still erase. A header that ends inside that time is missed,
 and its superframe is erased whole (see "Delivery").
@@ -385,8 +388,11 @@ taken in lane order), interval ``m`` is decided:
 
 A hold decision (see "Step erasure") replaces the rules above.
 
-Decisions of aligned beat ``b`` are made in step ``b + 3``, before the first symbol
-of interval ``m − 1`` leaves in step ``b_first + K``. At more than 64 lanes one beat
+Decisions of aligned beat ``b`` are made in step ``b + 5``, two steps after its
+position search, because the localization of a beat takes three steps (segment
+membership, then the lower and the upper levels of the merge trees). They are
+still made before the first symbol of interval ``m − 1`` leaves in step
+``b_first + K``, at the latest in step ``b_first + K − 1``. At more than 64 lanes one beat
 can hold two references, so ``slip[k]`` and ``erased[k]`` carry the number of
 decisions of the step (0 to 2), not a pulse.
 
