@@ -16,30 +16,58 @@ module pdsp_cdc_block
 );
 
   localparam int S = 2 * LANES;
+  localparam int KEEP = POINTS - S;
+  localparam int SLOTS = POINTS / PAR;
 
   // WINDOW
-  // Packed, with element 0 the oldest sample, so that the window and the feed stay plain
-  // registers. As unpacked arrays they became memories with a write port per element.
-  sample_t [POINTS-S-1:0] window_r;
-  sample_t [  POINTS-1:0] window_nxt;
+  // Window position j, with 0 the oldest sample, sits in the chain of input lane j % S.
+  sample_t [POINTS-1:0] window_nxt;
 
-  assign window_nxt = {i_x, window_r};
+  for (genvar l = 0; l < S; l++) begin : g_window
+    localparam int DEPTH = (l < KEEP) ? (KEEP - l + S - 1) / S : 0;
+    localparam int SOURCE = l + DEPTH * S - KEEP;  // input lane entering the chain
 
-  always_ff @(posedge i_clk) begin
-    if (i_shift) window_r <= window_nxt[POINTS-1:S];
+    if (DEPTH > 0) begin : g_lane
+      sample_t [DEPTH-1:0] chain;
+
+      pdsp_cdc_block_window #(
+          .DEPTH(DEPTH)
+      ) u_window (
+          .i_clk  (i_clk),
+          .i_shift(i_shift),
+          .i_x    (i_x[SOURCE]),
+          .o_chain(chain)
+      );
+
+      for (genvar d = 0; d < DEPTH; d++) begin : g_position
+        assign window_nxt[l+d*S] = chain[d];
+      end
+    end
   end
+
+  assign window_nxt[POINTS-1:KEEP] = i_x;
 
   // FEED
-  sample_t [POINTS-1:0] feed_r;
+  for (genvar p = 0; p < PAR; p++) begin : g_feed
+    sample_t [SLOTS-1:0] load;
+    sample_t data;
 
-  always_ff @(posedge i_clk) begin
-    if (i_load) feed_r <= window_nxt;
-    else if (i_feed) feed_r[POINTS-PAR-1:0] <= feed_r[POINTS-1:PAR];
-  end
+    for (genvar k = 0; k < SLOTS; k++) begin : g_slot
+      assign load[k] = window_nxt[p+k*PAR];
+    end
 
-  for (genvar p = 0; p < PAR; p++) begin : g_out
-    assign o_data[p].re = FFT_W'(feed_r[p].re) <<< FRAC_W;
-    assign o_data[p].im = FFT_W'(feed_r[p].im) <<< FRAC_W;
+    pdsp_cdc_block_feed #(
+        .SLOTS(SLOTS)
+    ) u_feed (
+        .i_clk      (i_clk),
+        .i_load     (i_load),
+        .i_feed     (i_feed),
+        .i_load_data(load),
+        .o_data     (data)
+    );
+
+    assign o_data[p].re = FFT_W'(data.re) <<< FRAC_W;
+    assign o_data[p].im = FFT_W'(data.im) <<< FRAC_W;
   end
 
   // ASSERTIONS

@@ -23,43 +23,60 @@ module pdsp_cdc_outbuf
   localparam int NEW = 5 * POINTS / 8;
   localparam int BEATS = NEW / S;
   localparam int BEAT_W = $clog2(BEATS + 1);
-  localparam int SAMPLE_MAX = 2 ** (SAMPLE_W - 1) - 1;
 
   // ROUNDING TO SAMPLES
-  function automatic logic signed [SAMPLE_W-1:0] to_sample(input logic signed [FFT_W-1:0] value);
-    logic signed [FFT_W:0] rounded;
-    rounded = ((FFT_W + 1)'(value) + (FFT_W + 1)'(1 << (FRAC_W - 1))) >>> FRAC_W;
-    if (rounded > (FFT_W + 1)'(SAMPLE_MAX)) return SAMPLE_W'(SAMPLE_MAX);
-    if (rounded < -(FFT_W + 1)'(SAMPLE_MAX + 1)) return SAMPLE_W'(-(SAMPLE_MAX + 1));
-    return rounded[SAMPLE_W-1:0];
-  endfunction
+  sample_t [PAR-1:0] rounded;
+
+  for (genvar p = 0; p < PAR; p++) begin : g_round
+    pdsp_cdc_outbuf_round u_round (
+        .i_data  (i_data[p]),
+        .o_sample(rounded[p])
+    );
+  end
 
   // PING-PONG STORE
   // Kept position q comes from block position OVERLAP + q, a fixed slot and lane, and leaves
   // in beat q / S at lane q % S.
-  sample_t [1:0][BEATS-1:0][S-1:0] store_r;
   logic write_sel_r;
   logic read_sel_r;
   logic complete;
+  logic [SLOTS-1:0] slot_hit;
+  logic streaming_r;
+  logic [BEAT_W-1:0] beat_r;
+  sample_t [S-1:0] data_r;
 
   assign complete = i_valid && i_slot == SLOT_BITS'(SLOTS - 1);
 
-  for (genvar bank = 0; bank < 2; bank++) begin : g_bank
-    for (genvar q = 0; q < NEW; q++) begin : g_kept
-      always_ff @(posedge i_clk) begin
-        if (i_valid && write_sel_r == bank && i_slot == SLOT_BITS'((OVERLAP + q) / PAR)) begin
-          store_r[bank][q/S][q%S].re <= to_sample(i_data[(OVERLAP+q)%PAR].re);
-          store_r[bank][q/S][q%S].im <= to_sample(i_data[(OVERLAP+q)%PAR].im);
-        end
-      end
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot
+    assign slot_hit[slot] = i_valid && i_slot == SLOT_BITS'(slot);
+  end
+
+  for (genvar l = 0; l < S; l++) begin : g_lane
+    logic [BEATS-1:0] write;
+    sample_t [BEATS-1:0] data;
+
+    for (genvar b = 0; b < BEATS; b++) begin : g_kept
+      localparam int Q = b * S + l;
+      assign write[b] = slot_hit[(OVERLAP+Q)/PAR];
+      assign data[b]  = rounded[(OVERLAP+Q)%PAR];
     end
+
+    pdsp_cdc_outbuf_lane #(
+        .BEATS (BEATS),
+        .BEAT_W(BEAT_W)
+    ) u_lane (
+        .i_clk      (i_clk),
+        .i_write_sel(write_sel_r),
+        .i_write    (write),
+        .i_data     (data),
+        .i_read_sel (read_sel_r),
+        .i_beat     (beat_r),
+        .o_data     (data_r[l])
+    );
   end
 
   // STREAM
-  logic streaming_r;
-  logic [BEAT_W-1:0] beat_r;
   logic valid_r;
-  sample_t [S-1:0] data_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -84,10 +101,6 @@ module pdsp_cdc_outbuf
         end
       end
     end
-  end
-
-  always_ff @(posedge i_clk) begin
-    data_r <= store_r[read_sel_r][beat_r];
   end
 
   assign o_valid = valid_r;

@@ -14,7 +14,11 @@ rtl/pdsp_sincos_reg.sv
 rtl/pdsp_cdc_coef.sv
 rtl/pdsp_cdc_bank_lane.sv
 rtl/pdsp_cdc_bank.sv
+rtl/pdsp_cdc_block_window.sv
+rtl/pdsp_cdc_block_feed.sv
 rtl/pdsp_cdc_block.sv
+rtl/pdsp_cdc_outbuf_round.sv
+rtl/pdsp_cdc_outbuf_lane.sv
 rtl/pdsp_cdc_outbuf.sv
 rtl/pdsp_cdc.sv
 dv/unit/cdc/tb_cdc.sv
