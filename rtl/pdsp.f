@@ -32,10 +32,12 @@ rtl/pdsp_tr_gearbox.sv
 rtl/pdsp_tr_ted.sv
 rtl/pdsp_tr_det.sv
 rtl/pdsp_tr.sv
+rtl/pdsp_eq_slice_product.sv
 rtl/pdsp_eq_slice.sv
 rtl/pdsp_eq_ref_rom.sv
 rtl/pdsp_eq_cma.sv
 rtl/pdsp_eq_tap.sv
+rtl/pdsp_eq_check_square.sv
 rtl/pdsp_eq_check.sv
 rtl/pdsp_eq_adapt.sv
 rtl/pdsp_eq.sv

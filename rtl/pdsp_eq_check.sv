@@ -55,10 +55,12 @@ module pdsp_eq_check
 
   for (genvar f = 0; f < 4; f++) begin : g_sq_filter
     for (genvar n = 0; n < TAPS; n++) begin : g_sq_tap
-      always_ff @(posedge i_clk) begin
-        squares_r[2*(f*TAPS+n)]   <= SQ_W'(i_taps[f][n].re * i_taps[f][n].re);
-        squares_r[2*(f*TAPS+n)+1] <= SQ_W'(i_taps[f][n].im * i_taps[f][n].im);
-      end
+      pdsp_eq_check_square u_square (
+          .i_clk(i_clk),
+          .i_tap(i_taps[f][n]),
+          .o_re (squares_r[2*(f*TAPS+n)]),
+          .o_im (squares_r[2*(f*TAPS+n)+1])
+      );
     end
   end
 

@@ -29,12 +29,15 @@ module pdsp_eq_slice
       sample_t sample;
       assign sample = (f == FILTER_XX || f == FILTER_YX) ? i_win_x[n] : i_win_y[n];
 
-      always_ff @(posedge i_clk) begin
-        prod_rr_r[f][n] <= PROD_W'(i_taps[f][n].re * sample.re);
-        prod_ii_r[f][n] <= PROD_W'(i_taps[f][n].im * sample.im);
-        prod_ri_r[f][n] <= PROD_W'(i_taps[f][n].re * sample.im);
-        prod_ir_r[f][n] <= PROD_W'(i_taps[f][n].im * sample.re);
-      end
+      pdsp_eq_slice_product u_product (
+          .i_clk   (i_clk),
+          .i_tap   (i_taps[f][n]),
+          .i_sample(sample),
+          .o_rr    (prod_rr_r[f][n]),
+          .o_ii    (prod_ii_r[f][n]),
+          .o_ri    (prod_ri_r[f][n]),
+          .o_ir    (prod_ir_r[f][n])
+      );
     end
   end
 
