@@ -21,6 +21,7 @@ class frame_model #(
 
   localparam int K = (LANES + 190) / LANES + 6;
   localparam int HIT_DELAY = 4;
+  localparam int COUNT_DELAY = 2;  // steps from the position search to the slip decisions
   localparam int KNOWN_LEN = HDR_LEN + PILOTS_PER_SF;
   localparam int SHIFT_MAX = 2;  // offsets of the position search either side
   localparam int OFFSETS = 2 * SHIFT_MAX + 1;
@@ -155,6 +156,7 @@ class frame_model #(
   longint lock_found_step;  // input beat of the latest lock found
   counts_t step_counts;  // decisions of the beat being pushed
   counts_t counts_q[$];  // per input beat, for the status of the unit
+  counts_t counts_wait[$];  // counts of the latest steps, not yet in the status
   int unsigned max_count;  // largest count of one beat on one polarization
 
   beat_t out_q[$];
@@ -241,6 +243,7 @@ class frame_model #(
     lock_found_step = -1;
     step_counts = '{'{0, 0}, '{0, 0}};
     counts_q.delete();
+    counts_wait.delete();
     max_count = 0;
     out_q.delete();
     next_q.delete();
@@ -728,7 +731,11 @@ class frame_model #(
       if (step_counts.slip[pol] > max_count) max_count = step_counts.slip[pol];
       if (step_counts.erased[pol] > max_count) max_count = step_counts.erased[pol];
     end
-    counts_q.push_back(step_counts);
+    // The unit decides the intervals of a beat COUNT_DELAY steps after its position search,
+    // so its status shows the counts of step n - COUNT_DELAY.
+    counts_wait.push_back(step_counts);
+    if (counts_wait.size() > COUNT_DELAY) counts_q.push_back(counts_wait.pop_front());
+    else counts_q.push_back('{'{0, 0}, '{0, 0}});
     steps++;
     out_q.push_back(out);
     next_q.push_back('{1'b1, out});
