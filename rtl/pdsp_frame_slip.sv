@@ -522,21 +522,33 @@ module pdsp_frame_slip
   assign o_rotation = accepted_r;
 
   // RECORD LOOKUP
+  // The records of the intervals in the output beat are read once, and each lane picks its
+  // own by the carry out of its offset, to keep the port-to-port path short.
+  record_t [SEGS-1:0] out_rec;
+  logic [SEGS-1:0][REF_W-1:0] out_ref;
+  logic [SEGS-1:0][OFF_W+1:0] out_high;
+
   always_comb begin
+    for (int g = 0; g < SEGS; g++) begin
+      out_ref[g]  = i_out_index[SF_W-1:OFF_W] + REF_W'(g);
+      out_rec[g]  = record_r[out_ref[g][REC_W-1:0]];
+      out_high[g] = {1'b0, out_rec[g].split} + (OFF_W + 2)'(i_erase_half);
+    end
+
     for (int i = 0; i < LANES; i++) begin
-      sf_index_t s;
+      logic [POS_W-1:0] pos;
+      int seg;
       record_t rec;
       logic [OFF_W:0] off;
       logic [OFF_W+1:0] low;
-      logic [OFF_W+1:0] high;
-      s = i_out_index + sf_index_t'(i);
-      rec = record_r[s[OFF_W+REC_W-1:OFF_W]];
-      off = {1'b0, s[OFF_W-1:0]};
+      pos = POS_W'(i_out_index[OFF_W-1:0]) + POS_W'(i);
+      seg = int'(pos[POS_W-1:OFF_W]);
+      rec = out_rec[seg];
+      off = {1'b0, pos[OFF_W-1:0]};
       low = {1'b0, off} + (OFF_W + 2)'(i_erase_half);
-      high = {1'b0, rec.split} + (OFF_W + 2)'(i_erase_half);
       o_rot[i] = (off < rec.split) ? rec.old_rot : rec.new_rot;
-      o_erase[i] = rec.all || (rec.window && low >= {1'b0, rec.split} && {1'b0, off} < high);
-      o_current[i] = rec.ref_num == s[SF_W-1:OFF_W];
+      o_erase[i] = rec.all || (rec.window && low >= {1'b0, rec.split} && {1'b0, off} < out_high[seg]);
+      o_current[i] = rec.ref_num == out_ref[seg];
     end
   end
 
