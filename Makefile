@@ -116,7 +116,7 @@ UNIT_FILES = rtl/pdsp_pkg.sv rtl/pdsp_ram_1r1w.sv rtl/pdsp_ram_1p.sv $(SHARED_$(
 
 # Shared blocks and packages that a unit or module instantiates
 SHARED_eq := rtl/pdsp_adder_tree.sv
-SHARED_cdc := rtl/pdsp_sincos.sv rtl/pdsp_cos_table.sv
+SHARED_cdc := rtl/pdsp_sincos_reg.sv rtl/pdsp_sincos.sv rtl/pdsp_cos_table.sv
 SHARED_foe := rtl/pdsp_adder_tree.sv rtl/pdsp_cordic_vec.sv
 SHARED_cpe := rtl/pdsp_cordic_vec.sv rtl/pdsp_sincos.sv rtl/pdsp_cos_table.sv
 SHARED_unwrap := rtl/pdsp_adder_tree.sv rtl/pdsp_sincos.sv rtl/pdsp_cos_table.sv
@@ -128,28 +128,36 @@ SHARED_eq_slice := rtl/pdsp_adder_tree.sv
 SHARED_eq_tap := rtl/pdsp_adder_tree.sv
 SHARED_eq_check := rtl/pdsp_adder_tree.sv
 SHARED_eq_adapt := rtl/pdsp_adder_tree.sv rtl/pdsp_eq_tap.sv rtl/pdsp_eq_cma.sv \
-  rtl/pdsp_eq_ref_rom.sv rtl/pdsp_eq_check.sv
+  rtl/pdsp_eq_ref_rom.sv rtl/pdsp_eq_check.sv rtl/pdsp_eq_check_square.sv
 CDC_PKG := rtl/pdsp_cdc_pkg.sv
-$(foreach m,cdc_cmul cdc_cmul_coef cdc_bank_lane cdc_bank cdc_block cdc_outbuf \
-  cdc_spatial_stage,$(eval SHARED_$(m) := $(CDC_PKG)))
+$(foreach m,cdc_cmul cdc_cmul_coef cdc_bank_lane cdc_bank cdc_block cdc_block_window \
+  cdc_block_feed cdc_outbuf cdc_outbuf_round cdc_outbuf_lane cdc_spatial_lane_45,$(eval SHARED_$(m) := $(CDC_PKG)))
+SHARED_cdc_spatial_stage := $(CDC_PKG) rtl/pdsp_cdc_spatial_lane.sv
 $(foreach s,fft0 fft1 ifft0 ifft1,$(eval SHARED_cdc_sdf_$(s) := $(CDC_PKG) rtl/pdsp_cdc_cmul.sv))
-SHARED_cdc_coef := $(CDC_PKG) rtl/pdsp_sincos.sv rtl/pdsp_cos_table.sv
-SHARED_cdc_sincos := rtl/pdsp_cos_table.sv
+$(foreach s,fft0 fft1 ifft0 ifft1,$(eval SHARED_cdc_sdf_lane_$(s) := $(CDC_PKG) rtl/pdsp_cdc_cmul.sv))
+SHARED_cdc_coef := $(CDC_PKG) rtl/pdsp_sincos_reg.sv rtl/pdsp_sincos.sv rtl/pdsp_cos_table.sv
+SHARED_cdc_sincos := rtl/pdsp_sincos.sv rtl/pdsp_cos_table.sv
 SHARED_ingress_lane := rtl/pdsp_ingress_frac.sv rtl/pdsp_ingress_frac_table.sv
 
 # A run named after a module variant sets MODULE_<run> to the module it takes.
 MODULE_cdc_cmul_coef := cdc_cmul
-MODULE_cdc_sincos := sincos
+MODULE_cdc_sincos := sincos_reg
 MODULE_cdc_cos_table := cos_table
 MODULE_eq_slice_sum := adder_tree
 MODULE_eq_err_sum := adder_tree
+MODULE_eq_check_energy := adder_tree
+MODULE_eq_check_dc := adder_tree
+MODULE_cdc_spatial_lane_45 := cdc_spatial_lane
 $(foreach s,fft0 fft1 ifft0 ifft1,$(eval MODULE_cdc_sdf_$(s) := cdc_sdf))
+$(foreach s,fft0 fft1 ifft0 ifft1,$(eval MODULE_cdc_sdf_lane_$(s) := cdc_sdf_lane))
 module_of = $(or $(MODULE_$(1)),$(1))
 
 # Parameters of each module as the shipped build instantiates it
 PARAMS_eq_check := TAPS 15
 PARAMS_eq_slice := TAPS 15
 PARAMS_eq_slice_sum := N 60 IN_W 26 OUT_W 32 GROUP 4 STAGES 3
+PARAMS_eq_check_energy := N 120 IN_W 32 OUT_W 40 GROUP 4 STAGES 4
+PARAMS_eq_check_dc := N 15 IN_W 16 OUT_W 20 GROUP 4 STAGES 2
 PARAMS_eq_err_sum := N 16 IN_W 27 OUT_W 31 GROUP 4 STAGES 2
 PARAMS_cdc_cmul_coef := B_W 12 SHIFT 11
 PARAMS_cdc_sincos := ANGLE_W 16 OUT_W 14
@@ -158,19 +166,31 @@ PARAMS_cdc_coef := PAR 256 POINTS 1024
 PARAMS_cdc_bank_lane := PAR 256 SLOTS 4 WRITERS 8
 PARAMS_cdc_bank := PAR 256 SLOTS 4 WRITERS 8
 PARAMS_cdc_block := LANES 80 POINTS 1024 PAR 256
+PARAMS_cdc_block_window := DEPTH 6
+PARAMS_cdc_block_feed := SLOTS 4
 PARAMS_cdc_outbuf := LANES 80 POINTS 1024 PAR 256
+PARAMS_cdc_outbuf_lane := BEATS 4 BEAT_W 3
 PARAMS_cdc_sdf_fft0 := PAR 256 DELAY 2 SLOT_BITS 2 DIT 0 INVERSE 0 SHIFT 0
 PARAMS_cdc_sdf_fft1 := PAR 256 DELAY 1 SLOT_BITS 2 DIT 0 INVERSE 0 SHIFT 1
 PARAMS_cdc_sdf_ifft0 := PAR 256 DELAY 1 SLOT_BITS 2 DIT 1 INVERSE 1 SHIFT 0
 PARAMS_cdc_sdf_ifft1 := PAR 256 DELAY 2 SLOT_BITS 2 DIT 1 INVERSE 1 SHIFT 1
+PARAMS_cdc_sdf_lane_fft0 := DELAY 2 DIT 0 INVERSE 0 SHIFT 0
+PARAMS_cdc_sdf_lane_fft1 := DELAY 1 DIT 0 INVERSE 0 SHIFT 1
+PARAMS_cdc_sdf_lane_ifft0 := DELAY 1 DIT 1 INVERSE 1 SHIFT 0
+PARAMS_cdc_sdf_lane_ifft1 := DELAY 2 DIT 1 INVERSE 1 SHIFT 1
 PARAMS_cdc_spatial_stage := PAR 256 STAGE 0 SHIFT 0 INVERSE 0
+PARAMS_cdc_spatial_lane_45 := LOWER 1 SHIFT 0 W_RE 11585 W_IM -11585
 
-# Layout runs, smallest first by synthesized size, then those not yet sized. pdsp_eq_adapt,
-# pdsp_eq, pdsp_cdc_bank and the transforms are taken through their children, so they
-# have no run of their own.
+# Layout runs, smallest first by synthesized size, then those not yet sized. pdsp_eq,
+# pdsp_eq_adapt, pdsp_eq_slice, pdsp_eq_check, pdsp_cdc_bank, the transforms and their
+# stages, pdsp_cdc_block and pdsp_cdc_outbuf are taken through their children, so they
+# have no run of their own. A lane-network lane takes its twiddle as a constant, and its
+# run stands for every lane with a full multiply (twiddle at 45 degrees).
 PNR_MODULES := cdc_cos_table eq_ref_rom eq_err_sum eq_cma cdc_sincos cdc_cmul_coef cdc_cmul \
-  eq_tap eq_slice_sum cdc_bank_lane eq_check cdc_coef cdc_sdf_fft1 cdc_sdf_ifft0 \
-  cdc_sdf_fft0 cdc_sdf_ifft1 cdc_outbuf cdc_block cdc_spatial_stage eq_slice
+  eq_tap eq_slice_sum eq_slice_product eq_check_square eq_check_energy eq_check_dc \
+  cdc_bank_lane cdc_coef cdc_sdf_lane_fft0 cdc_sdf_lane_fft1 cdc_sdf_lane_ifft0 \
+  cdc_sdf_lane_ifft1 cdc_spatial_lane_45 cdc_block_window cdc_block_feed cdc_outbuf_round \
+  cdc_outbuf_lane
 
 define flow_run
 	mkdir -p $(FLOW_WORK)/$(1)
