@@ -126,7 +126,9 @@ We run the stock OpenROAD-flow-scripts on ASAP7 with the single clock at 384 MHz
 (`syn/constraint.sdc`). Every port has a maximum delay of 30% and a minimum delay
 of 5% of the period, and the clock has 50 ps of uncertainty. Synthesis slack is at
 the slow corner on data pins only, before placement, because the reset net has no
-buffer tree yet.
+buffer tree yet. Hold is repaired to 20 ps above zero at clock tree synthesis and
+global routing, because detailed routing took the last 0.86 ps of pdsp_eq_cma at
+the fast corner when the repair stopped at zero.
 
 ### Layout
 
@@ -143,29 +145,58 @@ slack of a passed run is after routing.
 
 | run | module and parameters | cells | area (µm²) | slack | outcome |
 | --- | --- | --- | --- | --- | --- |
-| `make pnr-eq_tap` | pdsp_eq_tap, 8 update lanes, tap reset 0 | 35,495 | 4,343 | WC setup +358 ps after synthesis, +283 ps after global routing | not finished: the router was killed when the machine ran out of memory (7.2 GB in the router), at 20% of its first pass with no violation so far |
+| `make pnr-eq_tap` | pdsp_eq_tap, 8 update lanes, tap reset 0 | 35,495 | 4,343 | WC setup +358 ps after synthesis, worst setup +282.5 ps and worst hold +3.2 ps over both corners after global routing | not finished: killed twice when the machine ran out of memory in detailed routing, the second time (without the hold margin) at 10% of the first iteration with no violation so far and 3.5 GB in the router |
 | `make pnr-eq_ref_rom` | pdsp_eq_ref_rom | 714 | 72 | setup +169.6 ps WC and +608.2 ps BC, hold +341.3 ps WC and +270.1 ps BC | passed: every net routed, no router violation |
 | `make pnr-eq_err_sum` | pdsp_adder_tree, the error power sum of pdsp_eq_adapt (16 terms, 27 to 31 bits) | 2,222 | 318 | setup +984.3 ps WC and +1,409.3 ps BC, hold +7.8 ps WC and +23.1 ps BC | passed: every net routed, no router violation |
-| `make pnr-eq_cma` | pdsp_eq_cma | 4,610 | 554 | setup +613.7 ps WC and +1,253.3 ps BC, hold +11.3 ps WC and −0.9 ps BC | failed on BC hold (−0.86 ps), every net routed, no router violation, one attempt |
+| `make pnr-eq_cma` | pdsp_eq_cma | 4,610 | 554 | setup +613.6 ps WC and +1,252.6 ps BC, hold +32.5 ps WC and +19.1 ps BC | passed at the second attempt, with the hold margin: every net routed, no router violation (the first ended at −0.86 ps BC hold) |
 | `make pnr-cdc_cmul_coef` | pdsp_cdc_cmul, 12-bit coefficient, shift 11 (bin product) | 5,726 | 691 | setup +567.2 ps WC and +1,217.6 ps BC, hold +51.6 ps WC and +9.2 ps BC | passed: every net routed, no router violation |
 | `make pnr-cdc_cmul` | pdsp_cdc_cmul, 16-bit twiddle, shift 14 | 7,844 | 947 | setup +374.0 ps WC and +1,131.7 ps BC, hold +54.4 ps WC and +23.5 ps BC | passed: every net routed, no router violation |
 | `make pnr-cdc_cos_table` | pdsp_cos_table, 13-bit values | 619 | 63 | WC setup +644 ps after synthesis | not started |
-| `make pnr-cdc_sincos` | pdsp_sincos, 16-bit angle, 14-bit output | 5,677 | 624 | WC setup −1,029 ps after synthesis | not started, misses alone (see below) |
-| `make pnr-eq_check` | pdsp_eq_check, 15 taps | not known | | | not started, its synthesis was stopped after 40 minutes in technology mapping |
+| `make pnr-cdc_sincos` | pdsp_sincos_reg, 16-bit angle, 14-bit output | 5,721 | 640 | WC setup +420 ps after synthesis (`make synth-cdc_sincos`) | not started |
+| `make pnr-eq_slice_product` | pdsp_eq_slice_product, one tap of one filter | 4,267 | 520 | WC setup +732 ps after synthesis (`make synth-eq_slice_product`) | not started |
+| `make pnr-eq_check_square` | pdsp_eq_check_square, one tap | 3,674 | 430 | WC setup +664 ps after synthesis (`make synth-eq_check_square`) | not started |
+| `make pnr-eq_check_energy` | pdsp_adder_tree, tap energy of pdsp_eq_check (120 terms, 32 to 40 bits) | 21,657 | 3,054 | WC setup +414 ps after synthesis (`make synth-eq_check_energy`) | not started |
+| `make pnr-eq_check_dc` | pdsp_adder_tree, a DC gain of pdsp_eq_check (15 terms, 16 to 20 bits) | not synthesized | | | not started |
+| `make pnr-eq_slice_sum` | pdsp_adder_tree, an output sum of pdsp_eq_slice (60 terms, 26 to 32 bits) | not synthesized | | | not started |
+| `make pnr-cdc_sdf_lane_fft0` | pdsp_cdc_sdf_lane, delay 2, DIF, forward | 1,010 | 146 | WC setup +1,205 ps after synthesis (`make synth-cdc_sdf_lane_fft0`) | not started |
+| `make pnr-cdc_sdf_lane_fft1` | pdsp_cdc_sdf_lane, delay 1, DIF, forward, scaled | not synthesized | | | not started |
+| `make pnr-cdc_sdf_lane_ifft0` | pdsp_cdc_sdf_lane, delay 1, DIT, inverse | not synthesized | | | not started |
+| `make pnr-cdc_sdf_lane_ifft1` | pdsp_cdc_sdf_lane, delay 2, DIT, inverse, scaled | not synthesized | | | not started |
+| `make pnr-cdc_spatial_lane_45` | pdsp_cdc_spatial_lane, difference lane, twiddle at 45° | 4,439 | 545 | WC setup +946 ps after synthesis (`make synth-cdc_spatial_lane_45`) | not started |
+| `make pnr-cdc_block_window` | pdsp_cdc_block_window, 6 samples | 387 | 68 | WC setup +1,648 ps after synthesis (`make synth-cdc_block_window`) | not started |
+| `make pnr-cdc_block_feed` | pdsp_cdc_block_feed, 4 slots | 411 | 58 | WC setup +1,616 ps after synthesis (`make synth-cdc_block_feed`) | not started |
+| `make pnr-cdc_outbuf_round` | pdsp_cdc_outbuf_round | 121 | 13 | WC setup +746 ps after synthesis (`make synth-cdc_outbuf_round`) | not started |
+| `make pnr-cdc_outbuf_lane` | pdsp_cdc_outbuf_lane, 4 beats | 810 | 125 | WC setup +1,592 ps after synthesis (`make synth-cdc_outbuf_lane`) | not started |
+| `make pnr-cdc_bank_lane` | pdsp_cdc_bank_lane, 4 slots, 8 writers | not synthesized | | | not started |
+| `make pnr-cdc_coef` | pdsp_cdc_coef, 256 points per clock | not synthesized | | | not started |
 
-The other runs of `make pnr` (`eq_slice_sum`, `cdc_bank_lane`, `cdc_coef`, the four
-`cdc_sdf_*` stages, `cdc_outbuf`, `cdc_block`, `cdc_spatial_stage` and `eq_slice`) have
-not been started or synthesized. pdsp_eq, pdsp_eq_adapt (60 taps), pdsp_cdc_bank
-(256 bank lanes) and the two transforms go through as their children and have no run
-of their own. pdsp_eq_slice (240 products at 15 taps), pdsp_eq_check, the lane
-stages of the transforms at 256 lanes, pdsp_cdc_block and pdsp_cdc_outbuf are
-expected past 40,000 cells from their arithmetic and stores, but they keep that logic
-inline, so they have no children to go through yet.
+These modules go through as their children and have no run of their own:
 
-pdsp_sincos is combinational. Alone, the SDC's port budgets leave it 992 ps, and the
-step interpolation of the 16-bit angle takes about 2,020 ps. In pdsp_cdc_coef it runs
-from a register to a register, which by the same figures leaves about +530 ps, but
-pdsp_cdc_coef has not been synthesized, so that is not measured.
+| module | children with a run |
+| --- | --- |
+| pdsp_eq, pdsp_eq_adapt (60 taps) | pdsp_eq_slice's and pdsp_eq_check's children, `eq_tap`, `eq_cma`, `eq_ref_rom`, `eq_err_sum` |
+| pdsp_eq_slice (one output lane) | 60 × `eq_slice_product` (4 products of one tap), 4 × `eq_slice_sum` |
+| pdsp_eq_check | 60 × `eq_check_square`, `eq_check_energy` (120 squares), 8 × `eq_check_dc` |
+| pdsp_cdc_fft, pdsp_cdc_ifft and their stages | 256 × `cdc_sdf_lane_*` per delay feedback stage, 256 lane-network lanes per stage (`cdc_spatial_lane_45`), `cdc_cmul` |
+| pdsp_cdc_bank (256 bank lanes) | `cdc_bank_lane` |
+| pdsp_cdc_block | 160 × `cdc_block_window` (5 or 6 samples), 256 × `cdc_block_feed` |
+| pdsp_cdc_outbuf | 256 × `cdc_outbuf_round`, 160 × `cdc_outbuf_lane` |
+
+What these parents hold beyond their children is not laid out anywhere: the four
+rounding stages of pdsp_eq_slice, the determinant, its square and the threshold
+products of pdsp_eq_check, the valid and slot pipelines and twiddle tables of the
+transform stages, and the write and read control of pdsp_cdc_outbuf. A lane-network
+lane takes its twiddle as a constant, so its 256 lanes per stage are up to 256
+different modules. `cdc_spatial_lane_45` is the lane with the twiddle at 45°, one of
+those with a full multiply, and stands for the others only by that likeness.
+
+pdsp_sincos is combinational, and alone the SDC's port budgets leave it 992 ps
+against the 2,020 ps of the step interpolation of a 16-bit angle (−1,029 ps). Its one
+user with that angle, pdsp_cdc_coef, now instantiates pdsp_sincos_reg, which holds
+the angle and output registers that pdsp_cdc_coef had around it before, so the
+coefficient latency is unchanged and `cdc_sincos` lays out the wrapper. The 10-bit
+users (pdsp_cpe, pdsp_unwrap, pdsp_mon) read the table without a step and keep
+pdsp_sincos.
 
 ### Synthesis
 
@@ -178,37 +209,61 @@ its size. Rows without a note were run on this tree.
 | pdsp_acq | full | 2,546 | 311 | +970 ps | `make synth-acq` (earlier tree) |
 | pdsp_eq | LANES 2, EQ_TAPS 3 | 360,590 | 46,016 | +646 ps | `make synth-eq` (the same synthesis, as the first step of an earlier reduced-size layout run) |
 | pdsp_eq_tap | 8 update lanes | 35,495 | 4,343 | +358 ps | `make synth-eq_tap` (as the first step of `make pnr-eq_tap`) |
-| pdsp_eq_cma | full | 4,610 | 554 | +701 ps | `make synth-eq_cma` |
+| pdsp_eq_cma | full | 4,610 | 554 | +701 ps | `make synth-eq_cma` (as the first step of `make pnr-eq_cma`) |
 | pdsp_eq_ref_rom | full | 714 | 72 | +411 ps | `make synth-eq_ref_rom` |
 | pdsp_adder_tree (error power sum of pdsp_eq_adapt) | 16 terms | 2,222 | 318 | +943 ps | `make synth-eq_err_sum` |
+| pdsp_eq_slice_product | one tap | 4,267 | 520 | +732 ps | `make synth-eq_slice_product` |
+| pdsp_eq_check_square | one tap | 3,674 | 430 | +664 ps | `make synth-eq_check_square` |
+| pdsp_adder_tree (tap energy of pdsp_eq_check) | 120 terms | 21,657 | 3,054 | +414 ps | `make synth-eq_check_energy` |
 | pdsp_cdc_cmul | 16-bit twiddle | 7,844 | 947 | +507 ps | `make synth-cdc_cmul` |
 | pdsp_cdc_cmul | 12-bit coefficient | 5,726 | 691 | +669 ps | `make synth-cdc_cmul_coef` |
-| pdsp_sincos | 16-bit angle, 14-bit output | 5,677 | 624 | −1,029 ps alone (combinational) | `make synth-cdc_sincos` |
+| pdsp_sincos | 16-bit angle, 14-bit output | 5,677 | 624 | −1,029 ps alone (combinational) | `make synth-cdc_sincos` (before the wrapper) |
+| pdsp_sincos_reg | 16-bit angle, 14-bit output | 5,721 | 640 | +420 ps | `make synth-cdc_sincos` |
 | pdsp_cos_table | 13-bit values | 619 | 63 | +644 ps | `make synth-cdc_cos_table` |
+| pdsp_cdc_sdf_lane | delay 2, DIF | 1,010 | 146 | +1,205 ps | `make synth-cdc_sdf_lane_fft0` |
+| pdsp_cdc_spatial_lane | twiddle at 45° | 4,439 | 545 | +946 ps | `make synth-cdc_spatial_lane_45` |
+| pdsp_cdc_block_window | 6 samples | 387 | 68 | +1,648 ps | `make synth-cdc_block_window` |
+| pdsp_cdc_block_feed | 4 slots | 411 | 58 | +1,616 ps | `make synth-cdc_block_feed` |
+| pdsp_cdc_outbuf_round | one lane | 121 | 13 | +746 ps | `make synth-cdc_outbuf_round` |
+| pdsp_cdc_outbuf_lane | 4 beats | 810 | 125 | +1,592 ps | `make synth-cdc_outbuf_lane` |
 | pdsp_unwrap_prefix | LANES 80 | 2,201 | 291 | +338 ps | `make synth-unwrap_prefix SYNTH_PARAMS="LANES 80"` |
-| pdsp_frame_slip | LANES 80 | 85,414 | 8,602 | −725 ps | `make synth-frame_slip SYNTH_PARAMS="LANES 80"` |
+| pdsp_frame_slip | LANES 80 | 85,414 | 8,602 | −725 ps | `make synth-frame_slip SYNTH_PARAMS="LANES 80"` (before its pipeline) |
+| pdsp_frame_slip | LANES 80 | 91,037 | 9,449 | −153 ps | `make synth-frame_slip SYNTH_PARAMS="LANES 80"` (pipelined, before the lookup change) |
+| pdsp_frame_slip | LANES 80 | 45,490 | 5,059 | −184 ps | `make synth-frame_slip SYNTH_PARAMS="LANES 80"` |
 | pdsp_tr_gearbox | LANES 80 | 169,864 | 19,896 | +1,211 ps | `make synth-tr_gearbox SYNTH_PARAMS="LANES 80"` |
 
-pdsp_frame_slip misses from i_index (with the SDC's input budget) to the segment
-records: the lane membership of each segment and its 7-level merge tree over 128
-leaves sit in one clock, 2,478 ps from the pin. It needs a register after the
-membership decode and one inside the merge tree.
+pdsp_frame_slip missed by 725 ps from i_index (with the SDC's input budget) through
+the lane membership of each segment and its 7-level merge tree over 128 leaves. The
+membership is now registered, and so are the four lower levels of each tree, so the
+slip decisions of a beat come two steps after its position search (the frame
+section, "Beat steps"). That path is gone, and the worst path of the first synthesis
+after the change ran from `i_out_index` through the record lookup to `o_erase`, port
+to port (−153 ps). The lookup now reads the records of the output beat's intervals
+once, and each lane picks its own, which halves the module but still misses by 184
+ps, now mostly on the fanout of one record-select bit. After these two attempts the
+miss stays listed (best figure −153 ps). In pdsp_frame the lookup runs from the
+output index (a register or the delay line's read data) through frame's rotation and
+erasure logic to the output registers, in place of the run's two port budgets of 781
+ps, but that is not measured, because pdsp_frame does not finish synthesis at 80
+lanes. Closing it alone needs a register in frame's output path (the lookup on the
+next beat's index, one step early).
 
-Not timed at full size: pdsp_ingress, pdsp_cdc, pdsp_tr, pdsp_eq, pdsp_foe,
-pdsp_cpe, pdsp_unwrap, pdsp_frame, pdsp_egress and pdsp_mon at 80 lanes, the
-ingress lane, equalizer lane slice and transform stage at full width, and the
-LANES-deep structures other than the unwrap prefix, the frame segment trees and the
-gearbox's word packing (frame localization, egress compaction, and the adder trees
-of foe, cpe, mon and the timing detector with its 128 elements per word).
-pdsp_csr's counter sums were timed at 80 lanes on the earlier tree. pdsp_ingress at
-80 lanes ran Yosys out of memory (8.3 GB) on the earlier tree. pdsp_tr and
-pdsp_frame do not finish in Yosys at 80 lanes: pdsp_tr's tap selection builds a
-full window multiplexer for each of its 4·2·LANES taps (quadratic in LANES) and its
-detector holds 2,560 products, and pdsp_frame's header correlation unrolls
-LANES·HDR_LEN·4 chained conditional counts (two instances of 84,596 cells after
-elaboration at 32 lanes, 220 s before mapping). The tap selection needs a 4:1
-multiplexer over the four window positions that the select can reach, and the
-correlation a balanced count of its match bits.
+Not timed at full size: pdsp_ingress, pdsp_cdc, pdsp_tr, pdsp_eq and pdsp_frame at
+80 lanes, pdsp_foe, pdsp_cpe, pdsp_unwrap, pdsp_egress and pdsp_mon at 80 lanes,
+which did not get their turn in the synthesis queue here, the ingress lane, the
+equalizer lane slice and the transform stage at full width as whole modules, and the
+LANES-deep structures other than the unwrap prefix, the frame segment trees and
+record lookup, the gearbox's word packing and pdsp_csr's counter sums (on the
+earlier tree). The adder trees of foe, cpe and mon are timed only where their unit
+is in the table above, and the timing detector with its 128 elements per word only
+where its row is. pdsp_ingress at 80 lanes ran Yosys out of memory (8.3 GB) on the
+earlier tree. pdsp_tr and pdsp_frame do not finish in Yosys at 80 lanes: pdsp_tr's
+tap selection builds a full window multiplexer for each of its 4·2·LANES taps
+(quadratic in LANES) and its detector holds 2,560 products, and pdsp_frame's header
+correlation unrolls LANES·HDR_LEN·4 chained conditional counts (two instances of
+84,596 cells after elaboration at 32 lanes, 220 s before mapping). The tap selection
+needs a 4:1 multiplexer over the four window positions that the select can reach,
+and the correlation a balanced count of its match bits.
 
 ## Known issues
 
@@ -341,18 +396,18 @@ or a feature or check not yet built. Tests marked `known` in `dv/tests.list` run
   are killed or proved equivalent and rows 24 and 31 are waived. Row 35 (frame's
   output valid set in reset) survived the frame tests until two assertions were
   added to pdsp_frame from its port table and reset rule.
-- Layout: of the runs of `make pnr`, only pdsp_eq_ref_rom, eq_err_sum,
-  cdc_cmul_coef and cdc_cmul have passed.
-  pdsp_eq_cma misses hold at the fast corner by 0.86 ps after routing. The run of
-  pdsp_eq_tap (35,495 cells) was killed in detailed routing when the machine ran out
-  of memory, and most other runs have not started or have not been synthesized (see
-  "Layout" above). pdsp_sincos misses alone at the SDC's port budgets, and
-  pdsp_eq_slice, pdsp_eq_check, the transform lane stages, pdsp_cdc_block and
-  pdsp_cdc_outbuf have their bulk inline, so they cannot go through as their children
-  until it moves into modules of its own.
-- Synthesis: the units at 80 lanes and the full-width repeated modules are not timed
-  (see "Synthesis" above for the list and the reasons). pdsp_frame_slip misses by
-  725 ps at 80 lanes. Apart from the four passed layouts, no 384 MHz timing is
+- Layout: of the runs of `make pnr`, pdsp_eq_ref_rom, eq_err_sum, eq_cma (at its
+  second attempt, with the hold margin), cdc_cmul_coef and cdc_cmul have passed. The
+  run of pdsp_eq_tap (35,495 cells) was killed twice in detailed routing when the
+  machine ran out of memory, and the other runs have not started (see "Layout"
+  above). What the parents of the children runs hold beyond their children (the
+  slice's rounding, the check's determinant and thresholds, the stage and buffer
+  control) has no layout run, and `cdc_spatial_lane_45` stands for 256 lanes with
+  different twiddle constants.
+- Synthesis: pdsp_frame_slip misses by 184 ps at 80 lanes (best −153 ps) on its
+  record lookup, port to port, after two attempts. Many units at 80 lanes and the
+  full-width repeated modules as whole modules are not timed (see "Synthesis" above
+  for the list and the reasons). Apart from the passed layouts, no 384 MHz timing is
   closed after placement.
 - `ingress_frozen_clean` passes with a thin margin (−25.4 dB against −25 dB) on one
   seed.
