@@ -231,6 +231,7 @@ its size. Rows without a note were run on this tree.
 | pdsp_frame_slip | LANES 80 | 91,037 | 9,449 | −153 ps | `make synth-frame_slip SYNTH_PARAMS="LANES 80"` (pipelined, before the lookup change) |
 | pdsp_frame_slip | LANES 80 | 45,490 | 5,059 | −184 ps | `make synth-frame_slip SYNTH_PARAMS="LANES 80"` |
 | pdsp_tr_gearbox | LANES 80 | 169,864 | 19,896 | +1,211 ps | `make synth-tr_gearbox SYNTH_PARAMS="LANES 80"` |
+| pdsp_egress_compact | LANES 80 | 33,147 | 3,261 | −373 ps | `make synth-egress_compact SYNTH_PARAMS="LANES 80"` |
 
 pdsp_frame_slip missed by 725 ps from i_index (with the SDC's input budget) through
 the lane membership of each segment and its 7-level merge tree over 128 leaves. The
@@ -248,22 +249,27 @@ ps, but that is not measured, because pdsp_frame does not finish synthesis at 80
 lanes. Closing it alone needs a register in frame's output path (the lookup on the
 next beat's index, one step early).
 
+pdsp_egress_compact is combinational, so alone it carries both port budgets and
+misses by 373 ps. In pdsp_egress it runs from the `a_mask_r` and `a_pair_r`
+registers, which by the same figures leaves about +1,100 ps, but pdsp_egress at 80
+lanes was not synthesized here, so that is not measured.
+
 Not timed at full size: pdsp_ingress, pdsp_cdc, pdsp_tr, pdsp_eq and pdsp_frame at
 80 lanes, pdsp_foe, pdsp_cpe, pdsp_unwrap, pdsp_egress and pdsp_mon at 80 lanes,
 which did not get their turn in the synthesis queue here, the ingress lane, the
 equalizer lane slice and the transform stage at full width as whole modules, and the
 LANES-deep structures other than the unwrap prefix, the frame segment trees and
-record lookup, the gearbox's word packing and pdsp_csr's counter sums (on the
-earlier tree). The adder trees of foe, cpe and mon are timed only where their unit
-is in the table above, and the timing detector with its 128 elements per word only
-where its row is. pdsp_ingress at 80 lanes ran Yosys out of memory (8.3 GB) on the
-earlier tree. pdsp_tr and pdsp_frame do not finish in Yosys at 80 lanes: pdsp_tr's
-tap selection builds a full window multiplexer for each of its 4·2·LANES taps
-(quadratic in LANES) and its detector holds 2,560 products, and pdsp_frame's header
-correlation unrolls LANES·HDR_LEN·4 chained conditional counts (two instances of
-84,596 cells after elaboration at 32 lanes, 220 s before mapping). The tap selection
-needs a 4:1 multiplexer over the four window positions that the select can reach,
-and the correlation a balanced count of its match bits.
+record lookup, the gearbox's word packing, the egress compaction and pdsp_csr's
+counter sums (on the earlier tree). The adder trees of foe, cpe and mon are timed
+only where their unit is in the table above, and the timing detector with its 128
+elements per word only where its row is. pdsp_ingress at 80 lanes ran Yosys out of
+memory (8.3 GB) on the earlier tree. pdsp_tr and pdsp_frame do not finish in Yosys
+at 80 lanes: pdsp_tr's tap selection builds a full window multiplexer for each of
+its 4·2·LANES taps (quadratic in LANES) and its detector holds 2,560 products, and
+pdsp_frame's header correlation unrolls LANES·HDR_LEN·4 chained conditional counts
+(two instances of 84,596 cells after elaboration at 32 lanes, 220 s before mapping).
+The tap selection needs a 4:1 multiplexer over the four window positions that the
+select can reach, and the correlation a balanced count of its match bits.
 
 ## Known issues
 
@@ -405,7 +411,8 @@ or a feature or check not yet built. Tests marked `known` in `dv/tests.list` run
   control) has no layout run, and `cdc_spatial_lane_45` stands for 256 lanes with
   different twiddle constants.
 - Synthesis: pdsp_frame_slip misses by 184 ps at 80 lanes (best −153 ps) on its
-  record lookup, port to port, after two attempts. Many units at 80 lanes and the
+  record lookup, port to port, after two attempts. pdsp_egress_compact misses by
+  373 ps alone at 80 lanes, port to port, and was not changed here. Many units at 80 lanes and the
   full-width repeated modules as whole modules are not timed (see "Synthesis" above
   for the list and the reasons). Apart from the passed layouts, no 384 MHz timing is
   closed after placement.
