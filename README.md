@@ -412,10 +412,10 @@ or a feature or check not yet built. Tests marked `known` in `dv/tests.list` run
   different twiddle constants.
 - Synthesis: pdsp_frame_slip misses by 184 ps at 80 lanes (best −153 ps) on its
   record lookup, port to port, after two attempts. pdsp_egress_compact misses by
-  373 ps alone at 80 lanes, port to port, and was not changed here. Many units at 80 lanes and the
-  full-width repeated modules as whole modules are not timed (see "Synthesis" above
-  for the list and the reasons). Apart from the passed layouts, no 384 MHz timing is
-  closed after placement.
+  373 ps alone at 80 lanes, port to port, and was not changed here. Many units at
+  80 lanes and the full-width repeated modules as whole modules are not timed (see
+  "Synthesis" above for the list and the reasons). Apart from the passed layouts, no
+  384 MHz timing is closed after placement.
 - `ingress_frozen_clean` passes with a thin margin (−25.4 dB against −25 dB) on one
   seed.
 - The LOS window resets to 16 clocks so that LOS is asserted before the first dark
