@@ -156,12 +156,12 @@ slack of a passed run is after routing.
 | `make pnr-eq_slice_product` | pdsp_eq_slice_product, one tap of one filter | 4,267 | 520 | WC setup +732 ps after synthesis (`make synth-eq_slice_product`) | not started |
 | `make pnr-eq_check_square` | pdsp_eq_check_square, one tap | 3,674 | 430 | WC setup +664 ps after synthesis (`make synth-eq_check_square`) | not started |
 | `make pnr-eq_check_energy` | pdsp_adder_tree, tap energy of pdsp_eq_check (120 terms, 32 to 40 bits) | 21,657 | 3,054 | WC setup +414 ps after synthesis (`make synth-eq_check_energy`) | not started |
-| `make pnr-eq_check_dc` | pdsp_adder_tree, a DC gain of pdsp_eq_check (15 terms, 16 to 20 bits) | not synthesized | | | not started |
+| `make pnr-eq_check_dc` | pdsp_adder_tree, a DC gain of pdsp_eq_check (15 terms, 16 to 20 bits) | 1,416 | 196 | WC setup +1,016 ps after synthesis (`make synth-eq_check_dc`) | not started |
 | `make pnr-eq_slice_sum` | pdsp_adder_tree, an output sum of pdsp_eq_slice (60 terms, 26 to 32 bits) | not synthesized | | | not started |
 | `make pnr-cdc_sdf_lane_fft0` | pdsp_cdc_sdf_lane, delay 2, DIF, forward | 1,010 | 146 | WC setup +1,205 ps after synthesis (`make synth-cdc_sdf_lane_fft0`) | not started |
 | `make pnr-cdc_sdf_lane_fft1` | pdsp_cdc_sdf_lane, delay 1, DIF, forward, scaled | not synthesized | | | not started |
 | `make pnr-cdc_sdf_lane_ifft0` | pdsp_cdc_sdf_lane, delay 1, DIT, inverse | not synthesized | | | not started |
-| `make pnr-cdc_sdf_lane_ifft1` | pdsp_cdc_sdf_lane, delay 2, DIT, inverse, scaled | not synthesized | | | not started |
+| `make pnr-cdc_sdf_lane_ifft1` | pdsp_cdc_sdf_lane, delay 2, DIT, inverse, scaled | 1,153 | 163 | WC setup +1,165 ps after synthesis (`make synth-cdc_sdf_lane_ifft1`) | not started |
 | `make pnr-cdc_spatial_lane_45` | pdsp_cdc_spatial_lane, difference lane, twiddle at 45° | 4,439 | 545 | WC setup +946 ps after synthesis (`make synth-cdc_spatial_lane_45`) | not started |
 | `make pnr-cdc_block_window` | pdsp_cdc_block_window, 6 samples | 387 | 68 | WC setup +1,648 ps after synthesis (`make synth-cdc_block_window`) | not started |
 | `make pnr-cdc_block_feed` | pdsp_cdc_block_feed, 4 slots | 411 | 58 | WC setup +1,616 ps after synthesis (`make synth-cdc_block_feed`) | not started |
@@ -205,7 +205,7 @@ its size. Rows without a note were run on this tree.
 
 | unit or module | size | cells | area (µm²) | worst setup slack | measured by |
 | --- | --- | --- | --- | --- | --- |
-| pdsp_csr | LANES 80 | 10,161 | 1,422 | +455 ps | `make synth-csr` (earlier tree) |
+| pdsp_csr | LANES 80 | 10,161 | 1,422 | +455 ps | `make synth-csr SYNTH_PARAMS="LANES 80"` |
 | pdsp_acq | full | 2,546 | 311 | +970 ps | `make synth-acq` (earlier tree) |
 | pdsp_eq | LANES 2, EQ_TAPS 3 | 360,590 | 46,016 | +646 ps | `make synth-eq` (the same synthesis, as the first step of an earlier reduced-size layout run) |
 | pdsp_eq_tap | 8 update lanes | 35,495 | 4,343 | +358 ps | `make synth-eq_tap` (as the first step of `make pnr-eq_tap`) |
@@ -215,12 +215,14 @@ its size. Rows without a note were run on this tree.
 | pdsp_eq_slice_product | one tap | 4,267 | 520 | +732 ps | `make synth-eq_slice_product` |
 | pdsp_eq_check_square | one tap | 3,674 | 430 | +664 ps | `make synth-eq_check_square` |
 | pdsp_adder_tree (tap energy of pdsp_eq_check) | 120 terms | 21,657 | 3,054 | +414 ps | `make synth-eq_check_energy` |
+| pdsp_adder_tree (DC gain of pdsp_eq_check) | 15 terms | 1,416 | 196 | +1,016 ps | `make synth-eq_check_dc` |
 | pdsp_cdc_cmul | 16-bit twiddle | 7,844 | 947 | +507 ps | `make synth-cdc_cmul` |
 | pdsp_cdc_cmul | 12-bit coefficient | 5,726 | 691 | +669 ps | `make synth-cdc_cmul_coef` |
 | pdsp_sincos | 16-bit angle, 14-bit output | 5,677 | 624 | −1,029 ps alone (combinational) | `make synth-cdc_sincos` (before the wrapper) |
 | pdsp_sincos_reg | 16-bit angle, 14-bit output | 5,721 | 640 | +420 ps | `make synth-cdc_sincos` |
 | pdsp_cos_table | 13-bit values | 619 | 63 | +644 ps | `make synth-cdc_cos_table` |
 | pdsp_cdc_sdf_lane | delay 2, DIF | 1,010 | 146 | +1,205 ps | `make synth-cdc_sdf_lane_fft0` |
+| pdsp_cdc_sdf_lane | delay 2, DIT, inverse, scaled | 1,153 | 163 | +1,165 ps | `make synth-cdc_sdf_lane_ifft1` |
 | pdsp_cdc_spatial_lane | twiddle at 45° | 4,439 | 545 | +946 ps | `make synth-cdc_spatial_lane_45` |
 | pdsp_cdc_block_window | 6 samples | 387 | 68 | +1,648 ps | `make synth-cdc_block_window` |
 | pdsp_cdc_block_feed | 4 slots | 411 | 58 | +1,616 ps | `make synth-cdc_block_feed` |
@@ -260,16 +262,16 @@ which did not get their turn in the synthesis queue here, the ingress lane, the
 equalizer lane slice and the transform stage at full width as whole modules, and the
 LANES-deep structures other than the unwrap prefix, the frame segment trees and
 record lookup, the gearbox's word packing, the egress compaction and pdsp_csr's
-counter sums (on the earlier tree). The adder trees of foe, cpe and mon are timed
-only where their unit is in the table above, and the timing detector with its 128
-elements per word only where its row is. pdsp_ingress at 80 lanes ran Yosys out of
-memory (8.3 GB) on the earlier tree. pdsp_tr and pdsp_frame do not finish in Yosys
-at 80 lanes: pdsp_tr's tap selection builds a full window multiplexer for each of
-its 4·2·LANES taps (quadratic in LANES) and its detector holds 2,560 products, and
-pdsp_frame's header correlation unrolls LANES·HDR_LEN·4 chained conditional counts
-(two instances of 84,596 cells after elaboration at 32 lanes, 220 s before mapping).
-The tap selection needs a 4:1 multiplexer over the four window positions that the
-select can reach, and the correlation a balanced count of its match bits.
+counter sums. The adder trees of foe, cpe and mon are timed only where their unit is
+in the table above, and the timing detector with its 128 elements per word only
+where its row is. pdsp_ingress at 80 lanes ran Yosys out of memory (8.3 GB) on the
+earlier tree. pdsp_tr and pdsp_frame do not finish in Yosys at 80 lanes: pdsp_tr's
+tap selection builds a full window multiplexer for each of its 4·2·LANES taps
+(quadratic in LANES) and its detector holds 2,560 products, and pdsp_frame's header
+correlation unrolls LANES·HDR_LEN·4 chained conditional counts (two instances of
+84,596 cells after elaboration at 32 lanes, 220 s before mapping). The tap selection
+needs a 4:1 multiplexer over the four window positions that the select can reach,
+and the correlation a balanced count of its match bits.
 
 ## Known issues
 
