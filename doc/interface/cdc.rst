@@ -352,7 +352,8 @@ alone held 110,661 gates.
 The coefficient generator has no sine and cosine of its own. Each of its
 eight lanes holds a pdsp_sincos at 16 and 14 bits, which is two 257-entry
 tables, two small multipliers for the step, and a 14 by 13 bit multiplier
-per part for the taper.
+per part for the taper. The sine stage sits between its angle and output
+registers in pdsp_sincos_reg, so that it can be laid out on its own.
 
 Verification
 ------------
