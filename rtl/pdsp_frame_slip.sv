@@ -111,7 +111,7 @@ module pdsp_frame_slip
   // SEGMENTS AND REFERENCES
   // The localization of a beat takes three steps: the lane membership of each segment,
   // the lower levels of its merge tree, then the upper levels. The references and the
-  // position search keep the earlier timing, and the interval decisions wait for the trees.
+  // position search take the beat two steps ahead of the interval decisions.
   localparam int SPLIT = (LANE_W + 1) / 2;  // merge levels ahead of the tree register
   localparam int NODES = TREE >> SPLIT;
 
