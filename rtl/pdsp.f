@@ -9,7 +9,9 @@ rtl/pdsp_ingress_lane.sv
 rtl/pdsp_ingress.sv
 rtl/pdsp_cdc_pkg.sv
 rtl/pdsp_cdc_cmul.sv
+rtl/pdsp_cdc_sdf_lane.sv
 rtl/pdsp_cdc_sdf.sv
+rtl/pdsp_cdc_spatial_lane.sv
 rtl/pdsp_cdc_spatial_stage.sv
 rtl/pdsp_cdc_spatial.sv
 rtl/pdsp_cdc_fft.sv
@@ -17,7 +19,11 @@ rtl/pdsp_cdc_ifft.sv
 rtl/pdsp_cdc_coef.sv
 rtl/pdsp_cdc_bank_lane.sv
 rtl/pdsp_cdc_bank.sv
+rtl/pdsp_cdc_block_window.sv
+rtl/pdsp_cdc_block_feed.sv
 rtl/pdsp_cdc_block.sv
+rtl/pdsp_cdc_outbuf_round.sv
+rtl/pdsp_cdc_outbuf_lane.sv
 rtl/pdsp_cdc_outbuf.sv
 rtl/pdsp_cdc.sv
 rtl/pdsp_tr_nco.sv
@@ -26,10 +32,12 @@ rtl/pdsp_tr_gearbox.sv
 rtl/pdsp_tr_ted.sv
 rtl/pdsp_tr_det.sv
 rtl/pdsp_tr.sv
+rtl/pdsp_eq_slice_product.sv
 rtl/pdsp_eq_slice.sv
 rtl/pdsp_eq_ref_rom.sv
 rtl/pdsp_eq_cma.sv
 rtl/pdsp_eq_tap.sv
+rtl/pdsp_eq_check_square.sv
 rtl/pdsp_eq_check.sv
 rtl/pdsp_eq_adapt.sv
 rtl/pdsp_eq.sv
@@ -37,6 +45,7 @@ rtl/pdsp_cordic_vec.sv
 rtl/pdsp_adder_tree.sv
 rtl/pdsp_cos_table.sv
 rtl/pdsp_sincos.sv
+rtl/pdsp_sincos_reg.sv
 rtl/pdsp_unwrap_prefix.sv
 rtl/pdsp_foe.sv
 rtl/pdsp_cpe.sv
