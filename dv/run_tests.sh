@@ -2,7 +2,10 @@
 set -u
 root=$(cd "$(dirname "$0")/.." && pwd)
 list=${TEST_LIST:-$root/dv/tests.list}
-out=${BUILD:-$root/build}/tests
+# A relative BUILD is taken from the caller's folder, because builds and runs change folder.
+build=${BUILD:-$root/build}
+case $build in /*) ;; *) build=$PWD/$build ;; esac
+out=$build/tests
 export root out
 
 # The build's own make must not take part in the job server of a make that called this

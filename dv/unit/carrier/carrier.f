@@ -7,5 +7,7 @@ rtl/pdsp_unwrap_prefix.sv
 rtl/pdsp_foe.sv
 rtl/pdsp_cpe.sv
 rtl/pdsp_unwrap.sv
+dv/cover/pdsp_unwrap_cover.sv
+dv/cover/bind_unwrap.sv
 dv/unit/carrier/carrier_model.sv
 dv/unit/carrier/tb_carrier.sv
