@@ -93,13 +93,12 @@ formal-%:
 	  || { tail -n 20 $(BUILD)/formal/$*.log; exit 1; }
 	@grep -h "DONE" $(BUILD)/formal/$*.log
 
-# Line, branch and cover point figures over the CI set, built with coverage. After
-# make test COVERAGE=1, coverage-report reads the runs of make test, so that one build
-# of each testbench serves both.
+# Line, branch and cover point figures over the CI set. The tests are built with coverage
+# in the folder of make test, and CI runs make test COVERAGE=1 and then coverage-report, so
+# that one build of each testbench serves both.
 coverage:
-	JOBS=$${JOBS:-4} MARK=ci COVERAGE=1 BUILD=$(abspath $(BUILD))/coverage dv/run_tests.sh; \
-	  status=$$?; python3 dv/cover/report.py $(abspath $(BUILD))/coverage/tests || status=1; \
-	  exit $$status
+	$(MAKE) --no-print-directory test COVERAGE=1; status=$$?; \
+	  $(MAKE) --no-print-directory coverage-report || status=1; exit $$status
 
 coverage-report:
 	python3 dv/cover/report.py $(abspath $(BUILD))/tests

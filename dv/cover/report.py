@@ -26,15 +26,17 @@ def parse(path):
 
 
 def unit_of(file):
-    word = pathlib.Path(file).stem.split("_")[1]
+    """Unit of an RTL file, of a bind module in dv/cover, or top for the top-level testbench."""
+    path = pathlib.Path(file)
+    if path.parts[-2:-1] == ("top",):
+        return "top"
+    word = path.stem.split("_")[1]
     return "shared" if word in SHARED else word
 
 
 def read_exclusions():
     """File, line and kind of each excluded point, each with its reason."""
     rows = {}
-    if not EXCLUSIONS.exists():
-        return rows
     for number, text in enumerate(EXCLUSIONS.read_text().splitlines(), 1):
         if not text.strip() or text.startswith(("#", "file\t")):
             continue
@@ -45,28 +47,45 @@ def read_exclusions():
     return rows
 
 
+def data_files(folders):
+    """The data file of every test that the last run of each folder selected."""
+    files = []
+    missing = []
+    for folder in map(pathlib.Path, folders):
+        selected = folder / "selected"
+        if not selected.exists():
+            sys.exit(f"{selected} not found, so the tests of that run are not known")
+        for text in selected.read_text().splitlines():
+            name = text.split()[0]
+            data = folder / name / "coverage.dat"
+            (files if data.exists() else missing).append(data)
+    for data in missing:
+        print(f"coverage: no data from {data.parent.name} (not built with COVERAGE=1, or it failed)")
+    if not files:
+        sys.exit("no coverage data found")
+    return files, missing
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("tests", nargs="+", help="folders holding one folder per test run")
     parser.add_argument("--merged", help="merged data file to write")
     args = parser.parse_args()
 
-    files = sorted(f for folder in args.tests for f in pathlib.Path(folder).glob("*/coverage.dat"))
-    if not files:
-        sys.exit("no coverage data found")
+    files, missing = data_files(args.tests)
     merged = pathlib.Path(args.merged or pathlib.Path(args.tests[0]).parent / "coverage.dat")
     subprocess.run(["verilator_coverage", "--write", str(merged)] + [str(f) for f in files],
                    check=True, stdout=subprocess.DEVNULL)
 
-    # Hits per source point, summed over the instances
+    # Hits per source point and per bin, summed over the instances
     points = collections.defaultdict(int)
     bins = collections.defaultdict(int)
     for fields, count in parse(merged):
         kind = fields.get("t")
-        if kind == "covergroup":
-            bins[fields["h"]] += count
-            continue
         file = fields.get("f", "")
+        if kind == "covergroup":
+            bins[(unit_of(file), fields["h"])] += count
+            continue
         if kind not in ("line", "branch") or not re.search(r"(^|/)rtl/pdsp_\w+\.sv$", file):
             continue
         file = file[file.index("rtl/"):]
@@ -74,7 +93,7 @@ def main():
 
     exclusions = read_exclusions()
     used = set()
-    totals = collections.defaultdict(lambda: [0, 0, 0, 0])  # lines hit, lines, branches hit, branches
+    totals = collections.defaultdict(lambda: [0, 0, 0, 0, 0, 0])
     missed = []
     for (file, line, kind, _, leg), count in sorted(points.items()):
         key = (file, line, kind)
@@ -88,36 +107,49 @@ def main():
             entry[index] += 1
         else:
             missed.append(f"{file}:{line} {kind}{' ' + leg if kind == 'branch' else ''}")
+    for (unit, _), count in bins.items():
+        totals[unit][5] += 1
+        totals[unit][4] += count > 0
 
-    status = 0
-    print(f"{'unit':<10} {'lines':>16} {'branches':>16}")
-    all_lines = [0, 0, 0, 0]
+    # FIGURES
+    status = 1 if missing else 0
+    share = lambda hit, all: f"{hit:>6}/{all:<6}{100 * hit / all:5.1f}%" if all else f"{'-':>19}"
+    print(f"{'unit':<8} {'lines':>19} {'branches':>19} {'bins':>19}")
+    overall = [0] * 6
     for unit, entry in sorted(totals.items()):
-        all_lines = [a + b for a, b in zip(all_lines, entry)]
-        print(f"{unit:<10} {entry[0]:>6}/{entry[1]:<5} {100 * entry[0] / max(entry[1], 1):5.1f}% "
-              f"{entry[2]:>6}/{entry[3]:<5} {100 * entry[2] / max(entry[3], 1):5.1f}%")
-    line_share = 100 * all_lines[0] / max(all_lines[1], 1)
-    branch_share = 100 * all_lines[2] / max(all_lines[3], 1)
-    print(f"{'total':<10} {all_lines[0]:>6}/{all_lines[1]:<5} {line_share:5.1f}% "
-          f"{all_lines[2]:>6}/{all_lines[3]:<5} {branch_share:5.1f}%")
+        overall = [a + b for a, b in zip(overall, entry)]
+        print(f"{unit:<8} {share(entry[0], entry[1])} {share(entry[2], entry[3])} "
+              f"{share(entry[4], entry[5])}")
+    print(f"{'total':<8} {share(overall[0], overall[1])} {share(overall[2], overall[3])} "
+          f"{share(overall[4], overall[5])}")
+    line_share = 100 * overall[0] / max(overall[1], 1)
+    branch_share = 100 * overall[2] / max(overall[3], 1)
     if line_share < LIMIT or branch_share < LIMIT:
         print(f"coverage: lines {line_share:.1f}%, branches {branch_share:.1f}%, below {LIMIT:.0f}%")
         status = 1
+
+    # Every module of rtl/ must have been measured, so that a file left out of every build
+    # cannot raise the figure.
+    measured = {file for file, *_ in points}
+    for path in sorted((ROOT / "rtl").glob("pdsp_*.sv")):
+        name = f"rtl/{path.name}"
+        if re.search(r"^\s*module\b", path.read_text(), re.M) and name not in measured:
+            print(f"coverage: no point of {name} in any run")
+            status = 1
 
     for key in sorted(set(exclusions) - used):
         print(f"coverage: exclusion {key[0]}:{key[1]} {key[2]} matches no point")
         status = 1
 
-    unhit = sorted(name for name, count in bins.items() if count == 0)
-    print(f"cover points: {len(bins) - len(unhit)} of {len(bins)} bins hit")
-    for name in unhit:
-        print(f"coverage: bin never hit: {name}")
+    unhit = sorted(key for key, count in bins.items() if count == 0)
+    for unit, name in unhit:
+        print(f"coverage: bin never hit: {unit} {name}")
     if unhit or not bins:
         status = 1
 
     report = merged.with_suffix(".missed")
-    report.write_text("\n".join(missed) + "\n")
-    print(f"points not hit are listed in {report}")
+    report.write_text("".join(f"{text}\n" for text in missed))
+    print(f"{len(missed)} points not hit, listed in {report}")
     return status
 
 
