@@ -64,7 +64,7 @@ elab-units:
 elab-unit-%:
 	@mkdir -p $(BUILD)
 	ulimit -v $(ELAB_MEMORY_KB); yosys -q -l $(BUILD)/elab_unit_$*.log -p "read_slang \
-	  --ignore-assertions $(call UNIT_FILES,$*) --top pdsp_$*; hierarchy -check -top pdsp_$*; \
+	  --ignore-assertions $(call UNIT_FILES,$*,$*) --top pdsp_$*; hierarchy -check -top pdsp_$*; \
 	  proc; opt_clean; select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
 	  check -assert"
 
