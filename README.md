@@ -360,13 +360,15 @@ or a feature or check not yet built. Tests marked `known` in `dv/tests.list` run
   symbols leave frame. That the dark stretch is erased in every build is worked out
   from the unit latencies, not measured at the top level.
 - `make elab` reads every build at LANES 4 and CDC_POINTS 64, because Yosys runs
-  out of memory on the full-size transforms. Of the units read alone at their
-  shipped size, pdsp_egress (80 lanes, 0.15 GB, 8 CPU seconds), pdsp_acq and
-  pdsp_csr pass and are in `ELAB_UNITS`. pdsp_frame at 80 lanes was still being read
-  after 35 minutes (6 CPU minutes, 0.8 GB), and pdsp_ingress, pdsp_tr, pdsp_foe,
-  pdsp_cpe, pdsp_unwrap and pdsp_mon have not been read at their shipped size yet.
-  pdsp_eq and pdsp_cdc are left out, because neither finished synthesis at its
-  shipped size on a 23 GB machine, and neither has been read alone at that size.
+  out of memory on the full-size transforms. Every unit but pdsp_eq and pdsp_cdc is
+  also read alone at its shipped size (80 lanes) and is in `ELAB_UNITS`. In `make
+  elab-unit-<unit>`, one unit at a time on a loaded machine, pdsp_frame took 197 CPU
+  seconds and 2.6 GB, pdsp_cpe 159 CPU seconds and 5.7 GB, and pdsp_ingress,
+  pdsp_tr, pdsp_foe, pdsp_unwrap and pdsp_mon less than 65 CPU seconds and 1.4 GB
+  each, with no latch, loop or driver fault. pdsp_eq at 80 lanes and 15 taps was stopped
+  unfinished after 9 minutes at 3.0 GB, because the machine was short of memory, and
+  pdsp_cdc at 80 lanes and 1,024 points has not been read alone. Neither finished
+  synthesis at its shipped size on a 23 GB machine.
 - `make coverage` has not run over the whole CI set, so it is not part of CI. Over
   the acq unit tests alone, acq reaches 100% of its lines (two unreachable case
   defaults excluded) and 84% of its branches, and 18 of its 20 bins, and over the
