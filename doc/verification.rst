@@ -811,24 +811,30 @@ compile, so the RTL files stay as they are.
      - read and write × without and with ``PSLVERR``, full, partial and empty write
        strobes, a commit, a datapath reset
 
-The unwrap covergroup is not yet in ``dv/unit/carrier/carrier.f``, because no
-carrier build with it has finished. Verilator's ``get_coverage()`` returns 0, so
-the figures are read from the coverage data file.
+Verilator's ``get_coverage()`` returns 0, so the figures are read from the
+coverage data file.
 
 Coverage
 ~~~~~~~~
 
-``make coverage`` builds the tests of the CI set with Verilator line, branch and
-covergroup coverage (``COVERAGE=1`` in ``dv/run_tests.sh``), runs them, merges the
-data of every run with ``verilator_coverage`` and reads it with
-``dv/cover/report.py``. A line or branch counts as hit when any instance of it was
-hit. The step fails when lines or branches of ``rtl/`` are below 90%, when a bin of
-any covergroup was never hit, or when an exclusion matches nothing. Exclusions are
-kept in ``dv/cover/exclusions.tsv``, one line each with the file, the line, the
-kind of point and the reason. A point is excluded only when it cannot be reached by
-design. Every other point that no test reaches needs a test.
+CI builds the tests of the CI set with Verilator line, branch and covergroup
+coverage (``make test COVERAGE=1``), so one build of each testbench serves both the
+tests and the figures, and ``make coverage-report`` then merges the data of every
+run with ``verilator_coverage`` and reads it with ``dv/cover/report.py``. ``make
+coverage`` does both steps. Verilator counts a line point per block of statements
+(each ``case`` arm is one) and a branch point per arm of each ``if`` and
+conditional operator. A point counts as hit when any instance of it was hit. The step fails when:
 
-The points that no test reached are written to ``build/coverage/coverage.missed``.
+- lines or branches of ``rtl/`` are below 90%,
+- a bin of any covergroup was never hit,
+- an exclusion matches nothing,
+- a test of the run left no data (it failed, or was built without coverage),
+- a module of ``rtl/`` has no point in any run.
+
+Exclusions are kept in ``dv/cover/exclusions.tsv``, one line each with the file,
+the line, the kind of point and the reason. A point is excluded only when it cannot
+be reached by design. Every other point that no test reaches needs a test. The
+points that no test reached are written to ``build/coverage.missed``.
 
 Formal proofs
 -------------
