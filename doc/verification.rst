@@ -1424,44 +1424,97 @@ with the static channel and near 10.7 dB at 100 krad/s and 50 ps, and the float
 model at 11.3 dB. The sweep and the scoring described under Targets replace that
 method, and target 2 has not run on this commit.
 
-``make coverage`` has not run over the whole CI set, so its figure is not known and
-it stays out of ``.ci/run``. The coverage builds ran only for the acq tests
-(``acq_sequence`` and ``acq_sequence_nocdc``), the four csr tests and the four
-16-lane egress tests, with ``COVERAGE=1``:
+``make coverage`` has not run over the whole CI set. The unit tests of the CI set
+(86 tests, every one outside ``dv/top``) ran with ``COVERAGE=1`` on this tree before
+the ``a_packed`` check of egress moved to the clock, so the 30 chain tests and
+``egress_lanes_80`` stopped at time 0 on it and left no data. ``carrier_step_large``
+fails in its coverage build (below). The figures of the 54 tests that passed, read
+by ``dv/cover/report.py`` as ``make coverage-report`` reads them:
 
 .. list-table::
    :header-rows: 1
 
    * - unit
-     - lines
-     - branches
-     - bins hit
-     - measured by
+     - line points
+     - branch points
+     - bins
    * - acq
-     - 37 of 37 (100%), two excluded
-     - 42 of 50 (84%)
+     - 37 of 37 (two excluded)
+     - 50 of 58
      - 18 of 20
-     - ``dv/cover/report.py`` on the two runs
+   * - cdc
+     - 57 of 57
+     - 81 of 86
+     -
+   * - cpe
+     - 21 of 21
+     - 14 of 14
+     -
    * - csr
-     - 96 of 97 (99%)
-     - 33 of 36 (92%)
+     - 96 of 97
+     - 33 of 36
      - 13 of 13
-     - ``dv/cover/report.py`` on ``csr_regs``, ``csr_regs_16``, ``csr_regs_nocdc``
-       and ``csr_regs_nomon``
+   * - egress (16 lanes only)
+     - 27 of 27
+     - 77 of 78
+     - 84 of 84
+   * - eq
+     - 57 of 319
+     - 114 of 130
+     -
+   * - foe
+     - 50 of 50
+     - 123 of 124
+     -
+   * - frame
+     - 112 of 119
+     - 161 of 172
+     - 4 of 8
+   * - ingress
+     - 83 of 89
+     - 22 of 28
+     -
+   * - mon
+     - 27 of 38
+     - 48 of 56
+     -
+   * - tr
+     - 116 of 118
+     - 92 of 102
+     -
+   * - unwrap
+     - 42 of 42
+     - 67 of 70
+     - 50 of 50
+   * - shared blocks
+     - 24 of 26
+     - 34 of 38
+     -
+   * - total
+     - 749 of 1,040 (72.0%)
+     - 916 of 992 (92.3%)
+     - 169 of 175
 
-The branches no acq unit test takes are the clamps of the fine scan range at either
-end, the saturation of the watchdog count, the watchdog expiry in the retune and
-measure steps of the scan and in the timing and frequency stages, and divergence
-while past CMA. The two bins never hit are the watchdog events of the timing and
-frequency stages. The top-level ``top_acq_*`` tests reach several of them, but they
-are not in the CI set, and each point needs a unit test before ``make coverage`` can
-pass. The excluded lines are the two case defaults that no encoded state reaches.
-The csr points left are the reset function's line and one branch of it, read
-only while the configuration is elaborated, and the saturation of the event
-counters, which no test reaches.
+The top-level tests were not run with coverage, so pdsp_top has no point and the
+top-level covergroups were not read. Most of eq's missed lines are the 256 rows of
+pdsp_eq_ref_rom, which no unit test reads and which only the top-level tests
+reach. The bins never hit are acq's watchdog events in the timing and frequency
+stages, frame's two intervals corrected and two erased in one decision, and
+frame's moves by −1 and −2.
 
-The four egress tests failed in their coverage build at time 0, on the immediate
-assertion ``a_packed`` of pdsp_egress_compact, which sits in an ``always_comb`` and
-sees the compactor before its inputs settle. They pass in the build without
-coverage. The assertion needs to be deferred before egress can be measured.
+Verilator 5.052 never counts a line or branch point whose arm is a ``return``,
+even when that arm runs: a small function with ``if (x == 0) return`` called with
+x = 0 four times reads 0 on that arm. Of the 367 points not hit, 296 sit on lines
+that return, among them the 261 points of pdsp_eq_ref_rom's table and the
+saturation clamps written as early returns in acq, cdc, egress, eq, ingress, mon
+and tr. A conditional operator inside a ``return`` (eq_adapt, frame, mon, unwrap)
+was not checked against the tool, so those may be real misses. None of them is
+excluded, because they can be reached. Each function needs one assignment per arm
+and a single return, as pdsp_acq's clamp now has, before the figure shows whether a
+test reaches its arms.
 
+``carrier_step_large`` fails in its coverage build, where the random stream differs
+from the build without coverage. In the step of −1 GHz the flag falls at beat 2,079
+while the estimate is still at −669 against −1,074, and 16 beats leave unflagged.
+The build without coverage passes with seeds 1 to 5, and the coverage build passes
+with seeds 2 to 4.
