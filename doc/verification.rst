@@ -1496,9 +1496,8 @@ by ``dv/cover/report.py`` as ``make coverage-report`` reads them:
      - 169 of 175
 
 The top-level tests were not run with coverage, so pdsp_top has no point and the
-top-level covergroups were not read. Most of eq's missed lines are the 256 rows of
-pdsp_eq_ref_rom, which no unit test reads and which only the top-level tests
-reach. The bins never hit are acq's watchdog events in the timing and frequency
+top-level covergroups were not read. Most of eq's missed line points are the 261
+of pdsp_eq_ref_rom's table, which the tool cannot count (below). The bins never hit are acq's watchdog events in the timing and frequency
 stages, frame's two intervals corrected and two erased in one decision, and
 frame's moves by −1 and −2.
 
