@@ -69,15 +69,16 @@ that changed.
 | `make test` | the tests marked `ci` in `dv/tests.list`: every unit's tests at 16 lanes in each build option, `egress_lanes_80`, the 16-lane chain tests against the bit-true model, the top-level scoreboard's self-test, the six 16-lane main-path top-level tests and `top_lanes80` |
 | `make regress` | every test of `dv/tests.list`, with the result of each written into the test plan |
 | `make formal` | SymbiYosys proofs at small sizes: the parallel unwrap, egress buffer bounds and symbol order, gearbox order, the csr commit, frame lock progress and the acq watchdogs |
-| `make coverage` | the CI set built with line, branch and covergroup coverage, with the figure of each unit and every bin never hit |
+| `make coverage` | `make test COVERAGE=1`, then `make coverage-report`, which prints the line, branch and bin figures of each unit and every bin never hit, and fails below 90% of lines or branches or on a bin never hit |
 | `make mutants` | the rows of the mutant table in `dv/mutants` for the units in `MUTANT_UNITS`, each applied to a copy and run against its tests |
 | `make target1`, `target2`, `target3` | the long measurements of the three targets, with `PDSP_LAUNCH` in the environment put in front of each build and simulation they start |
 | `make pnr` | every module of pdsp_eq and pdsp_cdc at the shipped parameters through OpenROAD-flow-scripts on ASAP7, smallest first (`make pnr-<run>` takes one) |
 | `make synth` | synthesis and timing per unit at 80 lanes, pdsp_eq at 2 lanes and 3 taps and pdsp_cdc at 2 lanes and 64 points, plus one equalizer lane slice and one transform stage at full width (`make synth-<unit>` takes one, `SYNTH_PARAMS` sets its size) |
 | `make gatesim` | synthesizes pdsp_csr and pdsp_egress at 4 lanes and checks in Icarus that every control output is known after reset from unknown state |
 
-CI runs `make test` with `make lint`, `make elab` and `make formal` beside it, and
-`make mutants` once the unit testbenches are built, and fails when any step fails.
+CI runs `make test COVERAGE=1` with `make lint`, `make elab` and `make formal` beside
+it, `make mutants` once the unit testbenches are built, and `make coverage-report`
+on the runs of `make test` at the end, and fails when any step fails.
 
 ## Measured results
 
@@ -369,15 +370,16 @@ or a feature or check not yet built. Tests marked `known` in `dv/tests.list` run
   unfinished after 9 minutes at 3.0 GB, because the machine was short of memory, and
   pdsp_cdc at 80 lanes and 1,024 points has not been read alone. Neither finished
   synthesis at its shipped size on a 23 GB machine.
-- `make coverage` has not run over the whole CI set, so it is not part of CI. Over
-  the acq unit tests alone, acq reaches 100% of its lines (two unreachable case
-  defaults excluded) and 84% of its branches, and 18 of its 20 bins, and over the
-  four csr tests csr reaches 99% of its lines, 92% of its branches and all 13 bins
-  (the test plan lists what is missing). The egress tests fail in a coverage build
-  at time 0 on the immediate assertion `a_packed` of pdsp_egress_compact, which
-  sees the compactor's inputs before they settle. The unwrap covergroup is written
-  but not yet in the carrier file list, and the top-level covergroups have not been read from a
-  coverage run.
+- `.ci/run` now builds `make test` with coverage (`make test COVERAGE=1`) and reads
+  the figures in a `coverage` step, but that step has not passed. Over the 54 unit
+  tests of the CI set that left data, the RTL reads 72.0% of its line points and
+  92.3% of its branch points against 90%, and 169 of 175 unit bins (the test plan
+  lists them). 296 of the points not hit are arms that end in `return`, which
+  Verilator 5.052 never counts, so those functions need one assignment per arm
+  before the figure can show whether a test reaches them. The chain tests stopped on egress's earlier
+  `a_packed` check, the top-level tests have not run with coverage, and
+  `carrier_step_large` fails in its coverage build, so `make test COVERAGE=1` fails
+  too. The top-level covergroups have not been read from a coverage run.
 - `make formal` proves the order of the egress symbols only to a depth of 16 clocks at
   2 lanes and depth 2, and the exact per-superframe count is checked in simulation
   (egress's own assertion and the scoreboards), not proved. The frame lock proof
