@@ -1126,10 +1126,12 @@ CI
 --
 
 CI runs ``bash .ci/run``, which installs what the checks need and then runs
-``make lint``, ``make elab``, ``make formal``, ``make test`` and ``make mutants``.
-Now that every unit runs at the top level we aim at 30 minutes on eight cores from
-a cold compiler cache. ``make coverage`` is not yet part of the run (see Status).
-The length of ``make test`` is set by the 80-lane
+``make lint``, ``make elab``, ``make formal``, ``make test COVERAGE=1``, ``make
+mutants`` and ``make coverage-report``. Now that every unit runs at the top level we
+aim at 30 minutes on eight cores from a cold compiler cache. The tests are built
+with coverage, so that one build of each testbench serves both the tests and the
+coverage figures, and the mutant rows are built with coverage too, so that their
+objects still come from the compiler cache. The length of ``make test`` is set by the 80-lane
 top-level testbench. Verilator converts it on one thread for about seven minutes,
 even when every object then comes from the compiler cache, and ``top_lanes80`` runs
 after it. In a clean run with a warm cache every other test of ``make test`` had
@@ -1137,6 +1139,7 @@ finished after 289 seconds, and one core then worked alone for another 222. So
 ``.ci/run`` places the other steps beside it:
 
 - ``make lint`` and ``make elab`` start with ``make test`` at a lower priority,
+  the units at their shipped size first because they are read one after another,
   three recipes at a time, so that together they stay within about 5 GB besides
   the one unit that elab reads at its shipped size (up to 9 GB).
 - ``make formal`` starts with them at the same priority, three proofs at a time.
@@ -1228,12 +1231,23 @@ shared with other work, is small against ``make test``:
      - not recorded
      - ``make mutants``
 
-Two changes should bring the run under 30 minutes, and neither is made yet. The CI
-set can be built once with coverage on (``make test COVERAGE=1``, then ``make
-coverage-report``), so that coverage adds no second build, and the tests with the
-longest compile or run can be shortened without dropping their checks. The CPU time
-of every build and test is in ``build/tests/*/time`` after a run, and a list of the
-longest has not been made on this tree.
+One build with coverage costs about what one build without it costs, so serving
+both from it saves the second build. Verilator generated 231.7 MB of C++ for the
+csr, chain, cdc and frame testbenches with coverage against 226.2 MB without
+(40.2 against 45.6, 56.0 against 65.7, 95.0 against 78.9 and 40.5 against 36.0), in
+about the same conversion time. The unit simulations take 1.4 to 3 times their CPU
+time with coverage (``carrier_step_sweep`` 14 s against 7, ``cdc_transform_16`` 10
+against 7, the 16-lane egress tests 6 against 2), which is small beside the builds.
+The top-level tests have not been run with coverage, so their cost, and the memory
+of the 80-lane top-level build with coverage (its first build was killed when the
+machine ran out of memory), are not known, and a whole ``.ci/run`` with coverage has
+not been timed. The units that ``make elab`` now reads at their shipped size add
+about 540 CPU seconds to it, 197 of them in pdsp_frame and 159 in pdsp_cpe.
+
+In the coverage run of the unit tests the costliest builds were the four csr
+testbenches (468 to 569 CPU seconds each, 40 to 46 MB of C++ at 16 and 80 lanes
+alike), the cdc and chain testbenches (556 and twice about 430) and frame (213).
+No test has been shortened yet.
 
 Targets
 -------
