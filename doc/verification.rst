@@ -1519,8 +1519,8 @@ Verilator 5.052 never counts a line or branch point whose arm is a ``return``,
 even when that arm runs: a small function with ``if (x == 0) return`` called with
 x = 0 four times reads 0 on that arm. Of the 367 points not hit, 296 sit on lines
 that return, among them the 261 points of pdsp_eq_ref_rom's table and the
-saturation clamps written as early returns in acq, cdc, egress, eq, ingress, mon
-and tr. A conditional operator inside a ``return`` (eq_adapt, frame, mon, unwrap)
+saturation clamps and egress's erase arm, written as early returns in acq, cdc,
+egress, eq, ingress, mon and tr. A conditional operator inside a ``return`` (eq_adapt, frame, mon, unwrap)
 was not checked against the tool, so those may be real misses. None of them is
 excluded, because they can be reached. Each function needs one assignment per arm
 and a single return, as pdsp_acq's clamp now has, before the figure shows whether a
