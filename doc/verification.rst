@@ -1465,8 +1465,8 @@ by ``dv/cover/report.py`` as ``make coverage-report`` reads them:
      - 14 of 14
      -
    * - csr
-     - 96 of 97
-     - 33 of 36
+     - 96 of 96 (one excluded)
+     - 33 of 34 (one excluded)
      - 13 of 13
    * - egress (16 lanes only)
      - 27 of 27
@@ -1481,8 +1481,8 @@ by ``dv/cover/report.py`` as ``make coverage-report`` reads them:
      - 123 of 124
      -
    * - frame
-     - 112 of 119
-     - 161 of 172
+     - 112 of 112 (seven excluded)
+     - 161 of 168 (two excluded)
      - 4 of 8
    * - ingress
      - 83 of 89
@@ -1493,7 +1493,7 @@ by ``dv/cover/report.py`` as ``make coverage-report`` reads them:
      - 48 of 56
      -
    * - tr
-     - 116 of 118
+     - 116 of 116 (two excluded)
      - 92 of 102
      -
    * - unwrap
@@ -1501,14 +1501,17 @@ by ``dv/cover/report.py`` as ``make coverage-report`` reads them:
      - 67 of 70
      - 50 of 50
    * - shared blocks
-     - 24 of 26
+     - 24 of 24 (two excluded)
      - 34 of 38
      -
    * - total
-     - 749 of 1,040 (72.0%)
-     - 916 of 992 (92.3%)
+     - 749 of 1,028 (72.9%)
+     - 916 of 986 (92.9%)
      - 169 of 175
 
+The excluded points are the case defaults of the acq and frame lock state machines,
+which no encoded state reaches, and the constant functions of the adder tree, csr,
+frame and the timing NCO, which only set localparams and so run at elaboration.
 The top-level tests were not run with coverage, so pdsp_top has no point and the
 top-level covergroups were not read. Most of eq's missed line points are the 261
 of pdsp_eq_ref_rom's table, which the tool cannot count (below). The bins never hit are acq's watchdog events in the timing and frequency
@@ -1517,7 +1520,7 @@ frame's moves by −1 and −2.
 
 Verilator 5.052 never counts a line or branch point whose arm is a ``return``,
 even when that arm runs: a small function with ``if (x == 0) return`` called with
-x = 0 four times reads 0 on that arm. Of the 367 points not hit, 296 sit on lines
+x = 0 four times reads 0 on that arm. Of the 349 points not hit, 296 sit on lines
 that return, among them the 261 points of pdsp_eq_ref_rom's table and the
 saturation clamps and egress's erase arm, written as early returns in acq, cdc,
 egress, eq, ingress, mon and tr. A conditional operator inside a ``return`` (eq_adapt, frame, mon, unwrap)
