@@ -28,7 +28,9 @@ the first kill. When the designers have moved a line, the row is applied to the
 nearest line that still holds its old text. A row whose old text is found nowhere in
 its file fails as "line gone", which is not a kill.
 
-Where ccache is installed, a row's build takes the objects of the unchanged
+`make mutants` passes `COVERAGE` from its environment to the builds of the rows. CI
+sets it as for `make test COVERAGE=1`, because a row then shares its objects with
+that build. Where ccache is installed, a row's build takes the objects of the unchanged
 testbench that `make test` compiled before it, so only the generated files that the
 change alters are compiled again. Row 21's build took 8 CPU seconds against 75 for
 the unchanged testbench, while row 31, whose loop bound changes the unrolled code,
