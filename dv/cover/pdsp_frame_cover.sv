@@ -15,8 +15,10 @@ module pdsp_frame_cover
     cp_erased: coverpoint o_erased {bins one = {1}; bins two = {2};}
   endgroup
 
-  covergroup cg_move @(posedge i_clk iff (i_rst_n && o_move));
-    cp_offset: coverpoint o_shift {
+  // The offset is sampled as an int, because Verilator never matches a negative bin of
+  // a signed vector coverpoint.
+  covergroup cg_move with function sample (int offset);
+    cp_offset: coverpoint offset {
       bins back_two = {-2};
       bins back_one = {-1};
       bins ahead_one = {1};
@@ -26,5 +28,9 @@ module pdsp_frame_cover
 
   cg_decision decision = new;
   cg_move move = new;
+
+  always_ff @(posedge i_clk) begin
+    if (i_rst_n && o_move) move.sample(int'(o_shift));
+  end
 
 endmodule
