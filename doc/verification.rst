@@ -1483,7 +1483,7 @@ by ``dv/cover/report.py`` as ``make coverage-report`` reads them:
    * - frame
      - 112 of 112 (seven excluded)
      - 161 of 168 (two excluded)
-     - 4 of 8
+     - 6 of 8
    * - ingress
      - 83 of 89
      - 22 of 28
@@ -1507,7 +1507,7 @@ by ``dv/cover/report.py`` as ``make coverage-report`` reads them:
    * - total
      - 749 of 1,028 (72.9%)
      - 916 of 986 (92.9%)
-     - 169 of 175
+     - 171 of 175
 
 The excluded points are the case defaults of the acq and frame lock state machines,
 which no encoded state reaches, and the constant functions of the adder tree, csr,
@@ -1515,8 +1515,11 @@ frame and the timing NCO, which only set localparams and so run at elaboration.
 The top-level tests were not run with coverage, so pdsp_top has no point and the
 top-level covergroups were not read. Most of eq's missed line points are the 261
 of pdsp_eq_ref_rom's table, which the tool cannot count (below). The bins never hit are acq's watchdog events in the timing and frequency
-stages, frame's two intervals corrected and two erased in one decision, and
-frame's moves by −1 and −2.
+stages and frame's two intervals corrected and two erased in one decision. The
+bins of frame's moves by −1 and −2 read 0 in that run because Verilator never
+matches a negative bin of a signed vector coverpoint, so ``cg_move`` now samples the
+offset as an int, and ``frame_moves`` alone, run again with coverage, hits all four
+move bins. The table counts them as hit.
 
 Verilator 5.052 never counts a line or branch point whose arm is a ``return``,
 even when that arm runs: a small function with ``if (x == 0) return`` called with

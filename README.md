@@ -373,7 +373,7 @@ or a feature or check not yet built. Tests marked `known` in `dv/tests.list` run
 - `.ci/run` now builds `make test` with coverage (`make test COVERAGE=1`) and reads
   the figures in a `coverage` step, but that step has not passed. Over the 54 unit
   tests of the CI set that left data, the RTL reads 72.9% of its line points and
-  92.9% of its branch points against 90%, and 169 of 175 unit bins (the test plan
+  92.9% of its branch points against 90%, and 171 of 175 unit bins (the test plan
   lists them). 296 of the points not hit are arms that end in `return`, which
   Verilator 5.052 never counts, so those functions need one assignment per arm
   before the figure can show whether a test reaches them. The chain tests stopped on egress's earlier
