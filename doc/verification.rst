@@ -1514,8 +1514,8 @@ which no encoded state reaches, and the constant functions of the adder tree, cs
 frame and the timing NCO, which only set localparams and so run at elaboration.
 The top-level tests were not run with coverage, so pdsp_top has no point and the
 top-level covergroups were not read. Most of eq's missed line points are the 261
-of pdsp_eq_ref_rom's table, which the tool cannot count (below). The bins never hit are acq's watchdog events in the timing and frequency
-stages and frame's two intervals corrected and two erased in one decision. The
+of pdsp_eq_ref_rom's table, which Verilator cannot count (below). The bins never
+hit are acq's watchdog events in the timing and frequency stages and frame's two intervals corrected and two erased in one decision. The
 bins of frame's moves by −1 and −2 read 0 in that run because Verilator never
 matches a negative bin of a signed vector coverpoint, so ``cg_move`` now samples the
 offset as an int, and ``frame_moves`` alone, run again with coverage, hits all four
@@ -1526,11 +1526,11 @@ even when that arm runs: a small function with ``if (x == 0) return`` called wit
 x = 0 four times reads 0 on that arm. Of the 349 points not hit, 296 sit on lines
 that return, among them the 261 points of pdsp_eq_ref_rom's table and the
 saturation clamps and egress's erase arm, written as early returns in acq, cdc,
-egress, eq, ingress, mon and tr. A conditional operator inside a ``return`` (eq_adapt, frame, mon, unwrap)
-was not checked against the tool, so those may be real misses. None of them is
-excluded, because they can be reached. Each function needs one assignment per arm
-and a single return, as pdsp_acq's clamp now has, before the figure shows whether a
-test reaches its arms.
+egress, eq, ingress, mon and tr. A conditional operator inside a ``return``
+(eq_adapt, frame, mon, unwrap) was not checked this way, so those may be real
+misses. None of them is excluded, because they can be reached. Each function needs
+one assignment per arm and a single return before the figure shows whether a test
+reaches its arms.
 
 ``carrier_step_large`` fails in its coverage build, where the random stream differs
 from the build without coverage. In the step of −1 GHz the flag falls at beat 2,079
