@@ -53,7 +53,7 @@ regress:
 # Every unit is also read alone at its shipped size, kept hierarchical, in at most 9 GB.
 # The units that need more are left out of ELAB_UNITS and listed in the README. They
 # are read one at a time, so that make -j never holds two of them in memory.
-ELAB_UNITS ?= egress acq csr
+ELAB_UNITS ?= ingress tr foe cpe unwrap frame egress acq mon csr
 ELAB_MEMORY_KB ?= 9437184
 
 elab: $(BUILDS:%=elab-%) elab-units
@@ -64,7 +64,7 @@ elab-units:
 elab-unit-%:
 	@mkdir -p $(BUILD)
 	ulimit -v $(ELAB_MEMORY_KB); yosys -q -l $(BUILD)/elab_unit_$*.log -p "read_slang \
-	  --ignore-assertions $(call UNIT_FILES,$*) --top pdsp_$*; hierarchy -check -top pdsp_$*; \
+	  --ignore-assertions $(call UNIT_FILES,$*,$*) --top pdsp_$*; hierarchy -check -top pdsp_$*; \
 	  proc; opt_clean; select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
 	  check -assert"
 
@@ -93,13 +93,12 @@ formal-%:
 	  || { tail -n 20 $(BUILD)/formal/$*.log; exit 1; }
 	@grep -h "DONE" $(BUILD)/formal/$*.log
 
-# Line, branch and cover point figures over the CI set, built with coverage. After
-# make test COVERAGE=1, coverage-report reads the runs of make test, so that one build
-# of each testbench serves both.
+# Line, branch and cover point figures over the CI set. The tests are built with coverage
+# in the folder of make test, and CI runs make test COVERAGE=1 and then coverage-report, so
+# that one build of each testbench serves both.
 coverage:
-	JOBS=$${JOBS:-4} MARK=ci COVERAGE=1 BUILD=$(abspath $(BUILD))/coverage dv/run_tests.sh; \
-	  status=$$?; python3 dv/cover/report.py $(abspath $(BUILD))/coverage/tests || status=1; \
-	  exit $$status
+	$(MAKE) --no-print-directory test COVERAGE=1; status=$$?; \
+	  $(MAKE) --no-print-directory coverage-report || status=1; exit $$status
 
 coverage-report:
 	python3 dv/cover/report.py $(abspath $(BUILD))/tests

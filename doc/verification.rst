@@ -811,24 +811,30 @@ compile, so the RTL files stay as they are.
      - read and write × without and with ``PSLVERR``, full, partial and empty write
        strobes, a commit, a datapath reset
 
-The unwrap covergroup is not yet in ``dv/unit/carrier/carrier.f``, because no
-carrier build with it has finished. Verilator's ``get_coverage()`` returns 0, so
-the figures are read from the coverage data file.
+Verilator's ``get_coverage()`` returns 0, so the figures are read from the
+coverage data file.
 
 Coverage
 ~~~~~~~~
 
-``make coverage`` builds the tests of the CI set with Verilator line, branch and
-covergroup coverage (``COVERAGE=1`` in ``dv/run_tests.sh``), runs them, merges the
-data of every run with ``verilator_coverage`` and reads it with
-``dv/cover/report.py``. A line or branch counts as hit when any instance of it was
-hit. The step fails when lines or branches of ``rtl/`` are below 90%, when a bin of
-any covergroup was never hit, or when an exclusion matches nothing. Exclusions are
-kept in ``dv/cover/exclusions.tsv``, one line each with the file, the line, the
-kind of point and the reason. A point is excluded only when it cannot be reached by
-design. Every other point that no test reaches needs a test.
+CI builds the tests of the CI set with Verilator line, branch and covergroup
+coverage (``make test COVERAGE=1``), so one build of each testbench serves both the
+tests and the figures, and ``make coverage-report`` then merges the data of every
+run with ``verilator_coverage`` and reads it with ``dv/cover/report.py``. ``make
+coverage`` does both steps. Verilator counts a line point per block of statements
+(each ``case`` arm is one) and a branch point per arm of each ``if`` and
+conditional operator. A point counts as hit when any instance of it was hit. The step fails when:
 
-The points that no test reached are written to ``build/coverage/coverage.missed``.
+- lines or branches of ``rtl/`` are below 90%,
+- a bin of any covergroup was never hit,
+- an exclusion matches nothing,
+- a test of the run left no data (it failed, or was built without coverage),
+- a module of ``rtl/`` has no point in any run.
+
+Exclusions are kept in ``dv/cover/exclusions.tsv``, one line each with the file,
+the line, the kind of point and the reason. A point is excluded only when it cannot
+be reached by design. Every other point that no test reaches needs a test. The
+points that no test reached are written to ``build/coverage.missed``.
 
 Formal proofs
 -------------
@@ -1120,10 +1126,12 @@ CI
 --
 
 CI runs ``bash .ci/run``, which installs what the checks need and then runs
-``make lint``, ``make elab``, ``make formal``, ``make test`` and ``make mutants``.
-Now that every unit runs at the top level we aim at 30 minutes on eight cores from
-a cold compiler cache. ``make coverage`` is not yet part of the run (see Status).
-The length of ``make test`` is set by the 80-lane
+``make lint``, ``make elab``, ``make formal``, ``make test COVERAGE=1``, ``make
+mutants`` and ``make coverage-report``. Now that every unit runs at the top level we
+aim at 30 minutes on eight cores from a cold compiler cache. The tests are built
+with coverage, so that one build of each testbench serves both the tests and the
+coverage figures, and the mutant rows are built with coverage too, so that their
+objects still come from the compiler cache. The length of ``make test`` is set by the 80-lane
 top-level testbench. Verilator converts it on one thread for about seven minutes,
 even when every object then comes from the compiler cache, and ``top_lanes80`` runs
 after it. In a clean run with a warm cache every other test of ``make test`` had
@@ -1131,6 +1139,7 @@ finished after 289 seconds, and one core then worked alone for another 222. So
 ``.ci/run`` places the other steps beside it:
 
 - ``make lint`` and ``make elab`` start with ``make test`` at a lower priority,
+  the units at their shipped size first because they are read one after another,
   three recipes at a time, so that together they stay within about 5 GB besides
   the one unit that elab reads at its shipped size (up to 9 GB).
 - ``make formal`` starts with them at the same priority, three proofs at a time.
@@ -1222,12 +1231,23 @@ shared with other work, is small against ``make test``:
      - not recorded
      - ``make mutants``
 
-Two changes should bring the run under 30 minutes, and neither is made yet. The CI
-set can be built once with coverage on (``make test COVERAGE=1``, then ``make
-coverage-report``), so that coverage adds no second build, and the tests with the
-longest compile or run can be shortened without dropping their checks. The CPU time
-of every build and test is in ``build/tests/*/time`` after a run, and a list of the
-longest has not been made on this tree.
+One build with coverage costs about what one build without it costs, so serving
+both from it saves the second build. Verilator generated 231.7 MB of C++ for the
+csr, chain, cdc and frame testbenches with coverage against 226.2 MB without
+(40.2 against 45.6, 56.0 against 65.7, 95.0 against 78.9 and 40.5 against 36.0), in
+about the same conversion time. The unit simulations take 1.4 to 3 times their CPU
+time with coverage (``carrier_step_sweep`` 14 s against 7, ``cdc_transform_16`` 10
+against 7, the 16-lane egress tests 6 against 2), which is small beside the builds.
+The top-level tests have not been run with coverage, so their cost, and the memory
+of the 80-lane top-level build with coverage (its first build was killed when the
+machine ran out of memory), are not known, and a whole ``.ci/run`` with coverage has
+not been timed. The units that ``make elab`` now reads at their shipped size add
+about 540 CPU seconds to it, 197 of them in pdsp_frame and 159 in pdsp_cpe.
+
+In the coverage run of the unit tests the costliest builds were the four csr
+testbenches (468 to 569 CPU seconds each, 40 to 46 MB of C++ at 16 and 80 lanes
+alike), the cdc and chain testbenches (556 and twice about 430) and frame (213).
+No test has been shortened yet.
 
 Targets
 -------
@@ -1418,44 +1438,102 @@ with the static channel and near 10.7 dB at 100 krad/s and 50 ps, and the float
 model at 11.3 dB. The sweep and the scoring described under Targets replace that
 method, and target 2 has not run on this commit.
 
-``make coverage`` has not run over the whole CI set, so its figure is not known and
-it stays out of ``.ci/run``. The coverage builds ran only for the acq tests
-(``acq_sequence`` and ``acq_sequence_nocdc``), the four csr tests and the four
-16-lane egress tests, with ``COVERAGE=1``:
+``make coverage`` has not run over the whole CI set. The unit tests of the CI set
+(86 tests, every one outside ``dv/top``) ran with ``COVERAGE=1`` on this tree before
+the ``a_packed`` check of egress moved to the clock, so the 30 chain tests and
+``egress_lanes_80`` stopped at time 0 on it and left no data. ``carrier_step_large``
+fails in its coverage build (below). The figures of the 54 tests that passed, read
+by ``dv/cover/report.py`` as ``make coverage-report`` reads them:
 
 .. list-table::
    :header-rows: 1
 
    * - unit
-     - lines
-     - branches
-     - bins hit
-     - measured by
+     - line points
+     - branch points
+     - bins
    * - acq
-     - 37 of 37 (100%), two excluded
-     - 42 of 50 (84%)
+     - 37 of 37 (two excluded)
+     - 50 of 58
      - 18 of 20
-     - ``dv/cover/report.py`` on the two runs
+   * - cdc
+     - 57 of 57
+     - 81 of 86
+     -
+   * - cpe
+     - 21 of 21
+     - 14 of 14
+     -
    * - csr
-     - 96 of 97 (99%)
-     - 33 of 36 (92%)
+     - 96 of 96 (one excluded)
+     - 33 of 34 (one excluded)
      - 13 of 13
-     - ``dv/cover/report.py`` on ``csr_regs``, ``csr_regs_16``, ``csr_regs_nocdc``
-       and ``csr_regs_nomon``
+   * - egress (16 lanes only)
+     - 27 of 27
+     - 77 of 78
+     - 84 of 84
+   * - eq
+     - 57 of 319
+     - 114 of 130
+     -
+   * - foe
+     - 50 of 50
+     - 123 of 124
+     -
+   * - frame
+     - 112 of 112 (seven excluded)
+     - 161 of 168 (two excluded)
+     - 6 of 8
+   * - ingress
+     - 83 of 89
+     - 22 of 28
+     -
+   * - mon
+     - 27 of 38
+     - 48 of 56
+     -
+   * - tr
+     - 116 of 116 (two excluded)
+     - 92 of 102
+     -
+   * - unwrap
+     - 42 of 42
+     - 67 of 70
+     - 50 of 50
+   * - shared blocks
+     - 24 of 24 (two excluded)
+     - 34 of 38
+     -
+   * - total
+     - 749 of 1,028 (72.9%)
+     - 916 of 986 (92.9%)
+     - 171 of 175
 
-The branches no acq unit test takes are the clamps of the fine scan range at either
-end, the saturation of the watchdog count, the watchdog expiry in the retune and
-measure steps of the scan and in the timing and frequency stages, and divergence
-while past CMA. The two bins never hit are the watchdog events of the timing and
-frequency stages. The top-level ``top_acq_*`` tests reach several of them, but they
-are not in the CI set, and each point needs a unit test before ``make coverage`` can
-pass. The excluded lines are the two case defaults that no encoded state reaches.
-The csr points left are the reset function's line and one branch of it, read
-only while the configuration is elaborated, and the saturation of the event
-counters, which no test reaches.
+The excluded points are the case defaults of the acq and frame lock state machines,
+which no encoded state reaches, and the constant functions of the adder tree, csr,
+frame and the timing NCO, which only set localparams and so run at elaboration.
+The top-level tests were not run with coverage, so pdsp_top has no point and the
+top-level covergroups were not read. Most of eq's missed line points are the 261
+of pdsp_eq_ref_rom's table, which Verilator cannot count (below). The bins never
+hit are acq's watchdog events in the timing and frequency stages and frame's two intervals corrected and two erased in one decision. The
+bins of frame's moves by −1 and −2 read 0 in that run because Verilator never
+matches a negative bin of a signed vector coverpoint, so ``cg_move`` now samples the
+offset as an int, and ``frame_moves`` alone, run again with coverage, hits all four
+move bins. The table counts them as hit.
 
-The four egress tests failed in their coverage build at time 0, on the immediate
-assertion ``a_packed`` of pdsp_egress_compact, which sits in an ``always_comb`` and
-sees the compactor before its inputs settle. They pass in the build without
-coverage. The assertion needs to be deferred before egress can be measured.
+Verilator 5.052 never counts a line or branch point whose arm is a ``return``,
+even when that arm runs: a small function with ``if (x == 0) return`` called with
+x = 0 four times reads 0 on that arm. Of the 349 points not hit, 296 sit on lines
+that return, among them the 261 points of pdsp_eq_ref_rom's table and the
+saturation clamps and egress's erase arm, written as early returns in acq, cdc,
+egress, eq, ingress, mon and tr. A conditional operator inside a ``return``
+(eq_adapt, frame, mon, unwrap) was not checked this way, so those may be real
+misses. None of them is excluded, because they can be reached. Each function needs
+one assignment per arm and a single return before the figure shows whether a test
+reaches its arms.
 
+``carrier_step_large`` fails in its coverage build, where the random stream differs
+from the build without coverage. In the step of −1 GHz the flag falls at beat 2,079
+while the estimate is still at −669 against −1,074, and 16 beats leave unflagged.
+The build without coverage passes with seeds 1 to 5, and the coverage build passes
+with seeds 2 to 4.
