@@ -249,7 +249,7 @@ module pdsp_mon
   logic [TAP_INDEX_W-1:0] tap_index_r;
   logic [1:0] tap_filter_r;
   logic [$clog2(TAPS)-1:0] tap_position_r;
-  logic [2:0] moment_valid_r;
+  logic [1:0] moment_valid_r;
   tap_t tap_r;
   logic [1:0] filter_r;
   logic signed [4:0] offset_r;
@@ -305,8 +305,8 @@ module pdsp_mon
       end else begin
         tap_position_r <= tap_position_r + 1'b1;
       end
-      moment_valid_r <= {moment_valid_r[1:0], tap_index_r == TAP_INDEX_W'(TAP_COUNT - 1)};
-      sweep_end_r <= moment_valid_r[2];
+      moment_valid_r <= {moment_valid_r[0], tap_index_r == TAP_INDEX_W'(TAP_COUNT - 1)};
+      sweep_end_r <= moment_valid_r[1];
 
       if (sweep_end_r) begin
         cd_num_r <= narrow(second_acc_r);

@@ -263,6 +263,77 @@ module tb_mon;
     check(mon.dgd_den == mon.cd_den, "dgd_den equals the tap energy");
   endtask
 
+  // Taps that change every clock. Each report must hold the moments of one sweep that
+  // reads XX tap 0 first and YY tap TAPS-1 last on consecutive clocks, at one latency
+  // for every report.
+  localparam int SWEEP = 4 * TAPS;
+  localparam int HISTORY = 256;
+  localparam int LATENCIES = 16;
+  longint tap_power_history[HISTORY][SWEEP];
+  int history_clock;
+
+  always @(posedge clk) begin
+    history_clock++;
+    for (int filter = 0; filter < 4; filter++) begin
+      for (int n = 0; n < TAPS; n++) begin
+        tap_power_history[history_clock%HISTORY][filter*TAPS+n] =
+            longint'($signed(taps[filter][n].re)) * $signed(taps[filter][n].re) +
+            longint'($signed(taps[filter][n].im)) * $signed(taps[filter][n].im);
+      end
+    end
+  end
+
+  function automatic void sweep_moments(input int last_clock, output longint energy,
+                                        output longint dgd, output longint second);
+    longint first_x, first_y, power;
+    int offset;
+    energy  = 0;
+    first_x = 0;
+    first_y = 0;
+    second  = 0;
+    for (int k = 0; k < SWEEP; k++) begin
+      power  = tap_power_history[(last_clock-SWEEP+1+k)%HISTORY][k];
+      offset = k % TAPS - (TAPS - 1) / 2;
+      energy += power;
+      if (k < 2 * TAPS) first_x += offset * power;
+      else first_y += offset * power;
+      second += offset * offset * power;
+    end
+    dgd = first_x - first_y;
+  endfunction
+
+  task automatic check_moments_moving();
+    bit latency_ok[LATENCIES];
+    int reports;
+    int latency;
+    logic [31:0] cd_num_last;
+    foreach (latency_ok[d]) latency_ok[d] = 1'b1;
+    reports = 0;
+    cd_num_last = mon.cd_num;
+    for (int step = 0; step < 12 * SWEEP; step++) begin
+      @(negedge clk);
+      taps[$urandom_range(3)][$urandom_range(TAPS-1)] = tap_t'({16'($urandom_range(20000) - 10000),
+                                                              16'($urandom_range(20000) - 10000)});
+      if (mon.cd_num != cd_num_last && step > 3 * SWEEP) begin
+        reports++;
+        for (int d = 0; d < LATENCIES; d++) begin
+          longint energy, dgd, second;
+          sweep_moments(history_clock - d, energy, dgd, second);
+          if (mon.cd_num != 32'(second >>> 16) || mon.cd_den != 32'(energy >>> 16) ||
+              $signed(mon.dgd_num) != 32'(dgd >>> 16))
+            latency_ok[d] = 1'b0;
+        end
+      end
+      cd_num_last = mon.cd_num;
+    end
+    latency = -1;
+    foreach (latency_ok[d]) if (latency_ok[d] && latency < 0) latency = d;
+    $display("moving taps: %0d reports, sweep latency %0d clocks", reports, latency);
+    check(reports >= 8 && latency >= 0, $sformatf(
+          "moving taps: %0d reports, no latency of 0 to %0d matches every one", reports,
+          LATENCIES - 1));
+  endtask
+
   // CAPTURE
   eq_sample_t expected_x[CAP_DEPTH][LANES];
   eq_sample_t expected_y[CAP_DEPTH][LANES];
@@ -378,6 +449,7 @@ module tb_mon;
           ));
 
     check_moments();
+    check_moments_moving();
     check_capture();
     check_counters();
     for (int pol = 0; pol < 2; pol++) begin
