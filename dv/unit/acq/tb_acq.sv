@@ -48,6 +48,8 @@ module tb_acq;
   bit block_frame;
   bit block_swap;
   bit block_dd;
+  bit block_tr;
+  bit block_foe;
   int restarts_tr, restarts_eq, restarts_foe, restarts_frame;
 
   function automatic logic [31:0] metric_of(input disp_t disp);
@@ -100,7 +102,7 @@ module tb_acq;
       tr_timer <= 200;
     end else if (tr_timer > 0) begin
       tr_timer <= tr_timer - 1;
-    end else begin
+    end else if (!block_tr) begin
       status.tr.lock <= 1'b1;
     end
 
@@ -126,7 +128,7 @@ module tb_acq;
       status.foe.lock <= 1'b0;
     end else if (foe_timer > 0) begin
       foe_timer <= foe_timer - 1;
-    end else begin
+    end else if (!block_foe) begin
       status.foe.lock <= 1'b1;
     end
 
@@ -277,6 +279,8 @@ module tb_acq;
     block_frame = 1'b0;
     block_swap = 1'b0;
     block_dd = 1'b0;
+    block_tr = 1'b0;
+    block_foe = 1'b0;
     repeat (4) @(posedge clk);
     rst_n = 1'b1;
   endtask
@@ -498,6 +502,45 @@ module tb_acq;
       check(restarts_eq == eq_before + 1, "equalizer restarted on entering CMA from DD");
       block_dd = 1'b0;
       wait_stage(STAGE_TRACK, 5000);
+    end
+
+    // Timing and frequency expiries restart their own unit, and the stage is kept
+    for (int frequency = 0; frequency < 2; frequency++) begin
+      int tr_before, eq_before, foe_before, frame_before, pulses_before;
+      stage_e stage;
+      stage = frequency ? STAGE_FREQ : STAGE_TIMING;
+      if (frequency) begin
+        block_foe = 1'b1;
+        pulse_diverged();
+      end else begin
+        block_tr = 1'b1;
+        @(negedge clk) status.ingress.los = 1'b1;
+        repeat (10) @(posedge clk);
+        @(negedge clk) status.ingress.los = 1'b0;
+      end
+      wait_stage(stage, 200000);
+      repeat (4) @(posedge clk);
+      tr_before = restarts_tr;
+      eq_before = restarts_eq;
+      foe_before = restarts_foe;
+      frame_before = restarts_frame;
+      pulses_before = watchdog_pulses;
+      repeat (2 * WATCHDOG_LIMIT + 10) @(posedge clk);
+      check(watchdog_pulses == pulses_before + 2, $sformatf(
+            "two expiries in stage %0d, %0d seen", stage, watchdog_pulses - pulses_before));
+      check(acq_status.stage == stage, "stage kept through its expiries");
+      if (frequency) begin
+        check(restarts_foe == foe_before + 2, "foe restarted at each frequency expiry");
+        check(restarts_tr == tr_before && restarts_eq == eq_before && restarts_frame == frame_before,
+              "only foe restarted by the frequency watchdog");
+      end else begin
+        check(restarts_tr == tr_before + 2, "tr restarted at each timing expiry");
+        check(restarts_eq == eq_before && restarts_foe == foe_before && restarts_frame == frame_before,
+              "only tr restarted by the timing watchdog");
+      end
+      block_tr  = 1'b0;
+      block_foe = 1'b0;
+      wait_stage(STAGE_TRACK, 200000);
     end
 
     // LOS cleared with the scan skipped: timing waits for the restarted lock to drop
