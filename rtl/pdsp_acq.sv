@@ -126,9 +126,9 @@ module pdsp_acq
   endfunction
 
   function automatic logic signed [CAND_W-1:0] clamp_disp(input logic signed [CAND_W-1:0] value);
-    if (value > scan_max_r) return scan_max_r;
-    if (value < scan_min_r) return scan_min_r;
-    return value;
+    clamp_disp = value;
+    if (value > scan_max_r) clamp_disp = scan_max_r;
+    else if (value < scan_min_r) clamp_disp = scan_min_r;
   endfunction
 
   // SEQUENCER

@@ -5,7 +5,7 @@ module tb_acq;
   parameter bit ENABLE_CDC = 1'b1;
 
   localparam int WATCHDOG_LIMIT = 4000;
-  localparam int MAX_CYCLES = 400000;
+  localparam int MAX_CYCLES = 2000000;
   localparam int TRUE_DISP = 13370;
   localparam int SCAN_DONE_CODE = 5;  // scan state of pdsp_acq holding the result
   localparam int SCAN_MEASURE_CODE = 3;
@@ -50,6 +50,7 @@ module tb_acq;
   bit block_dd;
   bit block_tr;
   bit block_foe;
+  bit block_metric;
   int restarts_tr, restarts_eq, restarts_foe, restarts_frame;
 
   function automatic logic [31:0] metric_of(input disp_t disp);
@@ -82,7 +83,7 @@ module tb_acq;
 
     // tr: metric every 64 clocks, lock 200 clocks after the hold is released
     metric_timer <= (metric_timer == 63) ? 0 : metric_timer + 1;
-    if (metric_timer == 63) begin
+    if (metric_timer == 63 && !block_metric) begin
       status.tr.metric_valid <= 1'b1;
       status.tr.metric <= metric_of(active_disp) >> metric_shift;
     end
@@ -281,6 +282,7 @@ module tb_acq;
     block_dd = 1'b0;
     block_tr = 1'b0;
     block_foe = 1'b0;
+    block_metric = 1'b0;
     repeat (4) @(posedge clk);
     rst_n = 1'b1;
   endtask
@@ -646,6 +648,110 @@ module tb_acq;
               "scan result %0d within the fine step of %0d", result, TRUE_DISP));
         check(ctrl.scan_mask == acq_status.scan_result, "result driven with its own mask");
       end
+    end
+
+    // A channel beyond either end of the range: the fine pass is clamped to the range
+    if (ENABLE_CDC) begin
+      for (int above = 0; above < 2; above++) begin
+        int low, high, outside, result;
+        low = above ? 14000 : 8000;
+        high = above ? 20000 : 13000;
+        cfg.skip_scan = 1'b0;
+        cfg.scan_min = disp_t'(low);
+        cfg.scan_max = disp_t'(high);
+        cfg.coarse_step = 16'd1000;
+        cfg.fine_step = 16'd250;
+        reset_dut();
+
+        // the first candidate is on scan_disp three clocks after the reset ends
+        repeat (3) @(posedge clk);
+        outside = 0;
+        @(negedge clk);
+        while (acq_status.stage == STAGE_SCAN) begin
+          if (ctrl.use_scan && (int'(ctrl.scan_disp) < low || int'(ctrl.scan_disp) > high)) outside++;
+          @(negedge clk);
+        end
+        result = int'(acq_status.scan_result);
+        check(outside == 0, $sformatf("no candidate outside %0d to %0d (%0d clocks)", low, high,
+                                      outside));
+        check(result == (above ? low : high), $sformatf(
+              "scan result %0d at the end of %0d to %0d nearest %0d", result, low, high, TRUE_DISP));
+        wait_stage(STAGE_TRACK, 200000);
+      end
+    end
+
+    // A candidate that cdc never takes, or one whose metric never comes, expires the
+    // watchdog and the scan starts over from scan_min
+    if (ENABLE_CDC) begin
+      for (int measure = 0; measure < 2; measure++) begin
+        int pulses_before, waited;
+        cfg.scan_min = disp_t'(8000);
+        cfg.scan_max = disp_t'(13000);
+        reset_dut();
+        // A swap already started completes, so the swap is blocked while the first
+        // candidate is measured and the metric once the second is.
+        while (!(int'(dut.scan_r) == SCAN_MEASURE_CODE &&
+                 int'(ctrl.scan_disp) > (measure ? 8000 : 7999)))
+        @(posedge clk);
+        @(negedge clk);
+        if (measure) block_metric = 1'b1;
+        else block_swap = 1'b1;
+        pulses_before = watchdog_pulses_scan;
+        waited = 0;
+        while (watchdog_pulses_scan == pulses_before && waited < WATCHDOG_LIMIT + 500) begin
+          @(posedge clk);
+          waited++;
+        end
+        check(watchdog_pulses_scan == pulses_before + 1, $sformatf(
+              "watchdog expiry while waiting for a %s", measure ? "metric" : "swap"));
+        block_metric = 1'b0;
+        block_swap = 1'b0;
+        repeat (4) @(posedge clk);
+        check(acq_status.stage == STAGE_SCAN && int'(ctrl.scan_disp) == 8000,
+              $sformatf("scan started over from scan_min, candidate %0d", int'(ctrl.scan_disp)));
+        wait_stage(STAGE_TRACK, 200000);
+      end
+    end
+
+    // Divergence in the frame stage restarts CMA and what follows
+    begin
+      int tr_before, eq_before, foe_before, frame_before;
+      block_frame = 1'b1;
+      pulse_frame_lost();
+      wait_stage(STAGE_FRAME, 10);
+      repeat (4) @(posedge clk);
+      tr_before = restarts_tr;
+      eq_before = restarts_eq;
+      foe_before = restarts_foe;
+      frame_before = restarts_frame;
+      pulse_diverged();
+      repeat (3) @(posedge clk);
+      check(acq_status.stage == STAGE_CMA && !ctrl.eq_dd, "CMA after divergence in the frame stage");
+      check(restarts_eq == eq_before + 1 && restarts_foe == foe_before + 1 &&
+            restarts_frame == frame_before + 1 && restarts_tr == tr_before,
+            "equalizer, foe and frame restarted after divergence in the frame stage");
+      block_frame = 1'b0;
+      wait_stage(STAGE_TRACK, 5000);
+    end
+
+    // The count saturates, so a limit set after a long wait with the watchdog off expires
+    // at once
+    begin
+      int pulses_before, eq_before;
+      cfg.watchdog = '0;
+      block_eq = 1'b1;
+      pulse_diverged();
+      wait_stage(STAGE_CMA, 10);
+      repeat ((1 << 20) + 100) @(posedge clk);
+      pulses_before = watchdog_pulses;
+      eq_before = restarts_eq;
+      @(negedge clk) cfg.watchdog = '1;
+      repeat (3) @(posedge clk);
+      check(watchdog_pulses == pulses_before + 1 && restarts_eq == eq_before + 1,
+            "expiry at the largest limit after 2^20 clocks with the watchdog off");
+      cfg.watchdog = 20'(WATCHDOG_LIMIT);
+      block_eq = 1'b0;
+      wait_stage(STAGE_TRACK, 200000);
     end
 
     check(masked_measures > 0 || !ENABLE_CDC, "candidates measured");
