@@ -1432,9 +1432,9 @@ it stays out of ``.ci/run``. The coverage builds ran only for the acq tests
      - bins hit
      - measured by
    * - acq
-     - 37 of 37 (100%), two excluded
-     - 42 of 50 (84%)
-     - 18 of 20
+     - 38 of 40 (95%), the two left are the excluded case defaults
+     - 56 of 56 (100%)
+     - 20 of 20
      - ``dv/cover/report.py`` on the two runs
    * - csr
      - 96 of 97 (99%)
@@ -1443,13 +1443,14 @@ it stays out of ``.ci/run``. The coverage builds ran only for the acq tests
      - ``dv/cover/report.py`` on ``csr_regs``, ``csr_regs_16``, ``csr_regs_nocdc``
        and ``csr_regs_nomon``
 
-The branches no acq unit test takes are the clamps of the fine scan range at either
-end, the saturation of the watchdog count, the watchdog expiry in the retune and
-measure steps of the scan and in the timing and frequency stages, and divergence
-while past CMA. The two bins never hit are the watchdog events of the timing and
-frequency stages. The top-level ``top_acq_*`` tests reach several of them, but they
-are not in the CI set, and each point needs a unit test before ``make coverage`` can
-pass. The excluded lines are the two case defaults that no encoded state reaches.
+``acq_sequence`` now takes the clamps of the fine scan range at either end, the
+saturation of the watchdog count, the watchdog expiry in the retune and measure
+steps of the scan and in the timing and frequency stages, and divergence in the
+frame stage, so every acq branch and bin is hit. The clamp was written with early
+returns, whose taken arm Verilator's branch count did not record, and now assigns
+its result instead. The two lines left are the case defaults that no encoded state
+reaches. Their rows in the exclusion list still name lines 265 and 379, while the
+defaults now stand at lines 289 and 403, so the report does not yet apply them.
 The csr points left are the reset function's line and one branch of it, read
 only while the configuration is elaborated, and the saturation of the event
 counters, which no test reaches.
