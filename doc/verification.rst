@@ -403,18 +403,19 @@ and the loss of lock.
      - build or change
      - checks beyond the scoreboard
    * - ``top_acq_scan_pos``, ``top_acq_scan_neg``
-     - CD ±20,000 ps/nm, scan enabled with the programmed dispersion at 0 over
-       11,000 to 23,000 ps/nm of the channel's sign, coarse step 2,000 (the
-       metric's null distance), fine step 500, clock-tone window 2^12 words,
-       committed while the datapath reset holds the sequencer
+     - CD ±20,000 ps/nm, the whole linewidth on the transmit laser, scan enabled
+       with the programmed dispersion at 0 over 11,000 to 23,000 ps/nm of the
+       channel's sign, coarse step 2,000 (the metric's null distance), fine step
+       500, clock-tone window 2^12 words, committed while the datapath reset holds
+       the sequencer
      - ACQ_SCAN_RESULT equals ``status.acq.scan_result`` and lies within the fine
        step of the channel's dispersion, cdc uses it, and after a commit of
        MON_CTRL the result, the dispersion in use, the stage and frame lock stay
        and the next two superframes carry no erasure
    * - ``top_acq_scan_sweep_m20000``, ``_m12000``, ``_0``, ``_p7000``, ``_p20000``
-     - CD of −20,000, −12,000, 0, +7,000 and +20,000 ps/nm, scan over the channel
-       ±3,000 ps/nm limited to ±20,000, coarse step 2,000, fine step 500, window
-       2^12 words
+     - CD of −20,000, −12,000, 0, +7,000 and +20,000 ps/nm, the whole linewidth on
+       the transmit laser, scan over the channel ±3,000 ps/nm limited to ±20,000,
+       coarse step 2,000, fine step 500, window 2^12 words
      - ACQ_SCAN_RESULT within the fine step of the channel's dispersion, cdc uses
        it, and the receiver acquires and scores two superframes within the bound
    * - ``top_acq_los``
@@ -504,16 +505,21 @@ and the loss of lock.
        the trigger, and bits 31:20 read zero
    * - ``top_mon_figures``, ``top_mon_figures_1``, ``top_mon_figures_2``
      - three channel points (14 dB, 0 ps/nm, no DGD; 11 dB, 20,000 ps/nm, 16 ps;
-       16 dB, −10,000 ps/nm, 40 ps), slips on two pilots in superframes 7 and 8,
-       the programmed dispersion moved by 300 ps/nm towards zero in tracking
+       16 dB, −10,000 ps/nm, 40 ps), half of the 3.05 MHz linewidth in the local
+       oscillator, slips on two pilots in superframes 7 and 8, the programmed
+       dispersion moved by 300 ps/nm towards zero in tracking. The superframe that
+       the retune enters and the next one are left out of the BER and erasure
+       figures, because the equalizer adapts anew there
      - err_power and sig_power equal the testbench's own arithmetic of the
        monitor section, with the 5-clock delay of the amplitude update, in every
        window, cd_num, cd_den and dgd_num equal its tap moments at one fixed
-       latency, and against the channel's own values: the EVM SNR, the growth of
-       the tap spread with the residual and the DGD figure lie within the monitor
-       section's accuracy, FOE_FREQ lies within 4·fast_thresh of the channel's
-       offset, MON_SLIPS and CNT_SLIP_X/Y equal frame's slip decisions, and
-       MON_ERASED equals the erased symbols with keep that left frame
+       latency, and against the channel's own values: the EVM SNR (with the
+       oscillator's term), the growth of the tap spread with the residual and the
+       DGD figure lie within the monitor section's accuracy, FOE_FREQ lies within
+       4·fast_thresh of the channel's offset, MON_SLIPS and CNT_SLIP_X/Y equal
+       frame's slip decisions, and MON_ERASED equals the count of erased symbols
+       with keep that had left frame at some clock of the APB read, from 8 clocks
+       before it
    * - ``top_nocdc``
      - ACQ_CTRL written 0, so the build alone skips the scan
      - every stage from the scan to tracking entered, ACQ_SCAN_RESULT reads 0
@@ -554,7 +560,8 @@ bring-up and the target runs, and no CI test uses them.
      - the generator also runs the float model and writes its BER to ``meta.txt``
    * - ``+snr_centi``, ``+if_mhz``, ``+cd``, ``+dgd``, ``+rot``, ``+lo_share``
        (percent)
-     - scenario of the ``target`` test
+     - scenario of the ``target`` test. ``+lo_share`` also sets the oscillator's
+       share in the sequencer and monitor tests
    * - ``+slips=N``, ``+steps=N``
      - events of the ``target`` test, placed as target 2 describes, with the
        superframe count set to hold them

@@ -50,8 +50,9 @@ Tap moments
 ~~~~~~~~~~~
 
 The monitor visits one equalizer tap per clock, filter by filter (XX, XY, YX, YY)
-and tap n = 0 to TAPS−1 as they appear on the equalizer's tap output. For each
-tap p = re² + im² and o = n − (TAPS−1)/2. Over one sweep of 4·TAPS taps:
+and tap n = 0 to TAPS−1 as they appear on the equalizer's tap output. A sweep reads
+tap 0 of XX first and tap TAPS−1 of YY last, on 4·TAPS consecutive clocks. For each
+tap p = re² + im² and o = n − (TAPS−1)/2. Over one sweep:
 
 - E = Σ p over all filters
 - M1X = Σ o·p over XX and XY, M1Y = Σ o·p over YX and YY
@@ -73,9 +74,9 @@ Accuracy
 
 The figures below hold against the channel's own values for Es/N0 of 10 to 16 dB,
 dispersion within ±20,000 ps/nm compensated by pdsp_cdc, DGD up to 50 ps and a
-linewidth up to 0.001 of the symbol rate on the transmit laser, with the register
-reset values. They follow from the formulas above, and the windows are long enough
-(2^10 beats of 2·LANES symbols) that averaging adds under 0.05 dB.
+linewidth up to 0.001 of the symbol rate shared in any way between the transmit
+laser and the local oscillator, with the register reset values. They follow from
+the formulas above.
 
 *EVM SNR.* With γ the channel's Es/N0 and a unit mean amplitude, the signal term
 holds 1 + 1/γ. The error term holds the radial noise 1/(2γ) and the tangential
@@ -88,14 +89,35 @@ part of its noise:
 - r = Σ (tail sums of the weights)²/W² = 382/900 = 0.424, the variance that the
   window leaves of a random walk of unit variance per symbol.
 
-The expected reading is therefore
+The local oscillator's share Δν_LO of the linewidth enters ahead of the dispersion
+compensation, which turns it into phase and amplitude noise that no carrier
+estimate after it can follow (equalization-enhanced phase noise). It adds
 
-``10·log10((1 + 1/γ) / ((1 + t)/(2γ) + r·2πΔνT))``
+``e = π·λ²·|D|·Δν_LO / (2·c·T)``
 
-which is 12.26 dB at 11 dB, 15.08 dB at 14 dB and 17.00 dB at 16 dB with a linewidth
-of 3.05 MHz. The reading may lie up to 1.0 dB below it, because the equalizer's 15
-taps, its adaptation noise and the timing jitter add error that the formula leaves
-out, and up to 0.3 dB above it for the linearized phase terms.
+to the error term, with D the channel's dispersion and λ = 1,550 nm. The expected
+reading is therefore
+
+``10·log10((1 + 1/γ) / ((1 + t)/(2γ) + r·2πΔνT + e))``
+
+With 3.05 MHz on the transmit laser it is 12.26 dB at 11 dB, 15.08 dB at 14 dB and
+17.00 dB at 16 dB. With the same linewidth split equally, e is 0.0117 at
+20,000 ps/nm and 0.0059 at 10,000 ps/nm, which gives 11.54 dB at 11 dB and
+20,000 ps/nm and 15.91 dB at 16 dB and 10,000 ps/nm. The reading may lie up to
+1.0 dB below the expected value, because the equalizer's 15 taps, its adaptation
+noise and the timing jitter add error that the formula leaves out, and up to 0.3 dB
+above it for the linearized phase terms.
+
+One window holds 2^10 beats of 2·LANES symbols, 32,768 symbols at 16 lanes. The
+error term of a symbol has a relative spread of about 1.03 (two Gaussian parts of
+variance 1/(2γ) and t/(2γ)), and the phase window correlates neighbouring tangential
+errors, which adds about 5% to the variance of their sum. A window therefore reads
+within about ±0.6% of its mean power at one standard deviation, ±0.05 dB at two.
+The oscillator term is shared by both polarizations and correlated over the
+dispersion's memory (about 160 symbols at 20,000 ps/nm), so where e is a large part
+of the error a single window spreads more, about ±0.1 dB at one standard deviation
+at 11 dB and 20,000 ps/nm with the split above. The correlation time is taken from
+the memory and was not measured.
 
 *Residual CD.* Residual dispersion D is an all-pass quadratic phase, so it leaves the
 centroid of the taps in place and raises cd_num / cd_den by its group-delay spread,
@@ -108,6 +130,18 @@ power spectrum of the channel's roll-off (8.83 GHz for 0.1 at 30.5 GBaud). A res
 holds within ±30%, for the equalizer's response differs from the matched filter in
 the roll-off band and its tails are cut at ±7 taps. A residual above about 600 ps/nm
 overflows the 15 taps and reads low.
+
+We computed the 15-tap MMSE equalizer of the channel, the Wiener solution for the
+root-raised-cosine response with its DGD and residual (``tap_growth.py`` in the
+monitor's testbench folder, arguments SNR, DGD, residual and skew). With both
+outputs centred, 300 ps/nm raises cd_num / cd_den by 1.70 at 14 dB without DGD, 1.63
+at 11 dB with 16 ps and 1.82 at 16 dB with 40 ps, within 8% of the formula. A skew
+puts the filters of each output off the centre, so the DGD paths come nearer the
+ends of the taps and the cut tails raise the growth. At 16 dB and 40 ps it is 1.82
+to 1.97 with a skew of ±1 and 1.82 to 2.08 with ±2, up to 24% above the formula,
+depending on the DGD axis. The adaptive equalizer adds its own error to that of the
+MMSE solution, so the ±30% leaves less room with a skew. These figures were
+computed, not measured.
 
 *DGD.* dgd_num / dgd_den reads n·τ/T, with τ the DGD and n (−1 to 1) the projection
 of the principal state on the axis of the two outputs, which the channel sets. Its
@@ -122,7 +156,8 @@ its alias by ±π/2T.
 
 The test ``top_mon_figures`` and its variants ``_1`` and ``_2`` check every figure at
 three channel points: 14 dB, no dispersion and no DGD; 11 dB, 20,000 ps/nm and 16 ps;
-16 dB, −10,000 ps/nm and 40 ps. Each one also retunes pdsp_cdc by 300 ps/nm towards
+16 dB, −10,000 ps/nm and 40 ps, each with half of a 3.05 MHz linewidth in the local
+oscillator. Each one also retunes pdsp_cdc by 300 ps/nm towards
 zero and checks the growth of cd_num / cd_den.
 
 Frequency offset
@@ -170,7 +205,7 @@ valid beat at the tap point chosen by ``tap_point``. Each symbol is stored as tw
      - {keep, erase, LLR of bit 1}
 
 An arm pulse clears the capture and waits for the trigger chosen by ``trigger``
-(0 at once, 1 a slip, 2 an erased interval, 3 frame lock found). From the trigger
+(0 at once, 1 a slip, 2 a nonzero ``erased`` status of frame, 3 frame lock found). From the trigger
 on, the next ⌈4,096 / LANES⌉ valid beats at the tap point are written, and then
 ``cap_done`` is set until the next arm. A new arm restarts the capture at any time.
 
