@@ -279,31 +279,39 @@ or a feature or check not yet built. Tests marked `known` in `dv/tests.list` run
   `top_random_far_80` was not run. The foe lock detector dropped lock under
   equalization-enhanced phase noise on the earlier tree (17 times in
   `top_random_2`), and each restart erases data.
-- `top_acq_scan_pos`: every candidate of a scan now gets the mask of the range's
-  largest dispersion, and the scan ends exactly at +20,000 ps/nm on the
-  +20,000 ps/nm channel (it ended at +19,500 before). The test still fails on 126
-  erased symbols (one payload interval on each polarization) in every other
-  superframe after the commit (35 and 37, none in 36), on this tree as with the
-  earlier foe and frame, so the erasures were not the scan's. Their cause has not
-  been found. With this tree's cdc, tr and acq and the earlier foe and frame,
-  `top_acq_scan_neg` and the sweep from reset at −20,000, −12,000, 0, +7,000 and
-  +20,000 ps/nm (`top_acq_scan_sweep_m20000`, `_m12000`, `_0`, `_p7000`, `_p20000`)
-  pass, each ending within the fine step of the channel's dispersion. They were not
-  rerun with this tree's foe and frame.
-- `top_mon_figures`, `top_mon_figures_1` and `top_mon_figures_2`: the monitor
-  section now states the accuracy of every figure against the channel, and the test
-  models the 5-clock delay of the amplitude update and checks every figure at three
-  channel points. All three fail on this tree (known). In every one the reported
-  tap moments match no latency of 0 to 31 clocks of the testbench's model. At the
-  second point (11 dB, 16 ps) MON_ERASED differs from the erasures of frame's
-  output and 3.5% of the symbols are erased against the test's 2%. Frame's step
-  reach erases symbols without counting them in its erased status (the frame
-  section, "Step erasure"), which is a likely cause of the first and has not been
-  checked. At the third point (16 dB, 40 ps, skew 2) the EVM SNR reads 15.95 dB
-  against 17.00 dB, outside its stated tolerance, the DGD figure reads −2.16
-  symbols against 1.22, the tap spread grows by 2.20 against 1.68, and the BER and
-  erased fraction exceed their bounds. The DGD orientation is drawn at random by the channel
-  generator, so the DGD check is a bound only.
+- `top_acq_scan_pos`: the scan ends exactly at +20,000 ps/nm on the +20,000 ps/nm
+  channel. The 126 erased symbols in superframes 35 and 37 were traced to frame's
+  slip decisions on tx Y: each was a lone disagreeing reference, which erases the
+  two intervals beside it, with no step mark, position move, missed header, cdc
+  swap or stage change after the commit. The channel had half of its 3.05 MHz
+  linewidth in the local oscillator, whose noise through the dispersion
+  compensation (0.0117 of the symbol power at 20,000 ps/nm, the monitor section)
+  leaves an error floor at ±20,000 ps/nm, so the scan tests now put the whole
+  linewidth on the transmit laser, as the targets do. In that run tx Y had 2
+  reference errors in 3,072 references against a payload symbol error rate of
+  about 2.3e-5, more than the payload rate explains, which two events cannot
+  settle. `top_acq_scan_pos`, `top_acq_scan_neg` and the sweep from reset at
+  −20,000, −12,000, 0, +7,000 and +20,000 ps/nm (`top_acq_scan_sweep_m20000`,
+  `_m12000`, `_0`, `_p7000`, `_p20000`) have not yet run with the linewidth on the
+  transmit laser, nor with this tree's foe and frame.
+- `top_mon_figures`, `top_mon_figures_1` and `top_mon_figures_2` ran on this tree's
+  RTL with the testbench before its last changes (the oscillator's term, MON_ERASED
+  over its read and the retune's superframes left out). The reported tap moments now
+  equal the testbench's model at one latency (4 clocks) in every report, after the
+  monitor's sweep was made to end on its own last tap, and the EVM registers equal
+  the model in every window. MON_ERASED equals frame's output count in all three.
+  Against the monitor section, the EVM SNR reads 14.66, 11.70 and 15.95 dB against
+  15.08, 11.54 and 15.91 dB expected (the last two with the oscillator's term), the
+  tap spread grows by 1.80, 1.62 and 2.20 against 1.68 ± 30%, and the DGD figure
+  reads 0.01, 0.02 and −2.16 symbols against bounds of 0.15, 0.64 and 3.37 (skew 2
+  at the third point). `top_mon_figures` passed. At the second point 3.5% of the
+  symbols were erased against the test's 2%, and at the third the BER was 4.4e-7
+  against 2.7e-7 (one error) with 2.8% erased, most of both in the superframe of the
+  300 ps/nm retune (30,571 and 31,185 erased symbols), which the test now leaves
+  out. `top_mon_figures_2` stays known on the tap spread: the 15-tap MMSE equalizer
+  of that channel grows by 1.82 to 2.08 with a skew of 2 (computed), and the
+  adaptive equalizer reads 2.20, 31% above 1.68. The DGD orientation is drawn at
+  random by the channel generator, so the DGD check is a bound only.
 - `tr_channel_neg` and `tr_lanes80_rc_neg` (raised-cosine spectrum, roll-off 0.05,
   12 dB): the loop locks, but its step reads 10.5 ppm from the channel's against a
   bound of 10. Run by hand with simulator seeds 1 to 8, `tr_channel_neg` read 72.5
