@@ -161,9 +161,9 @@ measured.
 Before the scan mask, with a mask that followed each candidate, ``W`` = 9, a
 coarse step of 2,500 and a fine step of 250 ps/nm, the scan ended at 19,500 ps/nm
 for a channel of 20,000 ps/nm and at −19,750 ps/nm for −20,000 ps/nm
-(``make regress``, ``top_acq_scan_pos`` and ``top_acq_scan_neg``, seed 1). The
-top-level scan tests, the sweep tests among them, have not yet been run with the
-scan mask.
+(``make regress``, ``top_acq_scan_pos`` and ``top_acq_scan_neg``, seed 1). With
+the scan mask, ``top_acq_scan_pos`` ends at +20,000 ps/nm for the same channel
+(``make regress``, seed 1).
 
 Watchdogs and restarts
 ~~~~~~~~~~~~~~~~~~~~~~
