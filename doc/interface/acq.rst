@@ -162,8 +162,9 @@ Before the scan mask, with a mask that followed each candidate, ``W`` = 9, a
 coarse step of 2,500 and a fine step of 250 ps/nm, the scan ended at 19,500 ps/nm
 for a channel of 20,000 ps/nm and at −19,750 ps/nm for −20,000 ps/nm
 (``make regress``, ``top_acq_scan_pos`` and ``top_acq_scan_neg``, seed 1). With
-the scan mask, ``top_acq_scan_pos`` ends at +20,000 ps/nm for the same channel
-(``make regress``, seed 1).
+the scan mask and the test's present settings (``W`` = 12, a coarse step of 2,000
+and a fine step of 500 ps/nm), ``top_acq_scan_pos`` ends at +20,000 ps/nm for the
+same channel (``make regress``, seed 1).
 
 Watchdogs and restarts
 ~~~~~~~~~~~~~~~~~~~~~~
