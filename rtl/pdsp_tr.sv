@@ -38,6 +38,7 @@ module pdsp_tr
   localparam int AVERAGE_LOG = $clog2(LANES) < 6 ? 6 - $clog2(LANES) : 0;
   localparam int FLL_SHIFT = $clog2(N * BLOCK) + AVERAGE_LOG + 3;
   localparam int FLL_UPDATES = 32;
+  localparam int GEARS = 2;  // lock windows in a row that narrow the loop
 
   typedef sample_t [1:0] pair_t;
 
@@ -273,20 +274,24 @@ module pdsp_tr
   logic signed [ERR_W-1:0] error_step;
   logic signed [LOOP_W-1:0] frequency_term;
   logic lock_r;
+  logic [1:0] gear_r;
   logic frequency_done_r;
   logic [$clog2(FLL_UPDATES)-1:0] frequency_updates_r;
   logic update;
   logic [5:0] kp_total_r;
+  logic [5:0] ki_total_r;
 
   assign scaled_error = LOOP_W'(error) <<< 20;
   assign update = error_valid && tone;
 
   // kp_shift counts per block and an update spans 2^AVERAGE_LOG blocks. ki_shift is
-  // applied as it is, which keeps the damping near 0.7 at every lane count. Once locked
-  // the proportional gain halves, which halves the detector noise on the step. The sum
-  // is registered so that it never shares a clock with the wide shift it feeds.
+  // applied as it is, which keeps the damping near 0.7 at every lane count. Each gear
+  // halves both gains, which takes the detector noise off the step, and the first gear
+  // lets the phase settle before the second slows the loop further. The sums are
+  // registered so that they never share a clock with the wide shifts they feed.
   always_ff @(posedge i_clk) begin
-    kp_total_r <= 6'(i_cfg.kp_shift) + 6'(AVERAGE_LOG) + 6'(lock_r);
+    kp_total_r <= 6'(i_cfg.kp_shift) + 6'(AVERAGE_LOG) + 6'(gear_r);
+    ki_total_r <= 6'(i_cfg.ki_shift) + 6'(gear_r);
   end
 
   // Until lock the step between consecutive errors, wrapped to half a turn, also
@@ -321,7 +326,7 @@ module pdsp_tr
     end else begin
       update_r <= update;
       if (update) begin
-        integral_r <= clamp(integral_r - (scaled_error >>> i_cfg.ki_shift) - frequency_term);
+        integral_r <= clamp(integral_r - (scaled_error >>> ki_total_r) - frequency_term);
         proportional_r <= scaled_error >>> kp_total_r;
         last_error_r <= error;
         last_valid_r <= 1'b1;
@@ -333,6 +338,9 @@ module pdsp_tr
   end
 
   // LOCK
+  // Lock is kept until the error sum reaches twice the threshold. A weak tone gives a
+  // mean error close to the threshold, and the gain change at every toggle would undo
+  // the quieter loop.
   function automatic logic [ERR_W-1:0] magnitude(input logic signed [ERR_W-1:0] value);
     return value[ERR_W-1] ? ERR_W'(-value) : ERR_W'(value);
   endfunction
@@ -353,11 +361,18 @@ module pdsp_tr
       lock_count_r <= '0;
       lock_sum_r <= '0;
       lock_r <= 1'b0;
+      gear_r <= '0;
     end else if (error_valid) begin
       lock_count_r <= lock_count_r + 1'b1;
       if (lock_count_r == '1) begin
         lock_sum_r <= '0;
-        lock_r <= 32'(lock_total) < 32'(i_cfg.lock_thresh);
+        if (32'(lock_total) < (lock_r ? 32'(i_cfg.lock_thresh) << 1 : 32'(i_cfg.lock_thresh))) begin
+          lock_r <= 1'b1;
+          if (gear_r != 2'(GEARS)) gear_r <= gear_r + 2'd1;
+        end else begin
+          lock_r <= 1'b0;
+          gear_r <= '0;
+        end
       end else begin
         lock_sum_r <= lock_total;
       end

@@ -188,14 +188,17 @@ Loop
 The loop updates once per group. With ``E = e · 2^20``, ``I`` the 34-bit signed
 integrator, ``F`` the frequency term below and ``G = log2 AVERAGE``:
 
-* ``I = clamp(I - (E >> ki_shift) - F, ±T_LIMIT)``,
-* ``T = T_NOM + clamp(I - (E >> (kp_shift + G + lock)), ±T_LIMIT)``,
+* ``I = clamp(I - (E >> (ki_shift + gear)) - F, ±T_LIMIT)``,
+* ``T = T_NOM + clamp(I - (E >> (kp_shift + G + gear)), ±T_LIMIT)``,
 
-where ``lock`` is the lock flag below (0 or 1) as it was in the clock before the
-update. Once locked the proportional gain halves. That halves the detector noise
-that the proportional term puts on ``T``, and it lowers the damping from about 0.7
-to about 0.35. The sum ``kp_shift + G + lock`` is registered, so a change of
-``kp_shift`` takes effect one clock later.
+where ``gear`` (0 to 2) is the number of lock windows in a row that ended locked,
+counted from 0 at reset, restart and every window that ends unlocked and held at 2,
+as it was in the clock before the update. Each gear halves both gains. The first
+gear lets the phase settle at half the bandwidth, and the second takes the loop to a
+quarter of it with a damping of about 0.35, which takes most of the detector noise
+off ``T`` (from a spread of about ±10 ppm to about ±3 ppm at a roll-off of 0.05
+and 12 dB). The sums ``kp_shift + G + gear`` and ``ki_shift + gear`` are registered,
+so a change of either shift takes effect one clock later.
 
 In the first 32 updates after reset, restart or hold, and only while ``lock`` is
 low, ``F = ((e - e_prev) · 2^20) >> FLL_SHIFT``, where ``e_prev`` is the error of
@@ -236,8 +239,11 @@ Lock
 
 ``|e|`` is summed over 16 loop updates, with 2,048 (half a sample) in place of
 ``|e|`` for a toneless group. At the end of each 16, ``lock`` is set if the sum is
-below ``lock_thresh`` and cleared otherwise, so silence clears it. A
-``lock_thresh`` of 3,277 is a mean ``|e|`` of 0.05 sample.
+below ``lock_thresh``, kept if it was set and the sum is below ``2·lock_thresh``,
+and cleared otherwise, so silence clears it. A ``lock_thresh`` of 3,277 is a mean
+``|e|`` of 0.05 sample. The wider threshold for keeping lock is there because a
+weak tone gives a mean ``|e|`` close to ``lock_thresh``, and a lock that toggled
+would keep dropping the loop back to its noisy first gear.
 
 The register resets to 6,554 (0.1 sample), which leaves room for the detector
 noise of a weak tone. With the transmitter's root-raised-cosine spectrum, which
@@ -247,11 +253,14 @@ of 0.05, 12 dB, 40 ps DGD, 300 ps/nm and a carrier offset of ±3.5 GHz, at 16 la
 (``tr_lanes80_rolloff_pos`` and ``tr_lanes80_rolloff_neg``, ``make regress``).
 
 A raised-cosine spectrum, as after a matched filter, carries less tone in a
-roll-off band of 0.05. At 12 dB the loop then locks, but the noise on its step
-leaves the step up to about 11 ppm from the channel's, against the 10 ppm that
-``tr_channel_neg`` and ``tr_lanes80_rc_neg`` allow, and at 80 lanes the sampling
-phase jitters by 0.08 output sample rms. Both tests stay in the list as known
-failures.
+roll-off band of 0.05. At 12 dB and −83 ppm the mean ``|e|`` of a locked loop is
+about 0.11 sample at 16 lanes, so lock is reached late (8,280 clocks in
+``tr_channel_neg``), and in the second gear the step stays within about 2 ppm of
+the channel's (``tr_channel_neg``, ``make test``). The loop pulls in only from the
+frequency term's first 32 updates. With this little tone their noise can leave
+tens of ppm, which the proportional-integral loop does not pull in, and then the
+loop never locks. Four of twelve seeds of the ``tr_channel_neg`` channel did so in
+12,000 clocks.
 
 Clock-tone metric
 -----------------
