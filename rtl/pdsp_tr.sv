@@ -38,6 +38,7 @@ module pdsp_tr
   localparam int AVERAGE_LOG = $clog2(LANES) < 6 ? 6 - $clog2(LANES) : 0;
   localparam int FLL_SHIFT = $clog2(N * BLOCK) + AVERAGE_LOG + 3;
   localparam int FLL_UPDATES = 32;
+  localparam int FLL_RETRY = 8;  // unlocked lock windows before the frequency term runs again
   localparam int GEARS = 2;  // lock windows in a row that narrow the loop
 
   typedef sample_t [1:0] pair_t;
@@ -276,6 +277,8 @@ module pdsp_tr
   logic lock_r;
   logic [1:0] gear_r;
   logic frequency_done_r;
+  logic frequency_retry;
+  logic [$clog2(FLL_RETRY)-1:0] unlocked_windows_r;
   logic [$clog2(FLL_UPDATES)-1:0] frequency_updates_r;
   logic update;
   logic [5:0] kp_total_r;
@@ -304,9 +307,11 @@ module pdsp_tr
   end
 
   // The frequency term stops after its first FLL_UPDATES updates. Left on, it acts
-  // against the integrator while the phase error decays and delays the lock.
+  // against the integrator while the phase error decays and delays the lock. With a weak
+  // tone its noise can leave the loop too far off to pull in, so it runs again after
+  // FLL_RETRY lock windows in a row have ended unlocked.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_restart || i_hold) begin
+    if (!i_rst_n || i_restart || i_hold || frequency_retry) begin
       frequency_updates_r <= '0;
       frequency_done_r <= 1'b0;
     end else if (update && !frequency_done_r) begin
@@ -355,6 +360,19 @@ module pdsp_tr
   ))'(tone ? magnitude(
       error
   ) : ERR_W'(1 << (ERR_W - 1)));
+
+  assign frequency_retry = error_valid && lock_count_r == '1 && !lock_r && frequency_done_r
+      && unlocked_windows_r == '1 && 32'(lock_total) >= 32'(i_cfg.lock_thresh);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_restart || i_hold) begin
+      unlocked_windows_r <= '0;
+    end else if (error_valid && lock_count_r == '1) begin
+      if (lock_r || !frequency_done_r || 32'(lock_total) < 32'(i_cfg.lock_thresh))
+        unlocked_windows_r <= '0;
+      else unlocked_windows_r <= unlocked_windows_r + 1'b1;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_restart) begin

@@ -213,6 +213,12 @@ integrator. Left on longer, it reads the decaying phase error as a frequency
 error and works against the integrator, which delays the lock by thousands of
 clocks at 16 lanes.
 
+With a weak tone the noise of those 32 updates can leave the loop tens of ppm off,
+and the proportional-integral loop does not pull in from there. The term therefore
+runs again for 32 updates, counted from the next update, whenever 8 lock windows
+in a row (128 updates) since it last stopped have begun and ended with ``lock``
+low. ``I`` is kept. Reset, restart and hold clear the count of those windows.
+
 A smaller shift is a larger gain. The proportional path corrects
 ``N · BLOCK · 2^-kp_shift`` of the timing error per update, so ``kp_shift``
 resets to ``floor(log2(N · BLOCK)) + 3`` (14 at 80 lanes, 12 at 16 and 10 at 4),
@@ -256,11 +262,10 @@ A raised-cosine spectrum, as after a matched filter, carries less tone in a
 roll-off band of 0.05. At 12 dB and −83 ppm the mean ``|e|`` of a locked loop is
 about 0.11 sample at 16 lanes, so lock is reached late (8,280 clocks in
 ``tr_channel_neg``), and in the second gear the step stays within about 2 ppm of
-the channel's (``tr_channel_neg``, ``make test``). The loop pulls in only from the
-frequency term's first 32 updates. With this little tone their noise can leave
-tens of ppm, which the proportional-integral loop does not pull in, and then the
-loop never locks. Four of twelve seeds of the ``tr_channel_neg`` channel did so in
-12,000 clocks.
+the channel's (``tr_channel_neg``, ``make test``). On that channel the first run
+of the frequency term left the loop unlocked on some simulator seeds, and a second
+run, 8 lock windows later, then locked it, so lock can take more than 12,000 clocks
+there.
 
 Clock-tone metric
 -----------------
