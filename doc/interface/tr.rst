@@ -260,12 +260,12 @@ of 0.05, 12 dB, 40 ps DGD, 300 ps/nm and a carrier offset of ±3.5 GHz, at 16 la
 
 A raised-cosine spectrum, as after a matched filter, carries less tone in a
 roll-off band of 0.05. At 12 dB and −83 ppm the mean ``|e|`` of a locked loop is
-about 0.11 sample at 16 lanes, so lock is reached late (8,280 clocks in
-``tr_channel_neg``), and in the second gear the step stays within about 2 ppm of
-the channel's (``tr_channel_neg``, ``make test``). On that channel the first run
-of the frequency term left the loop unlocked on some simulator seeds, and a second
-run, 8 lock windows later, then locked it, so lock can take more than 12,000 clocks
-there.
+about 0.11 sample at 16 lanes, so lock comes late, and the step reads within the
+10 ppm that the test allows (``tr_channel_neg``, ``make test``: lock at 8,280
+clocks and 77.8 ppm against 83 at 12,000 clocks, before the second gear has
+settled). On that channel the first run of the frequency term can leave the loop
+unlocked, which the second run, 8 lock windows later, corrects, so lock can take
+more than 12,000 clocks there.
 
 Clock-tone metric
 -----------------
