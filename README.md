@@ -30,11 +30,12 @@ uses `sw/pdsp_regs.h`.
 - Timing recovery with a cubic Farrow interpolator, a polarization-diverse
   Gardner-type detector taken from the clock-tone matrix's determinant on band-edge
   filtered samples and averaged over 2,048 detector samples per update, a PI loop
-  over ±100 ppm whose proportional gain halves once locked and which holds through
-  silence, and a gearbox into full words.
+  over ±100 ppm that narrows in two steps once locked, retries its frequency pull-in
+  when it stays unlocked, and holds through silence, and a gearbox into full words.
 - 2x2 butterfly equalizer with 15 T/2-spaced taps per filter, CMA then
-  decision-directed LMS, block-averaged updates, leakage, divergence restart and a
-  singularity re-seed.
+  decision-directed LMS, block-averaged updates, leakage, divergence restart, a
+  singularity re-seed, and a move of all taps by whole positions when the symbols
+  jump by half a symbol.
 - Carrier path after "Frequency and Phase Estimation for Coherent QPSK Transmission
   With Unlocked DFB Lasers": the angle-difference frequency estimator taken about
   its own estimate, with fast mode, a-posteriori mode and bound restart, and a step
@@ -304,12 +305,13 @@ or a feature or check not yet built. Tests marked `known` in `dv/tests.list` run
   symbols against 1.22, the tap spread grows by 2.20 against 1.68, and the BER and
   erased fraction exceed their bounds. The DGD orientation is drawn at random by the channel
   generator, so the DGD check is a bound only.
-- `tr_channel_neg` and `tr_lanes80_rc_neg` (raised-cosine spectrum, roll-off 0.05,
-  12 dB): the loop locks, but its step reads 10.5 ppm from the channel's against a
-  bound of 10. Run by hand with simulator seeds 1 to 8, `tr_channel_neg` read 72.5
-  to 91.8 ppm against 83 on five seeds and did not lock within its 12,000 clocks on
-  seeds 2, 7 and 8. A larger `kp_shift` (13 or 14) locked on fewer seeds and still
-  left seed 1 at 76.7 ppm, so the integrator carries part of the error too.
+- The timing loop pulls in from the 32 updates of its frequency term. With the
+  weak tone of a raised-cosine spectrum at a roll-off of 0.05 and 12 dB, their noise
+  can leave it tens of ppm off, and it then locks only after the term runs again 8
+  lock windows later. `tr_channel_neg` and `tr_lanes80_rc_neg` pass with the
+  narrowed loop (77.8 and 103.6 ppm against 83 and 100, `make test` and
+  `make regress`), but a channel of that kind can take more than 12,000 clocks to
+  lock at 16 lanes.
 - Targets 1 and 3 are not measured. `make target1` runs six channels (CD
   ±20,000 ps/nm at IF −3.5, 0 and +3.5 GHz) from 11 to 13 dB, counts an erased
   symbol as one of its two bits wrong on both sides and needs 100 errors per point,
