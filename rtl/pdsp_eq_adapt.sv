@@ -50,10 +50,15 @@ module pdsp_eq_adapt
   localparam int CENTRE_TAP = TAPS / 2;
   localparam logic signed [W_W-1:0] W_ONE = W_W'(1 << (W_W - 2));
   localparam int W_MAX = (1 << (W_W - 1)) - 1;
+  localparam logic [15:0] MOVE_POWER = 16'd32768;  // a quarter of |d|^2, an SNR of 6 dB
+  localparam logic [15:0] CALM_POWER = 16'd16384;  // an SNR of 9 dB
+  localparam logic [15:0] MODULUS_POWER = 16'd8192;  // CMA error of a garbled modulus
+  localparam int BALANCE_W = TAP_W + 8;
 
   // RE-SEED REQUESTS
   logic restart;
   logic singular;
+  logic move;
   logic reseed;
 
   // INPUT WINDOW STORE
@@ -180,6 +185,8 @@ module pdsp_eq_adapt
   tag_t tag2_r;
   logic signed [ERR_W-1:0] err_re_r[UPDATE_LANES][2];
   logic signed [ERR_W-1:0] err_im_r[UPDATE_LANES][2];
+  logic signed [ERR_W-1:0] mod_re_r[UPDATE_LANES][2];  // CMA error in either mode
+  logic signed [ERR_W-1:0] mod_im_r[UPDATE_LANES][2];
   sample_t win_r[UPDATE_LANES][2][TAPS];
 
   for (genvar u = 0; u < UPDATE_LANES; u++) begin : g_err_lane
@@ -195,6 +202,8 @@ module pdsp_eq_adapt
       always_ff @(posedge i_clk) begin
         err_re_r[u][p] <= dd1_r ? ERR_W'(y.re) - ERR_W'($signed(ref_re_r[u][p])) : cma_re;
         err_im_r[u][p] <= dd1_r ? ERR_W'(y.im) - ERR_W'($signed(ref_im_r[u][p])) : cma_im;
+        mod_re_r[u][p] <= cma_re;
+        mod_im_r[u][p] <= cma_im;
       end
     end
   end
@@ -217,6 +226,7 @@ module pdsp_eq_adapt
   // GRADIENT PIPELINE CONTROL
   logic v3_r, v4_r, v5_r;
   tag_t tag3_r, tag4_r, tag5_r;
+  logic dd2_r, dd3_r, dd4_r, dd5_r;  // mode of each beat's errors
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -231,24 +241,48 @@ module pdsp_eq_adapt
     tag3_r <= tag2_r;
     tag4_r <= tag3_r;
     tag5_r <= tag4_r;
+    dd2_r  <= dd1_r;
+    dd3_r  <= dd2_r;
+    dd4_r  <= dd3_r;
+    dd5_r  <= dd4_r;
   end
 
   // ERROR POWER
+  // The CMA error's power is kept in DD mode too, for the move rule.
   logic [2*UPDATE_LANES-1:0][ESQ_W-1:0] err_sq_r;
+  logic [2*UPDATE_LANES-1:0][ESQ_W-1:0] mod_sq_r;
   logic signed [ESUM_W-1:0] err_sum;
+  logic signed [ESUM_W-1:0] mod_sum;
 
   for (genvar u = 0; u < UPDATE_LANES; u++) begin : g_esq_lane
     for (genvar p = 0; p < 2; p++) begin : g_esq_pol
       logic signed [ERR_W-1:0] re;
       logic signed [ERR_W-1:0] im;
+      logic signed [ERR_W-1:0] mod_re;
+      logic signed [ERR_W-1:0] mod_im;
       assign re = err_re_r[u][p];
       assign im = err_im_r[u][p];
+      assign mod_re = mod_re_r[u][p];
+      assign mod_im = mod_im_r[u][p];
 
       always_ff @(posedge i_clk) begin
         err_sq_r[2*u+p] <= ESQ_W'(re * re) + ESQ_W'(im * im);
+        mod_sq_r[2*u+p] <= ESQ_W'(mod_re * mod_re) + ESQ_W'(mod_im * mod_im);
       end
     end
   end
+
+  pdsp_adder_tree #(
+      .N     (2 * UPDATE_LANES),
+      .IN_W  (ESQ_W),
+      .OUT_W (ESUM_W),
+      .GROUP (4),
+      .STAGES(2)
+  ) u_mod_sum (
+      .i_clk  (i_clk),
+      .i_terms(mod_sq_r),
+      .o_sum  (mod_sum)
+  );
 
   pdsp_adder_tree #(
       .N     (2 * UPDATE_LANES),
@@ -269,6 +303,8 @@ module pdsp_eq_adapt
   logic first;
   logic last;
   logic [EACC_W-1:0] err_acc_r;
+  logic [EACC_W-1:0] mod_acc_r;
+  logic block_dd_r;  // every beat of the block so far had DD errors
 
   assign first = (count_r == '0);
   assign block_shift = first ? i_cfg.block_shift : block_shift_r;
@@ -282,6 +318,8 @@ module pdsp_eq_adapt
     end
     if (v5_r && first) block_shift_r <= i_cfg.block_shift;
     if (v5_r) err_acc_r <= first ? EACC_W'(err_sum) : err_acc_r + EACC_W'(err_sum);
+    if (v5_r) mod_acc_r <= first ? EACC_W'(mod_sum) : mod_acc_r + EACC_W'(mod_sum);
+    if (v5_r) block_dd_r <= (first || block_dd_r) && dd5_r;
   end
 
   // STEP
@@ -292,6 +330,7 @@ module pdsp_eq_adapt
   logic [5:0] step_dd_r;
   logic [5:0] step_shift;
   logic [EACC_W-1:0] err_mean;
+  logic [EACC_W-1:0] mod_mean;
 
   function automatic logic [5:0] step_of(input logic [3:0] shift, input logic [4:0] mu);
     logic [5:0] raw;
@@ -312,10 +351,13 @@ module pdsp_eq_adapt
 
   assign step_shift = dd_r ? step_dd_r : step_cma_r;
   assign err_mean   = err_acc_r >> (5'(shift6_r) + 5'(LANE_LOG) + 5'd1);
+  assign mod_mean   = mod_acc_r >> (5'(shift6_r) + 5'(LANE_LOG) + 5'd1);
 
   logic last7_r;
+  logic dd7_r;
   tag_t tag7_r;
   logic [15:0] err_power7_r;
+  logic [15:0] mod_power7_r;
   logic [4:0] leak_shift_r;
   logic write;
 
@@ -323,7 +365,9 @@ module pdsp_eq_adapt
     if (!i_rst_n) last7_r <= 1'b0;
     else last7_r <= last6_r && !reseed;
     tag7_r <= tag6_r;
+    dd7_r <= block_dd_r;
     err_power7_r <= (err_mean > EACC_W'(16'hFFFF)) ? 16'hFFFF : 16'(err_mean);
+    mod_power7_r <= (mod_mean > EACC_W'(16'hFFFF)) ? 16'hFFFF : 16'(mod_mean);
     leak_shift_r <= i_cfg.leak_shift;
   end
 
@@ -340,10 +384,21 @@ module pdsp_eq_adapt
     return (value == W_W'(-W_MAX - 1)) ? W_W'(W_MAX) : -value;
   endfunction
 
-  assign seed_en[FILTER_XX] = restart;
-  assign seed_en[FILTER_XY] = restart;
+  assign seed_en[FILTER_XX] = restart || move;
+  assign seed_en[FILTER_XY] = restart || move;
   assign seed_en[FILTER_YX] = reseed;
   assign seed_en[FILTER_YY] = reseed;
+
+  // A move takes every filter's taps from move_by positions earlier, with zeros
+  // shifted in at the edge.
+  logic signed [2:0] move_by;
+
+  function automatic logic signed [W_W-1:0] moved(input logic signed [W_W-1:0] taps[TAPS],
+                                                  input int n, input logic signed [2:0] by);
+    int from;
+    from = n - int'(by);
+    return (from >= 0 && from < TAPS) ? taps[from] : '0;
+  endfunction
 
   for (genvar f = 0; f < 4; f++) begin : g_filter
     for (genvar n = 0; n < TAPS; n++) begin : g_tap
@@ -360,14 +415,26 @@ module pdsp_eq_adapt
 
       // Singularity: w_yy(n) = conj(w_xx(N-1-n)) and w_yx(n) = -conj(w_xy(N-1-n))
       if (f == FILTER_YY) begin : g_seed_yy
-        assign seed_re[f][n] = restart ? W_W'(CENTRE ? W_ONE : '0) : w_re[FILTER_XX][TAPS-1-n];
-        assign seed_im[f][n] = restart ? '0 : negate(w_im[FILTER_XX][TAPS-1-n]);
+        assign seed_re[f][n] = restart ? W_W'(CENTRE ? W_ONE : '0) : move ? moved(
+            w_re[f], n, move_by
+        ) : w_re[FILTER_XX][TAPS-1-n];
+        assign seed_im[f][n] = restart ? '0 : move ? moved(
+            w_im[f], n, move_by
+        ) : negate(
+            w_im[FILTER_XX][TAPS-1-n]
+        );
       end else if (f == FILTER_YX) begin : g_seed_yx
-        assign seed_re[f][n] = restart ? '0 : negate(w_re[FILTER_XY][TAPS-1-n]);
-        assign seed_im[f][n] = restart ? '0 : w_im[FILTER_XY][TAPS-1-n];
+        assign seed_re[f][n] = restart ? '0 : move ? moved(
+            w_re[f], n, move_by
+        ) : negate(
+            w_re[FILTER_XY][TAPS-1-n]
+        );
+        assign seed_im[f][n] = restart ? '0 : move ? moved(
+            w_im[f], n, move_by
+        ) : w_im[FILTER_XY][TAPS-1-n];
       end else begin : g_seed_x
-        assign seed_re[f][n] = W_W'(CENTRE ? W_ONE : '0);
-        assign seed_im[f][n] = '0;
+        assign seed_re[f][n] = restart ? W_W'(CENTRE ? W_ONE : '0) : moved(w_re[f], n, move_by);
+        assign seed_im[f][n] = restart ? '0 : moved(w_im[f], n, move_by);
       end
 
       pdsp_eq_tap #(
@@ -405,11 +472,27 @@ module pdsp_eq_adapt
   logic [15:0] tap_energy;
   logic [15:0] err_power;
 
+  localparam int CHECK_DEPTH = 10;  // clocks from i_valid to o_valid of pdsp_eq_check
+
+  logic dd8_r;
+  logic [15:0] mod_power8_r;
+  logic [CHECK_DEPTH-1:0] check_dd_r;
+  logic [CHECK_DEPTH-1:0][15:0] check_mod_r;
+  logic check_dd;
+  logic [15:0] mod_power;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) check_in_r <= 1'b0;
     else check_in_r <= last7_r && !reseed;
     err_power8_r <= err_power7_r;
+    dd8_r <= dd7_r;
+    mod_power8_r <= mod_power7_r;
+    check_dd_r <= {check_dd_r[CHECK_DEPTH-2:0], dd8_r};
+    check_mod_r <= {check_mod_r[CHECK_DEPTH-2:0], mod_power8_r};
   end
+
+  assign check_dd  = check_dd_r[CHECK_DEPTH-1];
+  assign mod_power = check_mod_r[CHECK_DEPTH-1];
 
   pdsp_eq_check #(
       .TAPS(TAPS)
@@ -430,6 +513,97 @@ module pdsp_eq_adapt
       .o_err_power  (err_power)
   );
 
+  // TAP BALANCE
+  // Sum of |re| + |im| over the taps after the centre minus those before it, in all four
+  // filters. It settles within four clocks of a tap write, well before the rules read it.
+  localparam int SIDE_TERMS = 4 * (TAPS - 1);
+
+  logic signed [SIDE_TERMS-1:0][TAP_W+1:0] side_terms;
+  logic signed [BALANCE_W-1:0] balance;
+
+  function automatic logic [TAP_W:0] magnitude(input logic signed [TAP_W-1:0] value);
+    return value[TAP_W-1] ? (TAP_W + 1)'(-(TAP_W + 1)'(value)) : (TAP_W + 1)'(value);
+  endfunction
+
+  always_comb begin
+    for (int f = 0; f < 4; f++) begin
+      for (int n = 0; n < TAPS - 1; n++) begin
+        int tap;
+        logic signed [TAP_W+1:0] size;
+        tap = (n < CENTRE_TAP) ? n : n + 1;
+        size = (TAP_W + 2)'(magnitude(o_taps[f][tap].re)) +
+            (TAP_W + 2)'(magnitude(o_taps[f][tap].im));
+        side_terms[f*(TAPS-1)+n] = (tap < CENTRE_TAP) ? -size : size;
+      end
+    end
+  end
+
+  pdsp_adder_tree #(
+      .N     (SIDE_TERMS),
+      .IN_W  (TAP_W + 2),
+      .OUT_W (BALANCE_W),
+      .GROUP (4),
+      .STAGES(3)
+  ) u_balance (
+      .i_clk  (i_clk),
+      .i_terms(side_terms),
+      .o_sum  (balance)
+  );
+
+  // MOVE
+  // Once DD has given 16 calm blocks in a row, a block of DD errors far above the noise,
+  // with a CMA error showing that the modulus is garbled too, means that the symbols sit
+  // a half symbol away from where the taps expect them, which an oscillator step through
+  // dispersion causes. A carrier fault leaves the modulus alone and moves nothing. Two
+  // such blocks in a row move the taps by one position towards the lighter side, then
+  // by two the other way, then back, one trial per two blocks of new beats, and the
+  // cycle repeats while the error stays high. Before the calm blocks DD may still be
+  // pulling in the phase, so nothing moves.
+  logic [3:0] move_calm_r;
+  logic move_ready_r;
+  logic move_armed_r;
+  logic [1:0] move_trial_r;
+  logic move_right_r;
+  logic move_high;
+
+  assign move_high = err_power > MOVE_POWER && mod_power > MODULUS_POWER;
+  assign move = check_valid && !i_freeze && !diverge && !i_restart && check_dd && move_high
+      && move_ready_r && move_armed_r;
+
+  always_comb begin
+    logic right;
+    right = (move_trial_r == 2'd0) ? balance <= 0 : move_right_r;
+    case (move_trial_r)
+      2'd1: move_by = right ? -3'sd2 : 3'sd2;
+      default: move_by = right ? 3'sd1 : -3'sd1;
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || restart) begin
+      move_calm_r  <= '0;
+      move_ready_r <= 1'b0;
+      move_armed_r <= 1'b0;
+      move_trial_r <= '0;
+      move_right_r <= 1'b0;
+    end else if (check_valid && !i_freeze) begin
+      if (!check_dd || err_power >= CALM_POWER) move_calm_r <= '0;
+      else if (move_calm_r != '1) move_calm_r <= move_calm_r + 4'd1;
+      if (!check_dd) move_ready_r <= 1'b0;
+      else if (move_calm_r == '1 && err_power < CALM_POWER) move_ready_r <= 1'b1;
+      if (!check_dd || !move_high) begin
+        move_armed_r <= 1'b0;
+        move_trial_r <= '0;
+      end else if (move) begin
+        move_armed_r <= 1'b0;
+        move_trial_r <= (move_trial_r == 2'd2) ? 2'd0 : move_trial_r + 2'd1;
+        if (move_trial_r == 2'd0) move_right_r <= balance <= 0;
+      end else begin
+        move_armed_r <= 1'b1;
+      end
+    end
+  end
+
   // MODE, DIVERGENCE AND SINGULARITY
   logic [3:0] over_count_r;
   logic [4:0] blocks_r;
@@ -444,10 +618,10 @@ module pdsp_eq_adapt
 
   assign diverge = check_valid && !i_freeze && over && i_cfg.div_blocks != '0
       && ({1'b0, over_count_r} + 5'd1 >= {1'b0, i_cfg.div_blocks});
-  assign singular = check_valid && !i_freeze && !diverge && !i_restart
+  assign singular = check_valid && !i_freeze && !diverge && !i_restart && !move
       && (dc_singular || pol_same_r);
   assign restart = i_restart || diverge;
-  assign reseed = restart || singular;
+  assign reseed = restart || singular || move;
   assign blocks_next = (blocks_r == 5'd31) ? blocks_r : blocks_r + 5'd1;
 
   always_ff @(posedge i_clk) begin
@@ -513,7 +687,7 @@ module pdsp_eq_adapt
   else $error("eq update latency %0d clocks", cycle_r + 1 - out_time_r[tag7_r]);
 
   a_reseed_one_kind :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(diverge && singular));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({diverge, singular, move}));
 
   a_write_after_seed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) reseed |=> !v2_r);

@@ -171,8 +171,8 @@ divergence restart.
 Re-seeds and discarded feedback
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A re-seed is a restart (``i_restart``), a divergence restart or a singularity
-re-seed. In the clock of a re-seed the block in progress and every gradient beat
+A re-seed is a restart (``i_restart``), a divergence restart, a singularity
+re-seed or a move (see "Move"). In the clock of a re-seed the block in progress and every gradient beat
 in the pipeline are dropped, and so is a tap write of that clock. Feedback
 beats are then ignored up to the feedback of the first beat that enters at
 ``i_valid`` after the re-seed clock, because every earlier beat was filtered with
@@ -195,14 +195,15 @@ fails above 32.
 Mode, divergence and singularity
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The mode is CMA after a re-seed of any kind but a singularity re-seed, which
-keeps the mode. These rules are applied in order at the end of each block, on the
-block's ``err_power`` and the ``tap_energy`` of the taps just written:
+The mode is CMA after a re-seed of any kind but a singularity re-seed or a move,
+which keep the mode. These rules are applied in order at the end of each block, on
+the block's ``err_power`` and the ``tap_energy`` of the taps just written:
 
 #. Divergence. A block is over its limit when ``tap_energy > tap_limit`` or
    ``err_power > err_limit``. When ``div_blocks`` blocks in a row are over it
    (``div_blocks`` of 0 disables the rule), a divergence restart is taken and
    ``diverged`` pulses.
+#. Move, described below.
 #. Singularity, when the taps are singular at DC or an ``i_pol_same`` pulse is
    pending (a pulse stays pending until the next re-seed of any kind). The Y
    taps are re-seeded from X, ``w_yy(n) = conj(w_xx(N−1−n))`` and
@@ -213,10 +214,11 @@ block's ``err_power`` and the ``tap_energy`` of the taps just written:
    (``i_restart`` or divergence), and falls back to CMA at a block end with
    ``i_dd`` low.
 
-While ``i_freeze`` is high the first two rules take no action and their
+While ``i_freeze`` is high the first three rules take no action and their
 counters hold. A restart clears the count of blocks over the limit and the count
-of blocks for rule 3. A singularity re-seed clears neither, so a state that keeps
-re-seeding Y still ends in a divergence restart when it stays over a limit.
+of blocks for rule 4. A singularity re-seed or a move clears neither, so a state
+that keeps re-seeding still ends in a divergence restart when it stays over a
+limit.
 
 ``tap_energy`` is Σ\|w\|² over the four filters' 16-bit taps, shifted right by
 18 and saturated to 16 bits (2,048 for centre-spike taps). For singularity we
@@ -258,6 +260,83 @@ tap energy, which is 2 for centre-spike taps.
 
 A block ends 5 clocks after its last feedback. The rules act 13 clocks after the
 block end, and the status and any re-seeded taps show one clock later.
+
+Move
+~~~~
+
+When the symbols move by an odd number of input samples, even samples land
+between symbols and the taps in use are wrong by half a symbol. A step of the
+local oscillator at high dispersion does this (see "Recovery from an oscillator
+step"), and the timing loop cannot see it, because its error is blind to whole
+samples. The move rule shifts every tap of the four filters by whole positions
+until the error falls again. It looks only at DD blocks, blocks whose every
+gradient beat had its error formed in DD mode. For each block it also forms
+``mod_power``, the same sum as ``err_power`` taken over the CMA errors ``e_CMA`` of
+the block's update lanes, which every beat has in either mode. With fixed levels:
+
+* a block is calm when ``err_power`` is below 16,384 (an SNR of 9 dB against
+  ``|d̂|²``),
+* a block is high when ``err_power`` is above 32,768 (a quarter of ``|d̂|²``, an
+  SNR of 6 dB) and ``mod_power`` is above 8,192.
+
+Outputs sampled between symbols lose their constant modulus, so ``mod_power``
+rises from about 2,000 at 16 dB to 15,000 or more. A wrong carrier phase leaves
+the modulus as it was, so a carrier fault is never taken for a move.
+
+The rule is ready once 16 DD blocks in a row have been calm. It stays ready until
+a restart or a block that is not a DD block, so the early DD blocks, which may
+still be pulling in the phase, never move the taps. While ready, the second high
+block in a row takes a move, and after a move two more high blocks in a row are
+needed for the next one. A move takes every filter's 24-bit taps from ``m``
+positions earlier, ``W(n) ← W(n − m)``, with zero where ``n − m`` lies outside 0
+to N−1. The trials of a cycle are ``m = d``, ``m = −2d`` and ``m = d``, so the
+third brings the taps back, and the cycle repeats while blocks stay high. ``d``
+is fixed at the first trial of a cycle, +1 when
+
+   B = Σ\ :sub:`f` ( Σ\ :sub:`n>⌊N/2⌋` − Σ\ :sub:`n<⌊N/2⌋` ) ( \|Re w_f(n)\| + \|Im w_f(n)\| )
+
+over the 16-bit taps of the four filters is zero or negative, and −1 otherwise,
+so the taps move towards their lighter side. A block that is not high starts the
+cycle again from its first trial. A move is a re-seed (see "Re-seeds and
+discarded feedback") and has no status pulse, and the new taps show on
+``o_taps``.
+
+With feedback 20 clocks after the next output beat, as in the unit tests, the
+first move comes about 50 clocks after the first moved beat entered at
+``i_valid``, and beats from then on are filtered with the moved taps.
+
+Recovery from an oscillator step
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A step Δf of the local oscillator after a fibre of dispersion D moves the
+compensated signal in time by D·λ²/c·Δf, because the step moves the whole
+spectrum through cdc's filter, whose group delay grows linearly with frequency.
+At 20,000 ps/nm a step of 300 MHz moves it by 48 ps, which is 2.95 input samples,
+2.93 output samples of tr or 1.46 symbols. The samples come earlier when D·Δf is
+positive and later when it is negative, so a +300 MHz step at +20,000 ps/nm and a
+−300 MHz step at −20,000 ps/nm move them the same way. The move is spread over the
+filter's ±192 input samples, ±96 symbols around the step at 20,000 ps/nm. We count
+the recovery of the chain from the step as follows.
+
+* tr sees the move only modulo one output sample, as +0.07 sample, and the
+  locked loop takes that in over tens of updates. Its sampling phase is barely
+  disturbed and it keeps lock.
+* eq sees three output samples less 0.07, an odd number, so even samples fall
+  between symbols. The move rule shifts the taps by one position, which puts
+  them back on symbol centres and moves the output symbols by 1 or 2. With the
+  feedback latency of the budget above the first move comes about 50 clocks
+  after the first moved beat, and we allow 64 clocks, that is 64·LANES symbols
+  from the step.
+* frame follows a move of 1 or 2 symbols within its relock time of
+  1,024 + 5·LANES symbols (the frame section, "Position search").
+
+The link is therefore back, with every payload symbol at its own index, within
+1,024 + 69·LANES symbols of the step: 2,128 symbols at 16 lanes and 6,544 at 80
+lanes. The symbols between the step and that point may be erased, and none leaves
+rotated and unflagged after the second pilot that follows the step. The time is
+the same for both signs of D·Δf. Before the move rule the equalizer had to grow
+new taps by LMS on wrong decisions, which took thousands of symbols and depended
+on the noise.
 
 Configuration
 ~~~~~~~~~~~~~
@@ -346,8 +425,8 @@ in use within 32 clocks. The filter, the gradient, the step and write of every
 tap and the checks therefore all work at full width in every clock, and none
 of them can be shared over a block. There are 16·L·N real products in the
 filter (16 by 10 bits), 16·U·N in the gradient (13 by 10), 8·U in the CMA
-errors, 4·U in the error power and 8·N + 12 in the checks. At the reduced
-layout size (2 lanes, 3 taps, U of 2) that is 252 multipliers, which alone are
+errors, 8·U in the two error powers and 8·N + 12 in the checks. At the reduced
+layout size (2 lanes, 3 taps, U of 2) that is 260 multipliers, which alone are
 well over the 40,000 cells aimed at for the reduced layout runs.
 
 Unit tests
@@ -406,13 +485,19 @@ in a row). Every case checks:
        2^−31 and ``leak_shift`` of 3, after which the tap energy must have
        fallen below 1/64 (scored up to 95% of the run, with the divergence rule
        off)
+   * - ``move``
+     - the input moves 3 samples earlier at beat 1,200 and 3 samples later at
+       beat 1,800, in DD mode, and each jump must be followed by a tap move within
+       64 clocks and by no high block later than 160 clocks after it (segments
+       checked from 50% of the run)
    * - ``lanes80``
      - 80 lanes, rotation at 100 krad/s
    * - ``lanes4``
      - 4 lanes, so the window history spans two beats, rotation at 100 krad/s
 
-Results of ``make test`` (the lines ``eq_adapt``, ``eq_lanes80`` and
-``eq_lanes4``):
+Results of ``make test`` and ``make regress`` (the lines ``eq_adapt``,
+``eq_move``, ``eq_lanes80`` and ``eq_lanes4``). In ``move`` the first tap move
+came 49 and 50 clocks after the two jumps, and no block was high after it.
 
 .. list-table::
    :header-rows: 1
@@ -460,6 +545,10 @@ Results of ``make test`` (the lines ``eq_adapt``, ``eq_lanes80`` and
    * - ``lanes4``
      - 15.33, 15.29 dB
      - 15.32, 15.28 dB
+     - 30 clocks
+   * - ``move``
+     - 15.48, 15.57 dB
+     - 15.45, 15.53 dB
      - 30 clocks
 
 These runs measure the equalizer alone. The penalty under rotation with DGD

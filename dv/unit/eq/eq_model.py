@@ -21,6 +21,11 @@ INPUT_RMS = 64.0  # per component at the equalizer input
 TAPS = 15
 CENTRE = TAPS // 2
 MODEL_DELAY = 32  # beats from the last beat of a block to the first beat with its taps
+MOVE_POWER = 32768  # DD error power above which the taps are moved
+MOVE_STEPS = (1, -2, 1)  # trials, towards the lighter side first
+CALM_POWER = 16384  # DD error power of a calm block
+MODULUS_POWER = 8192  # CMA error power above which the modulus is garbled
+MOVE_CALM = 16  # calm blocks in a row before a move may happen
 
 # Channel, run length and events per case, at 16 lanes unless the case names another. Events
 # are (beat, kind, value). The model follows restart, reset, freeze, dd and pol_same
@@ -46,6 +51,8 @@ CASES = {
     "lanes4": dict(beats=5000, rotation=1e5, dgd_ps=50.0, events=[(1500, "dd", 1)]),
     "leak": dict(beats=3000, rotation=0.0, dgd_ps=50.0, leak_shift=10, div_blocks=0,
                  score_end=0.95, events=[(600, "dd", 1), (2900, "mu", 31), (2900, "leak", 3)]),
+    "move": dict(beats=4000, rotation=0.0, dgd_ps=50.0, segment_start=0.5,
+                 events=[(600, "dd", 1), (1200, "move", -3), (1800, "move", 3)]),
 }
 
 CONFIG = dict(mu_cma_shift=8, mu_dd_shift=9, block_shift=1, leak_shift=0,
@@ -104,6 +111,15 @@ def make_channel(case, lanes, seed):
     sigma2 = 2.0 / 10 ** (esn0 / 10)
     rx += np.sqrt(sigma2 / 2) * (rng.standard_normal(rx.shape) + 1j * rng.standard_normal(rx.shape))
 
+    # a move of the signal by whole samples from a beat on, later samples earlier
+    for beat, kind, value in p["events"]:
+        if kind == "move":
+            at = beat * 2 * lanes
+            if value < 0:
+                rx = np.concatenate([rx[:, :at], rx[:, at - value:], np.zeros((2, -value), complex)], axis=1)
+            else:
+                rx = np.concatenate([rx[:, :at], rx[:, at - value:at], rx[:, at:-value]], axis=1)
+
     # scale to the input level of a full-power signal and quantize to 10 bits
     scale = INPUT_RMS / np.sqrt(np.mean(np.abs(tx[0]) ** 2) / 2 + sigma2 / 2)
     re = np.clip(np.round(rx.real * scale), -512, 511)
@@ -133,6 +149,12 @@ class Model:
         self.over = 0
         self.singular_events = 0
         self.diverged_events = 0
+        self.move_events = 0
+        self.move_calm = 0
+        self.move_ready = False
+        self.move_armed = False
+        self.move_trial = 0
+        self.move_right = True
 
     def reseed_all(self):
         self.w = np.zeros((4, TAPS), complex)
@@ -143,6 +165,7 @@ class Model:
     def flush(self):
         self.acc = np.zeros((4, TAPS), complex)
         self.err_acc = 0.0
+        self.mod_acc = 0.0
         self.count = 0
         self.pending = []
         self.valid_from = self.beat + 1 if hasattr(self, "beat") else 0
@@ -159,8 +182,8 @@ class Model:
             while self.events and self.events[0][0] <= self.beat:
                 self.event(*self.events.pop(0)[1:])
             while self.pending and self.pending[0][0] <= self.beat:
-                _, grad, err_power, shift = self.pending.pop(0)
-                self.block_end(grad, err_power, shift)
+                _, grad, err_power, shift, dd_errors, mod_power = self.pending.pop(0)
+                self.block_end(grad, err_power, shift, dd_errors, mod_power)
             base = 2 * self.lanes * self.beat
             wx = xs[base + idx]
             wy = ys[base + idx]
@@ -178,6 +201,10 @@ class Model:
             self.dd = False
             self.over = 0
             self.pol_same = False
+            self.move_calm = 0
+            self.move_ready = False
+            self.move_armed = False
+            self.move_trial = 0
             self.reseed_all()
         elif kind == "dd":
             self.dd_allowed = bool(value)
@@ -194,6 +221,9 @@ class Model:
         elif kind == "mu":
             self.cfg["mu_cma_shift"] = value
             self.cfg["mu_dd_shift"] = value
+
+    def cma_error(self, y):
+        return y * (np.abs(y) ** 2 - self.r2) / 2 ** 18
 
     def error(self, y):
         if self.dd:
@@ -214,6 +244,7 @@ class Model:
         self.acc[2] += ey @ vx
         self.acc[3] += ey @ vy
         self.err_acc += np.sum(np.abs(ex) ** 2 + np.abs(ey) ** 2)
+        self.mod_acc += np.sum(np.abs(self.cma_error(ox[sel])) ** 2 + np.abs(self.cma_error(oy[sel])) ** 2)
         self.count += 1
         b = self.cfg["block_shift"]
         if self.count == 1 << b:
@@ -221,12 +252,15 @@ class Model:
             shift = b + mu - 8
             lanes_log = int(np.ceil(np.log2(self.update_lanes))) if self.update_lanes > 1 else 0
             err_power = self.err_acc / 2 ** (b + lanes_log + 1)
-            self.pending.append((self.beat + MODEL_DELAY, self.acc.copy(), err_power, max(shift, 0)))
+            mod_power = self.mod_acc / 2 ** (b + lanes_log + 1)
+            self.pending.append((self.beat + MODEL_DELAY, self.acc.copy(), err_power, max(shift, 0),
+                                 self.dd, mod_power))
             self.acc[:] = 0
             self.err_acc = 0.0
+            self.mod_acc = 0.0
             self.count = 0
 
-    def block_end(self, grad, err_power, shift):
+    def block_end(self, grad, err_power, shift, dd_errors, mod_power):
         cfg = self.cfg
         if not self.freeze:
             self.w -= grad / 2 ** (shift + 22)
@@ -249,9 +283,16 @@ class Model:
             self.blocks = 0
             self.dd = False
             self.over = 0
+            self.move_calm = 0
+            self.move_ready = False
+            self.move_armed = False
+            self.move_trial = 0
             self.reseed_all()
             return
         self.over = self.over + 1 if over else 0
+        if self.move(err_power, dd_errors, mod_power):
+            self.dd = self.dd_allowed and self.blocks >= cfg["cma_blocks"]
+            return
         if det < cfg["sing_thresh"] / 2 ** 16 * energy / 2 ** 10 or self.pol_same:
             self.singular_events += 1
             self.pol_same = False
@@ -259,6 +300,43 @@ class Model:
             self.w[2] = -np.conj(self.w[1][::-1])
             self.flush()
         self.dd = self.dd_allowed and self.blocks >= cfg["cma_blocks"]
+
+
+    def move(self, err_power, dd_errors, mod_power):
+        """Moves every filter by whole taps while DD blocks stay far above the noise."""
+        high = min(err_power, 65535) > MOVE_POWER and min(mod_power, 65535) > MODULUS_POWER
+        if not dd_errors or min(err_power, 65535) >= CALM_POWER:
+            self.move_calm = 0
+        elif self.move_calm < MOVE_CALM - 1:
+            self.move_calm += 1
+        else:
+            self.move_ready = True
+        if not dd_errors:
+            self.move_ready = False
+        if not dd_errors or not high:
+            self.move_armed = False
+            self.move_trial = 0
+            return False
+        if not self.move_ready:
+            return False
+        if not self.move_armed:
+            self.move_armed = True
+            return False
+        if self.move_trial == 0:
+            size = np.abs(self.w.real) + np.abs(self.w.imag)
+            self.move_right = size[:, CENTRE + 1:].sum() <= size[:, :CENTRE].sum()
+        by = MOVE_STEPS[self.move_trial] * (1 if self.move_right else -1)
+        moved = np.zeros_like(self.w)
+        if by > 0:
+            moved[:, by:] = self.w[:, :-by]
+        else:
+            moved[:, :by] = self.w[:, -by:]
+        self.w = moved
+        self.move_trial = (self.move_trial + 1) % len(MOVE_STEPS)
+        self.move_armed = False
+        self.move_events += 1
+        self.flush()
+        return True
 
 
 def load_rtl(path, n):
@@ -348,9 +426,11 @@ def main():
                     int(out.shape[1] * score_end))
         res["singular_events"] = model.singular_events
         res["diverged_events"] = model.diverged_events
+        res["move_events"] = model.move_events
         (d / "model.json").write_text(json.dumps(res))
         print(f"model {args.case}: snr {res['snr'][0]:.2f} {res['snr'][1]:.2f} dB, sources {res['src']}, "
-              f"singular {model.singular_events}, diverged {model.diverged_events}")
+              f"singular {model.singular_events}, diverged {model.diverged_events}, "
+              f"moves {model.move_events}")
         return 0
 
     sym = np.load(d / "symbols.npy")

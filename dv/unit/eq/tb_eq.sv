@@ -9,6 +9,9 @@ module tb_eq;
   localparam int FILTER_LATENCY = 6;
   localparam int UPDATE_BUDGET = 32;
   localparam int DD_SETTLE = 150;  // clocks for a mode change to show in the status
+  localparam int MOVE_POWER = 32768;
+  localparam int MOVE_TIME = 64;  // clocks from a moved input to the first tap move
+  localparam int RECOVER_TIME = 160;  // clocks from a moved input to the last high block
 
   // DUT
   logic clk = 1'b0;
@@ -233,6 +236,7 @@ module tb_eq;
   bit log_taps_changed[$];
   bit log_diverged[$];
   bit log_singular[$];
+  bit log_move[$];
   tap_t [3:0][TAPS-1:0] taps_last;
 
   // STIMULUS STATE
@@ -260,6 +264,9 @@ module tb_eq;
   int fb_corrupt_on = -1;
   int fb_corrupt_off = -1;
   int fd_out;
+  int move_pulses[$];
+  int jump_cycles[$];
+  int high_cycles[$];
 
   function automatic bit centre_spike();
     for (int f = 0; f < 4; f++) begin
@@ -322,6 +329,7 @@ module tb_eq;
           cfg.leak_shift = 5'(value);
           leak_energy = int'(status.tap_energy);
         end
+        "move": jump_cycles.push_back(cycle);
         "mu": begin
           cfg.mu_cma_shift = 5'(value);
           cfg.mu_dd_shift  = 5'(value);
@@ -376,6 +384,9 @@ module tb_eq;
       fb_corrupt_off = -1;
       tap_limit_cycle.delete();
       singular_pulses.delete();
+      move_pulses.delete();
+      jump_cycles.delete();
+      high_cycles.delete();
       diverged_pulses.delete();
       log_rst.delete();
       log_restart.delete();
@@ -388,6 +399,7 @@ module tb_eq;
       log_taps_changed.delete();
       log_diverged.delete();
       log_singular.delete();
+      log_move.delete();
     end
 
     if (running && cycle >= max_cycles) $fatal(1, "cycle watchdog at %0d clocks", cycle);
@@ -398,6 +410,11 @@ module tb_eq;
     log_taps_changed.push_back(changed);
     log_diverged.push_back(status.diverged);
     log_singular.push_back(status.singular);
+    // A tap move has no status pulse, so the rule's own signal is read.
+    log_move.push_back(dut.u_adapt.move);
+    if (dut.u_adapt.move) move_pulses.push_back(cycle);
+    if (dut.u_adapt.check_valid && int'(dut.u_adapt.err_power) > MOVE_POWER)
+      high_cycles.push_back(cycle);
     if (status.diverged) begin
       diverged_pulses.push_back(cycle);
       if (dd_rearm > 0) begin
@@ -587,7 +604,7 @@ module tb_eq;
     bit expect_change[] = new[n + 2];
 
     for (int t = 0; t < n; t++) begin
-      bit reseed = log_restart[t] || log_diverged[t+1] || log_singular[t+1];
+      bit reseed = log_restart[t] || log_diverged[t+1] || log_singular[t+1] || log_move[t];
       if (log_rst[t] || reseed) begin
         expect_change[t+1] = 1'b1;
         accum_q.delete();
@@ -689,6 +706,9 @@ module tb_eq;
           end
         end
         $display("divergence restarts: %0d on error power, %0d on tap energy", corrupt, limit);
+        foreach (diverged_pulses[i]) $display("divergence restart at clock %0d", diverged_pulses[i]);
+        $display("feedback corrupt from clock %0d to %0d, tap limit from clock %0d to %0d",
+                 fb_corrupt_on, fb_corrupt_off, tap_limit_cycle[0], tap_limit_cycle[1]);
         if (corrupt == 0) fail("no restart on error power");
         if (limit == 0) fail("no restart on tap energy");
       end
@@ -702,6 +722,30 @@ module tb_eq;
         if (leak_energy < 256 || int'(status.tap_energy) * 64 > leak_energy) begin
           fail("taps did not leak away");
         end
+      end
+      "move": begin
+        // Every jump is followed by a move, and blocks stay below the move level soon after.
+        foreach (jump_cycles[j]) begin
+          int first_move = -1;
+          int last_high = -1;
+          int next_jump = (j + 1 < jump_cycles.size()) ? jump_cycles[j+1] : cycle;
+          foreach (move_pulses[i]) begin
+            if (move_pulses[i] >= jump_cycles[j] && move_pulses[i] < next_jump && first_move < 0)
+              first_move = move_pulses[i];
+          end
+          foreach (high_cycles[i]) begin
+            if (high_cycles[i] >= jump_cycles[j] && high_cycles[i] < next_jump) last_high = high_cycles[i];
+          end
+          $display("jump at clock %0d: first move %0d clocks after it, last high block %0d clocks after it",
+                   jump_cycles[j], first_move - jump_cycles[j], last_high - jump_cycles[j]);
+          if (first_move < 0 || first_move - jump_cycles[j] > MOVE_TIME)
+            fail($sformatf("no tap move within %0d clocks of the jump at clock %0d", MOVE_TIME,
+                           jump_cycles[j]));
+          if (last_high - jump_cycles[j] > RECOVER_TIME)
+            fail($sformatf("block above the move level %0d clocks after the jump at clock %0d",
+                           last_high - jump_cycles[j], jump_cycles[j]));
+        end
+        $display("tap moves: %0d", move_pulses.size());
       end
       default: ;
     endcase
