@@ -59,6 +59,7 @@ module pdsp_eq_adapt
   logic restart;
   logic singular;
   logic move;
+  logic diverge;
   logic reseed;
 
   // INPUT WINDOW STORE
@@ -609,7 +610,6 @@ module pdsp_eq_adapt
   logic [4:0] blocks_r;
   logic [4:0] blocks_next;
   logic pol_same_r;
-  logic diverge;
   logic converged_r;
   logic diverged_r;
   logic singular_r;
