@@ -312,9 +312,9 @@ A step Δf of the local oscillator after a fibre of dispersion D moves the
 compensated signal in time by D·λ²/c·Δf, because the step moves the whole
 spectrum through cdc's filter, whose group delay grows linearly with frequency.
 At 20,000 ps/nm a step of 300 MHz moves it by 48 ps, which is 2.95 input samples,
-2.93 output samples of tr or 1.46 symbols. The samples come earlier when D·Δf is
-positive and later when it is negative, so a +300 MHz step at +20,000 ps/nm and a
-−300 MHz step at −20,000 ps/nm move them the same way. The move is spread over the
+2.93 output samples of tr or 1.46 symbols. The direction follows the sign of
+D·Δf, so a +300 MHz step at +20,000 ps/nm and a −300 MHz step at −20,000 ps/nm
+move the signal the same way, by −2.95 input samples. The move is spread over the
 filter's ±192 input samples, ±96 symbols around the step at 20,000 ps/nm. We count
 the recovery of the chain from the step as follows.
 
@@ -333,10 +333,15 @@ the recovery of the chain from the step as follows.
 The link is therefore back, with every payload symbol at its own index, within
 1,024 + 69·LANES symbols of the step: 2,128 symbols at 16 lanes and 6,544 at 80
 lanes. The symbols between the step and that point may be erased, and none leaves
-rotated and unflagged after the second pilot that follows the step. The time is
-the same for both signs of D·Δf. Before the move rule the equalizer had to grow
-new taps by LMS on wrong decisions, which took thousands of symbols and depended
-on the noise.
+rotated and unflagged after the second pilot that follows the step. Nothing in
+this count depends on the sign of the step or of D, because both give the same
+move and either first trial of the move rule puts the samples back on symbol
+centres. Before the move rule the equalizer had to grow new taps by LMS on wrong
+decisions, and the link was back 4,816 and 7,632 symbols after the step
+(``top_lo_step_pos`` and ``top_lo_step_neg``, ``make regress``). That walk starts
+from taps that are mirror images of each other for the two signs of D, so its
+speed can differ between them, but what made the second one slower was not
+measured.
 
 Configuration
 ~~~~~~~~~~~~~

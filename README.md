@@ -260,13 +260,16 @@ or a feature or check not yet built. Tests marked `known` in `dv/tests.list` run
   beats after it in `chain_step_sweep`, followed without a long rotated run. No
   top-level test has run with the detector and the reach.
 - `top_lo_step_pos` and `top_lo_step_neg` (±300 MHz local-oscillator step at
-  ±20,000 ps/nm): the link was back 4,816 and 7,632 symbols after the step on the
-  earlier tree, against the frame section's 1,104 symbols from the move. Both steps
-  move the compensated signal by about −2.95 input samples, of which the timing
-  loop sees only the fractional part, so the equalizer must walk its taps on
-  degraded decisions, which is the likely slow part. No section states the
-  whole-chain recovery time yet. On this tree the link is back 4,816 and 7,632
-  symbols after the step, as before.
+  ±20,000 ps/nm): on the tree before the equalizer's move rule the link was back
+  4,816 and 7,632 symbols after the step, against the frame section's 1,104 symbols
+  from the move. Both steps move the compensated signal by 2.95 input samples, an
+  odd number of samples that the timing loop cannot see, and the equalizer then had
+  to grow new taps by LMS on wrong decisions. The equalizer now moves its taps by
+  whole positions (the equalizer section, "Move"), and that section states the
+  whole chain's recovery time, 1,024 + 69·LANES symbols from the step. `eq_move`
+  (`make test`) shows the move 49 and 50 clocks after a 3-sample jump. The two
+  top-level tests have not run with the move rule, and their relock check still
+  uses the frame section's time from the end of the step's spread.
 - Random tests with oscillator linewidth and at least 2,000 ps/nm of CD are now
   bounded by twice the float model's BER on the same samples over the superframes
   that both deliver (the test plan's "Scoreboard checks"), with every other check
