@@ -338,10 +338,9 @@ this count depends on the sign of the step or of D, because both give the same
 move and either first trial of the move rule puts the samples back on symbol
 centres. Before the move rule the equalizer had to grow new taps by LMS on wrong
 decisions, and the link was back 4,816 and 7,632 symbols after the step
-(``top_lo_step_pos`` and ``top_lo_step_neg``, ``make regress``). That walk starts
-from taps that are mirror images of each other for the two signs of D, so its
-speed can differ between them, but what made the second one slower was not
-measured.
+(``top_lo_step_pos`` and ``top_lo_step_neg``, ``make regress``). The speed of that
+walk depends on the taps and decisions of the moment, which differ between the two
+tests, and what made the second one slower was not measured.
 
 Configuration
 ~~~~~~~~~~~~~
