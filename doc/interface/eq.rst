@@ -295,8 +295,9 @@ is fixed at the first trial of a cycle, +1 when
 
    B = Σ\ :sub:`f` ( Σ\ :sub:`n>⌊N/2⌋` − Σ\ :sub:`n<⌊N/2⌋` ) ( \|Re w_f(n)\| + \|Im w_f(n)\| )
 
-over the 16-bit taps of the four filters is zero or negative, and −1 otherwise,
-so the taps move towards their lighter side. A block that is not high starts the
+over the 16-bit taps of the four filters, as they were on ``o_taps`` three clocks
+before the move, is zero or negative, and −1 otherwise, so the taps move towards
+their lighter side. A block that is not high starts the
 cycle again from its first trial. A move is a re-seed (see "Re-seeds and
 discarded feedback") and has no status pulse, and the new taps show on
 ``o_taps``.
@@ -452,7 +453,9 @@ in a row). Every case checks:
   write or a re-seed, at the clock the rule gives, and every block's taps are in
   use within 32 clocks of its last output beat,
 - reset values in and after every reset, centre-spike taps after a divergence
-  restart and the conjugate-reversed Y taps after a singularity re-seed,
+  restart, the conjugate-reversed Y taps after a singularity re-seed, and after
+  every move the old taps shifted by whole positions, by one towards the lighter
+  side at the first move after a jump,
 - the SNR of each output over the last 40% of the run against the known symbols,
   which must be within 0.3 dB of the model's, and distinct transmit
   polarizations on the two outputs in every 4,096-symbol segment from the lock

@@ -10,6 +10,7 @@ module tb_eq;
   localparam int UPDATE_BUDGET = 32;
   localparam int DD_SETTLE = 150;  // clocks for a mode change to show in the status
   localparam int MOVE_POWER = 32768;
+  localparam int MOVE_STEPS[4] = '{1, -1, 2, -2};
   localparam int MOVE_TIME = 64;  // clocks from a moved input to the first tap move
   localparam int RECOVER_TIME = 160;  // clocks from a moved input to the last high block
 
@@ -265,6 +266,9 @@ module tb_eq;
   int fb_corrupt_off = -1;
   int fd_out;
   int move_pulses[$];
+  bit move_seen;
+  tap_t [3:0][TAPS-1:0] taps_history[4];  // taps of the clocks before the last one, newest first
+  bit move_first;  // the next move starts a cycle of trials
   int jump_cycles[$];
   int high_cycles[$];
 
@@ -277,6 +281,38 @@ module tb_eq;
     end
     return 1'b1;
   endfunction
+
+  // A move shifts every filter by whole taps. The first of a cycle goes towards the side
+  // with less tap weight, by one position, as the taps were three clocks before it.
+  task automatic check_move();
+    int balance = 0;
+    int found = 0;
+    tap_t [3:0][TAPS-1:0] seen;
+    seen = taps_history[2];
+    for (int f = 0; f < 4; f++) begin
+      for (int n = 0; n < TAPS; n++) begin
+        int size = (seen[f][n].re < 0 ? -int'(seen[f][n].re) : int'(seen[f][n].re)) +
+            (seen[f][n].im < 0 ? -int'(seen[f][n].im) : int'(seen[f][n].im));
+        if (n > TAPS / 2) balance += size;
+        if (n < TAPS / 2) balance -= size;
+      end
+    end
+    foreach (MOVE_STEPS[k]) begin
+      bit same = 1'b1;
+      for (int f = 0; f < 4; f++) begin
+        for (int n = 0; n < TAPS; n++) begin
+          int from = n - MOVE_STEPS[k];
+          tap_t want = (from >= 0 && from < TAPS) ? taps_last[f][from] : '0;
+          if (taps[f][n] != want) same = 1'b0;
+        end
+      end
+      if (same) found = MOVE_STEPS[k];
+    end
+    if (found == 0) fail($sformatf("cycle %0d: taps after a move are not the taps shifted", cycle));
+    else if (move_first && found != (balance <= 0 ? 1 : -1))
+      fail($sformatf("cycle %0d: first move by %0d with tap balance %0d", cycle, found, balance));
+    move_first = 1'b0;
+  endtask
 
   function automatic bit near(input int a, input int b);
     return a - b >= -1 && a - b <= 1;
@@ -329,7 +365,10 @@ module tb_eq;
           cfg.leak_shift = 5'(value);
           leak_energy = int'(status.tap_energy);
         end
-        "move": jump_cycles.push_back(cycle);
+        "move": begin
+          jump_cycles.push_back(cycle);
+          move_first = 1'b1;
+        end
         "mu": begin
           cfg.mu_cma_shift = 5'(value);
           cfg.mu_dd_shift  = 5'(value);
@@ -385,6 +424,8 @@ module tb_eq;
       tap_limit_cycle.delete();
       singular_pulses.delete();
       move_pulses.delete();
+      move_seen = 1'b0;
+      move_first = 1'b0;
       jump_cycles.delete();
       high_cycles.delete();
       diverged_pulses.delete();
@@ -405,7 +446,13 @@ module tb_eq;
     if (running && cycle >= max_cycles) $fatal(1, "cycle watchdog at %0d clocks", cycle);
 
     // STATUS AND TAPS
-    changed   = taps != taps_last;
+    changed = taps != taps_last;
+    if (move_seen) check_move();
+    move_seen = dut.u_adapt.move;
+    taps_history[3] = taps_history[2];
+    taps_history[2] = taps_history[1];
+    taps_history[1] = taps_history[0];
+    taps_history[0] = taps_last;
     taps_last = taps;
     log_taps_changed.push_back(changed);
     log_diverged.push_back(status.diverged);
