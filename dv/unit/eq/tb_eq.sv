@@ -9,6 +9,10 @@ module tb_eq;
   localparam int FILTER_LATENCY = 6;
   localparam int UPDATE_BUDGET = 32;
   localparam int DD_SETTLE = 150;  // clocks for a mode change to show in the status
+  localparam int MOVE_POWER = 32768;
+  localparam int MOVE_STEPS[4] = '{1, -1, 2, -2};
+  localparam int MOVE_TIME = 64;  // clocks from a moved input to the first tap move
+  localparam int RECOVER_TIME = 160;  // clocks from a moved input to the last high block
 
   // DUT
   logic clk = 1'b0;
@@ -233,6 +237,7 @@ module tb_eq;
   bit log_taps_changed[$];
   bit log_diverged[$];
   bit log_singular[$];
+  bit log_move[$];
   tap_t [3:0][TAPS-1:0] taps_last;
 
   // STIMULUS STATE
@@ -260,6 +265,12 @@ module tb_eq;
   int fb_corrupt_on = -1;
   int fb_corrupt_off = -1;
   int fd_out;
+  int move_pulses[$];
+  bit move_seen;
+  tap_t [3:0][TAPS-1:0] taps_history[4];  // taps of the clocks before the last one, newest first
+  bit move_first;  // the next move starts a cycle of trials
+  int jump_cycles[$];
+  int high_cycles[$];
 
   function automatic bit centre_spike();
     for (int f = 0; f < 4; f++) begin
@@ -270,6 +281,38 @@ module tb_eq;
     end
     return 1'b1;
   endfunction
+
+  // A move shifts every filter by whole taps. The first of a cycle goes towards the side
+  // with less tap weight, by one position, as the taps were three clocks before it.
+  task automatic check_move();
+    int balance = 0;
+    int found = 0;
+    tap_t [3:0][TAPS-1:0] seen;
+    seen = taps_history[2];
+    for (int f = 0; f < 4; f++) begin
+      for (int n = 0; n < TAPS; n++) begin
+        int size = (seen[f][n].re < 0 ? -int'(seen[f][n].re) : int'(seen[f][n].re)) +
+            (seen[f][n].im < 0 ? -int'(seen[f][n].im) : int'(seen[f][n].im));
+        if (n > TAPS / 2) balance += size;
+        if (n < TAPS / 2) balance -= size;
+      end
+    end
+    foreach (MOVE_STEPS[k]) begin
+      bit same = 1'b1;
+      for (int f = 0; f < 4; f++) begin
+        for (int n = 0; n < TAPS; n++) begin
+          int from = n - MOVE_STEPS[k];
+          tap_t want = (from >= 0 && from < TAPS) ? taps_last[f][from] : '0;
+          if (taps[f][n] != want) same = 1'b0;
+        end
+      end
+      if (same) found = MOVE_STEPS[k];
+    end
+    if (found == 0) fail($sformatf("cycle %0d: taps after a move are not the taps shifted", cycle));
+    else if (move_first && found != (balance <= 0 ? 1 : -1))
+      fail($sformatf("cycle %0d: first move by %0d with tap balance %0d", cycle, found, balance));
+    move_first = 1'b0;
+  endtask
 
   function automatic bit near(input int a, input int b);
     return a - b >= -1 && a - b <= 1;
@@ -321,6 +364,10 @@ module tb_eq;
         "leak": begin
           cfg.leak_shift = 5'(value);
           leak_energy = int'(status.tap_energy);
+        end
+        "move": begin
+          jump_cycles.push_back(cycle);
+          move_first = 1'b1;
         end
         "mu": begin
           cfg.mu_cma_shift = 5'(value);
@@ -376,6 +423,11 @@ module tb_eq;
       fb_corrupt_off = -1;
       tap_limit_cycle.delete();
       singular_pulses.delete();
+      move_pulses.delete();
+      move_seen = 1'b0;
+      move_first = 1'b0;
+      jump_cycles.delete();
+      high_cycles.delete();
       diverged_pulses.delete();
       log_rst.delete();
       log_restart.delete();
@@ -388,16 +440,28 @@ module tb_eq;
       log_taps_changed.delete();
       log_diverged.delete();
       log_singular.delete();
+      log_move.delete();
     end
 
     if (running && cycle >= max_cycles) $fatal(1, "cycle watchdog at %0d clocks", cycle);
 
     // STATUS AND TAPS
-    changed   = taps != taps_last;
+    changed = taps != taps_last;
+    if (move_seen) check_move();
+    move_seen = dut.u_adapt.move;
+    taps_history[3] = taps_history[2];
+    taps_history[2] = taps_history[1];
+    taps_history[1] = taps_history[0];
+    taps_history[0] = taps_last;
     taps_last = taps;
     log_taps_changed.push_back(changed);
     log_diverged.push_back(status.diverged);
     log_singular.push_back(status.singular);
+    // A tap move has no status pulse, so the rule's own signal is read.
+    log_move.push_back(dut.u_adapt.move);
+    if (dut.u_adapt.move) move_pulses.push_back(cycle);
+    if (dut.u_adapt.check_valid && int'(dut.u_adapt.err_power) > MOVE_POWER)
+      high_cycles.push_back(cycle);
     if (status.diverged) begin
       diverged_pulses.push_back(cycle);
       if (dd_rearm > 0) begin
@@ -587,7 +651,7 @@ module tb_eq;
     bit expect_change[] = new[n + 2];
 
     for (int t = 0; t < n; t++) begin
-      bit reseed = log_restart[t] || log_diverged[t+1] || log_singular[t+1];
+      bit reseed = log_restart[t] || log_diverged[t+1] || log_singular[t+1] || log_move[t];
       if (log_rst[t] || reseed) begin
         expect_change[t+1] = 1'b1;
         accum_q.delete();
@@ -689,6 +753,9 @@ module tb_eq;
           end
         end
         $display("divergence restarts: %0d on error power, %0d on tap energy", corrupt, limit);
+        foreach (diverged_pulses[i]) $display("divergence restart at clock %0d", diverged_pulses[i]);
+        $display("feedback corrupt from clock %0d to %0d, tap limit from clock %0d to %0d",
+                 fb_corrupt_on, fb_corrupt_off, tap_limit_cycle[0], tap_limit_cycle[1]);
         if (corrupt == 0) fail("no restart on error power");
         if (limit == 0) fail("no restart on tap energy");
       end
@@ -702,6 +769,30 @@ module tb_eq;
         if (leak_energy < 256 || int'(status.tap_energy) * 64 > leak_energy) begin
           fail("taps did not leak away");
         end
+      end
+      "move": begin
+        // Every jump is followed by a move, and blocks stay below the move level soon after.
+        foreach (jump_cycles[j]) begin
+          int first_move = -1;
+          int last_high = -1;
+          int next_jump = (j + 1 < jump_cycles.size()) ? jump_cycles[j+1] : cycle;
+          foreach (move_pulses[i]) begin
+            if (move_pulses[i] >= jump_cycles[j] && move_pulses[i] < next_jump && first_move < 0)
+              first_move = move_pulses[i];
+          end
+          foreach (high_cycles[i]) begin
+            if (high_cycles[i] >= jump_cycles[j] && high_cycles[i] < next_jump) last_high = high_cycles[i];
+          end
+          $display("jump at clock %0d: first move %0d clocks after it, last high block %0d clocks after it",
+                   jump_cycles[j], first_move - jump_cycles[j], last_high - jump_cycles[j]);
+          if (first_move < 0 || first_move - jump_cycles[j] > MOVE_TIME)
+            fail($sformatf("no tap move within %0d clocks of the jump at clock %0d", MOVE_TIME,
+                           jump_cycles[j]));
+          if (last_high - jump_cycles[j] > RECOVER_TIME)
+            fail($sformatf("block above the move level %0d clocks after the jump at clock %0d",
+                           last_high - jump_cycles[j], jump_cycles[j]));
+        end
+        $display("tap moves: %0d", move_pulses.size());
       end
       default: ;
     endcase
