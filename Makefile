@@ -53,7 +53,7 @@ regress:
 # Every unit is also read alone at its shipped size, kept hierarchical, in at most 9 GB.
 # The units that need more are left out of ELAB_UNITS and listed in the README. They
 # are read one at a time, so that make -j never holds two of them in memory.
-ELAB_UNITS ?= ingress tr foe cpe unwrap frame egress acq mon csr
+ELAB_UNITS ?= ingress tr foe unwrap frame egress acq mon csr
 ELAB_MEMORY_KB ?= 9437184
 
 elab: $(BUILDS:%=elab-%) elab-units

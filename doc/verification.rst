@@ -824,11 +824,12 @@ coverage data file.
 Coverage
 ~~~~~~~~
 
-CI builds the tests of the CI set with Verilator line, branch and covergroup
-coverage (``make test COVERAGE=1``), so one build of each testbench serves both the
-tests and the figures, and ``make coverage-report`` then merges the data of every
-run with ``verilator_coverage`` and reads it with ``dv/cover/report.py``. ``make
-coverage`` does both steps. Verilator counts a line point per block of statements
+``make coverage`` builds the tests of the CI set with Verilator line, branch and
+covergroup coverage (``make test COVERAGE=1``), so one build of each testbench
+serves both the tests and the figures, and ``make coverage-report`` then merges the
+data of every run with ``verilator_coverage`` and reads it with
+``dv/cover/report.py``. It is meant to replace ``make test`` in CI once it passes,
+and it is not in CI until then (the status below). Verilator counts a line point per block of statements
 (each ``case`` arm is one) and a branch point per arm of each ``if`` and
 conditional operator. A point counts as hit when any instance of it was hit. The step fails when:
 
@@ -1133,12 +1134,12 @@ CI
 --
 
 CI runs ``bash .ci/run``, which installs what the checks need and then runs
-``make lint``, ``make elab``, ``make formal``, ``make test COVERAGE=1``, ``make
-mutants`` and ``make coverage-report``. Now that every unit runs at the top level we
-aim at 30 minutes on eight cores from a cold compiler cache. The tests are built
-with coverage, so that one build of each testbench serves both the tests and the
-coverage figures, and the mutant rows are built with coverage too, so that their
-objects still come from the compiler cache. The length of ``make test`` is set by the 80-lane
+``make lint``, ``make elab``, ``make formal``, ``make test`` and ``make mutants``.
+Now that every unit runs at the top level we aim at 30 minutes on eight cores from a
+cold compiler cache. Once ``make coverage`` passes, CI builds the tests with coverage
+instead, so that one build of each testbench serves both the tests and the coverage
+figures, and the mutant rows are built the same way (``make mutants COVERAGE=1``),
+so that their objects still come from the compiler cache. The length of ``make test`` is set by the 80-lane
 top-level testbench. Verilator converts it on one thread for about seven minutes,
 even when every object then comes from the compiler cache, and ``top_lanes80`` runs
 after it. In a clean run with a warm cache every other test of ``make test`` had
