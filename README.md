@@ -219,11 +219,12 @@ or a feature or check not yet built. Tests marked `known` in `dv/tests.list` run
 
 - No complete `make regress` has run since commit 5abcbf7 (the test plan's table:
   128 passed, 11 known, one testbench fault since fixed). On this tree the CI set
-  passed (`make test`), and 13 other top-level tests ran: `top_random_1`, `_2` and
+  passed (`make test`), and 19 other top-level tests ran: `top_random_1`, `_2` and
   `_3`, `top_freq_step`, `top_foe_restart`, `top_slip_pilot` and `top_tx_step_cd`
   pass, `top_lo_step_pos`, `top_lo_step_neg` and `top_mon_figures_2` fail as known
-  (items below), and `top_acq_scan_pos`, `top_mon_figures` and `top_mon_figures_1`
-  pass after the changes described there. The other top-level tests, the
+  (items below), and `top_acq_scan_pos`, `top_acq_scan_neg`, the five
+  `top_acq_scan_sweep` tests, `top_mon_figures` and `top_mon_figures_1` pass after
+  the changes described there. The other top-level tests, the
   random far tests and the 80-lane unit and chain tests were not run on this tree.
 - Target 2 is not met. Its six simulations inject 312 events (252 slips and 60
   laser steps). On the RTL before foe's step detector and frame's step reach, 241 of
