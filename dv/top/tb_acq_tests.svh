@@ -1722,7 +1722,7 @@
   // one are left out of the BER and erasure figures.
   function automatic void mon_leave_out(int first);
     foreach (sb.results[i]) begin
-      if (sb.results[i].tx_index inside {first, first + 1}) begin
+      if (sb.results[i].tx_index == first || sb.results[i].tx_index == first + 1) begin
         $display("mon: superframe %0d of the retune left out: %0d errors in %0d bits, %0d erased",
                  sb.results[i].tx_index, sb.results[i].errors, sb.results[i].bits,
                  sb.results[i].erased);
