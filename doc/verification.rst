@@ -402,7 +402,9 @@ and the loss of lock.
    * - test
      - build or change
      - checks beyond the scoreboard
-   * - ``top_acq_scan_pos``, ``top_acq_scan_neg``
+   * - ``top_acq_scan_pos_tx``, ``top_acq_scan_neg_tx`` (``top_acq_scan_pos`` and
+       ``top_acq_scan_neg`` run the same with half the linewidth in the oscillator,
+       ``+lo_share=50``)
      - CD ±20,000 ps/nm, the whole linewidth on the transmit laser, scan enabled
        with the programmed dispersion at 0 over 11,000 to 23,000 ps/nm of the
        channel's sign, coarse step 2,000 (the metric's null distance), fine step

@@ -100,7 +100,7 @@ tree unless the row says otherwise.
 | foe on a ±300 MHz step at reset configuration | never flagged, estimate within the fast threshold 288 to 320 beats after the step | `make test` (`carrier_step_small`) |
 | foe on steps of +2.5, −1 and +7 GHz | flagged 7 to 9 beats after the step, no unflagged beat off afterwards | `make test` (`carrier_step_large`) |
 | foe on steps of 0.3 to 7 GHz both ways within ±3.5 GHz, 11.1 dB, 16 lanes | 0.3 GHz never flagged, the others flagged 1 to 10 beats after the step against 12 stated, no unflagged beat off the followed rotation after that | `make test` (`carrier_step_sweep`) |
-| CD scan from reset on a +20,000 and a −20,000 ps/nm channel, 16 lanes, linewidth on the transmit laser | ends at +20,000 and −20,000 exactly (+19,500 before the common scan mask), then 2 and 4 bit errors in 1,287,720 bits and no erasure over five superframes with a commit among them | `make regress` (`top_acq_scan_pos`, `top_acq_scan_neg`) |
+| CD scan from reset on a +20,000 and a −20,000 ps/nm channel, 16 lanes, linewidth on the transmit laser | ends at +20,000 and −20,000 exactly (+19,500 before the common scan mask), then 2 and 4 bit errors in 1,287,720 bits and no erasure over five superframes with a commit among them | `make regress` (`top_acq_scan_pos_tx`, `top_acq_scan_neg_tx`) |
 | CD scan from reset at −20,000, −12,000, 0, +7,000 and +20,000 ps/nm, 16 lanes | every scan ends on the channel's dispersion, no erasure in the two superframes scored | `make regress` (`top_acq_scan_sweep_*`) |
 | foe capture at 200 MHz and ±3.5 GHz | no flag after the estimate first settles | `make test` (`carrier_capture`) |
 | frame after a move of ±1 and ±2 symbols while locked | last erasure 798 to 862 symbols after the move at 16 lanes and 1,054 to 1,182 at 80, against 1,104 and 1,424 stated | `make test` (`frame_moves`), `make regress` (`frame_moves_80`) |
@@ -287,7 +287,7 @@ or a feature or check not yet built. Tests marked `known` in `dv/tests.list` run
   passed (`make test`), and 19 other top-level tests ran: `top_random_1`, `_2` and
   `_3`, `top_freq_step`, `top_foe_restart`, `top_slip_pilot` and `top_tx_step_cd`
   pass, `top_lo_step_pos`, `top_lo_step_neg` and `top_mon_figures_2` fail as known
-  (items below), and `top_acq_scan_pos`, `top_acq_scan_neg`, the five
+  (items below), and `top_acq_scan_pos_tx`, `top_acq_scan_neg_tx`, the five
   `top_acq_scan_sweep` tests, `top_mon_figures` and `top_mon_figures_1` pass after
   the changes described there. The other top-level tests, the
   random far tests and the 80-lane unit and chain tests were not run on this tree.
@@ -357,18 +357,20 @@ or a feature or check not yet built. Tests marked `known` in `dv/tests.list` run
   swap or stage change after the commit. The channel had half of its 3.05 MHz
   linewidth in the local oscillator, whose noise through the dispersion
   compensation (0.0117 of the symbol power at 20,000 ps/nm, the monitor section)
-  leaves an error floor at ±20,000 ps/nm, so the scan tests now put the whole
-  linewidth on the transmit laser, as the targets do. In that run tx Y had 2
+  leaves an error floor at ±20,000 ps/nm. `top_acq_scan_pos` keeps that channel
+  and stays known, and `top_acq_scan_pos_tx` and `top_acq_scan_neg_tx` run the same
+  scans with the whole linewidth on the transmit laser, as the targets do. In that run tx Y had 2
   reference errors in 3,072 references against a payload symbol error rate of
   about 2.3e-5, more than the payload rate explains, which two events cannot
-  settle. With the linewidth on the transmit laser `top_acq_scan_pos` passes on this
+  settle. `top_acq_scan_pos_tx` passes on this
   tree: the scan ends at +20,000 ps/nm, and the five superframes scored from
-  tracking have 2 bit errors in 1,287,720 bits and no erasure. `top_acq_scan_neg`
+  tracking have 2 bit errors in 1,287,720 bits and no erasure. `top_acq_scan_neg_tx`
   passes the same way (−20,000 ps/nm, 4 bit errors, no erasure), and the sweep from
   reset at −20,000, −12,000, 0, +7,000 and +20,000 ps/nm (`top_acq_scan_sweep_m20000`,
   `_m12000`, `_0`, `_p7000`, `_p20000`) passes with every scan ending on the
   channel's dispersion exactly and 0 to 2 bit errors and no erasure in the two
-  superframes scored.
+  superframes scored. `top_acq_scan_neg` on the channel with half the linewidth in
+  the oscillator was not run on this tree.
 - `top_mon_figures` and `top_mon_figures_1` pass on this tree and
   `top_mon_figures_2` fails (known). The reported tap moments now
   equal the testbench's model at one latency (4 clocks) in every report, after the
