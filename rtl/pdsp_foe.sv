@@ -49,7 +49,7 @@ module pdsp_foe
   localparam int COARSE_SUM_W = COARSE_DELTA_W + $clog2(SYMBOLS);
   localparam int TREE_STAGES = 3;
   localparam int FIFO_DEPTH = 4;
-  localparam int STEP_SHIFT = 12;  // innovation step level, a quarter of the beat level
+  localparam int STEP_SHIFT = 9;  // innovation step level, 3/32 of the beat level
   localparam int COUNT_W = 8;
   localparam logic signed [EST_W-1:0] EST_LIMIT = EST_W'(FREQ_LIMIT) <<< EST_FRAC_W;
   localparam int DETECT_BEATS = (128 + LANES - 1) / LANES;  // window of the step detector
@@ -144,17 +144,27 @@ module pdsp_foe
 
   // SETTLING FLAG
   // The beat of an i_restart clock still carries the old estimate, so it stays unflagged.
-  // An innovation above the step level cannot be told from the alias of a step beyond
-  // the range, so the estimate is held as settling until it is followed at normal gain.
+  // An innovation above the step level is a step that the estimate lags, and the window's
+  // tap compensation at that lag slips the receiver, so the estimate is held as settling
+  // until it is followed at normal gain.
+  // Settling ends at the second of two updates in a row at normal gain, because one
+  // update can fall below the level by noise alone while the estimate still lags.
   logic settling_r;
   logic settling_beat;
+  logic calm_r;  // the last update was taken at normal gain
 
   assign settling_beat = bound_restart || commit && cand_step_r
-      || settling_r && !(commit && cand_settled_r);
+      || settling_r && !(commit && cand_settled_r && calm_r);
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) settling_r <= 1'b1;
-    else settling_r <= i_restart || settling_beat;
+    if (!i_rst_n) begin
+      settling_r <= 1'b1;
+      calm_r <= 1'b0;
+    end else begin
+      settling_r <= i_restart || settling_beat;
+      if (any_restart) calm_r <= 1'b0;
+      else if (commit) calm_r <= cand_settled_r && !cand_step_r;
+    end
   end
 
   // CORDIC BANK
@@ -709,8 +719,11 @@ module pdsp_foe
     logic bound;
     innovation = fifo_r[fifo_rd_r] - est_r;
     magnitude = innovation[EST_W-1] ? -innovation : innovation;
-    fast = magnitude > (EST_W'(i_cfg.fast_thresh) <<< 10);
-    stepped = magnitude > (EST_W'(i_cfg.step_thresh) <<< STEP_SHIFT);
+    // A settling estimate keeps the fast gain down to half the threshold, so that the flag
+    // falls closer to the carrier and noise about the threshold cannot end it early.
+    fast = magnitude > (EST_W'(i_cfg.fast_thresh) <<< 10)
+        || settling_r && magnitude > (EST_W'(i_cfg.fast_thresh) <<< 9);
+    stepped = magnitude > (EST_W'(i_cfg.step_thresh) * EST_W'(3) <<< STEP_SHIFT);
     shift = fast ? i_cfg.m_fast : i_cfg.m;
     next = est_r + (innovation >>> shift);
     if (next > EST_LIMIT) next = EST_LIMIT;

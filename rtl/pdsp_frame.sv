@@ -19,7 +19,11 @@ module pdsp_frame
     output frame_status_t             o_status
 );
 
-  localparam int DELAY = (LANES + HDR_LEN + PILOT_PERIOD - 2) / LANES + 6;  // alignment to output
+  // The delay also sets the reach of a rising step mark, which must cover the 47 beats that
+  // foe takes to flag a step it follows, so it never falls below REACH_DELAY.
+  localparam int REACH_DELAY = 55;
+  localparam int SLIP_DELAY = (LANES + HDR_LEN + PILOT_PERIOD - 2) / LANES + 6;
+  localparam int DELAY = SLIP_DELAY > REACH_DELAY ? SLIP_DELAY : REACH_DELAY;  // alignment to output
   localparam int DELAY_W = $clog2(DELAY);
   localparam int REACH = DELAY - 3;  // beats a rising step mark erases ahead of itself
   localparam int RECORDS = 1 << $clog2(LANES * DELAY / PILOT_PERIOD + 3);
@@ -274,6 +278,7 @@ module pdsp_frame
   // the next beat to leave, so a new rising mark covers whatever is left of the one before.
   logic mark_before_r;
   logic mark_rise;
+  logic reach_count_r;  // a rising mark counts one erasure on both polarizations
   logic reach_on_r;
   sf_index_t reach_from_r;
   sf_index_t reach_left;
@@ -286,6 +291,11 @@ module pdsp_frame
     end
     mark_rise  = |aligned_mark && !mark_before_r;
     reach_left = reach_from_r + sf_index_t'((REACH - 1) * LANES) - out_index;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) reach_count_r <= 1'b0;
+    else reach_count_r <= i_valid && mark_rise;
   end
 
   always_ff @(posedge i_clk) begin
@@ -397,7 +407,7 @@ module pdsp_frame
     o_status.swapped = swapped;
     o_status.pol_same = pol_same;
     o_status.slip = slip;
-    o_status.erased = erased;
+    for (int k = 0; k < 2; k++) o_status.erased[k] = erased[k] + 2'(reach_count_r);
     o_status.rotation = rotation;
     o_status.skew = skew;
   end

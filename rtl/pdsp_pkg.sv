@@ -287,7 +287,7 @@ package pdsp_pkg;
     logic swapped;  // outputs swapped against transmit polarizations
     logic pol_same;  // pulse: both outputs carry one transmit polarization
     logic [1:0][1:0] slip;  // per polarization: slips decided in this clock, 0 to 2
-    logic [1:0][1:0] erased;  // per polarization: intervals erased in this clock, 0 to 2
+    logic [1:0][1:0] erased;  // per polarization: erasures in this clock, 0 to 3
     logic [1:0][1:0] rotation;  // quadrant correction in force
     logic [1:0][4:0] skew;  // per polarization, signed symbols
   } frame_status_t;

@@ -141,9 +141,10 @@ beat of block j+2 in a-priori mode and of block j+4 in a-posteriori mode, so blo
 and 1 (0 to 3) after a restart run at est = 0. At that beat:
 
 * D = M_j − est.
-* The fast mode applies when \|D\| > fast_thresh·2^10, and then the shift is m_fast,
-  otherwise m. fast_thresh is therefore in units of 2π/16384 per symbol, so the reset
-  value of 64 is 1/256 turn per symbol (119 MHz at 30.5 GBaud).
+* The fast mode applies when \|D\| > fast_thresh·2^10, or when the estimate is
+  settling (see "Step flag") and \|D\| > fast_thresh·2^9, and then the shift is
+  m_fast, otherwise m. fast_thresh is therefore in units of 2π/16384 per symbol, so
+  the reset value of 64 is 1/256 turn per symbol (119 MHz at 30.5 GBaud).
 * est' = est + (D >>> shift), saturated to ±8191·256 (FREQ_LIMIT·256).
 * The update is at the bound when \|est'\| = 8191·256. A counter of consecutive updates
   at the bound is cleared by any other update. When it reaches bound_updates (nonzero),
@@ -153,17 +154,20 @@ The beat at which the update takes effect carries the new freq. The configuratio
 is read one clock before that beat.
 
 Frequency steps up to ±300 MHz must be followed in fast mode at the reset
-configuration, without the step flag. Such a step is 10.1 angle steps per symbol, so
-D exceeds the reset threshold of 4 angle steps (119 MHz) from the first block that
-holds the step. At m_fast = 4 the estimate is then within the threshold of the new
-offset after about 15 updates, and the normal gain removes the rest.
+configuration. Such a step is 10.1 angle steps per symbol, so D exceeds the reset
+threshold of 4 angle steps (119 MHz) from the first block that holds the step. At
+m_fast = 4 the estimate is then within the threshold of the new offset after about 15
+updates, and the normal gain removes the rest. The beats from the update that sees
+the step until two updates in a row are taken at normal gain carry the step flag (see
+"Following a step").
 
 Step flag
 ~~~~~~~~~
 
-o_side.step marks a beat whose rotation the carrier path cannot vouch for. A step that
-foe can follow is not flagged, and cpe, unwrap and the pilots of pdsp_frame correct
-what it does to the phase. The flag is raised on a beat when any of the following holds:
+o_side.step marks a beat whose rotation the carrier path cannot vouch for. A step below
+the step level of the innovation is followed without a flag, and cpe, unwrap and the
+pilots of pdsp_frame correct what it does to the phase. The flag is raised on a beat
+when any of the following holds:
 
 * the beat's own mean difference exceeds step_thresh in magnitude,
 * its freq is ±FREQ_LIMIT,
@@ -180,30 +184,32 @@ with the same predecessor rule as δ. The mean-difference condition holds when
 4·\|Σ δ8\| > step_thresh·2·LANES, the sum running over both polarizations of the beat.
 
 The estimate is settling from reset, from every restart and from every update whose
-innovation is above the step level, \|D\| > step_thresh·2^12, until the first update
-that is taken at gain 2^−m with est' inside the bound, that is with
-\|D\| ≤ fast_thresh·2^10 and \|est'\| < 8191·256. The beat at which that update
-takes effect is the first one not flagged for settling. An update above the step
-level makes the estimate settling from its own beat, whatever its gain.
+innovation is above the step level, \|D\| > 3·step_thresh·2^9, until the second of
+two updates in a row that are taken at gain 2^−m with est' inside the bound, that is
+with \|D\| ≤ fast_thresh·2^9 and \|est'\| < 8191·256 while settling. The beat at
+which that second update takes effect is the first one not flagged for settling. An
+update above the step level makes the estimate settling from its own beat, whatever
+its gain, and counts as neither of the two. A restart and a bound restart clear the
+count.
 
 * A bound restart makes the estimate settling from its own beat on.
 * The beat accepted in the clock of i_restart still carries the old estimate and is
   not flagged for settling, and every beat accepted after that clock is.
 
-The step level of the innovation is a quarter of the beat level, so at the reset
-value of 64 a beat is flagged by its own mean above 64 angle steps per symbol
-(1.9 GHz at 30.5 GBaud), and an update by an innovation above 16 angle steps
-(477 MHz). The beat level is high because a single difference wrapped by π/2 moves
-the mean of a 16-lane beat by 8 angle steps, so noise alone must not reach it. The
-mean of 16 beats is far quieter, and its level sits between the ±300 MHz that foe
-must follow unflagged and 625 MHz, the smallest offset at which a step across the
-whole capture range (−3.5 GHz to +3.5 GHz) shows its alias. A step larger than π/4T
-drives the estimate towards its alias, 90° per symbol away, which references 64
-symbols apart cannot see. Such a step is flagged from the update that sees it until
-the bound restart and the new capture have settled, so no beat with an aliased
-estimate after that update leaves unflagged. fast_thresh must stay below
-4·step_thresh, or an estimate that has settled can still be off by more than the step
-level.
+The step level of the innovation is 3/32 of the beat level, so at the reset value of
+64 a beat is flagged by its own mean above 64 angle steps per symbol (1.9 GHz at
+30.5 GBaud), and an update by an innovation above 6 angle steps (179 MHz). The beat
+level is high because a single difference wrapped by π/2 moves the mean of a 16-lane
+beat by 8 angle steps, so noise alone must not reach it. The mean of 16 beats is far
+quieter, and its level sits half way between the fast threshold and the 300 MHz
+step that a full block must show above it. Settling ends only at half the fast
+threshold (60 MHz), so noise about an estimate that has just settled does not raise
+the flag again. A step larger than π/4T drives the estimate towards its alias, 90° per
+symbol away, which references 64 symbols apart cannot see. Such a step is flagged
+from the update that sees it until the bound restart and the new capture have
+settled, so no beat with an aliased estimate after that update leaves unflagged.
+fast_thresh must stay below 1.5·step_thresh, so that the step level lies above the
+fast threshold.
 
 The update that sees a step takes effect two to three blocks after it, which is up
 to 47 beats. The beat condition alone does not cover that time, because the wrap of
@@ -257,33 +263,125 @@ a residual of only 625 MHz, is caught this way.
 The latency L is the number of beats from the beat holding the first symbol after a
 step to the first flagged beat. Frame erases the R beats before a rising edge of the
 flag, so a step is covered when L ≤ R. At the targets' operating point (11.1 dB,
-linewidth 0.001 of the symbol rate) the detector must meet the following figures for
-every step of 1 to 7 GHz that keeps the carrier within ±3.5 GHz, either way.
-
-.. list-table::
-   :header-rows: 1
-
-   * - LANES
-     - W
-     - L, stated
-     - R of frame
-   * - 16
-     - 8
-     - 12 beats (192 symbols)
-     - 15 beats
-   * - 80
-     - 2
-     - 6 beats (480 symbols)
-     - 6 beats
+linewidth 0.001 of the symbol rate) the detector must flag every step of 1 to 7 GHz
+that keeps the carrier within ±3.5 GHz, either way, within the L given in the table
+of "Following a step".
 
 The window's decision takes four beats (the window register and three CORDIC stages),
 and the window itself needs about half its length of the new carrier. After the
 first hit the flag is held by further hits and the hold and then by the settling flag
 of the update that sees the step. Where the residual falls through the level before
 that update, a few beats can be left unflagged, and frame's reach from the next
-rising edge covers them when they are fewer than R. A step between 300 MHz and 1 GHz may be followed
-without a flag or flagged later than L, since its residual is near the level, and the
-pilots are left to correct what it does, as for a step of 300 MHz.
+rising edge covers them when they are fewer than R. A step between 300 MHz and 1 GHz
+may be missed by the detector, since its residual is near the level. Such a step is
+flagged from the update that sees it.
+
+Following a step
+~~~~~~~~~~~~~~~~
+
+While the estimate lags a step, pdsp_cpe compensates every window tap with the old
+estimate. Tap n of the window of symbol k is then turned by four times the lag times
+k − n, which is 71° at the outer taps for a lag of 300 MHz, the window sum shrinks and
+the receiver slips far more often than at a settled estimate. The lag moves the
+biased difference of pdsp_unwrap by only 3.5° per symbol against its π/4 decision, so
+the window causes most of these slips. Many of them are a slip and its return inside
+one pilot interval, which the pilots cannot see (see the frame section's "Limits").
+Before this rule ``carrier_slip_probe`` counted 5 and 6 rotation changes in the 400
+beats after a 300 MHz step at the targets' operating point, against 0.8 in 400 beats
+before it.
+
+foe therefore flags a step that it follows. The update that sees a step above the
+step level of the innovation (179 MHz at the reset values) makes the estimate
+settling, and the flag stays until two updates in a row are taken at normal gain,
+with the estimate within half of fast_thresh of the carrier (60 MHz at the reset
+values). The fast gain applies down to that level while the estimate is settling, so
+the flag falls closer to the carrier than an ordinary fast mode would leave it. One
+update can fall below the level by noise alone while the estimate still lags, which
+is why two are needed.
+
+The update of block j takes effect at the first beat of block j+2, and the first
+block that holds only beats after the step starts at most 15 beats after it. A step
+whose innovation over a whole block is above the step level is therefore flagged at
+most 47 beats after its first symbol in a-priori mode. In a-posteriori mode the
+update takes effect two blocks later, so the flag comes up to 79 beats after the step,
+beyond the reach of frame, and the beats before it are left to the pilots.
+
+.. list-table::
+   :header-rows: 1
+
+   * - LANES
+     - W of the detector
+     - L of the detector, steps of 1 to 7 GHz
+     - L of a followed step, 300 MHz and up, a-priori mode
+     - R of frame
+   * - 16
+     - 8
+     - 12 beats (192 symbols)
+     - 47 beats (752 symbols)
+     - 52 beats (832 symbols)
+   * - 80
+     - 2
+     - 6 beats (480 symbols)
+     - 47 beats (3,760 symbols)
+     - 52 beats (4,160 symbols)
+
+The reach leaves a margin of 5 beats over a followed step and of 40 beats (16 lanes)
+and 46 beats (80 lanes) over the detector.
+
+Every followed step costs erased symbols. Frame erases the flagged beats, the R beats
+before the first one and one to two intervals after the last. With S the step and F
+half the fast threshold in the same units, the estimate is within F after about
+ln(S/F)/ln(2^m_fast/(2^m_fast − 1)) fast updates of 16 beats each, counted from the
+update that sees the step, and two updates at normal gain end the flag. The table
+gives the flagged beats that ``carrier_slip_probe`` measured on a step from zero at
+16 lanes, 11.1 dB and the reset values except m_fast (``+step_mhz`` and ``+m_fast``
+on the test's command line, both polarities), and the erased symbols per
+polarization that follow from them as (flagged beats + R)·LANES.
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - m_fast
+     - flagged beats
+     - erased symbols, 16 lanes
+     - erased symbols, 80 lanes
+   * - 300 MHz
+     - 4 (reset)
+     - 384 to 416
+     - 7,000 to 7,500
+     - 35,000 to 37,000
+   * - 500 MHz
+     - 4 (reset)
+     - 432 to 464
+     - 7,700 to 8,300
+     - 39,000 to 41,000
+   * - 700 MHz
+     - 4 (reset)
+     - 710 (one polarity)
+     - 12,200
+     - 61,000
+   * - 300 MHz
+     - 2
+     - 80 to 112
+     - 2,100 to 2,600
+     - 10,600 to 13,100
+   * - 700 MHz
+     - 2
+     - 230 (one polarity)
+     - 4,500
+     - 22,600
+
+At 80 lanes the flagged time of the reset values is most of a superframe for a step
+of 700 MHz, so a link that expects steps should program m_fast = 2, which follows
+the step about three times sooner. The 80-lane column assumes the flagged beats of
+16 lanes, since the flagged time is set in beats by the block count.
+
+After the flag falls the estimate is still up to half of fast_thresh from the
+carrier, and the normal gain removes the rest over about 2^m blocks. Receiver slips
+in that time are left to the slip decisions of frame. ``carrier_slip_probe`` counts the rotation
+changes after the flag episode at the rate before the step: 17 and 20 in about 7,600
+beats after the 300 MHz steps, against 15 and 16 in 7,700 beats before them.
 
 Lock detector
 ~~~~~~~~~~~~~

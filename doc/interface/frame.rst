@@ -154,11 +154,13 @@ at raw position ``(n·LANES + i) mod 65,536``.
 ``o_valid`` follows ``i_valid`` by one clock. The output beat of step ``n`` carries
 aligned beat ``n − K`` with
 
-``K = floor((LANES + 190) / LANES) + 6``
+``K = max(floor((LANES + 190) / LANES) + 6, 55)``
 
-that is 18 beats (288 symbols) at 16 lanes, 9 beats (720 symbols) at 80 lanes and
-54 beats at 4 lanes. The delay covers two intervals, one more interval for the
-erasure of the interval before a change, and the pipeline. The table lists which
+that is 55 beats for every lane count from 4 to 80 (880 symbols at 16 lanes, 4,400
+at 80 lanes). The first term covers two intervals, one more interval for the erasure
+of the interval before a change, and the pipeline. The floor of 55 beats sets the
+reach of a step mark (see "Step erasure"), which must cover the 47 beats that the
+frequency estimator can take to flag a step that it follows. The table lists which
 beat each part of step ``n`` works on. A register written in step ``n`` is seen
 from step ``n + 1`` on.
 
@@ -387,8 +389,8 @@ A hold decision (see "Step erasure") replaces the rules above.
 
 Decisions of aligned beat ``b`` are made in step ``b + 3``, before the first symbol
 of interval ``m − 1`` leaves in step ``b_first + K``. At more than 64 lanes one beat
-can hold two references, so ``slip[k]`` and ``erased[k]`` carry the number of
-decisions of the step (0 to 2), not a pulse.
+can hold two references, so ``slip[k]`` and ``erased[k]`` carry a number, not a
+pulse (see "Status").
 
 Step erasure
 ~~~~~~~~~~~~
@@ -429,16 +431,20 @@ symbol of both tx polarizations with ``s`` from ``s_b − R·LANES`` to ``s_b �
 
 ``R = K − 3``
 
-that is 15 beats (240 symbols) at 16 lanes and 6 beats (480 symbols) at 80 lanes.
+that is 52 beats at 4 to 80 lanes (832 symbols at 16 lanes, 4,160 symbols at 80
+lanes).
 R is frame's delay from the oldest beat that a flag can still erase to the flagged
 beat. The rising mark is seen in the step after its aligned beat is formed, and the
 oldest beat still in the delay line then is the one ``R`` beats before it, so the
 reach needs no longer delay line. A flag that comes at most ``R`` beats after the
 beat holding the first turned symbol therefore leaves no turned symbol unerased.
-The reach acts at the output alone. It counts no erasure and changes no slip state,
-and the hold decisions run from the first marked interval as above. Every flag
-episode, including those after a restart of the estimator, costs up to
-``R·LANES`` more erased symbols ahead of its first flagged beat. The range of a
+The reach acts at the output alone and changes no slip state, and the hold decisions
+run from the first marked interval as above. A rising mark counts one erasure on
+both tx polarizations in the step in which it is seen, so every episode of erased
+output shows in ``erased``. The monitor's symbol count (MON_ERASED) counts the
+erased symbols themselves, the reach included. Every flag episode, including those
+after a restart of the estimator, costs up to ``R·LANES`` more erased symbols ahead
+of its first flagged beat. The range of a
 rising mark starts at the next beat to leave, so the hardware keeps one range, and a
 new rising mark replaces it while covering whatever was left of it.
 
@@ -446,8 +452,10 @@ This needs the flag on every beat whose carrier rotation is not constant from on
 pilot to the next. An alias turns the data by the same multiple of 90° at
 references 64 symbols apart, so two references agree on it and cannot see it.
 Pilots find a single slip once the flag has dropped, but they cannot find a
-rotation that still changes from symbol to symbol. A frequency step that the
-estimator tracks without a flag is left to the ordinary slip decisions.
+rotation that still changes from symbol to symbol. The estimator also flags a step
+that it follows at fast gain, because the receiver slips while its estimate lags.
+A step below the estimator's fast threshold is followed without a flag and left to
+the ordinary slip decisions.
 
 Delivery
 ~~~~~~~~
@@ -513,11 +521,14 @@ Status
      - tx X is taken from output Y
    * - ``pol_same``
      - one-clock pulse, both outputs hit on the same transmit polarization
-   * - ``slip[k]``, ``erased[k]``
+   * - ``slip[k]``
      - per tx polarization (index 0 is tx X), the number of decisions of a step
-       that accepted a change or erased their interval whole, 0 to 2, shown in
-       the clock after the step (with ``o_valid``) and 0 in clocks with
-       ``o_valid`` low
+       that accepted a change, 0 to 2, shown in the clock after the step (with
+       ``o_valid``) and 0 in clocks with ``o_valid`` low
+   * - ``erased[k]``
+     - per tx polarization, the number of decisions of a step that erased their
+       interval whole, plus 1 when a rising mark is seen in the step (0 to 3),
+       with the timing of ``slip[k]``
    * - ``rotation[k]``
      - accepted rotation ``A``
    * - ``skew[k]``
@@ -616,13 +627,15 @@ runner-up has ``rel`` 50. The first must be localized and the second erased with
 its whole interval.
 
 The test ``frame_reach`` (run by ``make test``) turns the data by 90° per symbol for
-3,000 symbols, as an aliasing step does, and raises the flag exactly ``R`` beats after
-the beat that holds the first turned symbol. The turn starts where every reference
-carries rotation 0, so that no slip decision erases the turned data and only the
-reach covers it. With the flag one beat later (``+alias_lag=16`` at 16 lanes) the
-test fails on the first turned symbols, as it should. A second case drops the flag
-for one or two beats at a time, so that rising marks follow each other every five
-beats while the range of the one before is still leaving. It checks that every turned payload
-symbol is erased and that nothing is erased from two agreeing references after the
-last flagged beat on, and it runs the alias and foe restart cases with the reach.
+3,000 symbols or ``R + 70`` beats, whichever is longer, as an aliasing step does,
+and raises the flag exactly ``R`` beats after the beat that holds the first turned
+symbol. The turn starts where every reference carries rotation 0, so that no slip
+decision erases the turned data and only the reach covers it. With the flag one beat
+later (``+alias_lag=53``) the test fails on the first turned symbols, as it should.
+A second case drops the flag for one or two beats at a time, so that rising marks
+follow each other every five beats while the range of the one before is still
+leaving. It checks that every turned payload symbol is erased, that nothing is
+erased from two agreeing references after the last flagged beat on, and that
+``erased`` counts every rising mark along with the erasing decisions. It also runs
+the alias and foe restart cases with the reach.
 ``frame_reach_80`` runs the same at 80 lanes.

@@ -116,6 +116,7 @@ package carrier_model_pkg;
     int beat_index, block_index, bound_count, epoch;
     bit lock, mode;
     bit settling;
+    bit calm;  // the last update was taken at normal gain
     longint fifo[$];
     int psi_prev[2], coarse_prev[2];
     bit has_prev;
@@ -159,6 +160,7 @@ package carrier_model_pkg;
       lock = 0;
       mode = foe_cfg.aposteriori;
       settling = 1;
+      calm = 0;
       fifo.delete();
       psi_prev = '{0, 0};
       coarse_prev = '{0, 0};
@@ -200,6 +202,7 @@ package carrier_model_pkg;
       lock = 0;
       mode = foe_cfg.aposteriori;
       settling = 1;
+      calm = 0;
       fifo.delete();
       fb_index = 0;
       epoch++;
@@ -217,12 +220,13 @@ package carrier_model_pkg;
       if (beat_index == 0 && block_index >= commit_blocks) begin
         longint innovation, magnitude, next, limit;
         int shift;
-        bit fast, bound, restart_now;
+        bit fast, bound, restart_now, stepped;
         limit = longint'(FREQ_LIMIT) * 256;
         innovation = fifo[0] - est;
         void'(fifo.pop_front());
         magnitude = innovation < 0 ? -innovation : innovation;
-        fast = magnitude > (longint'(foe_cfg.fast_thresh) << 10);
+        fast = magnitude > (longint'(foe_cfg.fast_thresh) << 10)
+            || settling && magnitude > (longint'(foe_cfg.fast_thresh) << 9);
         shift = fast ? foe_cfg.m_fast : foe_cfg.m;
         next = est + (innovation >>> shift);
         if (next > limit) next = limit;
@@ -236,8 +240,10 @@ package carrier_model_pkg;
         end else begin
           est = next;
           bound_count = bound ? (bound_count == 255 ? 255 : bound_count + 1) : 0;
-          if (!fast && !bound) settling = 0;
-          if (magnitude > (longint'(foe_cfg.step_thresh) << 12)) settling = 1;
+          stepped = magnitude > 3 * (longint'(foe_cfg.step_thresh) << 9);
+          if (!fast && !bound && calm) settling = 0;
+          calm = !fast && !bound && !stepped;
+          if (stepped) settling = 1;
         end
       end
       freq = int'(est >>> 8);

@@ -6,6 +6,9 @@ module tb_carrier;
   parameter int LANES = 16;
 
   localparam int AHEAD = (5 + LANES - 1) / LANES;
+  // beats that pdsp_frame erases ahead of a rising step flag
+  localparam int REACH = ((LANES + 190) / LANES + 6 > 55 ? (LANES + 190) / LANES + 6 : 55) - 3;
+  localparam int FOLLOW_LATENCY = 47;  // beats from a followed step to its flag, a-priori mode
   localparam real TWO_PI = 6.28318530717958647692;
 
   // CLOCK AND DUT
@@ -156,6 +159,11 @@ module tb_carrier;
   int off_beats;  // beats with no majority rotation on a polarization
   int off_unflagged;  // of them, unflagged and later than the stated latency after the step
   int off_first_unflagged;
+  bit beat_flag[];  // step flag of every beat at the unwrap output
+  bit beat_event[];  // a rotation change or an off beat
+  int uncovered;  // events from the step to the last flag that frame would not erase
+  int tail_changes;  // rotation changes after the step's flag episode
+  int episode_end;  // last flagged beat of the step's episode
   int beat_rotation[2];  // majority rotation of the last beat, -1 before the first
   int rotation_changes[3];  // before the step, in its first 400 beats, later
   int checked_foe, checked_cpe, checked_unwrap, checked_fb;
@@ -377,7 +385,7 @@ module tb_carrier;
             end
           end
         end
-        if (scenario == "step_sweep" || scenario == "slip_probe")
+        if (scenario == "step_sweep" || scenario == "slip_probe" || scenario == "step_small")
           watch_rotation(index, quads, unwrap_side.step);
         checked_unwrap++;
       end
@@ -395,6 +403,7 @@ module tb_carrier;
   function automatic void watch_rotation(input int index, input quads_t quads, input bit flag);
     bit off;
     off = 1'b0;
+    if (index < beat_flag.size()) beat_flag[index] = flag;
     for (int p = 0; p < 2; p++) begin
       int count[4];
       int most;
@@ -412,6 +421,7 @@ module tb_carrier;
         for (int q = 1; q < 4; q++) if (count[q] > count[r]) r = q;
         if (beat_rotation[p] >= 0 && r != beat_rotation[p]) begin
           rotation_changes[index < step_beat ? 0 : index < step_beat + 400 ? 1 : 2]++;
+          if (index < beat_event.size()) beat_event[index] = 1'b1;
           if (index >= step_beat && index < step_beat + 400)
             $display("rotation change pol %0d at %0d beats after the step", p, index - step_beat);
         end
@@ -420,10 +430,57 @@ module tb_carrier;
     end
     if (!off || index < flag_settle) return;
     off_beats++;
+    if (index < beat_event.size()) beat_event[index] = 1'b1;
     if (!flag && index >= step_beat + stated_latency) begin
       off_unflagged++;
       if (off_first_unflagged < 0) off_first_unflagged = index;
     end
+  endfunction
+
+  // ERASURE COVER
+  // pdsp_frame erases every flagged beat and the REACH beats ahead of a rising flag. The
+  // step's episode runs from its first flagged beat to the last one before a gap longer
+  // than REACH. From the step to the end of the episode every rotation change and off
+  // beat must lie in the erasure, and the changes after it are counted as the tail.
+  function automatic void check_cover();
+    episode_end = -1;
+    for (int i = step_beat; i < beat_flag.size(); i++) begin
+      if (beat_flag[i]) episode_end = i;
+      else if (episode_end >= 0 && i - episode_end > REACH) break;
+    end
+    for (int i = step_beat; i < beat_event.size(); i++) begin
+      bit covered;
+      if (!beat_event[i]) continue;
+      if (i > episode_end) begin
+        tail_changes++;
+        continue;
+      end
+      covered = beat_flag[i];
+      for (int j = i + 1; j <= i + REACH && j < beat_flag.size(); j++)
+        if (beat_flag[j] && !beat_flag[j-1]) covered = 1'b1;
+      if (!covered) begin
+        uncovered++;
+        $display("beat %0d, %0d after the step, changes rotation outside the erasure", i,
+                 i - step_beat);
+      end
+    end
+  endfunction
+
+  // Rising edges of the flag after the step's episode
+  function automatic int later_rises();
+    int n;
+    n = 0;
+    for (int i = episode_end + 1; i < beat_flag.size(); i++)
+      if (beat_flag[i] && !beat_flag[i-1]) n++;
+    return n;
+  endfunction
+
+  function automatic int flag_rises();
+    int n;
+    n = 0;
+    for (int i = step_beat; i < beat_flag.size(); i++)
+      if (beat_flag[i] && (i == 0 || !beat_flag[i-1])) n++;
+    return n;
   endfunction
 
   // STEP FLAG WATCH
@@ -442,8 +499,7 @@ module tb_carrier;
 
     // Once the estimate first settled, only a step above the step level may raise the flag
     if (!flag && settled_beat < 0) settled_beat = index;
-    if (flag && settled_beat >= 0 && (scenario != "step_large" || index < step_beat))
-      flags_after_settle++;
+    if (flag && settled_beat >= 0 && (step_beat == 0 || index < step_beat)) flags_after_settle++;
 
     // Large step at the reset configuration. The update that sees it takes effect within
     // three blocks, and from then on every unflagged beat must carry an estimate within the
@@ -505,6 +561,7 @@ module tb_carrier;
   // MAIN
   // foe fields at their register reset values
   function automatic void reset_foe_cfg();
+    int m_fast;
     foe_cfg.m = 4'd8;
     foe_cfg.m_fast = 4'd4;
     foe_cfg.fast_thresh = 10'd64;
@@ -512,6 +569,7 @@ module tb_carrier;
     foe_cfg.lock_on = 10'd40;
     foe_cfg.lock_off = 10'd56;
     foe_cfg.step_thresh = 10'd64;
+    if ($value$plusargs("m_fast=%d", m_fast)) foe_cfg.m_fast = 4'(m_fast);
   endfunction
 
   function automatic void configure(input string name, input real value);
@@ -638,12 +696,12 @@ module tb_carrier;
         // targets' operating point
         freq_a = -value / 2.0;
         freq_b = value / 2.0;
-        step_beat = 1800;
+        step_beat = 2300;
         step_lane = $urandom % LANES;
         linewidth = 1.0e-3;
         noise = amplitude / $pow(10.0, snr_db / 20.0);
         reset_foe_cfg();
-        flag_settle = 1500;
+        flag_settle = 2000;
         settle_beats = 1000000;
         expected_rotation = -1;
       end
@@ -744,6 +802,10 @@ module tb_carrier;
     off_first_unflagged = -1;
     beat_rotation = '{-1, -1};
     rotation_changes = '{0, 0, 0};
+    beat_flag = new[beats];
+    beat_event = new[beats];
+    uncovered = 0;
+    tail_changes = 0;
     model.bound_restarts = 0;
     model.lock_losses = 0;
     checked_foe = 0;
@@ -894,7 +956,15 @@ module tb_carrier;
                          off_last + 1 - step_beat));
         if (settled_beat < 0 || settled_beat > flag_settle)
           fail("estimate not settled before the step");
-        if (flags_after_settle != 0) fail("step flag raised after the estimate settled");
+        if (flags_after_settle != 0) fail("step flag raised before the step");
+        check_cover();
+        $display("flag from beat %0d to %0d, %0d rises in it, %0d later, %0d changes outside the erasure",
+                 step_flag_beat, episode_end, flag_rises() - later_rises(), later_rises(), uncovered);
+        if (step_flag_beat < step_beat || step_flag_beat > step_beat + FOLLOW_LATENCY)
+          fail("followed step not flagged within the stated latency");
+        if (episode_end < off_last) fail("flag dropped before the estimate was followed");
+        if (episode_end - step_beat > 608) fail("flag held after the estimate was followed");
+        if (uncovered != 0) fail("rotation changes left outside the erasure");
         if (bound_pulses != 0) fail("bound restart on a step inside the range");
         if (foe_status.lock != 1'b1) fail("foe unlocked at the end");
       end
@@ -939,16 +1009,23 @@ module tb_carrier;
         followed = value * 30500.0 < 700.0 && value * 30500.0 > -700.0;
         latency = step_flag_beat < 0 ? -1 : step_flag_beat - step_beat;
         $display("step %0.0f MHz at beat %0d lane %0d: flag latency %0d beats (stated %0d)",
-                 value * 30500.0, step_beat, step_lane, latency, stated_latency);
+                 value * 30500.0, step_beat, step_lane, latency,
+                 followed ? FOLLOW_LATENCY : stated_latency);
         $display("off beats %0d, unflagged after the stated latency %0d (first %0d), last flagged %0d",
                  off_beats, off_unflagged, off_first_unflagged, flag_last);
+        check_cover();
+        $display("flag episode to beat %0d, %0d rises after it, %0d rotation changes or off beats outside the erasure, %0d after it",
+                 episode_end, later_rises(), uncovered, tail_changes);
         if (settled_beat < 0 || settled_beat > flag_settle)
           fail("estimate not settled before the step");
         if (step_flags_before != 0) fail("step flag raised before the step");
-        if (followed && step_flag_beat >= 0) fail("followed step flagged");
+        if (followed && (latency < 0 || latency > FOLLOW_LATENCY))
+          fail($sformatf("followed step flag latency %0d beats, stated %0d", latency,
+                         FOLLOW_LATENCY));
         if (!followed && (latency < 0 || latency > stated_latency))
           fail($sformatf("flag latency %0d beats above the stated %0d", latency, stated_latency));
         if (off_unflagged != 0) fail("beats off the followed rotation left unflagged");
+        if (uncovered != 0) fail("rotation changes left outside the erasure");
         if (flag_last >= beats - 100) fail("step flag still raised at the end");
         if (error_units > 4 * int'(foe_cfg.fast_thresh)) fail("estimate not captured");
       end
@@ -956,10 +1033,17 @@ module tb_carrier;
         $display("rotation changes: %0d in %0d beats before the step, %0d in the 400 after it, %0d in %0d later",
                  rotation_changes[0], step_beat - flag_settle, rotation_changes[1],
                  rotation_changes[2], beats - step_beat - 400);
-        $display("off beats %0d, last flagged %0d", off_beats, flag_last);
+        check_cover();
+        $display("off beats %0d, flag from beat %0d to %0d, %0d rises after it", off_beats,
+                 step_flag_beat, episode_end, later_rises());
+        $display("%0d rotation changes outside the erasure, %0d in %0d beats after the episode",
+                 uncovered, tail_changes, beats - episode_end - 1);
         if (settled_beat < 0 || settled_beat > flag_settle)
           fail("estimate not settled before the step");
-        if (flags_after_settle != 0) fail("step flag raised after the estimate settled");
+        if (flags_after_settle != 0) fail("step flag raised before the step");
+        if (step_flag_beat < step_beat || step_flag_beat > step_beat + FOLLOW_LATENCY)
+          fail("followed step not flagged within the stated latency");
+        if (uncovered != 0) fail("rotation changes left outside the erasure");
         if (off_beats != 0) fail("beats off the followed rotation");
         if (bound_pulses != 0) fail("bound restart on a step inside the range");
       end
@@ -1011,8 +1095,10 @@ module tb_carrier;
         end
       end
       "slip_probe": begin
+        real size;
+        if (!$value$plusargs("step_mhz=%f", size)) size = 300.0;
         names  = '{"slip_probe", "slip_probe"};
-        values = '{300.0 / 30500.0, -300.0 / 30500.0};
+        values = '{size / 30500.0, -size / 30500.0};
       end
       "step_large": begin
         // above the beat level, between the two levels, and a step across the whole range

@@ -5,9 +5,11 @@ module tb_frame;
   parameter int LANES = 16;
 
   localparam int SF = 65536;
-  localparam int DELAY = (LANES + 190) / LANES + 6;
+  localparam int DELAY = (LANES + 190) / LANES + 6 > 55 ? (LANES + 190) / LANES + 6 : 55;
   localparam int REFS = SF / 64;
   localparam int REACH = DELAY - 3;  // beats a rising step mark erases ahead of itself
+  // a turn long enough for a flag REACH beats late and 60 beats of flicker after it
+  localparam int ALIAS_SYMBOLS = (REACH + 70) * LANES > 3001 ? (REACH + 70) * LANES : 3001;
   localparam int RELOCK = 1024 + 5 * LANES;  // symbols from a move to its last erasure
 
   // TRANSMITTER AND CHANNEL
@@ -231,6 +233,7 @@ module tb_frame;
     int count_from;
     int count_to;
     int slip_at[2][$];  // reference of each decision with a change
+    int rise_at[$];  // first symbol of each aligned beat with a rising step mark
     int erase_at[2][$];  // reference of each decision erasing its interval whole
     bit exp_erase[2][];
     byte exp_rot[2][];
@@ -409,6 +412,7 @@ module tb_frame;
         marked = 1'b0;
         for (int c = c0; c < c0 + LANES; c++) if (chan.marked(c)) marked = 1'b1;
         if (marked && !marked_before) begin
+          rise_at.push_back(c0);
           for (int c = c0 - REACH * LANES; c < c0; c++) begin
             if (c >= first_c) for (int k = 0; k < 2; k++) exp_erase[k][c-first_c] = 1'b1;
           end
@@ -421,9 +425,10 @@ module tb_frame;
     function int decisions(bit erasures, int k, int from, int to);
       int n;
       n = 0;
-      if (erasures)
+      if (erasures) begin
         foreach (erase_at[k][j]) n += int'(erase_at[k][j] >= from && erase_at[k][j] < to);
-      else foreach (slip_at[k][j]) n += int'(slip_at[k][j] >= from && slip_at[k][j] < to);
+        foreach (rise_at[j]) n += int'(rise_at[j] >= from && rise_at[j] < to);
+      end else foreach (slip_at[k][j]) n += int'(slip_at[k][j] >= from && slip_at[k][j] < to);
       return n;
     endfunction
 
@@ -1013,7 +1018,7 @@ module tb_frame;
         // Every reference then carries rotation 0, so no decision erases the turned data
         // before the flag and only the reach covers it.
         next.alias_c0 = next.sf_start(2) + 20003;
-        next.alias_c1 = next.alias_c0 + 3001;
+        next.alias_c1 = next.alias_c0 + ALIAS_SYMBOLS;
         next.flag_lo = {next.alias_c0 - next.alias_c0 % LANES + lag * LANES};
         next.flag_hi = {next.alias_c1 + 1};
         want = 3;
@@ -1024,7 +1029,7 @@ module tb_frame;
         // each other while the range of the one before is still leaving
         next.weak_from = next.sf_start(4);
         next.alias_c0 = next.sf_start(2) + 20003;
-        next.alias_c1 = next.alias_c0 + 3001;
+        next.alias_c1 = next.alias_c0 + ALIAS_SYMBOLS;
         first_flag = next.alias_c0 - next.alias_c0 % LANES + REACH * LANES;
         next.flag_lo = {};
         next.flag_hi = {};
@@ -1035,6 +1040,7 @@ module tb_frame;
         next.flag_lo.push_back(first_flag + 60 * LANES);
         next.flag_hi.push_back(next.alias_c1 + 1);
         want = 3;
+        count_check = 1'b1;
       end
       "late_1", "late_2", "early_1", "early_2", "lo_step": begin
         int c_shift;
