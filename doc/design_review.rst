@@ -127,13 +127,16 @@ Findings
      - high
      - Loss of frequency lock restarts only foe, and a fast mode uses a smaller
        gain shift while the mean δ is large. foe's step detector flags a step
-       above about 700 MHz within 12 beats at 16 lanes, and a smaller one is
-       followed unflagged.
+       above about 700 MHz within 12 beats at 16 lanes. A step above 179 MHz is
+       flagged from the update that sees it, at most 47 beats after it, until the
+       estimate is within 60 MHz, because the receiver slips about seven times as
+       often while the estimate lags, and frame's reach of 52 beats covers the
+       beats before the flag.
      - ``carrier_fast``, ``carrier_step_sweep``, ``carrier_slip_probe``,
        ``acq_sequence``, ``top_freq_step``
-     - ``carrier_fast``, ``carrier_step_sweep`` and ``top_freq_step`` pass.
-       ``carrier_slip_probe`` shows about six times the slip rate in the 400
-       beats that follow a 300 MHz step, which is open
+     - ``carrier_fast``, ``carrier_step_sweep``, ``carrier_slip_probe`` (no
+       rotation change outside the erasure after a ±300 MHz step) pass on the
+       units. ``top_freq_step`` has not run with the followed-step flag
    * - The stream fills at 0.976 beats per clock, so 10% random backpressure
        overflows a 64-beat buffer after 847 clocks.
      - medium
@@ -150,8 +153,8 @@ Findings
        and frame erases from the interval of that beat until two references after
        the last flagged beat agree. The flag of a step that the beat condition
        misses comes up to a few beats late, so a rising mark also erases the R beats
-       ahead of it at frame's output (15 beats at 16 lanes, 6 at 80 lanes), within
-       frame's own delay line.
+       ahead of it at frame's output (52 beats at 4 to 80 lanes), within frame's
+       own delay line.
      - ``carrier_step`` and ``carrier_step_sweep`` (flag), ``frame_events`` (alias
        case), ``frame_reach`` and ``frame_reach_80`` (flag R beats after the first
        turned beat)
@@ -175,12 +178,12 @@ Findings
        window loses coherent gain.
      - medium
      - fast_thresh counts in 1/16 of an angle step, so the reset value of 64 is
-       119 MHz and such a step is followed at the fast gain without a flag, and
-       the pilots correct what it leaves. The flag marks restarts, the bound and
-       steps above the step level until the estimate settles.
+       119 MHz and such a step is followed at the fast gain. The flag marks
+       restarts, the bound and steps above the step level (179 MHz) until the
+       estimate settles.
      - ``carrier_step_small`` (±300 MHz with every foe field at its reset value,
-       never flagged, estimate within the threshold of the new offset 24 blocks
-       after the step), ``carrier_capture`` (no flag after the first settling),
+       flagged within 47 beats, estimate within the threshold of the new offset 24
+       blocks after the step), ``carrier_capture`` (no flag after the first settling),
        ``carrier_step_large``, ``chain_freq_step_pos``, ``chain_freq_step_neg``,
        ``top_freq_step``
      - all pass

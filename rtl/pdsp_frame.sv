@@ -56,10 +56,14 @@ module pdsp_frame
 
   always_ff @(posedge i_clk) begin
     if (i_valid) begin
-      raw_r[0]   <= i_x;
-      raw_r[1]   <= i_y;
-      raw_step_r <= i_side.step;
+      raw_r[0] <= i_x;
+      raw_r[1] <= i_y;
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) raw_step_r <= 1'b0;
+    else if (i_valid) raw_step_r <= i_side.step;
   end
 
   always_ff @(posedge i_clk) begin
@@ -149,8 +153,15 @@ module pdsp_frame
     end
   end
 
+  // Marks are reset, unlike the symbols they ride with, because a rising mark counts an
+  // erasure and stale marks from before reset would count one.
   always_ff @(posedge i_clk) begin
-    if (i_valid) begin
+    if (!i_rst_n) begin
+      for (int p = 0; p < 2; p++) begin
+        for (int i = 0; i < FRAME_DELAY_MAX; i++) tail_r[p][i].mark <= 1'b0;
+        for (int i = 0; i < LANES; i++) aligned_r[p][i].mark <= 1'b0;
+      end
+    end else if (i_valid) begin
       for (int p = 0; p < 2; p++) begin
         marked_t [FRAME_DELAY_MAX+LANES-1:0] line;
         for (int i = 0; i < FRAME_DELAY_MAX; i++) line[i] = tail_r[p][i];

@@ -541,7 +541,8 @@ Reset
 
 ``i_rst_n`` returns every state named above to its reset value and restarts the
 beat count, so the raw position starts again at 0. The input, correlation history,
-deskew and delay-line registers hold data only and are not reset. Beats that
+deskew and delay-line registers hold data only and are not reset, apart from the step
+marks, which reset to 0 because a rising mark counts an erasure. Beats that
 arrive while ``i_rst_n`` is low are not counted. Their data can reach only the
 ignored hits, slip decisions taken long before any superframe is delivered, and
 the first ``K`` output beats, which carry no kept symbol.

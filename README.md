@@ -95,11 +95,12 @@ tree unless the row says otherwise.
 | forced restart of foe in tracking, 16 lanes | no rotated run, frame lock held | `make regress` (`top_foe_restart`) |
 | random channels at 16 lanes with LOS | seeds 1 and 3 pass, no rotated run | `make regress` (`top_random_1`, `top_random_3`) |
 | sequencer paths at the top level | every watchdog, both escalations, a held stage, LOS with the scan skipped, a commit after the scan, divergence, frame loss and a step beyond π/4T pass | `make regress` (`top_acq_*`) |
-| foe on a ±300 MHz step at reset configuration | never flagged, estimate within the fast threshold 288 to 320 beats after the step | `make test` (`carrier_step_small`) |
+| foe on a ±300 MHz step at reset configuration, 12 dB | flagged from 32 to 527 beats after the step, estimate within the fast threshold 256 to 272 beats after it, no rotation change outside frame's erasure | `make test` (`carrier_step_small`) |
 | foe on steps of +2.5, −1 and +7 GHz | flagged 7 to 9 beats after the step, no unflagged beat off afterwards | `make test` (`carrier_step_large`) |
-| foe on steps of 0.3 to 7 GHz both ways within ±3.5 GHz, 11.1 dB, 16 lanes | 0.3 GHz never flagged, the others flagged 1 to 10 beats after the step against 12 stated, no unflagged beat off the followed rotation after that | `make test` (`carrier_step_sweep`) |
+| foe on steps of 0.3 to 7 GHz both ways within ±3.5 GHz, 11.1 dB, 16 lanes | 0.3 GHz flagged 36 beats after the step against 47 stated, the others 7 to 10 beats after it against 12 stated, no rotation change or off beat outside frame's erasure (reach 52 beats) up to the end of the flag episode | `make test` (`carrier_step_sweep`) |
+| receiver slips around a ±300 MHz step from zero, 11.1 dB, linewidth 0.001, 16 lanes | 5 rotation changes in the 400 beats after each step, all inside frame's erasure, flag 384 and 416 beats long, 20 and 17 rotation changes in about 7,600 beats after the flag against 16 and 15 in 7,700 before the step | `make test` (`carrier_slip_probe`) |
 | CD scan from reset on a +20,000 and a −20,000 ps/nm channel, 16 lanes | ends at +20,000 exactly (+19,500 before the common scan mask), and `top_acq_scan_neg` passes, run on this tree's cdc, tr and acq with the earlier foe and frame | `make regress` (`top_acq_scan_pos`, `top_acq_scan_neg`) |
-| foe capture at 200 MHz and ±3.5 GHz | no flag after the estimate first settles | `make test` (`carrier_capture`) |
+| foe capture at 200 MHz and ±3.5 GHz | settled 288, 1,440 and 1,392 beats after reset, no flag after that | `make test` (`carrier_capture`) |
 | frame after a move of ±1 and ±2 symbols while locked | last erasure 798 to 862 symbols after the move at 16 lanes and 1,054 to 1,182 at 80, against 1,104 and 1,424 stated | `make test` (`frame_moves`), `make regress` (`frame_moves_80`) |
 | timing lock at roll-off 0.05, 12 dB, 40 ps DGD, ±3.5 GHz, ±100 ppm | locked at 16 and 80 lanes | `make test` (`tr_channel_if_pos`, `tr_channel_if_neg`), `make regress` (`tr_lanes80_rolloff_*`) |
 | mutant table, every unit in CI | 28 of 30 rows killed or proved equivalent, rows 24 and 31 waived | `make mutants` |
@@ -236,28 +237,29 @@ or a feature or check not yet built. Tests marked `known` in `dv/tests.list` run
   stated limits). The scoreboard found 118 receiver slips in all, 106 of them with
   erasure near them. `make target2` has not run on this tree, and its operating
   point of 11.09 dB was taken from the float model before its changes.
-- Receiver slips while foe follows a step of 300 to 700 MHz, which the step
-  detector leaves unflagged: `carrier_slip_probe` (11.1 dB, linewidth 0.001 on the
-  transmit laser) counts 5 and 6 rotation changes in the 400 beats after a 300 MHz
-  step against 0.8 expected from the 15 to 16 in 7,700 beats before it, spread over
-  9 to 276 beats after the step, so both the lagging unwrap bias and the window's
-  loss at the lagging estimate take part. A fast gain of 2^−2 instead of 2^−4 gave 3
-  to 5 in four runs, which is not a fix, and no design change has been made. Erasing
-  on frame's jump record instead would cost 42% of the payload near zero offset and
-  every interval above 1 GHz (the frame section's "Limits"), so it is not built, and
-  `chain_slip_back_iso` stays known for the same limit.
+- Receiver slips while foe follows a step of 300 to 700 MHz: while the estimate
+  lags, the window's tap compensation at the old estimate makes the receiver slip
+  about seven times as often, and many of those slips turn and return inside one
+  pilot interval. foe now flags a step from the update that sees it (step level
+  179 MHz) until the estimate is within half the fast threshold, at most 47 beats
+  after the step, and frame's reach is 52 beats at every lane count. In
+  `carrier_slip_probe` every rotation change after a ±300 MHz step lies inside the
+  erasure, and the rate after the flag is back at the rate before the step. The
+  cost is the flagged time plus the reach: about 7,000 erased symbols per
+  polarization for a 300 MHz step and 12,000 for 700 MHz at 16 lanes with the reset
+  m_fast of 4, five times that at 80 lanes, and about a third of it with m_fast = 2
+  (the foe section's "Following a step"). Flagged steps count as flagged, not
+  corrected, in target 2. In a-posteriori mode the flag comes up to 79 beats after a
+  followed step, beyond the reach. Erasing on frame's jump record instead would cost
+  42% of the payload near zero offset and every interval above 1 GHz (the frame
+  section's "Limits"), so it is not built, and `chain_slip_back_iso` stays known for
+  the same limit.
 - Steps beyond the estimator's reach: foe's step detector flags steps of 1 to
-  7 GHz, and frame erases the R beats ahead of the first flagged beat (15 at 16
-  lanes, 6 at 80). At 16 lanes `carrier_step_sweep` flags them 1 to 10 beats after
-  the step against 12 stated, and `chain_step_sweep` (steps of 0.3 to 7 GHz both
-  ways against the bit-true model) leaves no rotated, unflagged run over two pilot
-  intervals. At 80 lanes the stated latency of 6 beats equals the reach of 6 with no
-  margin, `carrier_step_sweep_80` fails (known) on two receiver slips inside one beat
-  55 beats after a followed 300 MHz step (its other segments flagged every step 4 to
-  6 beats after it), and `chain_step_sweep_80`, `frame_reach_80` and the other
-  80-lane frame tests have not run on this tree. A step of 0.5 GHz was flagged 36
-  beats after it in `chain_step_sweep`, followed without a long rotated run. No
-  top-level test has run with the detector and the reach.
+  7 GHz, and frame erases the R = 52 beats ahead of the first flagged beat, against
+  a stated latency of 12 beats at 16 lanes and 6 at 80. At 16 lanes
+  `carrier_step_sweep` flags them 7 to 10 beats after the step. At 80 lanes the reach now leaves 46
+  beats of margin over the detector, but `carrier_step_sweep_80`, `frame_reach_80`
+  and `chain_step_sweep_80` have not run on this tree. No top-level test has run with the detector, the followed-step flag and the reach.
 - `top_lo_step_pos` and `top_lo_step_neg` (±300 MHz local-oscillator step at
   ±20,000 ps/nm): the link was back 4,816 and 7,632 symbols after the step on the
   earlier tree, against the frame section's 1,104 symbols from the move. Both steps
