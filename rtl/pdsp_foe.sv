@@ -144,11 +144,10 @@ module pdsp_foe
 
   // SETTLING FLAG
   // The beat of an i_restart clock still carries the old estimate, so it stays unflagged.
-  // An innovation above the step level is a step that the estimate lags, and the window's
-  // tap compensation at that lag slips the receiver, so the estimate is held as settling
-  // until it is followed at normal gain.
-  // Settling ends at the second of two updates in a row at normal gain, because one
-  // update can fall below the level by noise alone while the estimate still lags.
+  // An innovation above the step level means that the estimate lags a step, and the
+  // window's tap compensation at that lag slips the receiver, so the estimate is held as
+  // settling. It settles at the second update in a row at normal gain, because one update
+  // can fall below the level by noise alone while the estimate still lags.
   logic settling_r;
   logic settling_beat;
   logic calm_r;  // the last update was taken at normal gain
