@@ -258,8 +258,11 @@ or a feature or check not yet built. Tests marked `known` in `dv/tests.list` run
   7 GHz, and frame erases the R = 52 beats ahead of the first flagged beat, against
   a stated latency of 12 beats at 16 lanes and 6 at 80. At 16 lanes
   `carrier_step_sweep` flags them 7 to 10 beats after the step. At 80 lanes the reach now leaves 46
-  beats of margin over the detector, but `carrier_step_sweep_80`, `frame_reach_80`
-  and `chain_step_sweep_80` have not run on this tree. No top-level test has run with the detector, the followed-step flag and the reach.
+  beats of margin over the detector: `carrier_step_sweep_80` passes (`make
+  regress`), with the 0.3 GHz steps flagged 36 beats after them against 47 stated,
+  the others 4 to 6 beats after them against 6 stated, and no rotation change
+  outside frame's erasure, and `frame_reach_80` passes. `chain_step_sweep_80` has
+  not run on this tree. No top-level test has run with the detector, the followed-step flag and the reach.
 - `top_lo_step_pos` and `top_lo_step_neg` (±300 MHz local-oscillator step at
   ±20,000 ps/nm): the link was back 4,816 and 7,632 symbols after the step on the
   earlier tree, against the frame section's 1,104 symbols from the move. Both steps
