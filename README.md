@@ -98,6 +98,7 @@ tree unless the row says otherwise.
 | foe on a ±300 MHz step at reset configuration, 12 dB | flagged from 32 to 527 beats after the step, estimate within the fast threshold 256 to 272 beats after it, no rotation change outside frame's erasure | `make test` (`carrier_step_small`) |
 | foe on steps of +2.5, −1 and +7 GHz | flagged 7 to 9 beats after the step, no unflagged beat off afterwards | `make test` (`carrier_step_large`) |
 | foe on steps of 0.3 to 7 GHz both ways within ±3.5 GHz, 11.1 dB, 16 lanes | 0.3 GHz flagged 36 beats after the step against 47 stated, the others 7 to 10 beats after it against 12 stated, no rotation change or off beat outside frame's erasure (reach 52 beats) up to the end of the flag episode | `make test` (`carrier_step_sweep`) |
+| foe on steps of 0.3 to 7 GHz both ways within ±3.5 GHz, 11.1 dB, 80 lanes | 0.3 GHz flagged 36 beats after the step against 47 stated, the others 4 to 6 beats after it against 6 stated, no rotation change or off beat outside frame's erasure (reach 52 beats) | `make regress` (`carrier_step_sweep_80`) |
 | receiver slips around a ±300 MHz step from zero, 11.1 dB, linewidth 0.001, 16 lanes | 5 rotation changes in the 400 beats after each step, all inside frame's erasure, flag 384 and 416 beats long, 20 and 17 rotation changes in about 7,600 beats after the flag against 16 and 15 in 7,700 before the step | `make test` (`carrier_slip_probe`) |
 | CD scan from reset on a +20,000 and a −20,000 ps/nm channel, 16 lanes | ends at +20,000 exactly (+19,500 before the common scan mask), and `top_acq_scan_neg` passes, run on this tree's cdc, tr and acq with the earlier foe and frame | `make regress` (`top_acq_scan_pos`, `top_acq_scan_neg`) |
 | foe capture at 200 MHz and ±3.5 GHz | settled 288, 1,440 and 1,392 beats after reset, no flag after that | `make test` (`carrier_capture`) |
