@@ -444,9 +444,9 @@ both tx polarizations in the step in which it is seen, so every episode of erase
 output shows in ``erased``. The monitor's symbol count (MON_ERASED) counts the
 erased symbols themselves, the reach included. Every flag episode, including those
 after a restart of the estimator, costs up to ``R·LANES`` more erased symbols ahead
-of its first flagged beat. The range of a
-rising mark starts at the next beat to leave, so the hardware keeps one range, and a
-new rising mark replaces it while covering whatever was left of it.
+of its first flagged beat. The range of a rising mark starts at the next beat to
+leave, so the hardware keeps one range, and a new rising mark replaces it while
+covering whatever was left of it.
 
 This needs the flag on every beat whose carrier rotation is not constant from one
 pilot to the next. An alias turns the data by the same multiple of 90° at
@@ -454,8 +454,8 @@ references 64 symbols apart, so two references agree on it and cannot see it.
 Pilots find a single slip once the flag has dropped, but they cannot find a
 rotation that still changes from symbol to symbol. The estimator also flags a step
 that it follows at fast gain, because the receiver slips while its estimate lags.
-A step below the estimator's fast threshold is followed without a flag and left to
-the ordinary slip decisions.
+A step below the step level of the estimator's innovation (179 MHz at the reset
+values) is followed without a flag and left to the ordinary slip decisions.
 
 Delivery
 ~~~~~~~~
