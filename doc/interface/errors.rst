@@ -40,7 +40,7 @@ where the data is unusable, or is followed by a superframe whose first beat has
      - CNT_FOE_BOUND
      - FOE_BOUND
    * - a frequency step seen in one beat (its mean δ above ``step_thresh``) or in
-       one update (its innovation above ``step_thresh``·2^12)
+       one update (its innovation above 3·``step_thresh``·2^9)
      - frame erases from R beats ahead of the first flagged beat (the frame
        section's "Step erasure") until two references after the last flagged beat
        agree
