@@ -262,8 +262,15 @@ or a feature or check not yet built. Tests marked `known` in `dv/tests.list` run
   beats of margin over the detector: `carrier_step_sweep_80` passes (`make
   regress`), with the 0.3 GHz steps flagged 36 beats after them against 47 stated,
   the others 4 to 6 beats after them against 6 stated, and no rotation change
-  outside frame's erasure, and `frame_reach_80` passes. `chain_step_sweep_80` has
-  not run on this tree. No top-level test has run with the detector, the followed-step flag and the reach.
+  outside frame's erasure, and `frame_reach_80` passes. `chain_step_sweep_80`
+  ran only against a copy of the bit-true model brought to the changed foe and
+  frame sections by hand, since the model has not followed them yet: RTL and model
+  agree beat for beat and no rotated run is left unerased (longest one symbol), but
+  the test still fails its requirement that half of the 2,048 payload symbols
+  before each step leave unerased, because the reach of 52 beats now erases them.
+  With the model as it stands, every chain test fails on frame's delay and on
+  `erased`, and `chain_freq_step_pos` and `chain_freq_step_neg` also require that a
+  ±300 MHz step erases no payload after its second pilot, which the flag now does. No top-level test has run with the detector, the followed-step flag and the reach.
 - `top_lo_step_pos` and `top_lo_step_neg` (±300 MHz local-oscillator step at
   ±20,000 ps/nm): the link was back 4,816 and 7,632 symbols after the step on the
   earlier tree, against the frame section's 1,104 symbols from the move. Both steps
