@@ -268,8 +268,9 @@ or a feature or check not yet built. Tests marked `known` in `dv/tests.list` run
   agree beat for beat and no rotated run is left unerased (longest one symbol), but
   the test still fails its requirement that half of the 2,048 payload symbols
   before each step leave unerased, because the reach of 52 beats now erases them.
-  With the model as it stands, every chain test fails on frame's delay and on
-  `erased`, and `chain_freq_step_pos` and `chain_freq_step_neg` also require that a
+  With the model as it stands, `chain_basic` fails at frame's third beat on
+  `erased` (the first rising step mark), and the other chain tests were not run
+  against it. `chain_freq_step_pos` and `chain_freq_step_neg` also require that a
   ±300 MHz step erases no payload after its second pilot, which the flag now does. No top-level test has run with the detector, the followed-step flag and the reach.
 - `top_lo_step_pos` and `top_lo_step_neg` (±300 MHz local-oscillator step at
   ±20,000 ps/nm): the link was back 4,816 and 7,632 symbols after the step on the
