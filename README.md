@@ -262,7 +262,9 @@ or a feature or check not yet built. Tests marked `known` in `dv/tests.list` run
   beats of margin over the detector: `carrier_step_sweep_80` passes (`make
   regress`), with the 0.3 GHz steps flagged 36 beats after them against 47 stated,
   the others 4 to 6 beats after them against 6 stated, and no rotation change
-  outside frame's erasure, and `frame_reach_80` passes. `chain_step_sweep_80`
+  outside frame's erasure, and `frame_reach_80`, `frame_lanes80`,
+  `frame_patterns_80` and `frame_moves_80` pass with the delay of 55 beats.
+  `chain_step_sweep_80`
   ran only against a copy of the bit-true model brought to the changed foe and
   frame sections by hand, since the model has not followed them yet: RTL and model
   agree beat for beat and no rotated run is left unerased (longest one symbol), but
