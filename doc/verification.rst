@@ -73,22 +73,36 @@ Float receiver model
 
 The float model runs the algorithms of the specification on the same converter
 codes, with the register reset values and without fixed-point widths. Its ingress
-removes DC and orthogonalizes with statistics of the whole capture, pdsp_cdc is
-overlap-save with the mask and taper of the cdc section, and timing is a cubic
-interpolator to two samples per symbol steered by the phase of the clock-tone
-determinant. From the equalizer on it follows the unit sections step by step:
+removes DC and orthogonalizes with statistics of the whole capture, and pdsp_cdc is
+overlap-save with the mask and taper of the cdc section. From timing recovery on it
+follows the unit sections step by step:
 
+- Timing. The cubic interpolator makes words of ``2·LANES`` output samples at the
+  step in force. The detector of the tr section runs on the band-edge prefiltered
+  words (``D`` elements and the element before them, blocks of 16 words, ``AVERAGE``
+  blocks per group), and the loop takes the determinant's angle with ``kp_shift``
+  and ``ki_shift`` at their reset values, the proportional gain halved once locked,
+  the frequency term in the first 32 updates and the clamp of ±300 ppm. The step
+  of a group is used 33 words after the group's last word (18 clocks to the
+  error, 5 to the NCO and the interpolator's latency). Lock is the mean ``|e|``
+  over 16 updates against ``lock_thresh`` 6,554.
+- Stages. The taps stay at the centre spike until the timing loop locks, CMA runs
+  for 40,000 symbols from there, foe restarts when CMA ends and DD starts once foe
+  is locked, with the singularity check of the equalizer at that change.
 - Equalizer. 15 taps, errors from the update lanes only, blocks of two beats, a
   gain of 2^−9 per error term in both modes (the tap update of the eq section with
   ``block_shift`` 1, ``mu_cma_shift`` 8 and ``mu_dd_shift`` 9 at the nominal input
   level), leakage 2^−20 per block, and the taps of a block in use 30 beats after
-  its last beat. CMA runs for 40,000 symbols after a restart.
+  its last beat.
 - Frequency estimator. 16-beat blocks, the update of block j taken at the first
   beat of block j+2, gain 2^−8 and fast gain 2^−4 above ``fast_thresh``, the bound
   and its restart after 16 updates, the lock detector with ``lock_on`` 40 and
   ``lock_off`` 56, and a restart of foe when lock is lost, as the sequencer does in
   tracking. The step flag is raised on a beat by its own mean difference, at the
-  bound and while the estimate settles.
+  bound, while the estimate settles and by the step detector (the window of
+  ``⌈128/LANES⌉`` beats of ``e^{j4Δψ}``, judged four beats later against the beat's
+  estimate with the residual level of 24·``step_thresh`` and the range
+  ``FREQ_LIMIT``, and held for the window's length).
 - Phase window and unwrap. The weighted 11-symbol window across beat boundaries
   with per-tap frequency compensation, the biased quadrant jumps, angle-based
   decisions and ``rel`` in units of 2π/1024.
@@ -97,29 +111,32 @@ determinant. From the equalizer on it follows the unit sections step by step:
   the next header and lock lost after 3 missed headers. The slip decisions of the
   frame section with ``rel_thresh`` 40, ``erase_half`` 4 and ``loc_margin`` 32
   (single, weak and ambiguous intervals, ``late``, the suspected move, the position
-  search with its moves and hold decisions on step marks), and the delivery rules
-  (the confirming superframe first, a superframe with a missed header and
-  disagreeing references after it erased whole).
+  search with its moves and hold decisions on step marks), the erasure of the
+  ``R`` beats ahead of every rising step mark on both polarizations, and the
+  delivery rules (the confirming superframe first, a superframe with a missed
+  header and disagreeing references after it erased whole).
 - LOS. A dark stretch erases the rest of the superframe and sends frame to hunt,
-  holds the timing loop and the taps, and at its end the equalizer, its CMA count,
-  foe and the timing loop's integrator start again.
+  holds the timing loop at the nominal step and freezes the taps. At its end every
+  unit restarts and the stages start again from timing.
 
 These differences from the specification remain:
 
-- The timing loop is a PI loop on blocks of 512 output samples, not the detector
-  and loop of the tr section, and ingress uses whole-capture statistics in place
-  of its adaptive loops.
+- Ingress uses whole-capture statistics in place of its adaptive loops.
 - LOS is found from the window power against a quarter of the median window
-  power, not from ``los_on`` and ``los_off``, and the model has no sequencer
-  stages. CMA lasts a fixed 40,000 symbols and the singularity check runs once, at
-  the change to DD. There is no divergence restart.
+  power, not from ``los_on`` and ``los_off``. The sequencer's CD scan, watchdogs and
+  escalations are left out, and CMA lasts a fixed 40,000 symbols in place of
+  ``eq.converged``. The singularity check runs once, at the change to DD, and there
+  is no divergence restart.
+- The step detector and the beat condition of the step flag use the exact angle
+  difference in place of the coarse angle ``ψ8``.
 - Frame works at symbol level. The beat timing of the lock machine (hits kept for
-  8 symbols, judgement in the beat of ``T_L``) is left out.
+  8 symbols, judgement in the beat of ``T_L``) is left out, and the reach of a
+  rising mark is taken from the first marked symbol with the offsets that the
+  streams have when lock is found, not from the aligned beat.
 - Angles, windows and taps are not quantized.
 
 None of these is expected to move the BER at the targets' operating point by more
-than quantization would, except through timing jitter, whose size in the two loops
-has not been compared. The model prints its errors per delivered superframe and
+than quantization would. The model prints its errors per delivered superframe and
 writes them to ``float_sf.txt``.
 
 Scoreboard checks

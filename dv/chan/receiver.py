@@ -10,6 +10,14 @@ NEW = POINTS - OVERLAP
 DELAY = OVERLAP // 2
 K_Q = 1039429302
 
+# timing loop of pdsp_tr at its register defaults, steps in input samples per output sample
+T_NOM = round(2**32 * 61.44 / 61.0) / 2**32
+T_LIMIT = round(T_NOM * 2**32 * 300e-6) / 2**32
+TR_BLOCK = 16  # output words per detector block
+TR_KI_SHIFT = 18
+TR_LOCK_THRESH = 6554 / 4096  # sum of |e| over 16 updates, in output samples
+TR_DELAY_WORDS = 33  # from a group's last word on o_x to the first word made with its step
+
 # register defaults of the carrier path, angles in radians per symbol
 ANGLE = 2 * np.pi / 1024
 FOE_M = 8
@@ -19,6 +27,8 @@ FOE_FAST = 64 * 2**10 * 2 * np.pi / 2**24  # fast_thresh
 FOE_STEP_BEAT = 64 * ANGLE  # step_thresh, mean difference of one beat
 FOE_STEP_UPDATE = 64 * 2**12 * 2 * np.pi / 2**24  # step_thresh, innovation
 FOE_LIMIT = 8191 / 65536 * 2 * np.pi
+FOE_DETECT_LEVEL = 24 * 64 / 65536 * 2 * np.pi  # 24·step_thresh, residual of the step detector
+FOE_DETECT_DELAY = 4  # beats from a window to the beat that it judges
 FOE_BOUND_UPDATES = 16
 FOE_LOCK_ON = 40 * ANGLE  # mean |delta|
 FOE_LOCK_OFF = 56 * ANGLE
@@ -92,55 +102,143 @@ def cubic(signal, positions):
     return ((c3 * mu + c2) * mu + c1) * mu + c0
 
 
-def timing(pols, dark, block=512, kp=0.2, ki=0.01):
-    """Cubic interpolation to two samples per symbol with the clock-tone determinant loop.
+def detector_sums(x, y, before, detector):
+    """Clock-tone matrix of the words of x and y, each (words, N) of prefiltered samples.
 
-    The loop holds while the converter sample at the start of a block is dark and starts
-    again from the nominal ratio when the light returns, as the sequencer restarts it.
-    Returns the samples and the converter position of each.
+    before holds the filtered element before element 0 of each word.
     """
-    nominal = channel.FS / (2 * channel.BAUD)
+    n = x.shape[1]
+    s = (-1.0) ** np.arange(n)
+    head = s[:detector]
+    xa, ya = x[:, :detector], y[:, :detector]
+    a_xx = np.sum(head * 2 * np.abs(xa)**2)
+    a_yy = np.sum(head * 2 * np.abs(ya)**2)
+    zz = np.sum(head * 2 * xa * np.conj(ya))
+    # pairs from element -1 to D-2, with s(-1) = -1
+    xl = np.concatenate([before[0][:, None], x[:, :detector]], axis=1)
+    yl = np.concatenate([before[1][:, None], y[:, :detector]], axis=1)
+    sl = np.concatenate([[-1.0], head[:-1]])
+    l_xx = np.sum(sl * 2 * np.real(xl[:, :-1] * np.conj(xl[:, 1:])))
+    l_yy = np.sum(sl * 2 * np.real(yl[:, :-1] * np.conj(yl[:, 1:])))
+    ll = np.sum(sl * (xl[:, :-1] * np.conj(yl[:, 1:]) + xl[:, 1:] * np.conj(yl[:, :-1])))
+    m_xx = a_xx - 1j * l_xx
+    m_xy = (zz.real + ll.imag) + 1j * (zz.imag - ll.real)
+    m_yx = (zz.real - ll.imag) + 1j * (-zz.imag - ll.real)
+    m_yy = a_yy - 1j * l_yy
+    return np.array([m_xx, m_xy, m_yx, m_yy])
+
+
+def timing(pols, dark, lanes):
+    """Cubic interpolation to two samples per symbol with the detector and loop of pdsp_tr.
+
+    Output words of 2·LANES samples are made at the step in force, and a group's update
+    is used TR_DELAY_WORDS words after the group's last word. The loop is held at the
+    nominal step while the converter sample at the start of a word is dark and is
+    restarted when the light returns, as the sequencer does.
+    Returns the samples, the converter position of each and the lock flag.
+    """
+    n = 2 * lanes
+    detector = min(128, n)
+    average = 2 ** max(0, 6 - int(np.ceil(np.log2(lanes))))
+    shift_g = int(np.log2(average))
+    kp_shift = int(np.floor(np.log2(n * TR_BLOCK))) + 3
+    fll_shift = int(np.ceil(np.log2(n * TR_BLOCK))) + shift_g + 3
+    group_words = TR_BLOCK * average
     limit = pols.shape[1] - 4
-    count = int((limit - 2) / nominal) - block
-    out = np.zeros((2, count), complex)
-    where = np.zeros(count)
-    was_dark = False
-    phase = 2.0
+    words = int((limit - 2) / (T_NOM + T_LIMIT)) // n - 1
+    out = np.zeros((2, words * n), complex)
+    where = np.zeros(words * n)
+    lock = np.zeros(words * n, dtype=bool)
+
+    position = 2.0
+    step = T_NOM
+    pending = []  # (first word that uses it, step)
     integral = 0.0
+    last_error = None
+    updates = 0
+    locked = False
+    lock_sum = 0.0
+    lock_count = 0
+    group = np.zeros(4, complex)
+    group_count = 0
+    history = np.zeros((2, 4), complex)  # raw samples the prefilter still holds
+    before = np.zeros(2, complex)
+    was_dark = False
     done = 0
-    while done + block <= count:
-        positions = phase + np.arange(block) * (nominal + integral)
+    while done < words:
+        while pending and pending[0][0] <= done:
+            step = pending.pop(0)[1]
+        # a segment ends where the step changes or the group ends
+        stop = min(words, done + group_words - group_count, pending[0][0] if pending else words)
+        now_dark = bool(dark[int(position)])
+        if now_dark:
+            stop = done + 1
+        count = (stop - done) * n
+        positions = position + np.arange(count) * step
         if positions[-1] >= limit:
             break
-        x = cubic(pols[0], positions)
-        y = cubic(pols[1], positions)
-        out[0, done:done + block] = x
-        out[1, done:done + block] = y
-        where[done:done + block] = positions
-        now_dark = bool(dark[int(positions[0])])
-        if was_dark and not now_dark:
-            integral = 0.0
-        was_dark = now_dark
+        position = positions[-1] + step
+        segment = np.array([cubic(p, positions) for p in pols])
+        out[:, done * n:stop * n] = segment
+        where[done * n:stop * n] = positions
+        lock[done * n:stop * n] = locked
+
+        # prefilter
+        raw = np.concatenate([history, segment], axis=1)
+        history = raw[:, -4:]
+        filtered = (raw[:, 4:] - 2 * raw[:, 2:-2] + raw[:, :-4]) / 4
+        fx = filtered[0].reshape(-1, n)
+        fy = filtered[1].reshape(-1, n)
+        previous = (np.concatenate([[before[0]], fx[:-1, -1]]), np.concatenate([[before[1]], fy[:-1, -1]]))
+        before = filtered[:, -1].copy()
+
         if now_dark:
-            phase = positions[-1] + nominal + integral
-            done += block
+            # LOS holds the loop at the nominal step, and its end restarts it
+            step = T_NOM
+            pending = []
+            integral = 0.0
+            was_dark = True
+            done = stop
             continue
-        s = (-1.0) ** np.arange(block)
-        a_xx = np.sum(s * 2 * np.abs(x)**2)
-        a_yy = np.sum(s * 2 * np.abs(y)**2)
-        zz = np.sum(s * 2 * x * np.conj(y))
-        l_xx = np.sum(s[:-1] * 2 * np.real(x[:-1] * np.conj(x[1:])))
-        l_yy = np.sum(s[:-1] * 2 * np.real(y[:-1] * np.conj(y[1:])))
-        ll = np.sum(s[:-1] * (x[:-1] * np.conj(y[1:]) + x[1:] * np.conj(y[:-1])))
-        m_xx = a_xx - 1j * l_xx
-        m_xy = (zz.real + ll.imag) + 1j * (zz.imag - ll.real)
-        m_yx = (zz.real - ll.imag) + 1j * (-zz.imag - ll.real)
-        m_yy = a_yy - 1j * l_yy
-        error = np.angle(m_xx * m_yy - m_xy * m_yx) / (2 * np.pi)
-        integral -= ki * error / block
-        phase = positions[-1] + nominal + integral - kp * error
-        done += block
-    return out[:, :done], where[:done]
+        if was_dark:
+            was_dark = False
+            last_error = None
+            updates = 0
+            locked = False
+            lock_sum = 0.0
+            lock_count = 0
+            group[:] = 0
+            group_count = 0
+        group += detector_sums(fx, fy, previous, detector)
+        group_count += stop - done
+        done = stop
+        if group_count < group_words:
+            continue
+
+        # loop update
+        m_xx, m_xy, m_yx, m_yy = group
+        determinant = m_xx * m_yy - m_xy * m_yx
+        group[:] = 0
+        group_count = 0
+        if determinant == 0:
+            lock_sum += 0.5
+        else:
+            error = np.angle(determinant) / (2 * np.pi)
+            frequency = 0.0
+            if updates < 32 and not locked and last_error is not None:
+                frequency = wrap(error - last_error, 1.0) * 2.0**-fll_shift
+            integral = float(np.clip(integral - error * 2.0**-TR_KI_SHIFT - frequency, -T_LIMIT, T_LIMIT))
+            proportional = error * 2.0**-(kp_shift + shift_g + locked)
+            pending.append((done + TR_DELAY_WORDS, T_NOM + float(np.clip(integral - proportional, -T_LIMIT, T_LIMIT))))
+            last_error = error
+            updates += 1
+            lock_sum += abs(error)
+        lock_count += 1
+        if lock_count == 16:
+            locked = lock_sum < TR_LOCK_THRESH
+            lock_sum = 0.0
+            lock_count = 0
+    return out[:, :done * n], where[:done * n], lock[:done * n]
 
 
 def dark_samples(codes, lanes):
@@ -174,6 +272,11 @@ class Carrier:
         self.last_phi = np.zeros(2)
         self.quadrant = np.zeros(2, dtype=np.int64)
         self.locked = False
+        # step detector, which no restart clears
+        self.window = int(np.ceil(128 / lanes))
+        self.beat_sums = [0j] * self.window
+        self.window_angles = [None] * FOE_DETECT_DELAY
+        self.hits = [False] * self.window
         self.restart()
 
     def restart(self):
@@ -211,6 +314,21 @@ class Carrier:
         elif not fast and abs(est) < FOE_LIMIT:
             self.settling = False
 
+    def detect(self, beat_sums, freq):
+        """Step detector flags of the beats, from their sums of e^(j4Δψ)."""
+        flags = []
+        for value in beat_sums:
+            self.beat_sums = self.beat_sums[1:] + [value]
+            angle = self.window_angles[0]
+            self.window_angles = self.window_angles[1:] + [np.angle(sum(self.beat_sums)) / 4]
+            hit = False
+            if angle is not None:
+                residual = wrap(angle - freq, np.pi / 2)
+                hit = abs(residual) > FOE_DETECT_LEVEL or abs(freq + residual) > FOE_LIMIT
+            self.hits = self.hits[1:] + [hit]
+            flags.append(any(self.hits))
+        return np.array(flags)
+
     def estimate(self, y, ahead):
         """Phase, decisions, reliability, jumps and step flags of the chunk y."""
         if self.beat == 0:
@@ -226,6 +344,7 @@ class Carrier:
         beat_mean = delta.reshape(2, beats, self.lanes).mean(axis=(0, 2))
         step = np.abs(beat_mean) > FOE_STEP_BEAT
         step |= self.settling or abs(freq) >= FOE_LIMIT
+        step |= self.detect(np.exp(4j * (psi - prev)).reshape(2, beats, self.lanes).sum(axis=(0, 2)), freq)
         self.sum += delta.sum()
         self.abs_sum += np.abs(delta).sum()
         self.beat += beats
@@ -275,12 +394,14 @@ def centre_spike():
     return taps
 
 
-def equalize(samples, where, dark, lanes=16):
-    """2x2 butterfly, CMA then decision-directed LMS, on blocks of two beats.
+def equalize(samples, where, lock, dark, lanes=16):
+    """2x2 butterfly, CMA then decision-directed LMS, on blocks of two beats, under the stages of pdsp_acq.
 
     Errors come from the update lanes alone, and the taps of a block are used from
-    TAP_DELAY_BEATS after its last beat. LOS freezes the taps, and its end restarts the
-    equalizer and foe, as the sequencer does.
+    TAP_DELAY_BEATS after its last beat. The taps stay at the centre spike until the timing
+    loop locks, CMA runs for CMA_SYMBOLS from there, foe restarts when CMA ends and DD
+    starts once foe is locked. LOS freezes the taps, and its end restarts every unit and
+    the stages.
     """
     chunk = EQ_BLOCK_BEATS * lanes
     symbols = (samples.shape[1] - TAPS) // 2
@@ -292,7 +413,9 @@ def equalize(samples, where, dark, lanes=16):
     update = np.arange(0, lanes, lanes // min(8, lanes))
     update_lanes = (np.arange(chunk) % lanes)[:, None] == update[None, :]
     update_lanes = update_lanes.any(axis=1)
-    symbol_dark = dark[np.minimum(where[2 * np.arange(symbols) + TAPS // 2].astype(np.int64), dark.size - 1)]
+    centre = 2 * np.arange(symbols) + TAPS // 2
+    symbol_dark = dark[np.minimum(where[centre].astype(np.int64), dark.size - 1)]
+    symbol_lock = lock[centre]
     carrier = Carrier(lanes)
     count = chunks * chunk
     out = {"z": np.zeros((2, count), complex), "rel": np.zeros((2, count)),
@@ -304,8 +427,8 @@ def equalize(samples, where, dark, lanes=16):
         return np.einsum("ipt,pst->is", taps, window), window
 
     queue = []  # (first chunk that uses it, tap change)
+    stage = "timing"
     cma_from = 0
-    seeded = False
     was_dark = False
     y_next, window_next = filtered(0, taps)
     for c in range(chunks):
@@ -320,29 +443,40 @@ def equalize(samples, where, dark, lanes=16):
             out["los_end"].append(c * chunk)
             taps = centre_spike()
             queue = []
-            cma_from = c * chunk
-            seeded = False
+            stage = "timing"
             carrier.restart()
             y_next, window_next = filtered(c + 1, taps)
         was_dark = now_dark
+
+        # stages
+        if stage == "timing" and not now_dark and symbol_lock[c * chunk]:
+            stage = "cma"
+            cma_from = c * chunk
+            taps = centre_spike()
+            queue = []
+            y_next, window_next = filtered(c + 1, taps)
+        elif stage == "cma" and c * chunk - cma_from >= CMA_SYMBOLS:
+            stage = "frequency"
+            carrier.restart()
+        elif stage == "frequency" and carrier.locked:
+            stage = "dd"
+            # Y re-seeded from X when both outputs took one input polarization
+            response = taps.sum(axis=2)
+            if abs(np.linalg.det(response)) < 0.2 * np.sum(np.abs(response)**2) / 2:
+                taps[1, 1] = np.conj(taps[0, 0, ::-1])
+                taps[1, 0] = -np.conj(taps[0, 1, ::-1])
+
         theta, z, rel, jump, step = carrier.estimate(y, y_next[:, :5])
         span = slice(c * chunk, (c + 1) * chunk)
         out["z"][:, span] = z
         out["rel"][:, span] = rel
         out["jump"][:, span] = jump
         out["step"][span] = step
-        if now_dark:
+        if now_dark or stage == "timing":
             continue
-        if c * chunk - cma_from < CMA_SYMBOLS:
+        if stage != "dd":
             error = y * (np.abs(y)**2 - 1)
         else:
-            if not seeded:
-                # Y re-seeded from X when both outputs took one input polarization
-                response = taps.sum(axis=2)
-                if abs(np.linalg.det(response)) < 0.2 * np.sum(np.abs(response)**2) / 2:
-                    taps[1, 1] = np.conj(taps[0, 0, ::-1])
-                    taps[1, 0] = -np.conj(taps[0, 1, ::-1])
-                seeded = True
             decided = (np.sign(z.real) + 1j * np.sign(z.imag)) / np.sqrt(2)
             error = y - decided * np.exp(1j * theta)
         error = error[:, update_lanes]
@@ -445,6 +579,7 @@ class Framer:
             los = next((l for l in self.los if l > late), None)
             states = [SlipState(), SlipState()]
             streams = [self.stream(pol, outputs[pol], ends[pol] - frame.HDR_LEN + 1) for pol in range(2)]
+            self.reach(streams)
 
             # confirm, then locked, one header judgement per superframe
             n = 1
@@ -474,6 +609,23 @@ class Framer:
                 cut = los if los is not None and los < last else None
                 delivered.append((n, streams, missed_header, cut))
                 n += 1
+
+    def reach(self, streams):
+        """Output erasure of the R beats ahead of every rising step mark, on both polarizations.
+
+        Both outputs carry the flag of the same beat, so a mark first reaches the index of
+        the polarization with the larger shift. The reach is taken with the offsets that the
+        streams have when they are made.
+        """
+        reach = (self.lanes + 190) // self.lanes + 6 - 3
+        beats = self.step.reshape(-1, self.lanes).any(axis=1)
+        rising = np.flatnonzero(beats[1:] & ~beats[:-1]) + 1
+        shifts = [stream["base"] + stream["offset"] for stream in streams]
+        for beat in rising:
+            first = beat * self.lanes - max(shifts)
+            for stream, shift in zip(streams, shifts):
+                low = max(first - reach * self.lanes + shift, 0)
+                stream["erased"][low:max(first + shift, 0)] = True
 
     def stream(self, pol, out, base):
         erased = np.zeros(self.length + 64, dtype=bool)
@@ -593,8 +745,8 @@ def run(codes, scenario, chan, lanes=16, per_superframe=None):
     if scenario.disp != 0:
         response = cd_filter(scenario.disp)
         pols = np.array([overlap_save(p, response) for p in pols])
-    samples, where = timing(pols, dark)
-    eq = equalize(samples, where, dark, lanes)
+    samples, where, lock = timing(pols, dark, lanes)
+    eq = equalize(samples, where, lock, dark, lanes)
     framer = Framer(eq, lanes)
     delivered = framer.run()
 

@@ -78,6 +78,7 @@ def crossing(snrs, bers):
 
 # Channels of targets 1 and 3, as (CD in ps/nm, IF in MHz).
 CHANNELS = [(cd, if_mhz) for cd in (20000, -20000) for if_mhz in (-3500, 0, 3500)]
+ALL_CHANNELS = list(CHANNELS)
 MIN_ERRORS = 100
 
 
@@ -114,7 +115,7 @@ def point(args, sim, folder, plusargs, float_model):
         r = simulate_reread(folder)
     else:
         r = simulate(sim, folder, plusargs, args.timeout)
-    if float_model:
+    if float_model and not args.rtl_only:
         r["float"] = float_run(args, r["log"], f"{folder}/float")
     return r
 
@@ -177,6 +178,7 @@ def curves(args, sim, name, extra, float_model, share=0):
     """RTL and float curves per channel. Extends the sweep by one dB on a side that is not reached."""
     results = {}
     snrs = {c: list(args.snrs) for c in CHANNELS}
+    float_model = float_model and not args.rtl_only
     for attempt in range(3):
         jobs = []
         for cd, if_mhz in CHANNELS:
@@ -247,7 +249,10 @@ def target1(args, sim):
         print(f"  CD {channel[0]:+d} ps/nm IF {channel[1]:+d} MHz: BER 1e-3 at "
               f"{'none' if flt is None else f'{flt:.2f} dB'} float, {'none' if rtl is None else f'{rtl:.2f} dB'} RTL, "
               f"penalty {'none' if penalty is None else f'{penalty:+.2f} dB'}")
-    if any(p is None for p in penalties):
+    if args.rtl_only:
+        print("target 1: float model not run (--rtl-only), no penalty: FAIL")
+        ok = False
+    elif any(p is None for p in penalties) or CHANNELS != ALL_CHANNELS:
         print(f"target 1: fixed-point penalty not measured on every channel, target at most {LIMITS[1]} dB: FAIL")
         ok = False
     else:
@@ -255,7 +260,7 @@ def target1(args, sim):
         ok = worst <= LIMITS[1]
         print(f"target 1: fixed-point penalty {worst:.2f} dB at BER 1e-3, the largest over {len(CHANNELS)} "
               f"channels, target at most {LIMITS[1]} dB: {'PASS' if ok else 'FAIL'}")
-    if args.split_share:
+    if args.split_share and not args.rtl_only:
         split(args, sim, results)
     return ok
 
@@ -405,7 +410,7 @@ def target3(args, sim):
               f"{'none' if base is None else f'{base:.2f} dB'} static, "
               f"{'none' if turned is None else f'{turned:.2f} dB'} at 100 krad/s and 50 ps, added "
               f"{'none' if added[-1] is None else f'{added[-1]:+.2f} dB'}")
-    if any(a is None for a in added):
+    if any(a is None for a in added) or CHANNELS != ALL_CHANNELS:
         print(f"target 3: added penalty not measured on every channel, target at most {LIMITS[3]} dB: FAIL")
         return False
     worst = max(added)
@@ -434,7 +439,13 @@ def main():
     parser.add_argument("--superframes", type=int, default=12, help="superframes per run of targets 1 and 3")
     parser.add_argument("--reuse", action="store_true", help="take the result of a point that has already run")
     parser.add_argument("--timeout", type=int, default=3600)
+    parser.add_argument("--channels", type=lambda t: [tuple(int(v) for v in c.split(":")) for c in t.split(",")],
+                        default=None, help="channels as CD:IF_MHZ,..., all six of targets 1 and 3 by default")
+    parser.add_argument("--rtl-only", action="store_true",
+                        help="run the RTL points of target 1 without the float model, so that it can follow later")
     args = parser.parse_args()
+    if args.channels:
+        CHANNELS[:] = args.channels
     args.build = os.path.abspath(args.build)
     if args.snrs is None:
         args.snrs = [9.0, 10.0, 11.0, 12.0, 13.0] if args.target == 2 else [11.0, 12.0, 13.0]
