@@ -93,7 +93,9 @@ follows the unit sections step by step:
   gain of 2^−9 per error term in both modes (the tap update of the eq section with
   ``block_shift`` 1, ``mu_cma_shift`` 8 and ``mu_dd_shift`` 9 at the nominal input
   level), leakage 2^−20 per block, and the taps of a block in use 30 beats after
-  its last beat.
+  its last beat. The level is set where ingress sets it, ahead of cdc, so the
+  taper of the cdc mask lowers the equalizer's input power and with it the
+  effective step, as in the RTL (by about 8% at 20,000 ps/nm and 11 dB).
 - Frequency estimator. 16-beat blocks, the update of block j taken at the first
   beat of block j+2, gain 2^−8 and fast gain 2^−4 above ``fast_thresh``, the bound
   and its restart after 16 updates, the lock detector with ``lock_on`` 40 and

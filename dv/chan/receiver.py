@@ -407,8 +407,6 @@ def equalize(samples, where, lock, dark, lanes=16):
     symbols = (samples.shape[1] - TAPS) // 2
     chunks = symbols // chunk - 2
     taps = centre_spike()
-    power = np.mean(np.abs(samples)**2, axis=1, keepdims=True)
-    samples = samples / np.sqrt(power)
     index = 2 * np.arange(symbols)[:, None] + np.arange(TAPS)[None, ::-1]
     update = np.arange(0, lanes, lanes // min(8, lanes))
     update_lanes = (np.arange(chunk) % lanes)[:, None] == update[None, :]
