@@ -1292,6 +1292,11 @@ in the oscillator on the two channels at IF 0, each at the SNR where the float
 model reaches BER 1e-3 with none, and prints both BERs side by side. ``--lo-share`` and ``--split-share`` change the two
 shares.
 
+``--channels`` (``CD:IF_MHZ`` pairs) runs part of the six channels, and a run on
+fewer than six gives no target figure. ``--rtl-only`` runs the RTL points of
+target 1 without the float model, and a later run with ``--reuse`` adds the float
+model on the same channels.
+
 .. list-table::
    :header-rows: 1
 
