@@ -47,6 +47,7 @@ class foe_model #(
   fb_expect_t fb_expect[$];
   bit lock;
   bit settling;
+  int unsigned settle_count;  // updates in a row at normal gain inside the bound while settling
 
   // PREDECESSORS
   bit has_pred;
@@ -112,6 +113,7 @@ class foe_model #(
     pending.delete();
     lock = 1'b0;
     settling = 1'b1;
+    settle_count = 0;
     generation++;
   endfunction
 
@@ -134,8 +136,9 @@ class foe_model #(
     if (pending.size() == 0 || pending[0].block != block) return;
     difference = pending[0].measurement - est;
     void'(pending.pop_front());
-    fast  = abs_value(difference) > longint'(cfg.fast_thresh) * 1024;
-    step  = abs_value(difference) > longint'(cfg.step_thresh) * 4096;
+    fast  = abs_value(difference) > longint'(cfg.fast_thresh) * 1024 ||
+        (settling && abs_value(difference) > longint'(cfg.fast_thresh) * 512);
+    step  = abs_value(difference) > 3 * longint'(cfg.step_thresh) * 512;
     shift = fast ? cfg.m_fast : cfg.m;
     if (fast) fast_updates++;
     next_est = est + (difference >>> shift);
@@ -151,10 +154,19 @@ class foe_model #(
     end
     est = next_est;
 
-    // An update above the step level keeps the estimate settling whatever its gain.
+    // An update above the step level keeps the estimate settling whatever its gain and
+    // counts towards neither of the two updates that end it.
     if (step && !settling) step_detections++;
-    if (!fast && !at_bound) settling = 1'b0;
-    if (step) settling = 1'b1;
+    if (step) begin
+      settling = 1'b1;
+      settle_count = 0;
+    end else if (settling) begin
+      settle_count = (!fast && !at_bound) ? settle_count + 1 : 0;
+      if (settle_count == 2) begin
+        settling = 1'b0;
+        settle_count = 0;
+      end
+    end
   endfunction
 
   // STEP DETECTOR

@@ -19,7 +19,7 @@ class frame_model #(
     int erased[2];
   } counts_t;
 
-  localparam int K = (LANES + 190) / LANES + 6;
+  localparam int K = (LANES + 190) / LANES + 6 > 55 ? (LANES + 190) / LANES + 6 : 55;
   localparam int HIT_DELAY = 4;
   localparam int KNOWN_LEN = HDR_LEN + PILOTS_PER_SF;
   localparam int SHIFT_MAX = 2;  // offsets of the position search either side
@@ -111,6 +111,7 @@ class frame_model #(
   int skew[2];
   aligned_beat_t aligned[$];
   bit marked_before;  // the aligned beat formed before carries a step mark
+  bit rise_seen;  // a rising mark formed in the step before, counted in this one
   reach_t reach_q[$];  // erasures ahead of rising marks still to leave
   longint aligned_count;
   longint aligned_beats;  // aligned beats formed since reset, the first being beat -1
@@ -216,6 +217,7 @@ class frame_model #(
     next_index = 0;
     aligned.delete();
     marked_before = 1'b0;
+    rise_seen = 1'b0;
     reach_q.delete();
     aligned_count = 0;
     aligned_beats = 0;
@@ -565,9 +567,11 @@ class frame_model #(
     end
 
     // Only a step mark rises, the mark of a move does not.
-    if (marked && !marked_before)
+    if (marked && !marked_before) begin
       reach_q.push_back('{unsigned'(int'(modulo(longint'(out.index) - REACH * LANES, SF_LEN))),
                         aligned_beats - 1});
+      rise_seen = 1'b1;
+    end
     marked_before = marked;
     aligned_count += LANES;
     aligned_beats++;
@@ -683,6 +687,9 @@ class frame_model #(
     bit take[2];
     n = steps;
     step_counts = '{'{0, 0}, '{0, 0}};
+    // a rising mark counts one erasure on both polarizations in the step that sees it
+    if (rise_seen) step_counts.erased = '{1, 1};
+    rise_seen = 1'b0;
     take = move_waiting;
     move_waiting = '{0, 0};
 

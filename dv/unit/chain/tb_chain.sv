@@ -21,7 +21,7 @@ module tb_chain #(
   localparam int EGRESS_INPUT_DELAY = FRAME_INPUT_DELAY + FRAME_LATENCY;
   localparam int EGRESS_READ_DELAY = 2;  // written beat to its first clock on the stream
   localparam int HISTORY = 64;
-  localparam int FRAME_DELAY = (LANES + 190) / LANES + 6;  // beats through pdsp_frame
+  localparam int FRAME_DELAY = (LANES + 190) / LANES + 6 > 55 ? (LANES + 190) / LANES + 6 : 55;  // beats through pdsp_frame
 
   typedef chain_model#(LANES) model_t;
 
@@ -230,6 +230,7 @@ module tb_chain #(
     check_side("foe", count_foe, expected.side, foe_side);
     if (foe_side.step) foe_flagged++;
     sweep_foe_beat(count_foe, foe_side.step);
+    step_foe_beat(count_foe, foe_side.step);
     if (foe_side.freq > FREQ_LIMIT || foe_side.freq < -FREQ_LIMIT)
       mismatch("foe", count_foe, -1, "freq", "within the limit", $sformatf("%0d", foe_side.freq));
     for (int lane = 0; lane < LANES; lane++) begin
@@ -378,6 +379,28 @@ module tb_chain #(
   int unsigned unexplained[2];  // wrong and not erased where noise leaves the symbol clear
   int unsigned watched_erased[2];  // kept payload at or after watch_from
   int unsigned watched_clean[2];
+
+  // A step that foe follows is flagged until it settles, so the laser step scenarios
+  // watch from the second pilot after the last flagged beat. The output lags foe by
+  // more than the frame delay, so nothing at or after the new watch_from has left
+  // when it moves, and the counts of the positions before it are dropped.
+  localparam int STEP_FLAG_LIMIT = 47;  // beats from the step to the flag, a-priori mode
+  int step_flag_delay = -1;  // beats from the step to its first flagged beat
+  int unsigned step_flagged;
+
+  function automatic void step_foe_beat(int unsigned beat, bit flagged);
+    longint unsigned step_beat;
+    if (!(scenario inside {"freq_step_pos", "freq_step_neg"})) return;
+    step_beat = stim.step_at / LANES;
+    if (longint'(beat) < longint'(step_beat)) return;
+    if (flagged) begin
+      step_flagged++;
+      if (step_flag_delay < 0) step_flag_delay = int'(beat) - int'(step_beat);
+      watch_from = longint'(pilot_after(longint'(beat + 1) * LANES - 1, 2)) + 1;
+      watched_erased = '{0, 0};
+      watched_clean = '{0, 0};
+    end
+  endfunction
   int unsigned corrupt_kept[2];  // kept payload of the superframe with the corrupted header
 
   function automatic void close_interval(int pol);
@@ -1149,6 +1172,9 @@ module tb_chain #(
     close_run(0);
     close_run(1);
     if (scenario == "sweep") sweep_report();
+    if (scenario inside {"freq_step_pos", "freq_step_neg"})
+      $display("laser step: first flagged beat %0d beats after the step, %0d flagged beats",
+               step_flag_delay, step_flagged);
     $display(
         "delivered payload: %0d/%0d wrong and not erased, in %0d/%0d intervals; from position %0d: %0d/%0d erased, %0d/%0d right",
         delivered_wrong[0], delivered_wrong[1], silent_intervals[0], silent_intervals[1],
@@ -1210,8 +1236,12 @@ module tb_chain #(
       "reset", "reset_stall": require(reset_count >= 1, "a reset under traffic");
       "freq_step_pos", "freq_step_neg": begin
         require(model.frame.lock_lost_events == 0, "frame lock held through the step");
+        require(step_flag_delay >= 0 && step_flag_delay <= STEP_FLAG_LIMIT, $sformatf(
+                "the step flagged within %0d beats (%0d)", STEP_FLAG_LIMIT, step_flag_delay));
+        require(watched_clean[0] >= PAYLOAD_PER_SF / 2 && watched_clean[1] >= PAYLOAD_PER_SF / 2,
+                "half a superframe of payload delivered after the flag");
         require(watched_erased[0] + watched_erased[1] == 0,
-                "no payload erased after the second pilot that follows the step");
+                "no payload erased after the second pilot that follows the last flagged beat");
       end
       "shift":
       require(watched_clean[0] >= PAYLOAD_PER_SF && watched_clean[1] >= PAYLOAD_PER_SF,
