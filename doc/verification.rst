@@ -101,7 +101,9 @@ follows the unit sections step by step:
   and its restart after 16 updates, the lock detector with ``lock_on`` 40 and
   ``lock_off`` 56, and a restart of foe when lock is lost, as the sequencer does in
   tracking. The step flag is raised on a beat by its own mean difference, at the
-  bound, while the estimate settles and by the step detector (the window of
+  bound, while the estimate settles (from an innovation above 3·``step_thresh``·2^9
+  until two updates in a row at normal gain, with the fast gain kept down to half
+  ``fast_thresh`` meanwhile) and by the step detector (the window of
   ``⌈128/LANES⌉`` beats of ``e^{j4Δψ}``, judged four beats later against the beat's
   estimate with the residual level of 24·``step_thresh`` and the range
   ``FREQ_LIMIT``, and held for the window's length).

@@ -25,7 +25,7 @@ FOE_M_FAST = 4
 FOE_BLOCK = 16  # beats
 FOE_FAST = 64 * 2**10 * 2 * np.pi / 2**24  # fast_thresh
 FOE_STEP_BEAT = 64 * ANGLE  # step_thresh, mean difference of one beat
-FOE_STEP_UPDATE = 64 * 2**12 * 2 * np.pi / 2**24  # step_thresh, innovation
+FOE_STEP_UPDATE = 3 * 64 * 2**9 * 2 * np.pi / 2**24  # 3·step_thresh·2^9, innovation
 FOE_LIMIT = 8191 / 65536 * 2 * np.pi
 FOE_DETECT_LEVEL = 24 * 64 / 65536 * 2 * np.pi  # 24·step_thresh, residual of the step detector
 FOE_DETECT_DELAY = 4  # beats from a window to the beat that it judges
@@ -288,6 +288,7 @@ class Carrier:
         self.abs_sum = 0.0
         self.bound_count = 0
         self.settling = True
+        self.settled = 0
         self.locked = False
         self.restarts = getattr(self, "restarts", -1) + 1
 
@@ -298,7 +299,7 @@ class Carrier:
         if not due:
             return
         innovation = due[0] - self.est
-        fast = abs(innovation) > FOE_FAST
+        fast = abs(innovation) > FOE_FAST or (self.settling and abs(innovation) > FOE_FAST / 2)
         est = self.est + innovation * 2.0**-(FOE_M_FAST if fast else FOE_M)
         est = float(np.clip(est, -FOE_LIMIT, FOE_LIMIT))
         if abs(est) >= FOE_LIMIT:
@@ -311,8 +312,12 @@ class Carrier:
         self.est = est
         if abs(innovation) > FOE_STEP_UPDATE:
             self.settling = True
-        elif not fast and abs(est) < FOE_LIMIT:
-            self.settling = False
+            self.settled = 0
+        elif self.settling:
+            self.settled = self.settled + 1 if not fast and abs(est) < FOE_LIMIT else 0
+            if self.settled == 2:
+                self.settling = False
+                self.settled = 0
 
     def detect(self, beat_sums, freq):
         """Step detector flags of the beats, from their sums of e^(j4Δψ)."""
@@ -615,7 +620,7 @@ class Framer:
         the polarization with the larger shift. The reach is taken with the offsets that the
         streams have when they are made.
         """
-        reach = (self.lanes + 190) // self.lanes + 6 - 3
+        reach = max((self.lanes + 190) // self.lanes + 6, 55) - 3
         beats = self.step.reshape(-1, self.lanes).any(axis=1)
         rising = np.flatnonzero(beats[1:] & ~beats[:-1]) + 1
         shifts = [stream["base"] + stream["offset"] for stream in streams]
