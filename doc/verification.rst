@@ -1422,13 +1422,52 @@ fail as known and one fails.
 
 The float model has since been changed to follow the unit sections (see "Float
 receiver model"), so every float figure below and in the Targets section was taken
-with the earlier model and is stale. On the tree with the new model, the 16-lane
+with an earlier model and is stale. On the tree with that model, the 16-lane
 top-level testbench with the float reference of the random tests builds.
 ``top_random_1`` to ``_3`` and ``top_random_far_5`` to ``_7`` pass under that
 reference and ``top_random_far_4`` fails on a missed slip. In ``top_random_far_7``
-the float model lost the channel after its LOS (BER 0.20), so its bound tests
-nothing there. ``make target1`` finished one channel of six, ``make target3`` and
-``top_random_far_80`` were not run.
+the float model lost the channel after its LOS (BER 0.20), so its bound tested
+nothing there. The model now runs the sequencer's stages after LOS (timing, then
+CMA, then foe, then DD), and ``top_random_far_7`` has not been run again with it.
+
+The earlier float model scaled the equalizer input to unit power after the cdc
+mask, which raised its LMS step by about 8% over the RTL's at 20,000 ps/nm and made
+it the worse of the two. We compared both on the clean superframes (before the
+first event) of the four ``make target2`` simulations of seeds 7 to 10 (10.67 dB,
+CD +20,000 ps/nm, whole linewidth on the transmit laser), the RTL from the
+scoreboard's lines per superframe and the float model from its own lines per
+superframe on the same converter samples, read back from each simulation's
+``samples.bin`` and cut 25,500 clocks in, ahead of the first slip. Both are taken
+over the superframes that both delivered, with erased symbols as one of their two
+bits wrong:
+
+.. list-table::
+   :header-rows: 1
+
+   * - seed, IF
+     - RTL
+     - float model before
+     - float model now
+   * - 7, −848 MHz
+     - 1.318e-2 (2.45% erased)
+     - 1.410e-2 (2.62%)
+     - 1.313e-2 (2.45%)
+   * - 8, −1,643 MHz
+     - 1.333e-2 (2.47%)
+     - 1.416e-2 (2.62%)
+     - 1.321e-2 (2.45%)
+   * - 9, +292 MHz
+     - 1.311e-2 (2.41%)
+     - 1.433e-2 (2.66%)
+     - 1.306e-2 (2.41%)
+   * - 10, +1,180 MHz
+     - 9.09e-3 (1.62%)
+     - 9.24e-3 (1.63%)
+     - 7.80e-3 (1.36%)
+
+The "before" column is the model with tr's loop and the stages but the old
+equalizer scaling. At this operating point the erasures of frame make up more than
+90% of the counted BER.
 
 ``make target1`` and ``make target3`` ran on commit 5abcbf7 with the sweep of 11,
 13, 15 and 17 dB and ended without a figure. At 11 dB the RTL BER is already below
