@@ -1435,11 +1435,10 @@ mask, which raised its LMS step by about 8% over the RTL's at 20,000 ps/nm and m
 it the worse of the two. We compared both on the clean superframes (before the
 first event) of the four ``make target2`` simulations of seeds 7 to 10 (10.67 dB,
 CD +20,000 ps/nm, whole linewidth on the transmit laser), the RTL from the
-scoreboard's lines per superframe and the float model from its own lines per
-superframe on the same converter samples, read back from each simulation's
-``samples.bin`` and cut 25,500 clocks in, ahead of the first slip. Both are taken
-over the superframes that both delivered, with erased symbols as one of their two
-bits wrong:
+scoreboard's lines per superframe and the float model on the same converter
+samples, cut 25,500 clocks in, ahead of the first slip (``dv/chan/compare.py
+<simulation folder> --clocks 25500``). Both are taken over the superframes that
+both delivered, with erased symbols as one of their two bits wrong:
 
 .. list-table::
    :header-rows: 1
