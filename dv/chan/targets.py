@@ -116,8 +116,15 @@ def point(args, sim, folder, plusargs, float_model):
     else:
         r = simulate(sim, folder, plusargs, args.timeout)
     if float_model and not args.rtl_only:
-        r["float"] = float_run(args, r["log"], f"{folder}/float")
+        if done and args.reuse and os.path.exists(f"{folder}/float/meta.txt"):
+            r["float"] = float_reread(f"{folder}/float")
+        if not r.get("float", {}).get("float_bits"):
+            r["float"] = float_run(args, r["log"], f"{folder}/float")
     return r
+
+
+def float_reread(folder):
+    return {key: int(value) for key, value in map(str.split, open(f"{folder}/meta.txt")) if key.startswith("float_")}
 
 
 def simulate_reread(folder):
@@ -193,8 +200,9 @@ def curves(args, sim, name, extra, float_model, share=0):
         results.update(run_points(args, sim, jobs))
         for channel in CHANNELS:
             sides = [rtl_figures] + ([float_figures] if float_model else [])
+            run = [s for s in snrs[channel] if channel + (s,) in results]
             for figures in sides:
-                extend(snrs[channel], [(s, figures(results[channel + (s,)])) for s in snrs[channel]])
+                extend(snrs[channel], [(s, figures(results[channel + (s,)])) for s in run])
             snrs[channel] = sorted(set(snrs[channel]))
     for (cd, if_mhz, snr), r in sorted(results.items()):
         rtl = rtl_figures(r)
@@ -437,7 +445,7 @@ def main():
                         help="LO percent of the information point of target 1, 0 to skip it")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--superframes", type=int, default=12, help="superframes per run of targets 1 and 3")
-    parser.add_argument("--reuse", action="store_true", help="take the result of a point that has already run")
+    parser.add_argument("--reuse", action="store_true", help="take the RTL and float results of a point that has already run")
     parser.add_argument("--timeout", type=int, default=3600)
     parser.add_argument("--channels", type=lambda t: [tuple(int(v) for v in c.split(":")) for c in t.split(",")],
                         default=None, help="channels as CD:IF_MHZ,..., all six of targets 1 and 3 by default")
