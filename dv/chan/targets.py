@@ -201,9 +201,12 @@ def curves(args, sim, name, extra, float_model, share=0):
         for channel in CHANNELS:
             sides = [rtl_figures] + ([float_figures] if float_model else [])
             run = [s for s in snrs[channel] if channel + (s,) in results]
+            added = set()
             for figures in sides:
-                extend(snrs[channel], [(s, figures(results[channel + (s,)])) for s in run])
-            snrs[channel] = sorted(set(snrs[channel]))
+                sweep = list(run)
+                extend(sweep, [(s, figures(results[channel + (s,)])) for s in run])
+                added |= set(sweep)
+            snrs[channel] = sorted(set(snrs[channel]) | added)
     for (cd, if_mhz, snr), r in sorted(results.items()):
         rtl = rtl_figures(r)
         line = f"  {name} CD {cd:+d} ps/nm IF {if_mhz:+d} MHz SNR {snr:5.2f} dB: RTL {describe(rtl, r)}"
