@@ -1468,6 +1468,50 @@ The "before" column is the model with tr's loop and the stages but the old
 equalizer scaling. At this operating point the erasures of frame make up more than
 90% of the counted BER.
 
+``make target1`` and ``make target3`` ran with the model of that table (the float
+model of commit f014350) and the RTL of commit 353804d, with ``--superframes 8
+--snrs 11,12`` and the sweep extended as the Targets section describes. At IF
++3.5 GHz on +20,000 ps/nm the timing loop never locked (11 dB), as at −3.5 GHz in
+the run before, and the float model of the same section does not lock on those
+samples either. It locks once the cdc taper is taken out, because at 20,000 ps/nm
+the taper falls to zero from 19.2 GHz and removes the far roll-off band of a
+carrier 3.5 GHz off centre, and with it the clock tone. The four channels at
+±3.5 GHz were therefore left out, so neither target has a figure. On the two
+channels at IF 0:
+
+.. list-table::
+   :header-rows: 1
+
+   * - channel
+     - 11 dB, RTL and float
+     - 12 dB, RTL and float
+     - 13 dB, RTL and float
+     - BER 1e-3, RTL and float
+     - target 1 penalty
+   * - +20,000 ps/nm
+     - 6.88e-3 (1.24%), 6.18e-3 (1.11%)
+     - 2.40e-3 (0.45%), 1.32e-3 (0.23%)
+     - 4.77e-4 (0.09%), 2.31e-4 (0.04%)
+     - 12.54 dB, 12.16 dB
+     - +0.38 dB
+   * - −20,000 ps/nm
+     - 7.10e-3 (1.29%), 6.97e-3 (1.27%)
+     - 5.78e-4 (0.08%), 9.24e-4 (0.15%)
+     - not run
+     - 11.78 dB, 11.96 dB
+     - −0.18 dB
+
+The erased fraction is in parentheses. The RTL scored 4 superframes per point and
+the float model 5. Over the same four superframes (``dv/chan/compare.py``) the
++20,000 ps/nm channel gives 2.40e-3 against 1.59e-3 at 12 dB and 4.77e-4 against
+2.77e-4 at 13 dB, and the −20,000 ps/nm channel 5.78e-4 against 6.02e-4 at 12 dB,
+so the RTL erases more than the model on positive dispersion only. With 100 krad/s
+and 50 ps DGD the RTL crossed BER 1e-3 at 12.39 dB (+20,000 ps/nm, 0.15 dB better
+than static) and 11.99 dB (−20,000 ps/nm, 0.21 dB worse), against a limit of
+0.5 dB. With half of the linewidth in the oscillator, at the float model's SNR of
+BER 1e-3, the float model gave 2.05e-1 (40% erased) and the RTL 1.79e-1 (35%) on
++20,000 ps/nm, and 2.19e-1 (43%) and 1.87e-1 (37%) on −20,000 ps/nm.
+
 ``make target1`` and ``make target3`` ran on commit 5abcbf7 with the sweep of 11,
 13, 15 and 17 dB and ended without a figure. At 11 dB the RTL BER is already below
 1e-3 (6.5e-4 for target 1 and the static half of target 3, 6.9e-4 at 100 krad/s
