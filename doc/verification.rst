@@ -680,7 +680,8 @@ Beyond the comparison with the model, the testbench checks:
      - two slips counted in one step
    * - ``freq_step_pos``, ``freq_step_neg``
      - laser step of ±300 MHz at s = 30,000
-     - nothing erased after the second following pilot
+     - the step flagged within 47 beats, and nothing erased after the second
+       pilot that follows the last flagged beat
    * - ``shift_pos1``, ``shift_neg1``, ``shift_pos2``, ``shift_neg2``
      - the stream moved by +1, −1, +2 or −2 symbols at s = 30,000 while locked
      - a superframe of payload delivered right afterwards
