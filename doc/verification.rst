@@ -1428,8 +1428,13 @@ top-level testbench with the float reference of the random tests builds.
 ``top_random_1`` to ``_3`` and ``top_random_far_5`` to ``_7`` pass under that
 reference and ``top_random_far_4`` fails on a missed slip. In ``top_random_far_7``
 the float model lost the channel after its LOS (BER 0.20), so its bound tested
-nothing there. The model now runs the sequencer's stages after LOS (timing, then
-CMA, then foe, then DD), and ``top_random_far_7`` has not been run again with it.
+nothing there. On the generator command of that test (seed 7, 16,399 ps/nm, 45% of
+the linewidth in the oscillator, 100 krad/s, LOS at symbol 483,030), the earlier
+model delivered superframes 2 to 7, before the LOS, with BER 0.25 and was right
+after it. The present model, which runs the sequencer's stages (timing, then CMA,
+then foe, then DD) from the start and after LOS, gives 2,811 bit errors in
+3,399,934 unerased bits (8.3e-4) over 15 superframes on both sides of the LOS.
+``top_random_far_7`` itself has not been run again.
 
 The earlier float model scaled the equalizer input to unit power after the cdc
 mask, which raised its LMS step by about 8% over the RTL's at 20,000 ps/nm and made
