@@ -73,22 +73,40 @@ Float receiver model
 
 The float model runs the algorithms of the specification on the same converter
 codes, with the register reset values and without fixed-point widths. Its ingress
-removes DC and orthogonalizes with statistics of the whole capture, pdsp_cdc is
-overlap-save with the mask and taper of the cdc section, and timing is a cubic
-interpolator to two samples per symbol steered by the phase of the clock-tone
-determinant. From the equalizer on it follows the unit sections step by step:
+removes DC and orthogonalizes with statistics of the whole capture, and pdsp_cdc is
+overlap-save with the mask and taper of the cdc section. From timing recovery on it
+follows the unit sections step by step:
 
+- Timing. The cubic interpolator makes words of ``2·LANES`` output samples at the
+  step in force. The detector of the tr section runs on the band-edge prefiltered
+  words (``D`` elements and the element before them, blocks of 16 words, ``AVERAGE``
+  blocks per group), and the loop takes the determinant's angle with ``kp_shift``
+  and ``ki_shift`` at their reset values, the proportional gain halved once locked,
+  the frequency term in the first 32 updates and the clamp of ±300 ppm. The step
+  of a group is used 33 words after the group's last word (18 clocks to the
+  error, 5 to the NCO and the interpolator's latency). Lock is the mean ``|e|``
+  over 16 updates against ``lock_thresh`` 6,554.
+- Stages. The taps stay at the centre spike until the timing loop locks, CMA runs
+  for 40,000 symbols from there, foe restarts when CMA ends and DD starts once foe
+  is locked, with the singularity check of the equalizer at that change.
 - Equalizer. 15 taps, errors from the update lanes only, blocks of two beats, a
   gain of 2^−9 per error term in both modes (the tap update of the eq section with
   ``block_shift`` 1, ``mu_cma_shift`` 8 and ``mu_dd_shift`` 9 at the nominal input
   level), leakage 2^−20 per block, and the taps of a block in use 30 beats after
-  its last beat. CMA runs for 40,000 symbols after a restart.
+  its last beat. The level is set where ingress sets it, ahead of cdc, so the
+  taper of the cdc mask lowers the equalizer's input power and with it the
+  effective step, as in the RTL (by about 8% at 20,000 ps/nm and 11 dB).
 - Frequency estimator. 16-beat blocks, the update of block j taken at the first
   beat of block j+2, gain 2^−8 and fast gain 2^−4 above ``fast_thresh``, the bound
   and its restart after 16 updates, the lock detector with ``lock_on`` 40 and
   ``lock_off`` 56, and a restart of foe when lock is lost, as the sequencer does in
   tracking. The step flag is raised on a beat by its own mean difference, at the
-  bound and while the estimate settles.
+  bound, while the estimate settles (from an innovation above 3·``step_thresh``·2^9
+  until two updates in a row at normal gain, with the fast gain kept down to half
+  ``fast_thresh`` meanwhile) and by the step detector (the window of
+  ``⌈128/LANES⌉`` beats of ``e^{j4Δψ}``, judged four beats later against the beat's
+  estimate with the residual level of 24·``step_thresh`` and the range
+  ``FREQ_LIMIT``, and held for the window's length).
 - Phase window and unwrap. The weighted 11-symbol window across beat boundaries
   with per-tap frequency compensation, the biased quadrant jumps, angle-based
   decisions and ``rel`` in units of 2π/1024.
@@ -97,29 +115,32 @@ determinant. From the equalizer on it follows the unit sections step by step:
   the next header and lock lost after 3 missed headers. The slip decisions of the
   frame section with ``rel_thresh`` 40, ``erase_half`` 4 and ``loc_margin`` 32
   (single, weak and ambiguous intervals, ``late``, the suspected move, the position
-  search with its moves and hold decisions on step marks), and the delivery rules
-  (the confirming superframe first, a superframe with a missed header and
-  disagreeing references after it erased whole).
+  search with its moves and hold decisions on step marks), the erasure of the
+  ``R`` beats ahead of every rising step mark on both polarizations, and the
+  delivery rules (the confirming superframe first, a superframe with a missed
+  header and disagreeing references after it erased whole).
 - LOS. A dark stretch erases the rest of the superframe and sends frame to hunt,
-  holds the timing loop and the taps, and at its end the equalizer, its CMA count,
-  foe and the timing loop's integrator start again.
+  holds the timing loop at the nominal step and freezes the taps. At its end every
+  unit restarts and the stages start again from timing.
 
 These differences from the specification remain:
 
-- The timing loop is a PI loop on blocks of 512 output samples, not the detector
-  and loop of the tr section, and ingress uses whole-capture statistics in place
-  of its adaptive loops.
+- Ingress uses whole-capture statistics in place of its adaptive loops.
 - LOS is found from the window power against a quarter of the median window
-  power, not from ``los_on`` and ``los_off``, and the model has no sequencer
-  stages. CMA lasts a fixed 40,000 symbols and the singularity check runs once, at
-  the change to DD. There is no divergence restart.
+  power, not from ``los_on`` and ``los_off``. The sequencer's CD scan, watchdogs and
+  escalations are left out, and CMA lasts a fixed 40,000 symbols in place of
+  ``eq.converged``. The singularity check runs once, at the change to DD, and there
+  is no divergence restart.
+- The step detector and the beat condition of the step flag use the exact angle
+  difference in place of the coarse angle ``ψ8``.
 - Frame works at symbol level. The beat timing of the lock machine (hits kept for
-  8 symbols, judgement in the beat of ``T_L``) is left out.
+  8 symbols, judgement in the beat of ``T_L``) is left out, and the reach of a
+  rising mark is taken from the first marked symbol with the offsets that the
+  streams have when lock is found, not from the aligned beat.
 - Angles, windows and taps are not quantized.
 
 None of these is expected to move the BER at the targets' operating point by more
-than quantization would, except through timing jitter, whose size in the two loops
-has not been compared. The model prints its errors per delivered superframe and
+than quantization would. The model prints its errors per delivered superframe and
 writes them to ``float_sf.txt``.
 
 Scoreboard checks
@@ -668,7 +689,8 @@ Beyond the comparison with the model, the testbench checks:
      - two slips counted in one step
    * - ``freq_step_pos``, ``freq_step_neg``
      - laser step of ±300 MHz at s = 30,000
-     - nothing erased after the second following pilot
+     - the step flagged within 47 beats, and nothing erased after the second
+       pilot that follows the last flagged beat
    * - ``shift_pos1``, ``shift_neg1``, ``shift_pos2``, ``shift_neg2``
      - the stream moved by +1, −1, +2 or −2 symbols at s = 30,000 while locked
      - a superframe of payload delivered right afterwards
@@ -1303,6 +1325,11 @@ in the oscillator on the two channels at IF 0, each at the SNR where the float
 model reaches BER 1e-3 with none, and prints both BERs side by side. ``--lo-share`` and ``--split-share`` change the two
 shares.
 
+``--channels`` (``CD:IF_MHZ`` pairs) runs part of the six channels, and a run on
+fewer than six gives no target figure. ``--rtl-only`` runs the RTL points of
+target 1 without the float model, and a later run with ``--reuse`` adds the float
+model on the same channels.
+
 .. list-table::
    :header-rows: 1
 
@@ -1426,13 +1453,100 @@ fail as known and one fails.
 
 The float model has since been changed to follow the unit sections (see "Float
 receiver model"), so every float figure below and in the Targets section was taken
-with the earlier model and is stale. On the tree with the new model, the 16-lane
+with an earlier model and is stale. On the tree with that model, the 16-lane
 top-level testbench with the float reference of the random tests builds.
 ``top_random_1`` to ``_3`` and ``top_random_far_5`` to ``_7`` pass under that
 reference and ``top_random_far_4`` fails on a missed slip. In ``top_random_far_7``
-the float model lost the channel after its LOS (BER 0.20), so its bound tests
-nothing there. ``make target1`` finished one channel of six, ``make target3`` and
-``top_random_far_80`` were not run.
+the float model lost the channel after its LOS (BER 0.20), so its bound tested
+nothing there. On the generator command of that test (seed 7, 16,399 ps/nm, 45% of
+the linewidth in the oscillator, 100 krad/s, LOS at symbol 483,030), the earlier
+model delivered superframes 2 to 7, before the LOS, with BER 0.25 and was right
+after it. The present model, which runs the sequencer's stages (timing, then CMA,
+then foe, then DD) from the start and after LOS, gives 2,811 bit errors in
+3,399,934 unerased bits (8.3e-4) over 15 superframes on both sides of the LOS.
+``top_random_far_7`` itself has not been run again.
+
+The earlier float model scaled the equalizer input to unit power after the cdc
+mask, which raised its LMS step by about 8% over the RTL's at 20,000 ps/nm and made
+it the worse of the two. We compared both on the clean superframes (before the
+first event) of the four ``make target2`` simulations of seeds 7 to 10 (10.67 dB,
+CD +20,000 ps/nm, whole linewidth on the transmit laser), the RTL from the
+scoreboard's lines per superframe and the float model on the same converter
+samples, cut 25,500 clocks in, ahead of the first slip (``dv/chan/compare.py
+<simulation folder> --clocks 25500``). Both are taken over the superframes that
+both delivered, with erased symbols as one of their two bits wrong:
+
+.. list-table::
+   :header-rows: 1
+
+   * - seed, IF
+     - RTL
+     - float model before
+     - float model now
+   * - 7, −848 MHz
+     - 1.318e-2 (2.45% erased)
+     - 1.410e-2 (2.62%)
+     - 1.313e-2 (2.45%)
+   * - 8, −1,643 MHz
+     - 1.333e-2 (2.47%)
+     - 1.416e-2 (2.62%)
+     - 1.321e-2 (2.45%)
+   * - 9, +292 MHz
+     - 1.311e-2 (2.41%)
+     - 1.433e-2 (2.66%)
+     - 1.306e-2 (2.41%)
+   * - 10, +1,180 MHz
+     - 9.09e-3 (1.62%)
+     - 9.24e-3 (1.63%)
+     - 7.80e-3 (1.36%)
+
+The "before" column is the model with tr's loop and the stages but the old
+equalizer scaling. At this operating point the erasures of frame make up more than
+90% of the counted BER.
+
+``make target1`` and ``make target3`` ran with the model of that table (the float
+model of commit f014350) and the RTL of commit 353804d, with ``--superframes 8
+--snrs 11,12`` and the sweep extended as the Targets section describes. At IF
++3.5 GHz on +20,000 ps/nm the timing loop never locked (11 dB), as at −3.5 GHz in
+the run before, and the float model of the same section does not lock on those
+samples either. It locks once the cdc taper is taken out, because at 20,000 ps/nm
+the taper falls to zero from 19.2 GHz and removes the far roll-off band of a
+carrier 3.5 GHz off centre, and with it the clock tone. The four channels at
+±3.5 GHz were therefore left out, so neither target has a figure. On the two
+channels at IF 0:
+
+.. list-table::
+   :header-rows: 1
+
+   * - channel
+     - 11 dB, RTL and float
+     - 12 dB, RTL and float
+     - 13 dB, RTL and float
+     - BER 1e-3, RTL and float
+     - target 1 penalty
+   * - +20,000 ps/nm
+     - 6.88e-3 (1.24%), 6.18e-3 (1.11%)
+     - 2.40e-3 (0.45%), 1.32e-3 (0.23%)
+     - 4.77e-4 (0.09%), 2.31e-4 (0.04%)
+     - 12.54 dB, 12.16 dB
+     - +0.38 dB
+   * - −20,000 ps/nm
+     - 7.10e-3 (1.29%), 6.97e-3 (1.27%)
+     - 5.78e-4 (0.08%), 9.24e-4 (0.15%)
+     - not run
+     - 11.78 dB, 11.96 dB
+     - −0.18 dB
+
+The erased fraction is in parentheses. The RTL scored 4 superframes per point and
+the float model 5. Over the same four superframes (``dv/chan/compare.py``) the
++20,000 ps/nm channel gives 2.40e-3 against 1.59e-3 at 12 dB and 4.77e-4 against
+2.77e-4 at 13 dB, and the −20,000 ps/nm channel 5.78e-4 against 6.02e-4 at 12 dB,
+so the RTL erases more than the model on positive dispersion only. With 100 krad/s
+and 50 ps DGD the RTL crossed BER 1e-3 at 12.39 dB (+20,000 ps/nm, 0.15 dB better
+than static) and 11.99 dB (−20,000 ps/nm, 0.21 dB worse), against a limit of
+0.5 dB. With half of the linewidth in the oscillator, at the float model's SNR of
+BER 1e-3, the float model gave 2.05e-1 (40% erased) and the RTL 1.79e-1 (35%) on
++20,000 ps/nm, and 2.19e-1 (43%) and 1.87e-1 (37%) on −20,000 ps/nm.
 
 ``make target1`` and ``make target3`` ran on commit 5abcbf7 with the sweep of 11,
 13, 15 and 17 dB and ended without a figure. At 11 dB the RTL BER is already below
