@@ -1511,7 +1511,12 @@ The erased fraction is in parentheses. The RTL scored 4 superframes per point an
 the float model 5. Over the same four superframes (``dv/chan/compare.py``) the
 +20,000 ps/nm channel gives 2.40e-3 against 1.59e-3 at 12 dB and 4.77e-4 against
 2.77e-4 at 13 dB, and the −20,000 ps/nm channel 5.78e-4 against 6.02e-4 at 12 dB,
-so the RTL erases more than the model on positive dispersion only. With 100 krad/s
+so the RTL erases more than the model on positive dispersion in those superframes.
+Run again with ``--superframes 16 --snrs 12,13 --channels 20000:0`` (12 superframes
+scored by the RTL, 13 by the model), the +20,000 ps/nm channel gives 1.20e-3 and
+1.75e-4 for the RTL against 1.32e-3 and 1.42e-4 for the model, BER 1e-3 at
+12.09 dB against 12.12 dB, a penalty of −0.03 dB. The first superframes after lock
+weigh heavily in a run of 8, so the repeat is the better figure. With 100 krad/s
 and 50 ps DGD the RTL crossed BER 1e-3 at 12.39 dB (+20,000 ps/nm, 0.15 dB better
 than static) and 11.99 dB (−20,000 ps/nm, 0.21 dB worse), against a limit of
 0.5 dB. With half of the linewidth in the oscillator, at the float model's SNR of
