@@ -688,10 +688,13 @@ class frame_model #(
     beat_t out;
     longint n;
     bit take[2];
+    bit reach_count;
+    counts_t shown;
     n = steps;
     step_counts = '{'{0, 0}, '{0, 0}};
-    // a rising mark counts one erasure on both polarizations in the step that sees it
-    if (rise_seen) step_counts.erased = '{1, 1};
+    // A rising mark counts one erasure on both polarizations in the step that sees it,
+    // without the delay of the slip decisions.
+    reach_count = rise_seen;
     rise_seen = 1'b0;
     take = move_waiting;
     move_waiting = '{0, 0};
@@ -741,8 +744,12 @@ class frame_model #(
     // The unit decides the intervals of a beat COUNT_DELAY steps after its position search,
     // so its status shows the counts of step n - COUNT_DELAY.
     counts_wait.push_back(step_counts);
-    if (counts_wait.size() > COUNT_DELAY) counts_q.push_back(counts_wait.pop_front());
-    else counts_q.push_back('{'{0, 0}, '{0, 0}});
+    if (counts_wait.size() > COUNT_DELAY) shown = counts_wait.pop_front();
+    else shown = '{'{0, 0}, '{0, 0}};
+    if (reach_count) for (int pol = 0; pol < 2; pol++) shown.erased[pol]++;
+    for (int pol = 0; pol < 2; pol++)
+    if (shown.erased[pol] > max_count) max_count = shown.erased[pol];
+    counts_q.push_back(shown);
     steps++;
     out_q.push_back(out);
     next_q.push_back('{1'b1, out});
