@@ -341,7 +341,7 @@ def target2(args, sim):
             print("target 2: operating point not found, float BER 1e-3 not bracketed: FAIL")
             return False
 
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.shards) as pool:
+    with concurrent.futures.ThreadPoolExecutor(max_workers=min(args.jobs, args.shards)) as pool:
         shards = [job.result() for job in [pool.submit(target2_shard, args, sim, k, snr) for k in range(args.shards)]]
 
     counts = {outcome: 0 for outcome in OUTCOMES}

@@ -488,6 +488,7 @@ package pdsp_tb_pkg;
 
     // quadrant error of every delivered payload symbol, by (superframe, polarization, index)
     byte unsigned symbol_error[];
+    byte unsigned symbol_rx[];  // decided {b1, b0} of every unerased symbol
     bit symbol_rotated[];
     int payload_p[SF_LEN];  // payload index of each s, -1 for header and pilots
     longint rotation_free_from;  // no rotated symbol allowed from here on, -1 for none
@@ -538,6 +539,7 @@ package pdsp_tb_pkg;
       tx_superframes = superframes;
       tx = new[superframes * 2 * PAYLOAD_PER_SF];
       symbol_error = new[superframes * 2 * PAYLOAD_PER_SF];
+      symbol_rx = new[superframes * 2 * PAYLOAD_PER_SF];
       symbol_rotated = new[superframes * 2 * PAYLOAD_PER_SF];
       foreach (symbol_error[i]) symbol_error[i] = ERROR_ABSENT;
     endfunction
@@ -841,6 +843,7 @@ package pdsp_tb_pkg;
           end
           rx[pol] = decide(llr0[pol][p], llr1[pol][p]);
           t[pol] = tx_bits(r.tx_index, pol, p);
+          symbol_rx[(r.tx_index*2+pol)*PAYLOAD_PER_SF+p] = rx[pol];
           symbol_error[(r.tx_index*2+pol)*PAYLOAD_PER_SF+p] =
               (quadrant(rx[pol]) - quadrant(t[pol])) & 3;
           interval_errors += int'(rx[pol][0] != t[pol][0]) + int'(rx[pol][1] != t[pol][1]);
@@ -1044,14 +1047,66 @@ package pdsp_tb_pkg;
 
     function string run_text(int r);
       return $sformatf(
-          "%s by %0d from superframe %0d symbol %0d, %0d symbols long, %0d rotated",
+          "%s by %0d from superframe %0d symbol %0d, %0d symbols long, %0d rotated%s",
           run_pol[r] ? "Y" : "X",
           run_q[r],
           run_first[r] / SF_LEN,
           run_first[r] % SF_LEN,
           run_last[r] - run_first[r] + 1,
-          run_rotated[r]
+          run_rotated[r],
+          moved_text(r)
       );
+    endfunction
+
+    // Data that left at the wrong position can form a run by chance, so the unerased
+    // payload around a run is matched against the symbols sent up to MOVE_REACH
+    // positions away, in every turn. A best match away from offset 0 names the move.
+    localparam int MOVE_REACH = 4;
+    localparam int MOVE_MARGIN = 32;
+    function string moved_text(int r);
+      int hits[2*MOVE_REACH+1][4];
+      int compared;
+      int best_d;
+      int best_q;
+      int sf;
+      int p;
+      int k;
+      int source_p;
+      longint source;
+      string side;
+      foreach (hits[d, q]) hits[d][q] = 0;
+      compared = 0;
+      for (longint at = run_first[r] - MOVE_MARGIN; at <= run_last[r] + MOVE_MARGIN; at++) begin
+        if (at < MOVE_REACH) continue;
+        sf = int'(at / SF_LEN);
+        p  = payload_p[at%SF_LEN];
+        if (p < 0 || sf >= tx_superframes) continue;
+        k = slot(sf, run_pol[r], p);
+        if (symbol_error[k] inside {ERROR_ABSENT, ERROR_ERASED}) continue;
+        compared++;
+        for (int d = -MOVE_REACH; d <= MOVE_REACH; d++) begin
+          source = at + d;
+          source_p = payload_p[source%SF_LEN];
+          if (source_p < 0 || source / SF_LEN >= tx_superframes) continue;
+          for (int q = 0; q < 4; q++)
+          hits[d+MOVE_REACH][q] += int'(symbol_rx[k] ==
+                                        rotate(tx_bits(int'(source / SF_LEN), run_pol[r], source_p), q));
+        end
+      end
+      best_d = 0;
+      best_q = 0;
+      foreach (hits[d, q])
+      if (hits[d][q] > hits[best_d+MOVE_REACH][best_q]) begin
+        best_d = d - MOVE_REACH;
+        best_q = q;
+      end
+      if (best_d == 0) return "";
+      // a string variable, because a conditional of literals pads the shorter one
+      side = "later";
+      if (best_d < 0) side = "earlier";
+      return $sformatf(", data of the symbols sent %0d positions %s, turned by %0d (%0d of %0d match)",
+                       best_d < 0 ? -best_d : best_d, side, best_q, hits[best_d+MOVE_REACH][best_q],
+                       compared);
     endfunction
 
     // A receiver slip is flagged when a payload symbol of its polarization from its first

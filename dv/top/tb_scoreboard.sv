@@ -12,6 +12,7 @@ module tb_scoreboard;
   pdsp_scoreboard #(LANES) sb;
   byte unsigned turn[2][TOTAL];  // quadrants each symbol is turned by, by transmit position
   bit blank[2][TOTAL];  // erased
+  int moved[2][TOTAL];  // each symbol carries the one sent this many positions later
   int cases;
   int wrong;
 
@@ -24,6 +25,7 @@ module tb_scoreboard;
     foreach (turn[pol, i]) begin
       turn[pol][i]  = 0;
       blank[pol][i] = 0;
+      moved[pol][i] = 0;
     end
   endfunction
 
@@ -39,6 +41,14 @@ module tb_scoreboard;
   function automatic void add_noise(int per_mille);
     foreach (turn[pol, i])
     if ($urandom_range(0, 999) < per_mille) turn[pol][i] = byte'($urandom_range(1, 3));
+  endfunction
+
+  // Bits sent at the moved position, or at the symbol's own where that holds no payload.
+  function automatic byte unsigned sent(int pol, longint at);
+    longint source;
+    source = at + moved[pol][at];
+    if (sb.payload_p[source%SF_LEN] < 0) source = at;
+    return sb.tx_bits(int'(source / SF_LEN), pol, sb.payload_p[source%SF_LEN]);
   endfunction
 
   // Delivers superframe sf as the stream carries it, with payload symbols dropped from
@@ -65,7 +75,7 @@ module tb_scoreboard;
           slot = '0;
           if (blank[pol][at]) slot[SLOT_ERASE_BIT] = 1'b1;
           else begin
-            bits = sb.rotate(sb.tx_bits(sf, pol, p + k), turn[pol][at]);
+            bits = sb.rotate(sent(pol, at), turn[pol][at]);
             slot[SLOT_LLR0_LSB+:OLLR_W] = bits[0] ? -LLR_ONE : LLR_ONE;
             slot[SLOT_LLR1_LSB+:OLLR_W] = bits[1] ? -LLR_ONE : LLR_ONE;
           end
@@ -115,6 +125,12 @@ module tb_scoreboard;
     if (!ok) wrong++;
   endfunction
 
+  function automatic bit contains(string text, string part);
+    for (int i = 0; i + part.len() <= text.len(); i++)
+    if (text.substr(i, i + part.len() - 1) == part) return 1;
+    return 0;
+  endfunction
+
   // Transmit position of payload symbol p of superframe sf.
   function automatic longint position(int sf, int p);
     return longint'(sf) * SF_LEN + sb.payload_s[p];
@@ -125,6 +141,7 @@ module tb_scoreboard;
     longint event_at;
     longint pilot2;
     longint first;
+    bit named;
     process::self().srandom(11);
 
     // clean stream with symbol errors at 1e-2 and an event it leaves alone
@@ -245,6 +262,27 @@ module tb_scoreboard;
     for (longint at = first; at < first + 40; at++) if ((at - first) % 8 < 5) turn[0][at] = 1;
     for (int sf = 0; sf < 3; sf++) deliver(sf);
     expect_result("five of eight", 0, 0, 0);
+
+    // data moved by three positions over three intervals, sent so that 40 of its symbols
+    // read as a turn of one quadrant, forms a run whose text names the move, as does any
+    // run that the moved data forms by chance
+    start_case();
+    for (longint at = first - 64; at < first + 128; at++) moved[1][at] = 3;
+    for (longint at = first; at < first + 40; at++) begin
+      if (sb.payload_p[at%SF_LEN] >= 0 && sb.payload_p[(at+3)%SF_LEN] >= 0)
+        sb.tx[sb.slot(2, 1, sb.payload_p[(at+3)%SF_LEN])] =
+            sb.rotate(sb.tx[sb.slot(2, 1, sb.payload_p[at%SF_LEN])], 1);
+    end
+    for (int sf = 0; sf < 3; sf++) deliver(sf);
+    sb.finish();
+    named = sb.runs != 0 && sb.run_first[0] == first;
+    foreach (sb.run_first[r]) named = named && contains(sb.run_text(r), "sent 3 positions later");
+    cases++;
+    if (sb.failures != 0 || !named) begin
+      $display("case moved data: %0d failures, %0d runs, first \"%s\": WRONG", sb.failures, sb.runs,
+               sb.runs ? sb.run_text(0) : "");
+      wrong++;
+    end else $display("case moved data: %0d runs, first %s: as expected", sb.runs, sb.run_text(0));
 
     // a run across 30 erased symbols stays one run, 130 symbols long
     start_case();
