@@ -195,8 +195,9 @@ pilot. For an event whose first affected symbol is E, the first following pilot 
 the reference that closes the interval of E, at P1 = 64·⌊E/64⌋ + 63, and the
 second is P2 = P1 + 64. Symbols from E to P2 may leave rotated. The event is then:
 
-- missed when a rotated symbol of either polarization lies after P2 and before the
-  next injected event, looking at most 65,536 symbols past E;
+- missed when a rotated symbol of either polarization, or a garbled interval (see
+  below), lies after P2 and before the next injected event, looking at most 65,536
+  symbols past E;
 - flagged when it is not missed and any payload symbol of the first interval after
   P2 that holds payload (header intervals are skipped) is erased or was not
   delivered, on either polarization, so the receiver still covers the event by
@@ -218,6 +219,19 @@ on its own there, because the stream cannot tell the two apart. Every miss is
 printed with its cause, and any miss fails the test. The cause is the run that
 holds the first rotated symbol after P2: either the event's own rotation, when that
 run starts at or before P2, or a receiver slip.
+
+Data that leaves at the wrong position, for example after a move of the symbols
+that frame does not follow, is wrong at about three symbols in four with no common
+turn, so it seldom forms a run, and the rules above would let it pass as corrected
+or flagged. The scoreboard therefore marks an interval of one polarization as
+garbled when at least 16 of its payload symbols are unerased, more than half of
+those are wrong, and fewer than half of the wrong ones lie in a run. At a symbol
+error ratio of 1e-2, noise alone garbles an interval with a probability below
+1e-13. A garbled interval that starts after P2 and before the next event misses the
+event as a rotated symbol does, and it is then the cause. Every garbled interval is
+printed and counted. A run or garbled interval is printed with the offset (up to four
+positions either way) and turn at which its unerased symbols, and 32 on either
+side of a run, best match the symbols sent, when that offset is not zero.
 
 A receiver slip is a quadrant error that the receiver made itself. The scoreboard
 counts every run whose first symbol lies outside the span of every injected event
@@ -283,12 +297,14 @@ and scores two superframes.
      - build or change
      - checks beyond the scoreboard
    * - ``top_scoreboard``
-     - the scoreboard alone, without RTL (``dv/top/tb_scoreboard.f``), fed 29
+     - the scoreboard alone, without RTL (``dv/top/tb_scoreboard.f``), fed 32
        synthetic cases
      - each case gives its known outcome: noise at a symbol error ratio of 1e-2
-       forms no run, a slip corrected at its pilot, a flagged event, an event
-       missed through a receiver slip after its second pilot and one missed
-       through its own rotation running past it, each with the cause it prints,
+       forms no run and garbles no interval, a slip corrected at its pilot, a
+       flagged event, an event missed through a receiver slip after its second
+       pilot, one missed through its own rotation running past it and one through
+       a garbled interval of moved data after it, each with the cause it prints,
+       a run of moved data named with its offset,
        an unflagged and a flagged receiver slip with no event, an event partly
        erased after its second pilot, an event in the last
        interval of a superframe with the next superframe delivered, not

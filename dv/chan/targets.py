@@ -301,6 +301,7 @@ def float_only(args, folder, snr, if_mhz):
 # seed and IF. Every simulation gets the same number of slips and steps.
 MISS_LINE = re.compile(r"MISS (.+?) at symbol (\d+) \(superframe (\d+) symbol (\d+)\): (.*)")
 SLIP_LINE = re.compile(r"scoreboard: (\d+) receiver slips, (\d+) flagged, (\d+) unflagged, (\d+) charged")
+GARBLED_LINE = re.compile(r"scoreboard: (\d+) garbled intervals, (\d+) charged")
 OUTCOMES = ("corrected", "flagged", "missed", "not delivered")
 
 
@@ -312,7 +313,8 @@ def target2_shard(args, sim, shard, snr):
                                f"+if_mhz={if_mhz}", f"+slips={args.slips}", f"+steps={args.steps}"], args.timeout)
     text = open(r["log"]).read() if os.path.exists(r["log"]) else ""
     r.update(shard=shard, seed=seed, if_mhz=if_mhz, misses=MISS_LINE.findall(text),
-             slips=[int(v) for v in SLIP_LINE.search(text).groups()] if SLIP_LINE.search(text) else None)
+             slips=[int(v) for v in SLIP_LINE.search(text).groups()] if SLIP_LINE.search(text) else None,
+             garbled=[int(v) for v in GARBLED_LINE.search(text).groups()] if GARBLED_LINE.search(text) else None)
     return r
 
 
@@ -347,6 +349,7 @@ def target2(args, sim):
     counts = {outcome: 0 for outcome in OUTCOMES}
     classes = {}
     slips = [0, 0, 0, 0]
+    garbled = [0, 0]
     complete = True
     for r in shards:
         seen = {outcome: 0 for outcome in OUTCOMES}
@@ -356,9 +359,11 @@ def target2(args, sim):
             classes.setdefault(event_class(kind), {o: 0 for o in OUTCOMES})[outcome] += 1
         if r["slips"]:
             slips = [a + b for a, b in zip(slips, r["slips"])]
+        if r["garbled"]:
+            garbled = [a + b for a, b in zip(garbled, r["garbled"])]
         # a miss fails the simulation, so only a run without a miss must pass
         finished = "RESULT errors" in open(r["log"]).read() if os.path.exists(r["log"]) else False
-        good = finished and r["events"] and (r["ok"] or seen["missed"] != 0)
+        good = finished and r["events"] and r["slips"] and r["garbled"] and (r["ok"] or seen["missed"] != 0)
         complete = complete and good
         print(f"  seed {r['seed']}, IF {r['if_mhz']} MHz, {r.get('superframes', 0)} superframes scored: "
               f"{len(r['events'])} events, {seen['corrected']} corrected, {seen['flagged']} flagged, "
@@ -374,6 +379,7 @@ def target2(args, sim):
         c = classes[name]
         print(f"  {name}: " + ", ".join(f"{c[o]} {o}" for o in OUTCOMES))
     print(f"  receiver slips: {slips[0]}, {slips[1]} flagged, {slips[2]} unflagged, {slips[3]} charged to events")
+    print(f"  garbled intervals: {garbled[0]}, {garbled[1]} charged to events")
 
     delivered = counts["corrected"] + counts["flagged"] + counts["missed"]
     if not delivered:

@@ -486,6 +486,13 @@ package pdsp_tb_pkg;
     int receiver_slips_flagged;
     int receiver_slips_charged;  // unflagged rotation after an event's second pilot
 
+    // garbled intervals, by the start of the interval
+    longint garbled_at[$];
+    int garbled_pol[$];
+    int garbled_wrong[$];
+    int garbled_live[$];
+    int garbled_charged;
+
     // quadrant error of every delivered payload symbol, by (superframe, polarization, index)
     byte unsigned symbol_error[];
     byte unsigned symbol_rx[];  // decided {b1, b0} of every unerased symbol
@@ -1020,6 +1027,56 @@ package pdsp_tb_pkg;
       end
     endfunction
 
+    // An interval of one polarization is garbled when most of its unerased payload is wrong
+    // and most of the wrong symbols lie in no run, as data that left at the wrong position.
+    localparam int GARBLE_LIVE = 16;
+    function void find_garbled();
+      int live;
+      int wrong;
+      int in_run;
+      int p;
+      int k;
+      for (int sf = 0; sf < tx_superframes; sf++) begin
+        if (symbol_error[slot(sf, 0, 0)] == ERROR_ABSENT) continue;
+        for (int m = 0; m < SF_LEN / PILOT_PERIOD; m++) begin
+          for (int pol = 0; pol < 2; pol++) begin
+            live   = 0;
+            wrong  = 0;
+            in_run = 0;
+            for (int s = m * PILOT_PERIOD; s < (m + 1) * PILOT_PERIOD; s++) begin
+              p = payload_p[s];
+              if (p < 0) continue;
+              k = slot(sf, pol, p);
+              if (symbol_error[k] inside {ERROR_ABSENT, ERROR_ERASED}) continue;
+              live++;
+              if (symbol_error[k] != 0) begin
+                wrong++;
+                in_run += int'(symbol_rotated[k]);
+              end
+            end
+            if (live >= GARBLE_LIVE && 2 * wrong > live && 2 * in_run < wrong) begin
+              garbled_at.push_back(longint'(sf) * SF_LEN + m * PILOT_PERIOD);
+              garbled_pol.push_back(pol);
+              garbled_wrong.push_back(wrong);
+              garbled_live.push_back(live);
+            end
+          end
+        end
+      end
+    endfunction
+
+    function string garbled_text(int g);
+      return $sformatf(
+          "%s at superframe %0d symbol %0d, %0d of %0d unerased payload symbols wrong%s",
+          garbled_pol[g] ? "Y" : "X",
+          garbled_at[g] / SF_LEN,
+          garbled_at[g] % SF_LEN,
+          garbled_wrong[g],
+          garbled_live[g],
+          moved_text(garbled_pol[g], garbled_at[g], garbled_at[g] + PILOT_PERIOD - 1)
+      );
+    endfunction
+
     // Start of the first interval after a second pilot that holds payload.
     function longint interval_after(longint second_pilot);
       longint interval;
@@ -1054,7 +1111,7 @@ package pdsp_tb_pkg;
           run_first[r] % SF_LEN,
           run_last[r] - run_first[r] + 1,
           run_rotated[r],
-          moved_text(r)
+          moved_text(run_pol[r], run_first[r] - MOVE_MARGIN, run_last[r] + MOVE_MARGIN)
       );
     endfunction
 
@@ -1063,7 +1120,7 @@ package pdsp_tb_pkg;
     // positions away, in every turn. A best match away from offset 0 names the move.
     localparam int MOVE_REACH = 4;
     localparam int MOVE_MARGIN = 32;
-    function string moved_text(int r);
+    function string moved_text(int pol, longint from, longint to);
       int hits[2*MOVE_REACH+1][4];
       int compared;
       int best_d;
@@ -1076,12 +1133,12 @@ package pdsp_tb_pkg;
       string side;
       foreach (hits[d, q]) hits[d][q] = 0;
       compared = 0;
-      for (longint at = run_first[r] - MOVE_MARGIN; at <= run_last[r] + MOVE_MARGIN; at++) begin
+      for (longint at = from; at <= to; at++) begin
         if (at < MOVE_REACH) continue;
         sf = int'(at / SF_LEN);
         p  = payload_p[at%SF_LEN];
         if (p < 0 || sf >= tx_superframes) continue;
-        k = slot(sf, run_pol[r], p);
+        k = slot(sf, pol, p);
         if (symbol_error[k] inside {ERROR_ABSENT, ERROR_ERASED}) continue;
         compared++;
         for (int d = -MOVE_REACH; d <= MOVE_REACH; d++) begin
@@ -1090,7 +1147,7 @@ package pdsp_tb_pkg;
           if (source_p < 0 || source / SF_LEN >= tx_superframes) continue;
           for (int q = 0; q < 4; q++)
           hits[d+MOVE_REACH][q] += int'(symbol_rx[k] ==
-                                        rotate(tx_bits(int'(source / SF_LEN), run_pol[r], source_p), q));
+                                        rotate(tx_bits(int'(source / SF_LEN), pol, source_p), q));
         end
       end
       best_d = 0;
@@ -1142,6 +1199,7 @@ package pdsp_tb_pkg;
       int sf;
       int p;
       int r;
+      int garbled;
       for (int i = 0; i < event_symbol.size(); i++) begin
         symbol = event_symbol[i];
         sf = int'(symbol / SF_LEN);
@@ -1163,6 +1221,17 @@ package pdsp_tb_pkg;
           end
         end
 
+        // a garbled interval wholly after the second pilot misses the event as well
+        garbled = -1;
+        foreach (garbled_at[g])
+        if (garbled < 0 && garbled_at[g] > second_pilot && garbled_at[g] < scope_end &&
+            (event_miss_at[i] < 0 || garbled_at[g] < event_miss_at[i]))
+          garbled = g;
+        if (garbled >= 0) begin
+          event_miss_at[i]  = garbled_at[garbled];
+          event_miss_pol[i] = garbled_pol[garbled];
+        end
+
         // flagged: a payload symbol of the first interval after the second pilot that holds
         // payload is erased, or was not delivered, on either polarization
         after = interval_after(second_pilot);
@@ -1174,7 +1243,8 @@ package pdsp_tb_pkg;
         else event_outcome[i] = 1;
         if (event_outcome[i] == 3) begin
           r = run_at(event_miss_pol[i], event_miss_at[i]);
-          if (r < 0) event_miss_cause[i] = "no run holds the rotated symbol";
+          if (garbled >= 0) event_miss_cause[i] = {"garbled interval on ", garbled_text(garbled)};
+          else if (r < 0) event_miss_cause[i] = "no run holds the rotated symbol";
           else if (run_first[r] <= second_pilot)
             event_miss_cause[i] = {"its own rotation runs past the second pilot, run on ", run_text(r)};
           else begin
@@ -1223,12 +1293,31 @@ package pdsp_tb_pkg;
                receiver_slips_charged);
     endfunction
 
+    // Every garbled interval, and whether it lies in the scope of a missed event.
+    function void report_garbled();
+      int charged;
+      garbled_charged = 0;
+      foreach (garbled_at[g]) begin
+        charged = -1;
+        foreach (event_outcome[i])
+        if (event_outcome[i] == 3 && garbled_at[g] > second_pilot_of(i) && garbled_at[g] < scope_end_of(i))
+          charged = i;
+        garbled_charged += int'(charged >= 0);
+        $display("scoreboard: garbled interval on %s%s", garbled_text(g), charged < 0 ? "" :
+                 $sformatf(", a miss of the %s at %0d", event_name(charged), event_symbol[charged]));
+      end
+      $display("scoreboard: %0d garbled intervals, %0d charged to events", garbled_at.size(),
+               garbled_charged);
+    endfunction
+
     function void finish();
       if (finished) return;
       finished = 1;
       find_runs();
+      find_garbled();
       classify_events();
       report_receiver_slips();
+      report_garbled();
     endfunction
 
     // Payload symbols of both polarizations in [from, to), and those of them that are

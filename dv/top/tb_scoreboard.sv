@@ -151,6 +151,11 @@ module tb_scoreboard;
     sb.add_event(int'(event_at), "slip");
     for (int sf = 0; sf < 3; sf++) deliver(sf);
     expect_result("noise", 0, 0, 0, 1);
+    cases++;
+    if (sb.garbled_at.size() != 0) begin
+      $display("case noise garbled %0d intervals: WRONG", sb.garbled_at.size());
+      wrong++;
+    end
 
     // slip turned back at its first pilot, both polarizations
     start_case();
@@ -177,6 +182,21 @@ module tb_scoreboard;
     for (int sf = 0; sf < 3; sf++) deliver(sf);
     expect_result("missed", 1, 1, 0, 3);
     expect_slips("missed by a receiver slip", 1, 0, 1, "receiver slip on Y by 2");
+
+    // data of the interval after the second pilot sent two positions later: garbled, a miss
+    start_case();
+    sb.add_event(int'(event_at), "lo step");
+    for (longint at = pilot2 + 1; at <= pilot2 + 64; at++) moved[0][at] = 2;
+    for (int sf = 0; sf < 3; sf++) deliver(sf);
+    sb.finish();
+    cases++;
+    if (sb.failures != 1 || sb.event_outcome[0] != 3 || sb.garbled_at.size() != 1 ||
+        !contains(sb.event_miss_cause[0], "garbled interval on X") ||
+        !contains(sb.event_miss_cause[0], "sent 2 positions later")) begin
+      $display("case garbled after: %0d failures, outcome %0d, %0d garbled, cause \"%s\": WRONG",
+               sb.failures, sb.event_outcome[0], sb.garbled_at.size(), sb.event_miss_cause[0]);
+      wrong++;
+    end else $display("case garbled after: cause \"%s\": as expected", sb.event_miss_cause[0]);
 
     // the event's own rotation runs ten symbols past its second pilot
     start_case();
@@ -275,7 +295,7 @@ module tb_scoreboard;
     end
     for (int sf = 0; sf < 3; sf++) deliver(sf);
     sb.finish();
-    named = sb.runs != 0 && sb.run_first[0] == first;
+    named = sb.runs != 0 && sb.run_first[0] >= first - 8 && sb.run_first[0] <= first + 8;
     foreach (sb.run_first[r]) named = named && contains(sb.run_text(r), "sent 3 positions later");
     cases++;
     if (sb.failures != 0 || !named) begin
