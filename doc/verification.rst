@@ -1308,7 +1308,8 @@ shares.
 
 Target 2 runs at the SNR where the generator's float model alone reaches BER 1e-3
 (8 superframes, seed 7, with the IF drawn from the seed), or at ``--snr``. It then
-runs six simulations side by side (``--shards``), seeds 7 to 12, each with its IF
+runs six simulations (``--shards``), ``--jobs`` at a time (two by default), seeds 7
+to 12, each with its IF
 drawn from its own seed within ±3.5 GHz. Each simulation places 42 slips and ten
 laser steps (``--slips``, ``--steps``) one after another from superframe 7 on, so
 the target injects 252 slips and 60 steps:
@@ -1329,7 +1330,7 @@ the target injects 252 slips and 60 steps:
 
 A simulation holds about 34 superframes. ``make target2`` prints each simulation's
 figures, every miss with its position and cause, the outcome per class of event,
-the receiver slips and the total. The fraction is taken over the delivered events,
+the receiver slips, the garbled intervals and the total. The fraction is taken over the delivered events,
 and events whose superframe was not delivered are printed apart. The environment
 variable ``PDSP_LAUNCH`` puts a command in front of every build, generator run and
 simulation of the targets, for a machine that queues its large jobs.
