@@ -55,6 +55,7 @@ def simulate(sim, folder, plusargs, timeout):
         result.update(zip(("errors", "bits", "erased", "symbols", "superframes"), map(int, match.groups())))
     for kind, symbol, outcome in re.findall(r"scoreboard: event (.+?) at symbol (\d+):\s+(\w[\w ]*)", text):
         result["events"].append((kind, int(symbol), outcome.strip()))
+    result["garbled_only"] = re.findall(r"missed on a garbled interval alone, (\w+) without it", text)
     meta = f"{folder}/chan/meta.txt"
     if os.path.exists(meta):
         for line in open(meta):
@@ -350,6 +351,7 @@ def target2(args, sim):
     classes = {}
     slips = [0, 0, 0, 0]
     garbled = [0, 0]
+    garbled_only = []
     complete = True
     for r in shards:
         seen = {outcome: 0 for outcome in OUTCOMES}
@@ -361,6 +363,7 @@ def target2(args, sim):
             slips = [a + b for a, b in zip(slips, r["slips"])]
         if r["garbled"]:
             garbled = [a + b for a, b in zip(garbled, r["garbled"])]
+        garbled_only += r["garbled_only"]
         # a miss fails the simulation, so only a run without a miss must pass
         finished = "RESULT errors" in open(r["log"]).read() if os.path.exists(r["log"]) else False
         good = finished and r["events"] and r["slips"] and r["garbled"] and (r["ok"] or seen["missed"] != 0)
@@ -379,7 +382,9 @@ def target2(args, sim):
         c = classes[name]
         print(f"  {name}: " + ", ".join(f"{c[o]} {o}" for o in OUTCOMES))
     print(f"  receiver slips: {slips[0]}, {slips[1]} flagged, {slips[2]} unflagged, {slips[3]} charged to events")
-    print(f"  garbled intervals: {garbled[0]}, {garbled[1]} charged to events")
+    print(f"  garbled intervals: {garbled[0]}, {garbled[1]} charged to events, {len(garbled_only)} events missed "
+          f"on them alone ({garbled_only.count('corrected')} corrected and {garbled_only.count('flagged')} flagged "
+          f"without them)")
 
     delivered = counts["corrected"] + counts["flagged"] + counts["missed"]
     if not delivered:

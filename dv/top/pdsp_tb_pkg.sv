@@ -474,6 +474,7 @@ package pdsp_tb_pkg;
     int event_erased_after[$];  // erased or absent payload symbols in the interval after it
     int event_miss_pol[$];
     string event_miss_cause[$];
+    bit event_garbled_only[$];  // missed on a garbled interval and on no rotated symbol
 
     // rotated runs in the order found, and the receiver slips among them
     longint run_first[$];
@@ -576,6 +577,7 @@ package pdsp_tb_pkg;
       event_miss_pol.push_back(-1);
       event_miss_cause.push_back("");
       event_erased_after.push_back(0);
+      event_garbled_only.push_back(0);
     endfunction
 
     function void fail(string text);
@@ -1200,6 +1202,7 @@ package pdsp_tb_pkg;
       int p;
       int r;
       int garbled;
+      bit rotated_miss;
       for (int i = 0; i < event_symbol.size(); i++) begin
         symbol = event_symbol[i];
         sf = int'(symbol / SF_LEN);
@@ -1222,6 +1225,7 @@ package pdsp_tb_pkg;
         end
 
         // a garbled interval wholly after the second pilot misses the event as well
+        rotated_miss = event_miss_at[i] >= 0;
         garbled = -1;
         foreach (garbled_at[g])
         if (garbled < 0 && garbled_at[g] > second_pilot && garbled_at[g] < scope_end &&
@@ -1241,6 +1245,7 @@ package pdsp_tb_pkg;
         if (event_miss_at[i] >= 0) event_outcome[i] = 3;
         else if (event_erased_after[i] != 0) event_outcome[i] = 2;
         else event_outcome[i] = 1;
+        event_garbled_only[i] = event_outcome[i] == 3 && !rotated_miss;
         if (event_outcome[i] == 3) begin
           r = run_at(event_miss_pol[i], event_miss_at[i]);
           if (garbled >= 0) event_miss_cause[i] = {"garbled interval on ", garbled_text(garbled)};
@@ -1392,13 +1397,16 @@ package pdsp_tb_pkg;
           superframes, errors, bits, ber(), ber_limit, erased_fraction, erase_limit);
       for (int i = 0; i < event_symbol.size(); i++)
       $display(
-          "scoreboard: event %s at symbol %0d: %s, %0d of %0d payload symbols erased or absent in the interval after the second pilot",
+          "scoreboard: event %s at symbol %0d: %s, %0d of %0d payload symbols erased or absent in the interval after the second pilot%s",
           event_name(i),
           event_symbol[i],
           event_outcome[i] == 1 ? "corrected" : event_outcome[i] == 2 ? "flagged" :
                  event_outcome[i] == 3 ? "missed" : "not delivered",
           event_erased_after[i],
-          2 * (PILOT_PERIOD - 1)
+          2 * (PILOT_PERIOD - 1),
+          !event_garbled_only[i] ? "" : event_erased_after[i] != 0 ?
+                 ", missed on a garbled interval alone, flagged without it" :
+                 ", missed on a garbled interval alone, corrected without it"
       );
       $display("scoreboard: %0d rotated runs, %0d longer than %0d symbols", runs, long_runs,
                RUN_LIMIT);
