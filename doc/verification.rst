@@ -1338,11 +1338,12 @@ simulation of the targets, for a machine that queues its large jobs.
 Status
 ------
 
-``make target2 TARGET_ARGS="--snr 11.09"`` ran on commit 654ad59 (the RTL of
-6e364db), its six simulations three at a time, and took 38 minutes from the first
-simulation's start. The operating point of 11.09 dB is the crossing of the
-generator's float model at 11 and 12 dB (BER 1.12e-3 and 3.0e-4) for seed 7, run by
-hand with the script's command for those two points.
+``make target2 TARGET_ARGS="--jobs 2"`` ran on the RTL of commit 353804d, with the
+scoreboard as it was before garbled intervals counted, two simulations at a time, in
+about 40 minutes with the build. The script found its operating point at 10.67 dB,
+where the generator's float model crosses BER 1e-3 between 10 dB (2.10e-3) and
+11 dB (6.93e-4) for seed 7 at IF −848 MHz. The earlier figure of 11.09 dB was the
+crossing of the float model before its changes and no longer applies.
 
 .. list-table::
    :header-rows: 1
@@ -1353,18 +1354,18 @@ hand with the script's command for those two points.
      - missed
      - not delivered
    * - 84 slips on a pilot
-     - 78
-     - 6
-     - 0
+     - 75
+     - 8
+     - 1
      - 0
    * - 84 slips on a beat boundary
-     - 82
-     - 2
+     - 80
+     - 4
      - 0
      - 0
    * - 84 slips inside an interval
-     - 80
-     - 3
+     - 79
+     - 4
      - 1
      - 0
    * - 30 transmit laser steps
@@ -1374,19 +1375,28 @@ hand with the script's command for those two points.
      - 0
    * - 30 oscillator steps
      - 0
-     - 10
-     - 12
+     - 13
+     - 9
      - 8
    * - all 312
-     - 241 (79.3% of 304 delivered)
-     - 48
-     - 15
+     - 235 (77.3% of 304 delivered)
+     - 56
+     - 13
      - 8
 
-Every miss is a receiver slip of 6 to 26 symbols on one polarization, turned and
-back inside one pilot interval, 69 to 18,500 symbols after an oscillator step (12),
-a transmit step (2) or a slip (1). The scoreboard found 118 receiver slips, 106 of
-them flagged and 77 of them in the scope of a missed event.
+Every miss was charged to a run that started after the event's second pilot. The
+two slip misses are receiver slips of 30 and 15 symbols, turned and back inside one
+interval and not erased, 2,100 and 2,461 symbols after the slip. The two transmit
+step misses are runs of 14 and 38 symbols about 9,300 and 10,400 symbols after steps
+of 451 and 974 MHz that foe followed. Seven of the nine oscillator step misses
+follow steps of 640 to 827 MHz, which move the symbols by more than the position
+search follows. In those superframes the bit errors rise to 1,340 to 2,087 against
+about 250, so moved data left unerased in part of the intervals, and two
+superframes delivered after such a step carry about 5,000 unerased symbols at a BER
+near one half. The other two follow steps of −341 and +351 MHz. The scoreboard found
+129 receiver slips, 111 of them flagged and 83 in the scope of a missed event, and
+18 unflagged, 8 of them outside the scope of every event and three of those ahead
+of the first event.
 
 On commit 5abcbf7 ``make regress`` ran every line of the list with ``JOBS=3`` on a
 machine shared with other work. It took two hours, 4,577 CPU seconds in 51 builds
