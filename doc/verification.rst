@@ -27,8 +27,10 @@ Every test runs under a cycle watchdog of the generated clock count plus 2,000
 clocks. A test also fails when the samples run out before its superframes were
 scored.
 
-The specification states no time within which the link must be back after a
-laser step. The step tests therefore check the relock they can see: a superframe
+The specification states a recovery time for a step of the local oscillator only
+(the equalizer section, "Recovery from an oscillator step"), which the oscillator
+step tests check. For the other laser steps the step tests check the relock they
+can see: a superframe
 after the step's own is delivered with at most 2% erased, the last one scored is,
 and frame lock and tracking hold at the end. The step tests run until the link is
 back for 1,000 pilot intervals in a row or the samples end, and print where
@@ -367,10 +369,10 @@ and scores two superframes.
        oscillator step of ±300 MHz in superframe 4, which moves the compensated
        signal by 2.95 samples
      - no rotated run after the second pilot that follows the step's first
-       affected symbol, frame relocked within the time of the frame section's
-       position search (1,024 + 5·LANES symbols) from the end of the step's
-       spread through the CD filter, and at most 2% of the payload from then on
-       erased or missing
+       affected symbol, the link back within the recovery time that the
+       equalizer section states for an oscillator step (1,024 + 69·LANES symbols
+       from the step symbol), and at most 2% of the payload from then on erased
+       or missing
    * - ``top_tx_step_cd``
      - CD 20,000 ps/nm, linewidth 30.5 MHz all in the transmit laser, transmit
        laser step of +300 MHz in superframe 4

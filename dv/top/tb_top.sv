@@ -672,22 +672,22 @@ module tb_top #(
   endtask
 
   // A local-oscillator step at full dispersion moves the symbols by one or two. The
-  // frame section ("Position search") states a relock time for such a move, counted
-  // here from the end of the step's spread through the compensating filter. From then
+  // equalizer section ("Recovery from an oscillator step") states the time within which
+  // the whole chain is back after such a step, counted from the step symbol. From then
   // on the link must be back and at most 2% of the payload erased, as in a superframe
   // delivered whole.
-  localparam int RELOCK_TIME = 1024 + 5 * LANES;
+  localparam int RELOCK_TIME = 1024 + 69 * LANES;
 
   function automatic void check_lo_relock(longint relock);
-    longint move_end;
+    longint step;
     longint bound;
     longint next_header_end;
     longint span_end;
     int payload;
     int lost;
-    move_end = sb.event_last[0];
-    bound = move_end + RELOCK_TIME;
-    next_header_end = ((move_end - HDR_LEN + 1 + SF_LEN - 1) / SF_LEN) * SF_LEN + HDR_LEN - 1;
+    step = sc.lo_step_symbol[0];
+    bound = step + RELOCK_TIME;
+    next_header_end = ((step - HDR_LEN + 1 + SF_LEN - 1) / SF_LEN) * SF_LEN + HDR_LEN - 1;
     if (next_header_end <= bound)
       $fatal(
           1,
@@ -698,11 +698,11 @@ module tb_top #(
     if (span_end > longint'(sb.last_tx + 1) * SF_LEN) span_end = longint'(sb.last_tx + 1) * SF_LEN;
     sb.count_erased(bound, span_end, payload, lost);
     $display(
-        "relock: %0d of %0d payload symbols erased or absent from symbol %0d, the relock time after the move, to %0d",
+        "relock: %0d of %0d payload symbols erased or absent from symbol %0d, the relock time after the step, to %0d",
         lost, payload, bound, span_end);
     if (relock < 0 || relock > (bound / PILOT_PERIOD + 1) * PILOT_PERIOD)
       $error(
-          "the link is not back within %0d symbols of the move (symbol %0d)", RELOCK_TIME, bound
+          "the link is not back within %0d symbols of the step (symbol %0d)", RELOCK_TIME, bound
       );
     if (payload == 0) $error("no superframe was scored after the relock time");
     else if (50 * lost > payload)
