@@ -323,18 +323,21 @@ and scores two superframes.
    * - ``top_ppm_pos``, ``top_ppm_neg``
      - ±100 ppm
      -
-   * - ``top_random_1`` to ``_3``
+   * - ``top_random_1`` to ``_4``
      - every scenario field random, Es/N0 12 to 18 dB, LOS and up to three slips,
        and eight more superframes generated when there is LOS, because the
        specification states no acquisition time and reacquisition took close to
        six superframes in ``top_random_2``
      - slips corrected or flagged
-   * - ``top_random_far_4`` to ``_7``
+   * - ``top_random_far_4`` to ``_7``, ``top_random_far_9``
      - as above with the linewidth drawn from 28 to 30.5 MHz (0.92 to 1.0 of
        1e-3 of the symbol rate) and CD from 12,000 to 19,000 ps/nm of either sign
      - as above
-   * - ``top_random_far_80``
+   * - ``top_random_far_80``, ``top_random_far_80_11``
      - the same draw at 80 lanes
+     - as above
+   * - ``top_random_80_10``
+     - the draw of ``top_random_1`` at 80 lanes
      - as above
    * - ``top_lanes80``
      - 80 lanes
@@ -1428,7 +1431,12 @@ receiver model"), so every float figure below and in the Targets section was tak
 with the earlier model and is stale. On the tree with the new model, the 16-lane
 top-level testbench with the float reference of the random tests builds.
 ``top_random_1`` to ``_3`` and ``top_random_far_5`` to ``_7`` pass under that
-reference and ``top_random_far_4`` fails on a missed slip. In ``top_random_far_7``
+reference and ``top_random_far_4`` fails on a missed slip. On commit 353804d with
+this scoreboard the slip of ``top_random_far_4`` is handled, but a receiver slip of
+15 symbols that turns and returns inside one interval, 2,186 symbols after it, falls
+in its scope. It is one of 23 such runs in six superframes of a channel with 17 MHz
+of oscillator linewidth at 15,584 ps/nm, where the RTL erases about 14% of the
+payload and the float model about 27%. In ``top_random_far_7``
 the float model lost the channel after its LOS (BER 0.20), so its bound tests
 nothing there. ``make target1`` finished one channel of six, ``make target3`` and
 ``top_random_far_80`` were not run.
