@@ -337,7 +337,7 @@ and scores two superframes.
      - the same draw at 80 lanes
      - as above
    * - ``top_random_80_10``
-     - the draw of ``top_random_1`` at 80 lanes
+     - the draw of ``top_random_1`` to ``_4`` at 80 lanes
      - as above
    * - ``top_lanes80``
      - 80 lanes
