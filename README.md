@@ -224,18 +224,22 @@ or a feature or check not yet built. Tests marked `known` in `dv/tests.list` run
   `top_mon_figures` tests fail as known (items below). The other top-level tests, the
   random far tests and the 80-lane unit and chain tests were not run on this tree.
 - Target 2 is not met. Its six simulations inject 312 events (252 slips and 60
-  laser steps). On the RTL before foe's step detector and frame's step reach, 241 of
-  the 304 delivered were corrected by the second pilot (79.3%), 48 flagged and 15
-  missed. Slips alone reach 240 of 252 (95.2%), with 6 of the 84 slips on a pilot
-  symbol flagged. Only 1 of the 30 transmit laser steps of 300 to 1,000 MHz is
-  corrected, 27 are flagged and 2 missed, and no oscillator step is corrected: 10
-  flagged, 12 missed and 8 in a superframe that was not delivered. Every miss is a
-  short receiver slip of 6 to 26 symbols on one polarization that turns and returns
-  inside one pilot interval, 69 to 18,500 symbols after an oscillator step (12), a
-  transmit step (2) or a slip (1), which frame cannot see at its pilots (one of its
-  stated limits). The scoreboard found 118 receiver slips in all, 106 of them with
-  erasure near them. `make target2` has not run on this tree, and its operating
-  point of 11.09 dB was taken from the float model before its changes.
+  laser steps). On this tree's RTL at 10.67 dB, the script's own operating point
+  (the float model's crossing of BER 1e-3, which moved from 11.09 dB with the float
+  model's changes), 235 of the 304 delivered were corrected by the second pilot
+  (77.3%), 56 flagged and 13 missed, with the scoreboard before garbled intervals
+  counted. The misses: two slips and two transmit steps of 451 and 974 MHz through
+  short receiver slips (14 to 38 symbols) 2,100 to 10,400 symbols later, and nine
+  oscillator steps. Seven of those are steps of 640 to 827 MHz, which move the
+  symbols by more than frame's position search follows, and the rest of their
+  superframe leaks moved data unerased in some intervals (five to eight times the
+  usual bit errors). Two superframes delivered after such a step carry about 5,000
+  unerased symbols at a BER near one half, beyond the scope that the scoreboard
+  charges to the step. The scoreboard found 129 receiver slips, 18 of them
+  unflagged, 3 of those ahead of the first event. The scoreboard now also misses an
+  event on a garbled interval (more than half of its unerased payload wrong) after
+  its second pilot, and that rule has not yet run in a whole target 2 run on this
+  RTL.
 - Receiver slips while foe follows a step of 300 to 700 MHz, which the step
   detector leaves unflagged: `carrier_slip_probe` (11.1 dB, linewidth 0.001 on the
   transmit laser) counts 5 and 6 rotation changes in the 400 beats after a 300 MHz
@@ -263,9 +267,11 @@ or a feature or check not yet built. Tests marked `known` in `dv/tests.list` run
   earlier tree, against the frame section's 1,104 symbols from the move. Both steps
   move the compensated signal by about −2.95 input samples, of which the timing
   loop sees only the fractional part, so the equalizer must walk its taps on
-  degraded decisions, which is the likely slow part. No section states the
-  whole-chain recovery time yet. On this tree the link is back 4,816 and 7,632
-  symbols after the step, as before.
+  degraded decisions, which is the likely slow part. On this tree the link is back
+  4,816 and 7,632 symbols after the step, as before. The tests now check the
+  whole-chain recovery time of the equalizer section ("Recovery from an oscillator
+  step"), 1,024 + 69·LANES symbols from the step (2,128 at 16 lanes), which comes
+  with the equalizer's tap move rule. The tests were not run against it.
 - Random tests with oscillator linewidth and at least 2,000 ps/nm of CD are now
   bounded by twice the float model's BER on the same samples over the superframes
   that both deliver (the test plan's "Scoreboard checks"), with every other check
