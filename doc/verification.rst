@@ -1436,9 +1436,12 @@ this scoreboard the slip of ``top_random_far_4`` is handled, but a receiver slip
 15 symbols that turns and returns inside one interval, 2,186 symbols after it, falls
 in its scope. It is one of 23 such runs in six superframes of a channel with 17 MHz
 of oscillator linewidth at 15,584 ps/nm, where the RTL erases about 14% of the
-payload and the float model about 27%. In ``top_random_far_7``
-the float model lost the channel after its LOS (BER 0.20), so its bound tests
-nothing there. ``make target1`` finished one channel of six, ``make target3`` and
+payload and the float model about 27%. In ``top_random_far_7`` the float model
+delivers superframes 2 to 6, before the LOS, at a BER of 0.25, as if one
+polarization were turned throughout, and about 1e-3 after it, so over the
+superframes that both deliver its BER is 0.20 and the bound of 0.41 tests nothing.
+The test passes on commit 353804d with this scoreboard and stays known for that
+reason. ``make target1`` finished one channel of six, ``make target3`` and
 ``top_random_far_80`` were not run.
 
 ``make target1`` and ``make target3`` ran on commit 5abcbf7 with the sweep of 11,
