@@ -278,11 +278,19 @@ or a feature or check not yet built. Tests marked `known` in `dv/tests.list` run
   absolute. On the RTL before this tree's foe and frame changes, `top_random_1`,
   `_2`, `_3` and `top_random_far_5` to `_7` passed with the RTL at 0.95 to 1.22 times
   the float model's BER, and the known marks of `top_random_2`, `_far_5` and `_far_6`
-  were cleared. On this tree `top_random_1`, `_2` and `_3` pass, and the far tests
-  were not run. In `top_random_far_7` the float model lost the channel after its
-  LOS (BER 0.20), so that bound (0.41) tests nothing and the test stays known.
-  `top_random_far_4` fails on a missed injected slip (symbol 496,954), and
-  `top_random_far_80` was not run. The foe lock detector dropped lock under
+  were cleared. On this tree `top_random_1`, `_2` and `_3` pass, and of the far
+  tests only `_4` and `_7` ran. `top_random_far_7` passes, but the float model
+  delivers its superframes before the LOS at a BER of 0.25, as if one polarization
+  were turned throughout, so the bound (0.41) tests nothing and the test stays
+  known. `top_random_far_4` (17 MHz of oscillator linewidth at 15,584 ps/nm) and
+  the new `top_random_far_9` (27 MHz at −14,773 ps/nm) fail (known) the same way:
+  the receiver makes 23 short slips in six and five superframes, most of them
+  turned and back inside one interval and not erased, one of them falls after the
+  second pilot of an injected slip (2,186 and 2,868 symbols after it), and the
+  erased fraction (14% and 46%) is far above its 2% bound. The float model of the
+  same algorithms erases 27% and 47% there, with 20 foe restarts in the second. The
+  new `top_random_4` passes. `top_random_far_5`, `_6`, `top_random_far_80` and the
+  new 80-lane `top_random_80_10` and `top_random_far_80_11` were not run. The foe lock detector dropped lock under
   equalization-enhanced phase noise on the earlier tree (17 times in
   `top_random_2`), and each restart erases data.
 - `top_acq_scan_pos`: every candidate of a scan now gets the mask of the range's
