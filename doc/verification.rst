@@ -1441,7 +1441,10 @@ delivers superframes 2 to 6, before the LOS, at a BER of 0.25, as if one
 polarization were turned throughout, and about 1e-3 after it, so over the
 superframes that both deliver its BER is 0.20 and the bound of 0.41 tests nothing.
 The test passes on commit 353804d with this scoreboard and stays known for that
-reason. ``make target1`` finished one channel of six, ``make target3`` and
+reason. Of the new seeds, ``top_random_4`` passes and ``top_random_far_9`` fails
+like ``top_random_far_4`` (27 MHz of oscillator linewidth at −14,773 ps/nm, 23 short
+receiver slips, one of them 2,868 symbols after an injected slip, and 46% erased
+against the float model's 47%), and the two 80-lane seeds were not run. ``make target1`` finished one channel of six, ``make target3`` and
 ``top_random_far_80`` were not run.
 
 ``make target1`` and ``make target3`` ran on commit 5abcbf7 with the sweep of 11,
