@@ -27,8 +27,10 @@ Every test runs under a cycle watchdog of the generated clock count plus 2,000
 clocks. A test also fails when the samples run out before its superframes were
 scored.
 
-The specification states no time within which the link must be back after a
-laser step. The step tests therefore check the relock they can see: a superframe
+The specification states a recovery time for a step of the local oscillator only
+(the equalizer section, "Recovery from an oscillator step"), which the oscillator
+step tests check. For the other laser steps the step tests check the relock they
+can see: a superframe
 after the step's own is delivered with at most 2% erased, the last one scored is,
 and frame lock and tracking hold at the end. The step tests run until the link is
 back for 1,000 pilot intervals in a row or the samples end, and print where
@@ -216,8 +218,9 @@ pilot. For an event whose first affected symbol is E, the first following pilot 
 the reference that closes the interval of E, at P1 = 64·⌊E/64⌋ + 63, and the
 second is P2 = P1 + 64. Symbols from E to P2 may leave rotated. The event is then:
 
-- missed when a rotated symbol of either polarization lies after P2 and before the
-  next injected event, looking at most 65,536 symbols past E;
+- missed when a rotated symbol of either polarization, or a garbled interval (see
+  below), lies after P2 and before the next injected event, looking at most 65,536
+  symbols past E;
 - flagged when it is not missed and any payload symbol of the first interval after
   P2 that holds payload (header intervals are skipped) is erased or was not
   delivered, on either polarization, so the receiver still covers the event by
@@ -239,6 +242,19 @@ on its own there, because the stream cannot tell the two apart. Every miss is
 printed with its cause, and any miss fails the test. The cause is the run that
 holds the first rotated symbol after P2: either the event's own rotation, when that
 run starts at or before P2, or a receiver slip.
+
+Data that leaves at the wrong position, for example after a move of the symbols
+that frame does not follow, is wrong at about three symbols in four with no common
+turn, so it seldom forms a run, and the rules above would let it pass as corrected
+or flagged. The scoreboard therefore marks an interval of one polarization as
+garbled when at least 16 of its payload symbols are unerased, more than half of
+those are wrong, and fewer than half of the wrong ones lie in a run. At a symbol
+error ratio of 1e-2, noise alone garbles an interval with a probability below
+1e-13. A garbled interval that starts after P2 and before the next event misses the
+event as a rotated symbol does, and it is then the cause. Every garbled interval is
+printed and counted. A run or garbled interval is printed with the offset (up to four
+positions either way) and turn at which its unerased symbols, and 32 on either
+side of a run, best match the symbols sent, when that offset is not zero.
 
 A receiver slip is a quadrant error that the receiver made itself. The scoreboard
 counts every run whose first symbol lies outside the span of every injected event
@@ -304,12 +320,14 @@ and scores two superframes.
      - build or change
      - checks beyond the scoreboard
    * - ``top_scoreboard``
-     - the scoreboard alone, without RTL (``dv/top/tb_scoreboard.f``), fed 29
+     - the scoreboard alone, without RTL (``dv/top/tb_scoreboard.f``), fed 32
        synthetic cases
      - each case gives its known outcome: noise at a symbol error ratio of 1e-2
-       forms no run, a slip corrected at its pilot, a flagged event, an event
-       missed through a receiver slip after its second pilot and one missed
-       through its own rotation running past it, each with the cause it prints,
+       forms no run and garbles no interval, a slip corrected at its pilot, a
+       flagged event, an event missed through a receiver slip after its second
+       pilot, one missed through its own rotation running past it and one through
+       a garbled interval of moved data after it, each with the cause it prints,
+       a run of moved data named with its offset,
        an unflagged and a flagged receiver slip with no event, an event partly
        erased after its second pilot, an event in the last
        interval of a superframe with the next superframe delivered, not
@@ -326,18 +344,21 @@ and scores two superframes.
    * - ``top_ppm_pos``, ``top_ppm_neg``
      - ±100 ppm
      -
-   * - ``top_random_1`` to ``_3``
+   * - ``top_random_1`` to ``_4``
      - every scenario field random, Es/N0 12 to 18 dB, LOS and up to three slips,
        and eight more superframes generated when there is LOS, because the
        specification states no acquisition time and reacquisition took close to
        six superframes in ``top_random_2``
      - slips corrected or flagged
-   * - ``top_random_far_4`` to ``_7``
+   * - ``top_random_far_4`` to ``_7``, ``top_random_far_9``
      - as above with the linewidth drawn from 28 to 30.5 MHz (0.92 to 1.0 of
        1e-3 of the symbol rate) and CD from 12,000 to 19,000 ps/nm of either sign
      - as above
-   * - ``top_random_far_80``
+   * - ``top_random_far_80``, ``top_random_far_80_11``
      - the same draw at 80 lanes
+     - as above
+   * - ``top_random_80_10``
+     - the draw of ``top_random_1`` to ``_4`` at 80 lanes
      - as above
    * - ``top_lanes80``
      - 80 lanes
@@ -372,10 +393,10 @@ and scores two superframes.
        oscillator step of ±300 MHz in superframe 4, which moves the compensated
        signal by 2.95 samples
      - no rotated run after the second pilot that follows the step's first
-       affected symbol, frame relocked within the time of the frame section's
-       position search (1,024 + 5·LANES symbols) from the end of the step's
-       spread through the CD filter, and at most 2% of the payload from then on
-       erased or missing
+       affected symbol, the link back within the recovery time that the
+       equalizer section states for an oscillator step (1,024 + 69·LANES symbols
+       from the step symbol), and at most 2% of the payload from then on erased
+       or missing
    * - ``top_tx_step_cd``
      - CD 20,000 ps/nm, linewidth 30.5 MHz all in the transmit laser, transmit
        laser step of +300 MHz in superframe 4
@@ -1349,7 +1370,8 @@ model on the same channels.
 
 Target 2 runs at the SNR where the generator's float model alone reaches BER 1e-3
 (8 superframes, seed 7, with the IF drawn from the seed), or at ``--snr``. It then
-runs six simulations side by side (``--shards``), seeds 7 to 12, each with its IF
+runs six simulations (``--shards``), ``--jobs`` at a time (two by default), seeds 7
+to 12, each with its IF
 drawn from its own seed within ±3.5 GHz. Each simulation places 42 slips and ten
 laser steps (``--slips``, ``--steps``) one after another from superframe 7 on, so
 the target injects 252 slips and 60 steps:
@@ -1370,7 +1392,7 @@ the target injects 252 slips and 60 steps:
 
 A simulation holds about 34 superframes. ``make target2`` prints each simulation's
 figures, every miss with its position and cause, the outcome per class of event,
-the receiver slips and the total. The fraction is taken over the delivered events,
+the receiver slips, the garbled intervals and the total. The fraction is taken over the delivered events,
 and events whose superframe was not delivered are printed apart. The environment
 variable ``PDSP_LAUNCH`` puts a command in front of every build, generator run and
 simulation of the targets, for a machine that queues its large jobs.
@@ -1378,11 +1400,12 @@ simulation of the targets, for a machine that queues its large jobs.
 Status
 ------
 
-``make target2 TARGET_ARGS="--snr 11.09"`` ran on commit 654ad59 (the RTL of
-6e364db), its six simulations three at a time, and took 38 minutes from the first
-simulation's start. The operating point of 11.09 dB is the crossing of the
-generator's float model at 11 and 12 dB (BER 1.12e-3 and 3.0e-4) for seed 7, run by
-hand with the script's command for those two points.
+``make target2 TARGET_ARGS="--jobs 2"`` ran on the RTL of commit 353804d, with the
+scoreboard as it was before garbled intervals counted, two simulations at a time, in
+about 40 minutes with the build. The script found its operating point at 10.67 dB,
+where the generator's float model crosses BER 1e-3 between 10 dB (2.10e-3) and
+11 dB (6.93e-4) for seed 7 at IF −848 MHz. The earlier figure of 11.09 dB was the
+crossing of the float model before its changes and no longer applies.
 
 .. list-table::
    :header-rows: 1
@@ -1393,18 +1416,18 @@ hand with the script's command for those two points.
      - missed
      - not delivered
    * - 84 slips on a pilot
-     - 78
-     - 6
-     - 0
+     - 75
+     - 8
+     - 1
      - 0
    * - 84 slips on a beat boundary
-     - 82
-     - 2
+     - 80
+     - 4
      - 0
      - 0
    * - 84 slips inside an interval
-     - 80
-     - 3
+     - 79
+     - 4
      - 1
      - 0
    * - 30 transmit laser steps
@@ -1414,19 +1437,28 @@ hand with the script's command for those two points.
      - 0
    * - 30 oscillator steps
      - 0
-     - 10
-     - 12
+     - 13
+     - 9
      - 8
    * - all 312
-     - 241 (79.3% of 304 delivered)
-     - 48
-     - 15
+     - 235 (77.3% of 304 delivered)
+     - 56
+     - 13
      - 8
 
-Every miss is a receiver slip of 6 to 26 symbols on one polarization, turned and
-back inside one pilot interval, 69 to 18,500 symbols after an oscillator step (12),
-a transmit step (2) or a slip (1). The scoreboard found 118 receiver slips, 106 of
-them flagged and 77 of them in the scope of a missed event.
+Every miss was charged to a run that started after the event's second pilot. The
+two slip misses are receiver slips of 30 and 15 symbols, turned and back inside one
+interval and not erased, 2,100 and 2,461 symbols after the slip. The two transmit
+step misses are runs of 14 and 38 symbols about 9,300 and 10,400 symbols after steps
+of 451 and 974 MHz that foe followed. Seven of the nine oscillator step misses
+follow steps of 640 to 827 MHz, which move the symbols by more than the position
+search follows. In those superframes the bit errors rise to 1,340 to 2,087 against
+about 250, so moved data left unerased in part of the intervals, and two
+superframes delivered after such a step carry about 5,000 unerased symbols at a BER
+near one half. The other two follow steps of −341 and +351 MHz. The scoreboard found
+129 receiver slips, 111 of them flagged and 83 in the scope of a missed event, and
+18 unflagged, 8 of them outside the scope of every event and three of those ahead
+of the first event.
 
 On commit 5abcbf7 ``make regress`` ran every line of the list with ``JOBS=3`` on a
 machine shared with other work. It took two hours, 4,577 CPU seconds in 51 builds
@@ -1456,9 +1488,23 @@ receiver model"), so every float figure below and in the Targets section was tak
 with an earlier model and is stale. On the tree with that model, the 16-lane
 top-level testbench with the float reference of the random tests builds.
 ``top_random_1`` to ``_3`` and ``top_random_far_5`` to ``_7`` pass under that
-reference and ``top_random_far_4`` fails on a missed slip. In ``top_random_far_7``
-the float model lost the channel after its LOS (BER 0.20), so its bound tested
-nothing there. On the generator command of that test (seed 7, 16,399 ps/nm, 45% of
+reference and ``top_random_far_4`` fails on a missed slip. On commit 353804d with
+this scoreboard the slip of ``top_random_far_4`` is handled, but a receiver slip of
+15 symbols that turns and returns inside one interval, 2,186 symbols after it, falls
+in its scope. It is one of 23 such runs in six superframes of a channel with 17 MHz
+of oscillator linewidth at 15,584 ps/nm, where the RTL erases about 14% of the
+payload and the float model about 27%. In ``top_random_far_7`` the float model
+delivers superframes 2 to 6, before the LOS, at a BER of 0.25, as if one
+polarization were turned throughout, and about 1e-3 after it, so over the
+superframes that both deliver its BER is 0.20 and the bound of 0.41 tests nothing.
+The test passes on commit 353804d with this scoreboard and stays known for that
+reason. Of the new seeds, ``top_random_4`` passes and ``top_random_far_9`` fails
+like ``top_random_far_4`` (27 MHz of oscillator linewidth at −14,773 ps/nm, 23 short
+receiver slips, one of them 2,868 symbols after an injected slip, and 46% erased
+against the float model's 47%), and the two 80-lane seeds and ``top_random_far_80``
+were not run.
+
+On the generator command of ``top_random_far_7`` (seed 7, 16,399 ps/nm, 45% of
 the linewidth in the oscillator, 100 krad/s, LOS at symbol 483,030), the earlier
 model delivered superframes 2 to 7, before the LOS, with BER 0.25 and was right
 after it. The present model, which runs the sequencer's stages (timing, then CMA,

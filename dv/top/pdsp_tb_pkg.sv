@@ -474,6 +474,7 @@ package pdsp_tb_pkg;
     int event_erased_after[$];  // erased or absent payload symbols in the interval after it
     int event_miss_pol[$];
     string event_miss_cause[$];
+    bit event_garbled_only[$];  // missed on a garbled interval and on no rotated symbol
 
     // rotated runs in the order found, and the receiver slips among them
     longint run_first[$];
@@ -486,8 +487,16 @@ package pdsp_tb_pkg;
     int receiver_slips_flagged;
     int receiver_slips_charged;  // unflagged rotation after an event's second pilot
 
+    // garbled intervals, by the start of the interval
+    longint garbled_at[$];
+    int garbled_pol[$];
+    int garbled_wrong[$];
+    int garbled_live[$];
+    int garbled_charged;
+
     // quadrant error of every delivered payload symbol, by (superframe, polarization, index)
     byte unsigned symbol_error[];
+    byte unsigned symbol_rx[];  // decided {b1, b0} of every unerased symbol
     bit symbol_rotated[];
     int payload_p[SF_LEN];  // payload index of each s, -1 for header and pilots
     longint rotation_free_from;  // no rotated symbol allowed from here on, -1 for none
@@ -538,6 +547,7 @@ package pdsp_tb_pkg;
       tx_superframes = superframes;
       tx = new[superframes * 2 * PAYLOAD_PER_SF];
       symbol_error = new[superframes * 2 * PAYLOAD_PER_SF];
+      symbol_rx = new[superframes * 2 * PAYLOAD_PER_SF];
       symbol_rotated = new[superframes * 2 * PAYLOAD_PER_SF];
       foreach (symbol_error[i]) symbol_error[i] = ERROR_ABSENT;
     endfunction
@@ -567,6 +577,7 @@ package pdsp_tb_pkg;
       event_miss_pol.push_back(-1);
       event_miss_cause.push_back("");
       event_erased_after.push_back(0);
+      event_garbled_only.push_back(0);
     endfunction
 
     function void fail(string text);
@@ -841,6 +852,7 @@ package pdsp_tb_pkg;
           end
           rx[pol] = decide(llr0[pol][p], llr1[pol][p]);
           t[pol] = tx_bits(r.tx_index, pol, p);
+          symbol_rx[(r.tx_index*2+pol)*PAYLOAD_PER_SF+p] = rx[pol];
           symbol_error[(r.tx_index*2+pol)*PAYLOAD_PER_SF+p] =
               (quadrant(rx[pol]) - quadrant(t[pol])) & 3;
           interval_errors += int'(rx[pol][0] != t[pol][0]) + int'(rx[pol][1] != t[pol][1]);
@@ -1017,6 +1029,56 @@ package pdsp_tb_pkg;
       end
     endfunction
 
+    // An interval of one polarization is garbled when most of its unerased payload is wrong
+    // and most of the wrong symbols lie in no run, as data that left at the wrong position.
+    localparam int GARBLE_LIVE = 16;
+    function void find_garbled();
+      int live;
+      int wrong;
+      int in_run;
+      int p;
+      int k;
+      for (int sf = 0; sf < tx_superframes; sf++) begin
+        if (symbol_error[slot(sf, 0, 0)] == ERROR_ABSENT) continue;
+        for (int m = 0; m < SF_LEN / PILOT_PERIOD; m++) begin
+          for (int pol = 0; pol < 2; pol++) begin
+            live   = 0;
+            wrong  = 0;
+            in_run = 0;
+            for (int s = m * PILOT_PERIOD; s < (m + 1) * PILOT_PERIOD; s++) begin
+              p = payload_p[s];
+              if (p < 0) continue;
+              k = slot(sf, pol, p);
+              if (symbol_error[k] inside {ERROR_ABSENT, ERROR_ERASED}) continue;
+              live++;
+              if (symbol_error[k] != 0) begin
+                wrong++;
+                in_run += int'(symbol_rotated[k]);
+              end
+            end
+            if (live >= GARBLE_LIVE && 2 * wrong > live && 2 * in_run < wrong) begin
+              garbled_at.push_back(longint'(sf) * SF_LEN + m * PILOT_PERIOD);
+              garbled_pol.push_back(pol);
+              garbled_wrong.push_back(wrong);
+              garbled_live.push_back(live);
+            end
+          end
+        end
+      end
+    endfunction
+
+    function string garbled_text(int g);
+      return $sformatf(
+          "%s at superframe %0d symbol %0d, %0d of %0d unerased payload symbols wrong%s",
+          garbled_pol[g] ? "Y" : "X",
+          garbled_at[g] / SF_LEN,
+          garbled_at[g] % SF_LEN,
+          garbled_wrong[g],
+          garbled_live[g],
+          moved_text(garbled_pol[g], garbled_at[g], garbled_at[g] + PILOT_PERIOD - 1)
+      );
+    endfunction
+
     // Start of the first interval after a second pilot that holds payload.
     function longint interval_after(longint second_pilot);
       longint interval;
@@ -1044,14 +1106,66 @@ package pdsp_tb_pkg;
 
     function string run_text(int r);
       return $sformatf(
-          "%s by %0d from superframe %0d symbol %0d, %0d symbols long, %0d rotated",
+          "%s by %0d from superframe %0d symbol %0d, %0d symbols long, %0d rotated%s",
           run_pol[r] ? "Y" : "X",
           run_q[r],
           run_first[r] / SF_LEN,
           run_first[r] % SF_LEN,
           run_last[r] - run_first[r] + 1,
-          run_rotated[r]
+          run_rotated[r],
+          moved_text(run_pol[r], run_first[r] - MOVE_MARGIN, run_last[r] + MOVE_MARGIN)
       );
+    endfunction
+
+    // Data that left at the wrong position can form a run by chance, so the unerased
+    // payload around a run is matched against the symbols sent up to MOVE_REACH
+    // positions away, in every turn. A best match away from offset 0 names the move.
+    localparam int MOVE_REACH = 4;
+    localparam int MOVE_MARGIN = 32;
+    function string moved_text(int pol, longint from, longint to);
+      int hits[2*MOVE_REACH+1][4];
+      int compared;
+      int best_d;
+      int best_q;
+      int sf;
+      int p;
+      int k;
+      int source_p;
+      longint source;
+      string side;
+      foreach (hits[d, q]) hits[d][q] = 0;
+      compared = 0;
+      for (longint at = from; at <= to; at++) begin
+        if (at < MOVE_REACH) continue;
+        sf = int'(at / SF_LEN);
+        p  = payload_p[at%SF_LEN];
+        if (p < 0 || sf >= tx_superframes) continue;
+        k = slot(sf, pol, p);
+        if (symbol_error[k] inside {ERROR_ABSENT, ERROR_ERASED}) continue;
+        compared++;
+        for (int d = -MOVE_REACH; d <= MOVE_REACH; d++) begin
+          source = at + d;
+          source_p = payload_p[source%SF_LEN];
+          if (source_p < 0 || source / SF_LEN >= tx_superframes) continue;
+          for (int q = 0; q < 4; q++)
+          hits[d+MOVE_REACH][q] += int'(symbol_rx[k] ==
+                                        rotate(tx_bits(int'(source / SF_LEN), pol, source_p), q));
+        end
+      end
+      best_d = 0;
+      best_q = 0;
+      foreach (hits[d, q])
+      if (hits[d][q] > hits[best_d+MOVE_REACH][best_q]) begin
+        best_d = d - MOVE_REACH;
+        best_q = q;
+      end
+      if (best_d == 0) return "";
+      // a string variable, because a conditional of literals pads the shorter one
+      side = "later";
+      if (best_d < 0) side = "earlier";
+      return $sformatf(", data of the symbols sent %0d positions %s, turned by %0d (%0d of %0d match)",
+                       best_d < 0 ? -best_d : best_d, side, best_q, hits[best_d+MOVE_REACH][best_q],
+                       compared);
     endfunction
 
     // A receiver slip is flagged when a payload symbol of its polarization from its first
@@ -1087,6 +1201,8 @@ package pdsp_tb_pkg;
       int sf;
       int p;
       int r;
+      int garbled;
+      bit rotated_miss;
       for (int i = 0; i < event_symbol.size(); i++) begin
         symbol = event_symbol[i];
         sf = int'(symbol / SF_LEN);
@@ -1108,6 +1224,18 @@ package pdsp_tb_pkg;
           end
         end
 
+        // a garbled interval wholly after the second pilot misses the event as well
+        rotated_miss = event_miss_at[i] >= 0;
+        garbled = -1;
+        foreach (garbled_at[g])
+        if (garbled < 0 && garbled_at[g] > second_pilot && garbled_at[g] < scope_end &&
+            (event_miss_at[i] < 0 || garbled_at[g] < event_miss_at[i]))
+          garbled = g;
+        if (garbled >= 0) begin
+          event_miss_at[i]  = garbled_at[garbled];
+          event_miss_pol[i] = garbled_pol[garbled];
+        end
+
         // flagged: a payload symbol of the first interval after the second pilot that holds
         // payload is erased, or was not delivered, on either polarization
         after = interval_after(second_pilot);
@@ -1117,9 +1245,11 @@ package pdsp_tb_pkg;
         if (event_miss_at[i] >= 0) event_outcome[i] = 3;
         else if (event_erased_after[i] != 0) event_outcome[i] = 2;
         else event_outcome[i] = 1;
+        event_garbled_only[i] = event_outcome[i] == 3 && !rotated_miss;
         if (event_outcome[i] == 3) begin
           r = run_at(event_miss_pol[i], event_miss_at[i]);
-          if (r < 0) event_miss_cause[i] = "no run holds the rotated symbol";
+          if (garbled >= 0) event_miss_cause[i] = {"garbled interval on ", garbled_text(garbled)};
+          else if (r < 0) event_miss_cause[i] = "no run holds the rotated symbol";
           else if (run_first[r] <= second_pilot)
             event_miss_cause[i] = {"its own rotation runs past the second pilot, run on ", run_text(r)};
           else begin
@@ -1168,12 +1298,31 @@ package pdsp_tb_pkg;
                receiver_slips_charged);
     endfunction
 
+    // Every garbled interval, and whether it lies in the scope of a missed event.
+    function void report_garbled();
+      int charged;
+      garbled_charged = 0;
+      foreach (garbled_at[g]) begin
+        charged = -1;
+        foreach (event_outcome[i])
+        if (event_outcome[i] == 3 && garbled_at[g] > second_pilot_of(i) && garbled_at[g] < scope_end_of(i))
+          charged = i;
+        garbled_charged += int'(charged >= 0);
+        $display("scoreboard: garbled interval on %s%s", garbled_text(g), charged < 0 ? "" :
+                 $sformatf(", a miss of the %s at %0d", event_name(charged), event_symbol[charged]));
+      end
+      $display("scoreboard: %0d garbled intervals, %0d charged to events", garbled_at.size(),
+               garbled_charged);
+    endfunction
+
     function void finish();
       if (finished) return;
       finished = 1;
       find_runs();
+      find_garbled();
       classify_events();
       report_receiver_slips();
+      report_garbled();
     endfunction
 
     // Payload symbols of both polarizations in [from, to), and those of them that are
@@ -1248,13 +1397,16 @@ package pdsp_tb_pkg;
           superframes, errors, bits, ber(), ber_limit, erased_fraction, erase_limit);
       for (int i = 0; i < event_symbol.size(); i++)
       $display(
-          "scoreboard: event %s at symbol %0d: %s, %0d of %0d payload symbols erased or absent in the interval after the second pilot",
+          "scoreboard: event %s at symbol %0d: %s, %0d of %0d payload symbols erased or absent in the interval after the second pilot%s",
           event_name(i),
           event_symbol[i],
           event_outcome[i] == 1 ? "corrected" : event_outcome[i] == 2 ? "flagged" :
                  event_outcome[i] == 3 ? "missed" : "not delivered",
           event_erased_after[i],
-          2 * (PILOT_PERIOD - 1)
+          2 * (PILOT_PERIOD - 1),
+          !event_garbled_only[i] ? "" : event_erased_after[i] != 0 ?
+                 ", missed on a garbled interval alone, flagged without it" :
+                 ", missed on a garbled interval alone, corrected without it"
       );
       $display("scoreboard: %0d rotated runs, %0d longer than %0d symbols", runs, long_runs,
                RUN_LIMIT);

@@ -294,18 +294,22 @@ or a feature or check not yet built. Tests marked `known` in `dv/tests.list` run
   the changes described there. The other top-level tests, the
   random far tests and the 80-lane unit and chain tests were not run on this tree.
 - Target 2 is not met. Its six simulations inject 312 events (252 slips and 60
-  laser steps). On the RTL before foe's step detector and frame's step reach, 241 of
-  the 304 delivered were corrected by the second pilot (79.3%), 48 flagged and 15
-  missed. Slips alone reach 240 of 252 (95.2%), with 6 of the 84 slips on a pilot
-  symbol flagged. Only 1 of the 30 transmit laser steps of 300 to 1,000 MHz is
-  corrected, 27 are flagged and 2 missed, and no oscillator step is corrected: 10
-  flagged, 12 missed and 8 in a superframe that was not delivered. Every miss is a
-  short receiver slip of 6 to 26 symbols on one polarization that turns and returns
-  inside one pilot interval, 69 to 18,500 symbols after an oscillator step (12), a
-  transmit step (2) or a slip (1), which frame cannot see at its pilots (one of its
-  stated limits). The scoreboard found 118 receiver slips in all, 106 of them with
-  erasure near them. `make target2` has not run on this tree, and its operating
-  point of 11.09 dB was taken from the float model before its changes.
+  laser steps). On this tree's RTL at 10.67 dB, the script's own operating point
+  (the float model's crossing of BER 1e-3, which moved from 11.09 dB with the float
+  model's changes), 235 of the 304 delivered were corrected by the second pilot
+  (77.3%), 56 flagged and 13 missed, with the scoreboard before garbled intervals
+  counted. The misses: two slips and two transmit steps of 451 and 974 MHz through
+  short receiver slips (14 to 38 symbols) 2,100 to 10,400 symbols later, and nine
+  oscillator steps. Seven of those are steps of 640 to 827 MHz, which move the
+  symbols by more than frame's position search follows, and the rest of their
+  superframe leaks moved data unerased in some intervals (five to eight times the
+  usual bit errors). Two superframes delivered after such a step carry about 5,000
+  unerased symbols at a BER near one half, beyond the scope that the scoreboard
+  charges to the step. The scoreboard found 129 receiver slips, 18 of them
+  unflagged, 3 of those ahead of the first event. The scoreboard now also misses an
+  event on a garbled interval (more than half of its unerased payload wrong) after
+  its second pilot, and that rule has not yet run in a whole target 2 run on this
+  RTL.
 - Receiver slips while foe follows a step of 300 to 700 MHz: while the estimate
   lags, the window's tap compensation at the old estimate makes the receiver slip
   about seven times as often, and many of those slips turn and return inside one
@@ -350,20 +354,28 @@ or a feature or check not yet built. Tests marked `known` in `dv/tests.list` run
   to grow new taps by LMS on wrong decisions. The equalizer now moves its taps by
   whole positions (the equalizer section, "Move"), and that section states the
   whole chain's recovery time, 1,024 + 69·LANES symbols from the step. `eq_move`
-  (`make test`) shows the move 49 and 50 clocks after a 3-sample jump. The two
-  top-level tests have not run with the move rule, and their relock check still
-  uses the frame section's time from the end of the step's spread.
+  (`make test`) shows the move 49 and 50 clocks after a 3-sample jump. Both
+  top-level tests now check that time (2,128 symbols at 16 lanes), and neither has
+  run with the move rule.
 - Random tests with oscillator linewidth and at least 2,000 ps/nm of CD are now
   bounded by twice the float model's BER on the same samples over the superframes
   that both deliver (the test plan's "Scoreboard checks"), with every other check
   absolute. On the RTL before this tree's foe and frame changes, `top_random_1`,
   `_2`, `_3` and `top_random_far_5` to `_7` passed with the RTL at 0.95 to 1.22 times
   the float model's BER, and the known marks of `top_random_2`, `_far_5` and `_far_6`
-  were cleared. On this tree `top_random_1`, `_2` and `_3` pass, and the far tests
-  were not run. In `top_random_far_7` the float model lost the channel after its
-  LOS (BER 0.20), so that bound (0.41) tests nothing and the test stays known.
-  `top_random_far_4` fails on a missed injected slip (symbol 496,954), and
-  `top_random_far_80` was not run. The foe lock detector dropped lock under
+  were cleared. On this tree `top_random_1`, `_2` and `_3` pass, and of the far
+  tests only `_4` and `_7` ran. `top_random_far_7` passes, but the float model
+  delivers its superframes before the LOS at a BER of 0.25, as if one polarization
+  were turned throughout, so the bound (0.41) tests nothing and the test stays
+  known. `top_random_far_4` (17 MHz of oscillator linewidth at 15,584 ps/nm) and
+  the new `top_random_far_9` (27 MHz at −14,773 ps/nm) fail (known) the same way:
+  the receiver makes 23 short slips in six and five superframes, most of them
+  turned and back inside one interval and not erased, one of them falls after the
+  second pilot of an injected slip (2,186 and 2,868 symbols after it), and the
+  erased fraction (14% and 46%) is far above its 2% bound. The float model of the
+  same algorithms erases 27% and 47% there, with 20 foe restarts in the second. The
+  new `top_random_4` passes. `top_random_far_5`, `_6`, `top_random_far_80` and the
+  new 80-lane `top_random_80_10` and `top_random_far_80_11` were not run. The foe lock detector dropped lock under
   equalization-enhanced phase noise on the earlier tree (17 times in
   `top_random_2`), and each restart erases data.
 - `top_acq_scan_pos`: the scan ends exactly at +20,000 ps/nm on the +20,000 ps/nm
