@@ -93,7 +93,7 @@ tree unless the row says otherwise.
 | end to end, 80 lanes, every register at reset | 3 bit errors in 515,088 bits, no erasures | `make test` (`top_lanes80`) |
 | end to end at ±100 ppm, 16 lanes | 1 and 3 bit errors in 515,088 bits, no erasures | `make test` (`top_ppm_pos`, `top_ppm_neg`) |
 | end to end at an IF of ±3.507 GHz (±0.115 of the symbol rate), 16 lanes | 2 and 2 bit errors in 515,088 bits, no erasures | `make test` (`top_if_pos`, `top_if_neg`) |
-| laser steps of the corner case, 16 lanes | both steps corrected, no rotated run | `make regress` (`top_freq_step`) |
+| laser steps of the corner case, 16 lanes | both steps corrected, no rotated run, on the tree before foe's flag on followed steps | `make regress` (`top_freq_step`) |
 | forced restart of foe in tracking, 16 lanes | no rotated run, frame lock held | `make regress` (`top_foe_restart`) |
 | random channels at 16 lanes with LOS | seeds 1 and 3 pass, no rotated run | `make regress` (`top_random_1`, `top_random_3`) |
 | sequencer paths at the top level | every watchdog, both escalations, a held stage, LOS with the scan skipped, a commit after the scan, divergence, frame loss and a step beyond π/4T pass | `make regress` (`top_acq_*`) |
@@ -120,9 +120,9 @@ tree unless the row says otherwise.
 | cdc against a linear convolution of the whole stream | −38.6 dB at ±20,000 ps/nm, 16 lanes | `make test` (`cdc_unit_16`) |
 | cdc coefficients from the shared sine table | 1.11 LSB worst error against a bound of 4 | `make test` (`cdc_coef_16`) |
 | timing detector gain under DGD at 45° | +0.09 dB at 16 and 49.5 ps against zero DGD | `make test` (`tr_dgd`) |
-| target 1, fixed-point penalty | not measured on every channel. On CD +20,000 ps/nm at IF 0, erasures counted as half wrong: RTL 7.7e-3, 8.7e-4 and 5.7e-4 at 11, 12 and 13 dB (1.40%, 0.13% and 0.11% erased), float model 8.4e-3, 2.4e-3 and 4.5e-4 (1.54%, 0.44% and 0.08%), so BER 1e-3 at 11.93 dB RTL against 12.52 dB float, −0.59 dB. At IF −3.5 GHz tr did not lock, and the other channels had not finished | `make target1` (`TARGET_ARGS="--superframes 6"` for 11 and 12 dB, 12 for 13 dB), on the RTL before foe's step detector and frame's step reach |
-| target 2, slips and steps corrected by the second pilot | 79.3% (241 of 304 delivered events), 48 flagged, 15 missed, 8 not delivered, 312 events in six simulations, at 11.09 dB, on the RTL before foe's step detector and frame's step reach | `make target2 TARGET_ARGS="--snr 11.09"` |
-| target 3, penalty at 100 krad/s and 50 ps DGD | not measured, not run on this tree | `make target3` |
+| target 1, fixed-point penalty | not met as a figure: only the two channels at IF 0 of the six could be measured. At IF ±3.5 GHz on 20,000 ps/nm the timing loop does not lock, in the RTL and in the float model of the same sections, because cdc's taper at that dispersion removes the far roll-off band that carries the clock tone. At IF 0, erasures counted as half wrong, BER 1e-3 at 12.09 dB RTL against 12.12 dB float on +20,000 ps/nm (−0.03 dB, 12 and 13 dB, 12 superframes scored) and at 11.78 dB against 11.96 dB on −20,000 ps/nm (−0.18 dB, 11 and 12 dB, 4 superframes scored). The test plan gives every point with its erased fraction | `make target1 TARGET_ARGS="--superframes 16 --snrs 12,13 --channels 20000:0"` and `TARGET_ARGS="--superframes 8 --snrs 11,12 --channels -20000:0"`, on the RTL before this tree's foe, frame, tr and eq changes |
+| target 2, slips and steps corrected by the second pilot | 77.3% (235 of 304 delivered events), 56 flagged, 13 missed, 8 not delivered, 312 events in six simulations, at 10.67 dB (the script's float crossing of BER 1e-3), on the RTL before this tree's foe, frame and eq changes and with the scoreboard before garbled intervals counted | `make target2 TARGET_ARGS="--jobs 2"` |
+| target 3, added penalty at 100 krad/s and 50 ps DGD | not met as a figure, the IF ±3.5 GHz channels as target 1. At IF 0 the RTL crossed BER 1e-3 at 12.39 dB against 12.54 dB static on +20,000 ps/nm (−0.15 dB) and at 11.99 dB against 11.78 dB on −20,000 ps/nm (+0.21 dB), against 0.5 dB, one attempt | `make target3 TARGET_ARGS="--superframes 8 --snrs 11,12 --channels 20000:0,-20000:0"`, on the RTL before this tree's foe, frame, tr and eq changes |
 
 ## Synthesis and layout
 
@@ -294,7 +294,8 @@ or a feature or check not yet built. Tests marked `known` in `dv/tests.list` run
   the changes described there. The other top-level tests, the
   random far tests and the 80-lane unit and chain tests were not run on this tree.
 - Target 2 is not met. Its six simulations inject 312 events (252 slips and 60
-  laser steps). On this tree's RTL at 10.67 dB, the script's own operating point
+  laser steps). On the RTL before this tree's foe, frame and eq changes, at 10.67 dB,
+  the script's own operating point
   (the float model's crossing of BER 1e-3, which moved from 11.09 dB with the float
   model's changes), 235 of the 304 delivered were corrected by the second pilot
   (77.3%), 56 flagged and 13 missed, with the scoreboard before garbled intervals
@@ -308,8 +309,11 @@ or a feature or check not yet built. Tests marked `known` in `dv/tests.list` run
   charges to the step. The scoreboard found 129 receiver slips, 18 of them
   unflagged, 3 of those ahead of the first event. The scoreboard now also misses an
   event on a garbled interval (more than half of its unerased payload wrong) after
-  its second pilot, and that rule has not yet run in a whole target 2 run on this
-  RTL.
+  its second pilot, and that rule has not yet run in a whole target 2 run. With
+  this tree's flag on followed steps every laser step of 300 MHz and more is flagged,
+  not corrected, so while steps make up a fifth of the events the design cannot
+  reach 99% corrected. This is the second attempt at target 2, so the miss is listed
+  with the figure above.
 - Receiver slips while foe follows a step of 300 to 700 MHz: while the estimate
   lags, the window's tap compensation at the old estimate makes the receiver slip
   about seven times as often, and many of those slips turn and return inside one
@@ -424,26 +428,29 @@ or a feature or check not yet built. Tests marked `known` in `dv/tests.list` run
   narrowed loop (77.8 and 103.6 ppm against 83 and 100, `make test` and
   `make regress`), but a channel of that kind can take more than 12,000 clocks to
   lock at 16 lanes.
-- Targets 1 and 3 are not measured. `make target1` runs six channels (CD
-  ±20,000 ps/nm at IF −3.5, 0 and +3.5 GHz) from 11 to 13 dB, counts an erased
-  symbol as one of its two bits wrong on both sides and needs 100 errors per point,
-  and `make target3` takes target 1's RTL points as its static curve. On the RTL
-  before this tree's foe and frame changes only the channel at +20,000 ps/nm and
-  IF 0 finished (the results table), with the RTL 0.59 dB better than the float
-  model, so the float model is not yet a tight reference. At IF −3.5 GHz on
-  +20,000 ps/nm (seed 7, LO −293 MHz) the sequencer never left the timing stage in
-  21,956 clocks at 11 and 12 dB nor in 46,743 at 13 dB, so that channel delivers
-  nothing until tr locks there. Target 3 and the split case have not run. Targets 1
-  and 2 put the whole linewidth of 0.001 of the symbol rate on the transmit laser,
-  because with half of it in the local oscillator the earlier float model stayed
-  above BER 1e-3 at 20,000 ps/nm.
-- The float model now follows the unit sections from the equalizer on and relocks
-  after LOS, but it does not have foe's step detector or frame's step reach yet. The
-  differences that remain (timing loop, ingress statistics, LOS detection, no
-  sequencer stages, symbol-level frame timing, no quantization) are listed in the
-  test plan's "Float receiver model". At 11 dB and IF +3.5 GHz its capture takes
-  50,000 to 85,000 symbols and its foe lock detector drops lock, so on those
-  channels it is worse than the RTL.
+- Targets 1 and 3 have no figure. `make target1` runs six channels (CD
+  ±20,000 ps/nm at IF −3.5, 0 and +3.5 GHz), counts an erased symbol as one of its
+  two bits wrong on both sides and needs 100 errors per point, and `make target3`
+  takes target 1's RTL points as its static curve. At IF ±3.5 GHz on 20,000 ps/nm
+  the sequencer never leaves the timing stage: cdc's taper reaches zero from
+  19.2 GHz at that dispersion and removes the far roll-off band of a carrier
+  3.5 GHz off centre, and with it the clock tone, so the float model of the same
+  sections does not lock either, and locks once the taper is taken out. This is a
+  fault of the cdc and tr sections, not yet fixed. tr alone locks at IF −3.5 GHz
+  and 11 dB without cdc in 2,091 to 3,123 clocks. On the two channels at IF 0 the
+  penalty is −0.03 and −0.18 dB and the added penalty of target 3 is −0.15 and
+  +0.21 dB (the results table), measured on the RTL before this tree's foe, frame,
+  tr and eq changes. The first run of the +20,000 ps/nm channel, with 4 superframes
+  scored, gave +0.38 dB, so the figure depends on how many superframes after lock
+  are scored. The float model had scaled the equalizer input to unit power after the
+  cdc mask, which raised its step by 8% and made it the worse of the two; that is
+  fixed. With half of the linewidth in the oscillator (information) the float model
+  gives 2.05e-1 and 2.19e-1 and the RTL 1.79e-1 and 1.87e-1 at the float model's
+  SNR of BER 1e-3 on ±20,000 ps/nm, with 35% to 43% erased. Targets 1 and 2 put the
+  whole linewidth of 0.001 of the symbol rate on the transmit laser for that reason.
+- The float model now has tr's detector and loop, the sequencer's stages, foe's
+  step detector and flag on followed steps and frame's step reach. The differences
+  that remain are listed in the test plan's "Float receiver model".
 - `.ci/run` runs lint, elab and formal beside `make test` and starts the mutants
   once the unit testbenches are built. A clean clone with an empty HOME passed it
   here in 2,011 s with `JOBS=5`, a partly warm compiler cache and other simulations
