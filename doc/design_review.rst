@@ -44,8 +44,12 @@ Findings
        mask of the range's largest dispersion, so the scan never runs a
        candidate with a wider mask than its own inside ±20,000 ps/nm.
      - ``cdc_coef_16`` (mask against the float formula, five fills with a mask
-       dispersion of their own), ``cdc_unit_16``
-     - pass, the penalty test at the corner is not yet run
+       dispersion of their own), ``cdc_unit_16``, ``make target1`` at IF ±3.5 GHz
+     - the unit tests pass. The fix is not enough: at IF ±3.5 GHz on
+       20,000 ps/nm the taper also removes the far roll-off band that carries the
+       timing detector's clock tone, so tr never locks there, in the RTL and in
+       the float model. Open, the corner needs a longer overlap or a mask that
+       follows the carrier
    * - With the 192-sample delay the response spans inputs n−384 to n, so outputs 0
        to 383 wrap and the planned window 192 to 831 is wrong by 192 samples. A
        reference written from the same formula agrees with the wrong RTL.
