@@ -240,6 +240,9 @@ its size. Rows without a note were run on this tree.
 | pdsp_tr_gearbox | LANES 80 | 169,864 | 19,896 | +1,211 ps | `make synth-tr_gearbox SYNTH_PARAMS="LANES 80"` |
 | pdsp_egress_compact | LANES 80 | 33,147 | 3,261 | −373 ps | `make synth-egress_compact SYNTH_PARAMS="LANES 80"` |
 
+These pdsp_frame_slip runs take 16 records, its default and what pdsp_frame
+gave it at 80 lanes before frame's delay grew to 55 beats. pdsp_frame now gives it
+128 records per polarization at 80 lanes, and that size has not been synthesized.
 pdsp_frame_slip missed by 725 ps from i_index (with the SDC's input budget) through
 the lane membership of each segment and its 7-level merge tree over 128 leaves. The
 membership is now registered, and so are the four lower levels of each tree, so the
@@ -285,14 +288,20 @@ or a feature or check not yet built. Tests marked `known` in `dv/tests.list` run
 `make regress` and are reported without failing it.
 
 - No complete `make regress` has run since commit 5abcbf7 (the test plan's table:
-  128 passed, 11 known, one testbench fault since fixed). On this tree the CI set
-  passed (`make test`), and 19 other top-level tests ran: `top_random_1`, `_2` and
-  `_3`, `top_freq_step`, `top_foe_restart`, `top_slip_pilot` and `top_tx_step_cd`
-  pass, `top_lo_step_pos`, `top_lo_step_neg` and `top_mon_figures_2` fail as known
-  (items below), and `top_acq_scan_pos_tx`, `top_acq_scan_neg_tx`, the five
-  `top_acq_scan_sweep` tests, `top_mon_figures` and `top_mon_figures_1` pass after
-  the changes described there. The other top-level tests, the
-  random far tests and the 80-lane unit and chain tests were not run on this tree.
+  128 passed, 11 known, one testbench fault since fixed). This tree joins the work
+  of several units, and each part was tested on its own branch before the merge. On
+  the merged tree the CI set passed (`make test`, through `.ci/run`). The other
+  results in this README come from the branch of the unit that changed, with the
+  RTL of the other units as it was before the merge: `top_acq_scan_pos_tx`,
+  `top_acq_scan_neg_tx`, the five `top_acq_scan_sweep` tests, `top_mon_figures` and
+  `top_mon_figures_1` pass with this tree's acq and mon, `top_random_4` passes and
+  `top_random_far_4` and `_far_9` fail (known) with the earlier foe, frame, tr and
+  eq, and the 80-lane carrier and frame tests pass with this tree's foe and frame.
+  No top-level test other than the CI set has run with this tree's foe, frame, tr
+  and eq together. `top_freq_step`, `top_foe_restart`, `top_slip_pilot`,
+  `top_tx_step_cd`, `top_random_1` to `_3`, `_far_5`, `_far_6`, `_far_80`, the two
+  new 80-lane random seeds, the oscillator step tests and `chain_step_sweep_80`
+  were not run on it.
 - Target 2 is not met. Its six simulations inject 312 events (252 slips and 60
   laser steps). On the RTL before this tree's foe, frame and eq changes, at 10.67 dB,
   the script's own operating point
