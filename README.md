@@ -88,11 +88,11 @@ tree unless the row says otherwise.
 
 | result | figure | measured by |
 | --- | --- | --- |
-| unit tests and chain tests of the CI set | 94 of 94 pass | `make test` |
+| unit tests and chain tests of the CI set | 97 of 97 pass | `make test` |
 | end to end, 16 lanes, CD 0, 14 dB, IF 200 MHz, 3.05 MHz linewidth | 3 bit errors in 515,088 with cdc, 1 without, no erasures, exact superframe counts | `make test` (`top_basic`, `top_basic_nocdc`) |
 | end to end, 80 lanes, every register at reset | 3 bit errors in 515,088 bits, no erasures | `make test` (`top_lanes80`) |
 | end to end at ±100 ppm, 16 lanes | 1 and 3 bit errors in 515,088 bits, no erasures | `make test` (`top_ppm_pos`, `top_ppm_neg`) |
-| end to end at an IF of ±3.507 GHz (±0.115 of the symbol rate), 16 lanes | 2 and 2 bit errors in 515,088 bits, no erasures | `make test` (`top_if_pos`, `top_if_neg`) |
+| end to end at an IF of ±3.507 GHz (±0.115 of the symbol rate), 16 lanes | 1 and 2 bit errors in 515,088 bits, no erasures | `make test` (`top_if_pos`, `top_if_neg`) |
 | laser steps of the corner case, 16 lanes | both steps corrected, no rotated run, on the tree before foe's flag on followed steps | `make regress` (`top_freq_step`) |
 | forced restart of foe in tracking, 16 lanes | no rotated run, frame lock held | `make regress` (`top_foe_restart`) |
 | random channels at 16 lanes with LOS | seeds 1 and 3 pass, no rotated run | `make regress` (`top_random_1`, `top_random_3`) |
@@ -461,11 +461,14 @@ or a feature or check not yet built. Tests marked `known` in `dv/tests.list` run
   step detector and flag on followed steps and frame's step reach. The differences
   that remain are listed in the test plan's "Float receiver model".
 - `.ci/run` runs lint, elab and formal beside `make test` and starts the mutants
-  once the unit testbenches are built. A clean clone with an empty HOME passed it
-  here in 2,011 s with `JOBS=5`, a partly warm compiler cache and other simulations
-  and a layout run on the same eight cores: `make test` 2,010 s (9,150 CPU seconds),
-  lint and elab 1,062 s, formal 369 s and mutants 678 s beside it. The aim of half
-  an hour from a cold cache on eight cores, with coverage added, is not shown.
+  once the unit testbenches are built. A clean clone of this tree with an empty
+  HOME passed it here in 2,557 s (43 minutes) on eight cores with the default
+  `JOBS` of 8 and a warm compiler cache, with nothing else running: `make test`
+  2,555 s (10,807 CPU seconds), whose last 20 minutes were the 80-lane top-level
+  testbench alone, lint and elab 1,542 s, formal 561 s and mutants
+  688 s beside it. The aim of half an hour from a cold cache, with coverage added,
+  is not met: the 80-lane build alone sets the length, and no cold-cache run was
+  made.
 - Mutants: rows 32 to 35 were drawn to replace rows 1, 15, 16 and 26, whose lines
   are gone, so the table holds 30 rows again. In `make mutants` on this tree 28 rows
   are killed or proved equivalent and rows 24 and 31 are waived. Row 35 (frame's
