@@ -48,8 +48,25 @@ Findings
      - the unit tests pass. The fix is not enough: at IF ±3.5 GHz on
        20,000 ps/nm the taper also removes the far roll-off band that carries the
        timing detector's clock tone, so tr never locks there, in the RTL and in
-       the float model. Open, the corner needs a longer overlap or a mask that
-       follows the carrier
+       the float model. See the next row
+   * - With the mask centred on 0 Hz, a signal at IF +3.5 GHz on 20,000 ps/nm loses
+       its band from 17.2 to 20.3 GHz and with it the clock tone, and the overlap
+       is fixed at 384 samples by the requirements.
+     - high
+     - The mask and the linear delay term are centred on a carrier bin ``k0``
+       that cdc measures from the lag-one autocorrelation of its input before
+       the scan, so the mask cuts the same part of the band at every IF.
+     - ``cdc_carrier_16``, ``cdc_coef_16`` (six fills with a carrier bin),
+       ``acq_sequence``, ``top_if_pos``, ``top_if_neg``
+     - open until the top-level tests run with the change
+   * - A carrier bin that changes while tr and eq track moves the signal by
+       0.59 samples per bin at 20,000 ps/nm, a timing step.
+     - medium
+     - ``k0`` is measured and changed only when the sequencer enters its scan
+       stage, where the timing loop is held. Retunes of the dispersion keep it.
+     - ``acq_sequence`` (measurement on every entry into the scan stage, none on
+       a scan restart within it)
+     - open until the test runs with the change
    * - With the 192-sample delay the response spans inputs n−384 to n, so outputs 0
        to 383 wrap and the planned window 192 to 831 is wrong by 192 samples. A
        reference written from the same formula agrees with the wrong RTL.

@@ -85,6 +85,18 @@ clock t + 3. A change made after the scan stage is left is used by the next scan
 When the scan is skipped, ``use_scan`` is low and cdc uses the programmed
 dispersion. With ``ENABLE_CDC`` at 0 the scan is always skipped.
 
+Every entry into the scan stage (after reset, when the signal returns after
+LOS, and on a restart from the scan) first measures the carrier bin of
+pdsp_cdc. The sequencer pulses ``carrier_start`` in the clock after entry
+and stays in the scan stage until cdc reports ``carrier_done``, before the
+first candidate or, when the scan is skipped, before it moves to timing. The
+watchdog does not run while it waits. A ``carrier_done`` in the clock in
+which ``carrier_start`` is high belongs to an earlier measurement and is
+ignored. A candidate and the scan result count as active only when cdc's
+``active_carrier`` equals its ``carrier_bin`` as well. A scan that starts
+over within the stage does not measure again. With ``ENABLE_CDC`` at 0
+there is no measurement and no wait.
+
 Scan duration
 ~~~~~~~~~~~~~
 
@@ -96,7 +108,8 @@ clocks, then one to two metric windows of ``2^W`` valid words with
 - ``N_c = ⌊(scan_max − scan_min) / coarse_step⌋ + 1`` coarse candidates,
 - at most ``N_f = 2·⌊coarse_step / fine_step⌋ + 1`` fine candidates,
 
-so the scan lasts at most ``(N_c + N_f)·(T_r + settle + 2^(W+1) + 4)`` clocks. At
+so the scan lasts at most ``(N_c + N_f)·(T_r + settle + 2^(W+1) + 4)`` clocks,
+after the carrier measurement of ``2^12 + 26`` clocks. At
 the reset values and 1,024 points at 80 lanes this is 62 candidates of about
 8,600 clocks, about 534,000 clocks or 1.4 ms. The watchdog restarts with every
 candidate, so it must exceed ``T_r + settle + 2^(W+1) + 4`` or the scan never

@@ -9,6 +9,12 @@ bin with a dispersion response, and comes back through an IFFT. The last
 ``NEW`` samples of each block are kept. Both polarizations share one set of
 coefficients, which the unit generates itself from the dispersion value.
 
+The response is centred on the carrier, not on 0 Hz. Before the CD scan the
+unit measures where the carrier lies in the band, as a bin number ``k0``,
+and holds that value until the next acquisition. The group delays of the
+response then spread evenly about the carrier, so a signal at an IF of
+±3.5 GHz keeps the same part of its band as one at 0 Hz.
+
 Sizes
 -----
 
@@ -33,21 +39,24 @@ with ``LANES`` 1, 2 or 4.
 Ports
 -----
 
-================  ===  ===============================================
-port              dir  meaning
-================  ===  ===============================================
-``i_cfg.disp``    in   programmed dispersion, signed ps/nm
-``i_cfg.bypass``  in   forces a dispersion of zero (see Bypass)
-``i_use_scan``    in   take ``i_scan_disp`` in place of ``i_cfg.disp``
-``i_scan_disp``   in   scan result from the sequencer, signed ps/nm
-``i_scan_mask``   in   dispersion whose mask goes with ``i_scan_disp``
-``i_valid``       in   input beat, ``S`` samples per polarization
-``i_x, i_y``      in   ``sample_t``, lane 0 oldest
-``o_valid``       out  output beat
-``o_x, o_y``      out  ``sample_t``, lane 0 oldest
-``o_status``      out  ``swap`` pulse, ``active_disp`` and ``active_mask``
-                       (below)
-================  ===  ===============================================
+=====================  ====  ===================================================
+port                   dir   meaning
+=====================  ====  ===================================================
+``i_cfg.disp``         in    programmed dispersion, signed ps/nm
+``i_cfg.bypass``       in    forces a dispersion of zero (see Bypass)
+``i_use_scan``         in    take ``i_scan_disp`` in place of ``i_cfg.disp``
+``i_scan_disp``        in    scan result from the sequencer, signed ps/nm
+``i_scan_mask``        in    dispersion whose mask goes with ``i_scan_disp``
+``i_carrier_start``    in    pulse that starts a carrier measurement
+``i_valid``            in    input beat, ``S`` samples per polarization
+``i_x, i_y``           in    ``sample_t``, lane 0 oldest
+``o_valid``            out   output beat
+``o_x, o_y``           out   ``sample_t``, lane 0 oldest
+``o_status``           out   ``swap`` pulse, ``active_disp``, ``active_mask``
+                             and ``active_carrier`` (see "Banks and retuning"),
+                             ``carrier_done`` pulse and ``carrier_bin`` (see
+                             "Carrier bin")
+=====================  ====  ===================================================
 
 The dispersion the unit works towards, and the dispersion ``D_m`` whose
 group delay sets the mask (see "Mask and taper"), are
@@ -76,9 +85,11 @@ bin ``k`` of the FFT is ``k mod POINTS``) is
 
 .. math::
 
-   H[k] = a(k)\,\exp\big(j(K D k^2 - 2\pi d k / \mathrm{POINTS})\big)
+   H[k] = a(k)\,\exp\big(j(K D (k - k_0)^2 - K D k_0^2
+          - 2\pi d k / \mathrm{POINTS})\big)
 
-with ``D`` the dispersion in ps/nm, ``d = OVERLAP/2`` (192) and
+with ``D`` the dispersion in ps/nm, ``k0`` the carrier bin of the bank (see
+"Carrier bin"), ``d = OVERLAP/2`` (192) and
 
 .. math::
 
@@ -87,16 +98,36 @@ with ``D`` the dispersion in ps/nm, ``d = OVERLAP/2`` (192) and
 
 (``c`` = 299,792,458 m/s, 1 ps/nm is 10⁻³ s/m). At 1,024 points
 ``K`` = 9.0635·10⁻⁸ rad per ps/nm. The phase compensates a channel whose
-baseband response is ``exp(-j K D k^2)``, so a positive ``D`` undoes a
-positive accumulated dispersion.
+response is ``exp(-j K D (k - k_c)^2)`` about its optical carrier at bin
+``k_c``, so a positive ``D`` undoes a positive accumulated dispersion. With
+``k0 = 0`` the phase is ``K D k^2 - 2 pi d k / POINTS`` as before.
 
-The dispersion part spreads over ``-d .. d`` samples and the linear term
-delays it by ``d``, so the whole response sits in positions ``0`` to
-``OVERLAP`` of the block. An output position ``n`` needs inputs ``n -
-OVERLAP`` to ``n``, which is why exactly the last ``NEW`` positions are
-kept. Keeping positions ``d`` to ``d + NEW - 1`` would be correct only
-without the linear term. Relative to the input, ``y[m]`` is the compensated
-signal of ``x[m - d]``.
+The group delay of bin ``k`` is ``d - 2 K D (k - k0) POINTS / (2 pi)``
+samples. The mask below keeps only bins where it lies in ``0 .. OVERLAP``,
+so the whole response sits in positions ``0`` to ``OVERLAP`` of the block
+for every ``k0``. An output position ``n`` needs inputs ``n - OVERLAP`` to
+``n``, which is why exactly the last ``NEW`` positions are kept. Keeping
+positions ``d`` to ``d + NEW - 1`` would be correct only without the
+linear term.
+
+With the dispersion matched, the compensated signal is delayed by
+
+.. math::
+
+   d + \frac{2 K D\,\mathrm{POINTS}}{2\pi}\,(k_0 - k_c)\ \text{samples}
+
+relative to the input, that is ``d`` for a carrier on bin ``k0``, and
+0.59 samples per bin of ``k0 - k_c`` at 20,000 ps/nm and 1,024 points. The
+constant phase ``-K D k0^2`` is removed by the carrier recovery like any
+other carrier phase. Two consequences follow:
+
+* A retune of ``D`` with ``k0`` unchanged moves the signal by only
+  ``2 K ΔD POINTS (k0 - k_c) / (2 pi)`` samples, 0.29 samples for a ``ΔD``
+  of 20,000 ps/nm and half a bin between ``k0`` and ``k_c``, so it stays
+  hitless for the timing loop.
+* A change of ``k0`` by one bin moves the signal by 0.59 samples at
+  20,000 ps/nm, which the timing loop would see as a step. This is why
+  ``k0`` changes only at the start of an acquisition.
 
 The float reference for tests is the linear convolution of the whole
 stream with ``h = IDFT(H)`` taken as a ``POINTS``-tap filter,
@@ -113,9 +144,11 @@ the hardware and every model pick the same bins:
 * ``KD = (D * K_Q * (1024/POINTS)^2 + 2^23) >> 24`` (arithmetic shift,
   32-bit signed result) with ``K_Q`` = 1,039,429,302. ``KD`` is ``K*D`` in
   units of 2⁻³² turn.
-* ``M(k) = |KD_m| * |k|``, where ``KD_m`` is ``KD`` computed from ``D_m``
-  in place of ``D``. ``M`` is proportional to the group delay of bin ``k``
-  at ``D_m`` and equals ``3*2^27`` where that delay reaches ``d``.
+* ``M(k) = |KD_m| * |k - k0|``, where ``KD_m`` is ``KD`` computed from
+  ``D_m`` in place of ``D`` and ``k`` is the signed bin
+  (``-POINTS/2 .. POINTS/2-1``, with no wrap of ``k - k0``). ``M`` is
+  proportional to the group delay of bin ``k`` about the carrier bin at
+  ``D_m`` and equals ``3*2^27`` where that delay reaches ``d``.
 * ``z(k)`` counts the thresholds ``3*2^21*(48 + i)``, ``i = 0 .. 15``,
   that ``M(k)`` exceeds (strictly).
 * ``a(k) = (1 + cos(pi*z/16))/2``, so bins up to 3/4 of the half width keep
@@ -126,30 +159,114 @@ A mask dispersion of larger magnitude than ``D`` cuts more of the band than
 ``D`` needs, and one of smaller magnitude lets the edge of the response wrap.
 
 At 20,000 ps/nm and 1,024 points the response keeps full amplitude to
-±14.58 GHz (bin 243) and is zero from ±19.2 GHz (bin 320). We chose the
+±14.58 GHz (243 bins) about the carrier bin and is zero from ±19.2 GHz (320
+bins) about it. The signal spans ±16.78 GHz about its carrier at 30.5 GBaud
+and a roll-off of 0.1, so the mask cuts the same outer part of the roll-off
+band at every IF, and the clock tone of the timing detector survives at an
+IF of ±3.5 GHz as it does at 0 Hz. We chose the
 taper length for the wrap of the float overlap-save itself, which is about
 -39 dB of the signal power for a full-band input at ±20,000 ps/nm and
 1,024 points.
+
+Carrier bin
+-----------
+
+The carrier is found from the lag-one autocorrelation of the input,
+
+.. math::
+
+   R = \sum x[m]\,x^*[m-1]
+
+summed over both polarizations. For a power spectrum symmetric about a
+carrier at ``f_c``, ``R`` is ``exp(j 2 pi f_c / f_s)`` times a real factor.
+That factor is positive for our signal (0.64 of the signal power for a
+raised-cosine spectrum of roll-off 0.1 at 30.5 GBaud and 61.44 GS/s), and
+white noise adds nothing to it. Dispersion and any other all-pass response
+leave the power spectrum unchanged, and DGD and polarization rotation leave
+the sum of the two polarizations' spectra unchanged, so none of them moves
+the estimate. Ingress runs first, so the measurement sees its output.
+
+The measurement works on the input samples of the unit exactly as follows:
+
+* ``P = min(16, S/2)`` products per polarization per beat, at lanes
+  ``l = 1 + j*S/P`` for ``j = 0 .. P-1``. Each product is
+  ``x[l] * conj(x[l-1])`` of the same beat, in exact integers from the
+  10-bit components.
+* A pulse on ``i_carrier_start`` in clock ``t`` starts a measurement. It sums
+  the products of both polarizations over the first ``2^12`` valid beats
+  that arrive after clock ``t`` into ``R``. A new pulse during a
+  measurement starts it over.
+* ``R`` is scaled for the angle. With ``h`` the position of the highest set
+  bit of ``|Re R| | |Im R|`` (0 when both are zero) and
+  ``s = max(0, h - 13)``, the components ``Re R >>> s`` and
+  ``Im R >>> s`` (arithmetic) go to the vectoring CORDIC of the pdsp_foe
+  section "Angles and magnitudes", with 16-bit inputs.
+* With ``z`` the final 14-bit angle of that CORDIC read as signed
+  (``-8192 .. 8191``) and ``SH = 14 - log2(POINTS)``, the carrier bin is
+  ``k0 = (z + 2^(SH-1)) >>> SH``, clamped to ``-POINTS/16 .. POINTS/16``
+  (±3.84 GHz at every size).
+* ``k0`` is loaded into ``o_status.carrier_bin`` and ``o_status.carrier_done``
+  is high for one clock at most 24 clocks after the last beat of the
+  measurement. ``carrier_bin`` keeps its value until the next measurement
+  ends.
+
+``k0`` is within one bin of ``round(arg(R) * POINTS / (2 pi))`` (clamped in
+the same way), the difference coming from the CORDIC's residual angle, its
+rounded angle table and the scaling. The bins are 60 MHz wide at 1,024
+points. There is no hysteresis, because the value is taken only once per
+acquisition.
+
+At 16 products per polarization a measurement holds 131,072 products and
+lasts ``2^12`` valid beats (10.7 µs). At an SNR of 10 dB the rms error of
+``arg(R)`` for a 30.5 GBaud QPSK signal is about 0.5 bin at 1,024 points,
+so a test may expect ``|k0 - k_c| <= 3`` bins there. The mask tolerates far
+more. The carrier has to move by about 40 bins (2.4 GHz) against ``k0``
+before its band reaches the zero region of the mask at 20,000 ps/nm.
+
+Holding the carrier bin
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``carrier_bin`` is the target value. The sequencer pulses ``i_carrier_start``
+when it enters its scan stage and waits there for ``carrier_done`` before
+its first scan candidate, or before it moves to timing when the scan is
+skipped. The scan stage is entered after reset, when the signal returns
+after LOS, and when a failed acquisition starts over from the scan (see
+the pdsp_acq section on the CD scan). The timing loop is held at its
+nominal ratio in that stage, so the step of a new ``k0`` lands before
+timing acquisition. A scan that starts over within the scan stage keeps
+``k0``. Software cannot set or read ``k0``.
+
+The bank's carrier bin is ``carrier_bin``, except while ``i_cfg.bypass``
+is set, where it is 0. After reset ``carrier_bin`` is 0 until the first
+measurement ends. Without pdsp_cdc (``ENABLE_CDC`` 0) nothing is measured
+and the sequencer does not wait.
 
 Coefficient generation
 ----------------------
 
 Coefficients come from a quadratic phase recursion on 32-bit accumulators
 (units of 2⁻³² turn, wrapping). With ``L = d * 2^32 / POINTS`` (3·2²⁸ for
-every size) the phase of bin ``k`` is ``theta(k) = KD*k^2 - L*k``. Eight
+every size) and ``L' = (L + 2*KD*k0) mod 2^32`` the phase of bin ``k`` is
+``theta(k) = KD*k^2 - L'*k``, all modulo 2³². This is the phase of
+``H[k]`` above up to the rounding of ``KD``, and because ``KD`` and ``k0``
+are integers the recursion reproduces it exactly whatever the wraps. Eight
 recursion lanes run side by side, 128 clocks at 1,024 points:
 
-==========  ==============  ========================  ===================
-lane        bins            start ``theta``           start ``delta``
-==========  ==============  ========================  ===================
-up ``g``    ``4*j + g``     ``KD*g^2 - L*g``          ``KD*(8g+16) - 4L``
-down ``g``  ``-(4*j+g+1)``  ``KD*(g+1)^2 + L*(g+1)``  ``KD*(8g+24) + 4L``
-==========  ==============  ========================  ===================
+==========  ==============  =========================  ====================
+lane        bins            start ``theta``            start ``delta``
+==========  ==============  =========================  ====================
+up ``g``    ``4*j + g``     ``KD*g^2 - L'*g``          ``KD*(8g+16) - 4L'``
+down ``g``  ``-(4*j+g+1)``  ``KD*(g+1)^2 + L'*(g+1)``  ``KD*(8g+24) + 4L'``
+==========  ==============  =========================  ====================
 
 for ``g = 0 .. 3`` and ``j = 0 .. POINTS/8 - 1``. Every step adds
-``delta`` to ``theta`` and ``32*KD`` to ``delta``. The linear term sits only
-in the start values. ``M`` runs beside each lane, starting at ``|KD_m|`` times
-the first ``|k|`` and stepping by ``4*|KD_m|``.
+``delta`` to ``theta`` and ``32*KD`` to ``delta``. The linear term and
+``k0`` sit only in the start values. Beside each lane runs the signed
+measure ``G = |KD_m| * (k - k0)`` (41 bits), which starts at ``|KD_m|``
+times the lane's first ``k - k0`` and steps by ``4*|KD_m|`` on up lanes and
+by ``-4*|KD_m|`` on down lanes. ``z`` counts the thresholds that ``G``
+exceeds or that ``-G`` exceeds, which is the rule on ``M = |G|`` without
+forming ``|G|``.
 
 The top 16 bits of ``theta`` (``e``, in units of 2⁻¹⁶ turn) go through the
 shared sine and cosine table, pdsp_sincos with ``ANGLE_W`` 16 and ``OUT_W``
@@ -184,18 +301,20 @@ Two coefficient banks are kept in flip-flops. One is in use and the other
 is idle. Bin ``k`` is stored in word ``bitrev(k mod T)``, lane
 ``(k mod POINTS) div T``, which is the order in which the FFT delivers it.
 
-* A bank is known by the pair of its dispersion and ``D_m``, and "differs"
-  below means that either value differs.
+* A bank is known by its dispersion, ``D_m`` and carrier bin, and
+  "differs" below means that any of the three differs. The text below calls
+  them the pair, after the two that a scan changes.
 * Whenever the target pair differs from that of the idle bank (filled
   or being filled) and from that of the bank in use, the generator starts
   filling the idle bank. A change during a fill restarts it.
 * A fill takes at most ``POINTS/8 + 32`` clocks.
-* A filled idle bank whose dispersion differs from the bank in use is
+* A filled idle bank whose pair differs from the bank in use is
   swapped in after the last FFT slot of a block, so every block is
   multiplied with one bank only. ``o_status.swap`` is high for the one
-  clock after the swap, and ``o_status.active_disp`` and
-  ``o_status.active_mask`` show the new pair from that clock on. Without input traffic there is no block boundary and
-  a filled bank waits.
+  clock after the swap, and ``o_status.active_disp``,
+  ``o_status.active_mask`` and ``o_status.active_carrier`` show the new
+  pair from that clock on. Without input traffic there is no block boundary
+  and a filled bank waits.
 * A change of the target back to the value in use while a fill runs drops
   that fill, and nothing swaps.
 * Retuning is hitless. Each output block of ``NEW`` samples comes entirely
@@ -272,8 +391,9 @@ later ones come one clock later and the output shows one clock with
 ``o_valid`` low between two blocks. No sample is lost or repeated.
 
 Reset (``i_rst_n`` low for at least one clock) clears ``o_valid``,
-``o_status.swap``, ``o_status.active_disp`` and ``o_status.active_mask``
-(0), marks both banks
+``o_status.swap``, ``o_status.active_disp``, ``o_status.active_mask``,
+``o_status.active_carrier``, ``o_status.carrier_bin`` and
+``o_status.carrier_done`` (0), stops a carrier measurement, marks both banks
 invalid and empties the pipeline. Input beats during reset are dropped.
 Sample numbering restarts at the first valid beat after reset. Block 0
 after reset has no full window and is never output, so the first output
@@ -284,8 +404,8 @@ is.
 Bypass
 ------
 
-``i_cfg.bypass`` makes the target dispersion zero. The bank then holds
-the pure delay ``d`` without a mask, so the output is the input delayed by
+``i_cfg.bypass`` makes the target dispersion and carrier bin zero. The bank
+then holds the pure delay ``d`` without a mask, so the output is the input delayed by
 ``LAT`` clocks plus ``d`` samples, within one LSB per component from the
 rounding of the transforms. Bypass and its release are retunes, so they
 are hitless and pulse ``swap``. We chose this over a bit-exact delay line,
@@ -295,8 +415,8 @@ Frequency steps
 ---------------
 
 A local-oscillator step moves the whole spectrum against the fixed
-response, and the quadratic phase then acts as a linear phase, that is a
-delay. When the carrier in the baseband moves by ``Δf`` at dispersion ``D``
+response, whose carrier bin stays where it was measured, and the quadratic
+phase then acts as a linear phase, that is a delay. When the carrier in the baseband moves by ``Δf`` at dispersion ``D``
 (s/m), the compensated output moves by
 
 .. math::
@@ -368,11 +488,17 @@ test                     what it checks
 =======================  ==================================================
 ``cdc_transform_16``     forward and inverse transform alone, 12 blocks
                          with and without idle clocks between them
-``cdc_coef_16``          every coefficient of 14 fills against the float
+``cdc_coef_16``          every coefficient of 20 fills against the float
                          formula, five of them with a mask dispersion of
-                         their own, bank order, one write per entry, swap,
-                         ``active_disp`` and ``active_mask``, a restarted
-                         and a dropped fill
+                         their own and six with a carrier bin of its own
+                         (±58, ±64 and 17), bank order, one write per
+                         entry, swap, ``active_disp``, ``active_mask`` and
+                         ``active_carrier``, a restarted and a dropped fill
+``cdc_carrier_16``       the carrier measurement alone on QPSK at IF 0,
+                         ±1.7 and ±3.5 GHz, 20,000 ps/nm and 10 dB SNR:
+                         ``R`` exact against the rule, ``k0`` within one
+                         bin of ``arg(R)`` and within 3 bins of the carrier,
+                         the clamp, a restarted measurement and a reset
 ``cdc_unit_16``          the whole unit at 0, ±5,000 and ±20,000 ps/nm, the
                          scan value, bypass, retunes during traffic (every
                          block old or new, each retune within the fill
