@@ -21,6 +21,9 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/pdsp_top.sv" -match "*'acq_ctrl'*"
 // Without pdsp_mon nothing reads the equalizer taps or the capture controls at the top.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pdsp_top.sv" -match "*'eq_taps'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pdsp_top.sv" -match "*'cap_*'*"
+// The carrier measurement of pdsp_cdc needs only the angle of its CORDIC.
+lint_off -rule PINCONNECTEMPTY -file "*rtl/pdsp_cdc_carrier.sv" -match "*'o_coarse_angle'*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/pdsp_cdc_carrier.sv" -match "*'o_mag'*"
 // The timing detector needs only the angle of its CORDIC.
 lint_off -rule PINCONNECTEMPTY -file "*rtl/pdsp_tr_det.sv" -match "*'o_coarse_angle'*"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/pdsp_tr_det.sv" -match "*'o_mag'*"

@@ -52,6 +52,8 @@ module pdsp_acq
       seen_low_r, seen_low_nxt;  // exit status low since its unit restarted
   logic watchdog_event_r, watchdog_event_nxt;
   logic restart_event_r, restart_event_nxt;
+  logic carrier_ready_r, carrier_ready_nxt;  // carrier bin measured since the scan stage began
+  logic carrier_wait_r, carrier_wait_nxt;
 
   // DERIVED
   logic skip_scan;
@@ -62,6 +64,8 @@ module pdsp_acq
   logic signed [CAND_W-1:0] coarse_step;
   logic signed [CAND_W-1:0] fine_step;
   logic scan_changed;
+  logic carrier_ready;
+  logic carrier_active;
   logic swap_seen;
   logic cand_active;
   logic result_active;
@@ -83,10 +87,12 @@ module pdsp_acq
   assign fine_step = $signed({2'b00, i_cfg.fine_step});
   assign scan_changed = (scan_min != scan_min_r) || (scan_max != scan_max_r) ||
       (coarse_step != coarse_step_r) || (fine_step != fine_step_r);
+  assign carrier_ready = carrier_ready_r || !ENABLE_CDC;
+  assign carrier_active = i_status.cdc.active_carrier == i_status.cdc.carrier_bin;
   assign cand_active = i_status.cdc.active_disp == disp_t'(cand_r) &&
-      i_status.cdc.active_mask == scan_mask_r;
+      i_status.cdc.active_mask == scan_mask_r && carrier_active;
   assign result_active = i_status.cdc.active_disp == result_r &&
-      i_status.cdc.active_mask == result_r;
+      i_status.cdc.active_mask == result_r && carrier_active;
   assign swap_seen = i_status.cdc.swap && cand_active;
 
   // SCAN MASK
@@ -161,6 +167,9 @@ module pdsp_acq
     ctrl_nxt.eq_restart = 1'b0;
     ctrl_nxt.foe_restart = 1'b0;
     ctrl_nxt.frame_restart = 1'b0;
+    ctrl_nxt.carrier_start = 1'b0;
+    carrier_ready_nxt = carrier_ready_r;
+    carrier_wait_nxt = carrier_wait_r;
 
     if (los_wait_r) begin
       // Hold everything until the signal returns, then start over from the scan
@@ -192,10 +201,26 @@ module pdsp_acq
           ctrl_nxt.tr_hold = 1'b1;
           ctrl_nxt.eq_freeze = 1'b1;
           ctrl_nxt.eq_dd = 1'b0;
+
+          // Carrier bin first, so that its delay step lands before timing acquisition
+          if (!carrier_ready) begin
+            if (!carrier_wait_r) begin
+              ctrl_nxt.carrier_start = 1'b1;
+              carrier_wait_nxt = 1'b1;
+            end else if (i_status.cdc.carrier_done && !ctrl_r.carrier_start) begin
+              carrier_ready_nxt = 1'b1;
+              carrier_wait_nxt  = 1'b0;
+            end else if (watchdog_expired) begin
+              watchdog_event_nxt = 1'b1;
+              carrier_wait_nxt = 1'b0;
+              watchdog_nxt = '0;
+            end
+          end
+
           if (skip_scan) begin
             ctrl_nxt.use_scan = 1'b0;
             scan_nxt = SCAN_IDLE;
-            if (!stage_held) begin
+            if (carrier_ready && carrier_active && !stage_held) begin
               stage_nxt = STAGE_TIMING;
               watchdog_nxt = '0;
             end else if (watchdog_expired) begin
@@ -218,8 +243,10 @@ module pdsp_acq
                 best_disp_nxt = scan_min;
                 scan_mask_nxt = (range_abs > CAND_W'(MASK_LIMIT)) ? disp_t'(MASK_LIMIT) :
                     disp_t'(range_abs);
-                scan_nxt = SCAN_RETUNE;
-                watchdog_nxt = '0;
+                if (carrier_ready) begin
+                  scan_nxt = SCAN_RETUNE;
+                  watchdog_nxt = '0;
+                end
               end
               SCAN_RETUNE: begin
                 ctrl_nxt.scan_disp = disp_t'(cand_r);
@@ -417,6 +444,12 @@ module pdsp_acq
 
     if (skip_scan) ctrl_nxt.use_scan = 1'b0;
 
+    // Every entry into the scan stage measures the carrier bin again
+    if (los_wait_nxt || (stage_nxt == STAGE_SCAN && stage_r != STAGE_SCAN)) begin
+      carrier_ready_nxt = 1'b0;
+      carrier_wait_nxt  = 1'b0;
+    end
+
   end
 
   // SEEN LOW SINCE RESTART
@@ -463,6 +496,8 @@ module pdsp_acq
       seen_low_r <= '0;
       watchdog_event_r <= 1'b0;
       restart_event_r <= 1'b0;
+      carrier_ready_r <= 1'b0;
+      carrier_wait_r <= 1'b0;
     end else begin
       stage_r <= stage_nxt;
       scan_r <= scan_nxt;
@@ -488,6 +523,8 @@ module pdsp_acq
       seen_low_r <= seen_low_nxt;
       watchdog_event_r <= watchdog_event_nxt;
       restart_event_r <= restart_event_nxt;
+      carrier_ready_r <= carrier_ready_nxt;
+      carrier_wait_r <= carrier_wait_nxt;
     end
   end
 

@@ -12,6 +12,7 @@ module pdsp_cdc
     input  logic                      i_use_scan,
     input  disp_t                     i_scan_disp,
     input  disp_t                     i_scan_mask,
+    input  logic                      i_carrier_start,
     input  logic                      i_valid,
     input  sample_t     [2*LANES-1:0] i_x,
     input  sample_t     [2*LANES-1:0] i_y,
@@ -62,9 +63,27 @@ module pdsp_cdc
     end
   end
 
+  // CARRIER BIN
+  carrier_t carrier_bin;
+
+  pdsp_cdc_carrier #(
+      .LANES (LANES),
+      .POINTS(POINTS)
+  ) u_carrier (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_start(i_carrier_start),
+      .i_valid(i_valid),
+      .i_x    (i_x),
+      .i_y    (i_y),
+      .o_done (o_status.carrier_done),
+      .o_bin  (carrier_bin)
+  );
+
   // COEFFICIENTS
   disp_t target;
   disp_t mask;
+  carrier_t carrier;
   logic boundary;
   logic [WRITERS-1:0] wr_valid;
   logic wr_bank;
@@ -76,27 +95,31 @@ module pdsp_cdc
   coef_t [PAR-1:0] coef;
 
   assign target = i_cfg.bypass ? '0 : i_use_scan ? i_scan_disp : i_cfg.disp;
-  assign mask   = i_cfg.bypass ? '0 : i_use_scan ? i_scan_mask : i_cfg.disp;
+  assign mask = i_cfg.bypass ? '0 : i_use_scan ? i_scan_mask : i_cfg.disp;
+  assign carrier = i_cfg.bypass ? '0 : carrier_bin;
+  assign o_status.carrier_bin = carrier;
 
   pdsp_cdc_coef #(
       .PAR   (PAR),
       .POINTS(POINTS)
   ) u_coef (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_target     (target),
-      .i_mask       (mask),
-      .i_boundary   (boundary),
-      .o_wr_valid   (wr_valid),
-      .o_wr_bank    (wr_bank),
-      .o_wr_word    (wr_word),
-      .o_wr_lane    (wr_lane),
-      .o_wr_data    (wr_data),
-      .o_bank       (bank),
-      .o_bank_valid (bank_valid),
-      .o_swap       (o_status.swap),
-      .o_active_disp(o_status.active_disp),
-      .o_active_mask(o_status.active_mask)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_target        (target),
+      .i_mask          (mask),
+      .i_carrier       (carrier),
+      .i_boundary      (boundary),
+      .o_wr_valid      (wr_valid),
+      .o_wr_bank       (wr_bank),
+      .o_wr_word       (wr_word),
+      .o_wr_lane       (wr_lane),
+      .o_wr_data       (wr_data),
+      .o_bank          (bank),
+      .o_bank_valid    (bank_valid),
+      .o_swap          (o_status.swap),
+      .o_active_disp   (o_status.active_disp),
+      .o_active_mask   (o_status.active_mask),
+      .o_active_carrier(o_status.active_carrier)
   );
 
   // TRANSFORMS PER POLARIZATION

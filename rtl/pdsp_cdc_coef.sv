@@ -10,6 +10,7 @@ module pdsp_cdc_coef
     input logic i_rst_n,
     input disp_t i_target,
     input disp_t i_mask,  // dispersion whose group delay sets the taper
+    input carrier_t i_carrier,  // bin on which the response is centred
     input logic i_boundary,  // last slot of a block at the bin product
     output logic [2*COEF_LANES-1:0] o_wr_valid,
     output logic o_wr_bank,
@@ -20,7 +21,8 @@ module pdsp_cdc_coef
     output logic o_bank_valid,
     output logic o_swap,
     output disp_t o_active_disp,
-    output disp_t o_active_mask
+    output disp_t o_active_mask,
+    output carrier_t o_active_carrier
 );
 
   localparam int SLOTS = POINTS / PAR;
@@ -30,7 +32,7 @@ module pdsp_cdc_coef
   localparam int WRITERS = 2 * COEF_LANES;
   localparam int STEPS = POINTS / (2 * COEF_LANES);
   localparam int STEP_W = $clog2(STEPS + 32);
-  localparam int ISSUE_FIRST = 4;
+  localparam int ISSUE_FIRST = 6;
   localparam int ISSUE_LAST = ISSUE_FIRST + STEPS - 1;
   localparam int WRITE_DEPTH = 1 + SINCOS_DEPTH;
   localparam int FILL_LAST = ISSUE_LAST + WRITE_DEPTH;
@@ -44,6 +46,7 @@ module pdsp_cdc_coef
   localparam int PROD_W = DISP_W + K_SPLIT + 1;
   localparam int KSUM_W = DISP_W + 2 * K_SPLIT + 1;
   localparam logic [PHASE_W-1:0] LINEAR = PHASE_W'(64'd3 << 28);  // d * 2^32 / POINTS
+  localparam int GROUP_W = DELAY_W + 1;
 
   typedef enum logic [1:0] {
     IDLE_EMPTY,
@@ -55,8 +58,10 @@ module pdsp_cdc_coef
   idle_e idle_r;
   disp_t fill_disp_r;
   disp_t fill_mask_r;
+  carrier_t fill_carrier_r;
   disp_t active_disp_r;
   disp_t active_mask_r;
+  carrier_t active_carrier_r;
   logic is_active;
   logic is_filling;
   logic active_valid_r;
@@ -67,8 +72,10 @@ module pdsp_cdc_coef
   logic drop_fill;
   logic swap_now;
 
-  assign is_active  = active_valid_r && i_target == active_disp_r && i_mask == active_mask_r;
-  assign is_filling = i_target == fill_disp_r && i_mask == fill_mask_r;
+  assign is_active = active_valid_r && i_target == active_disp_r && i_mask == active_mask_r &&
+      i_carrier == active_carrier_r;
+  assign is_filling = i_target == fill_disp_r && i_mask == fill_mask_r &&
+      i_carrier == fill_carrier_r;
 
   always_comb begin
     start_fill = 1'b0;
@@ -89,8 +96,10 @@ module pdsp_cdc_coef
       idle_r <= IDLE_EMPTY;
       fill_disp_r <= '0;
       fill_mask_r <= '0;
+      fill_carrier_r <= '0;
       active_disp_r <= '0;
       active_mask_r <= '0;
+      active_carrier_r <= '0;
       active_valid_r <= 1'b0;
       bank_r <= 1'b0;
       swap_r <= 1'b0;
@@ -101,6 +110,7 @@ module pdsp_cdc_coef
         idle_r <= IDLE_FILLING;
         fill_disp_r <= i_target;
         fill_mask_r <= i_mask;
+        fill_carrier_r <= i_carrier;
         step_r <= '0;
       end else if (drop_fill) begin
         idle_r <= IDLE_EMPTY;
@@ -109,6 +119,7 @@ module pdsp_cdc_coef
         bank_r <= !bank_r;
         active_disp_r <= fill_disp_r;
         active_mask_r <= fill_mask_r;
+        active_carrier_r <= fill_carrier_r;
         active_valid_r <= 1'b1;
       end else if (idle_r == IDLE_FILLING) begin
         step_r <= step_r + 1'b1;
@@ -143,11 +154,23 @@ module pdsp_cdc_coef
     km_abs_r <= km_shifted[PHASE_W-1] ? -km_shifted : km_shifted;
   end
 
+  // CARRIER TERMS
+  // The phase products wrap at 32 bits like the recursion, so the start values stay exact.
+  logic [PHASE_W-1:0] kd_carrier_r;
+  logic [PHASE_W-1:0] linear_r;
+  logic signed [GROUP_W-1:0] km_carrier_r;
+
+  always_ff @(posedge i_clk) begin
+    kd_carrier_r <= kd_r * PHASE_W'(fill_carrier_r);
+    linear_r <= LINEAR + (kd_carrier_r << 1);
+    km_carrier_r <= $signed({1'b0, DELAY_W'(km_abs_r)}) * GROUP_W'(fill_carrier_r);
+  end
+
   // PHASE RECURSION
   // Lanes 0 to 3 run up from bin 0, lanes 4 to 7 down from bin -1.
   logic [WRITERS-1:0][PHASE_W-1:0] theta_r;
   logic [WRITERS-1:0][PHASE_W-1:0] delta_r;
-  logic [WRITERS-1:0][DELAY_W-1:0] group_r;
+  logic signed [WRITERS-1:0][GROUP_W-1:0] group_r;
   logic issue;
   logic [POINT_W-1:0] base;
 
@@ -158,18 +181,19 @@ module pdsp_cdc_coef
   always_ff @(posedge i_clk) begin
     if (step_r == STEP_W'(ISSUE_FIRST - 1)) begin
       for (int g = 0; g < COEF_LANES; g++) begin
-        theta_r[g] <= kd_r * PHASE_W'(g * g) - LINEAR * PHASE_W'(g);
-        delta_r[g] <= kd_r * PHASE_W'(8 * g + 16) - LINEAR * PHASE_W'(4);
-        group_r[g] <= DELAY_W'(km_abs_r) * DELAY_W'(g);
-        theta_r[COEF_LANES+g] <= kd_r * PHASE_W'((g + 1) * (g + 1)) + LINEAR * PHASE_W'(g + 1);
-        delta_r[COEF_LANES+g] <= kd_r * PHASE_W'(8 * g + 24) + LINEAR * PHASE_W'(4);
-        group_r[COEF_LANES+g] <= DELAY_W'(km_abs_r) * DELAY_W'(g + 1);
+        theta_r[g] <= kd_r * PHASE_W'(g * g) - linear_r * PHASE_W'(g);
+        delta_r[g] <= kd_r * PHASE_W'(8 * g + 16) - linear_r * PHASE_W'(4);
+        group_r[g] <= GROUP_W'(km_abs_r) * GROUP_W'(g) - km_carrier_r;
+        theta_r[COEF_LANES+g] <= kd_r * PHASE_W'((g + 1) * (g + 1)) + linear_r * PHASE_W'(g + 1);
+        delta_r[COEF_LANES+g] <= kd_r * PHASE_W'(8 * g + 24) + linear_r * PHASE_W'(4);
+        group_r[COEF_LANES+g] <= -(GROUP_W'(km_abs_r) * GROUP_W'(g + 1)) - km_carrier_r;
       end
     end else if (issue) begin
       for (int w = 0; w < WRITERS; w++) begin
         theta_r[w] <= theta_r[w] + delta_r[w];
         delta_r[w] <= delta_r[w] + (kd_r <<< 5);
-        group_r[w] <= group_r[w] + (DELAY_W'(km_abs_r) << 2);
+        if (w < COEF_LANES) group_r[w] <= group_r[w] + (GROUP_W'(km_abs_r) << 2);
+        else group_r[w] <= group_r[w] - (GROUP_W'(km_abs_r) << 2);
       end
     end
   end
@@ -187,11 +211,14 @@ module pdsp_cdc_coef
     assign taper_table[z] = AMPLITUDE;
   end
 
-  function automatic int taper_step(input logic [DELAY_W-1:0] group);
+  // Counts thresholds passed by |group| without forming it, one compare per sign
+  function automatic int taper_step(input logic signed [GROUP_W-1:0] group);
+    logic signed [GROUP_W-1:0] threshold;
     int step;
     step = 0;
     for (int i = 0; i < TAPER_STEPS; i++) begin
-      if (group > DELAY_W'(64'd3 << 21) * DELAY_W'(48 + i)) step++;
+      threshold = GROUP_W'(64'd3 << 21) * GROUP_W'(48 + i);
+      if (group > threshold || group < -threshold) step++;
     end
     return step;
   endfunction
@@ -251,15 +278,16 @@ module pdsp_cdc_coef
   end
 
   // OUTPUTS
-  assign o_wr_valid    = {WRITERS{wr_valid_r[WRITE_DEPTH-1]}};
-  assign o_wr_bank     = !bank_r;
-  assign o_wr_word     = wr_word_r[WRITE_DEPTH-1];
-  assign o_wr_lane     = wr_lane_r[WRITE_DEPTH-1];
-  assign o_bank        = bank_r;
-  assign o_bank_valid  = active_valid_r;
-  assign o_swap        = swap_r;
-  assign o_active_disp = active_disp_r;
-  assign o_active_mask = active_mask_r;
+  assign o_wr_valid       = {WRITERS{wr_valid_r[WRITE_DEPTH-1]}};
+  assign o_wr_bank        = !bank_r;
+  assign o_wr_word        = wr_word_r[WRITE_DEPTH-1];
+  assign o_wr_lane        = wr_lane_r[WRITE_DEPTH-1];
+  assign o_bank           = bank_r;
+  assign o_bank_valid     = active_valid_r;
+  assign o_swap           = swap_r;
+  assign o_active_disp    = active_disp_r;
+  assign o_active_mask    = active_mask_r;
+  assign o_active_carrier = active_carrier_r;
 
   // ASSERTIONS
   initial assert (SLOTS >= COEF_LANES && POINTS >= 64 && POINTS <= 1024);

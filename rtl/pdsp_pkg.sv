@@ -52,6 +52,7 @@ package pdsp_pkg;
   typedef logic [TAG_W-1:0] tag_t;
   typedef logic [SF_W-1:0] sf_index_t;
   typedef logic signed [DISP_W-1:0] disp_t;
+  typedef logic signed [7:0] carrier_t;  // carrier bin of the CD response
 
   typedef struct packed {
     logic signed [SAMPLE_W-1:0] re;
@@ -241,6 +242,7 @@ package pdsp_pkg;
     logic use_scan;  // cdc takes scan_disp, not the programmed value
     disp_t scan_disp;
     disp_t scan_mask;  // dispersion whose mask cdc applies with scan_disp
+    logic carrier_start;  // pulse: cdc measures its carrier bin
   } acq_ctrl_t;
 
   // STATUS (live, to csr and acq)
@@ -252,6 +254,9 @@ package pdsp_pkg;
   typedef struct packed {
     disp_t active_disp;  // dispersion of the bank in use
     disp_t active_mask;  // dispersion of its mask
+    carrier_t active_carrier;  // carrier bin of its response
+    carrier_t carrier_bin;  // carrier bin the unit works towards
+    logic carrier_done;  // pulse: carrier_bin updated
     logic swap;  // pulse: banks swapped at a block boundary
   } cdc_status_t;
 

@@ -118,19 +118,20 @@ module pdsp_top
         .LANES (LANES),
         .POINTS(CDC_POINTS)
     ) u_cdc (
-        .i_clk      (i_clk),
-        .i_rst_n    (unit_rst_n),
-        .i_cfg      (cfg.cdc),
-        .i_use_scan (acq_ctrl.use_scan),
-        .i_scan_disp(acq_ctrl.scan_disp),
-        .i_scan_mask(acq_ctrl.scan_mask),
-        .i_valid    (ingress_valid),
-        .i_x        (ingress_x),
-        .i_y        (ingress_y),
-        .o_valid    (cdc_valid),
-        .o_x        (cdc_x),
-        .o_y        (cdc_y),
-        .o_status   (status.cdc)
+        .i_clk          (i_clk),
+        .i_rst_n        (unit_rst_n),
+        .i_cfg          (cfg.cdc),
+        .i_use_scan     (acq_ctrl.use_scan),
+        .i_scan_disp    (acq_ctrl.scan_disp),
+        .i_scan_mask    (acq_ctrl.scan_mask),
+        .i_carrier_start(acq_ctrl.carrier_start),
+        .i_valid        (ingress_valid),
+        .i_x            (ingress_x),
+        .i_y            (ingress_y),
+        .o_valid        (cdc_valid),
+        .o_x            (cdc_x),
+        .o_y            (cdc_y),
+        .o_status       (status.cdc)
     );
   end else begin : g_no_cdc
     assign cdc_valid = ingress_valid;
