@@ -37,6 +37,9 @@ module tb_acq;
   disp_t pending_disp;
   disp_t pending_mask;
   int swap_timer;
+  int carrier_timer;
+  int carrier_swap_timer;
+  int carrier_starts;
   int metric_shift;  // the signal power halves once the scan steps back for its fine pass
   int metric_timer;
   int tr_timer;
@@ -62,7 +65,26 @@ module tb_acq;
 
   always_ff @(posedge clk) begin
     status.cdc.swap <= 1'b0;
+    status.cdc.carrier_done <= 1'b0;
     status.tr.metric_valid <= 1'b0;
+
+    // cdc carrier bin: measured 40 clocks after the start, a bank with it 12 clocks later
+    if (rst_n && ctrl.carrier_start) begin
+      carrier_starts++;
+      carrier_timer <= 40;
+    end else if (carrier_timer > 0) begin
+      carrier_timer <= carrier_timer - 1;
+      if (carrier_timer == 1) begin
+        status.cdc.carrier_done <= 1'b1;
+        status.cdc.carrier_bin  <= carrier_t'(7 * carrier_starts - 30);
+      end
+    end
+    if (carrier_swap_timer > 0) begin
+      carrier_swap_timer <= carrier_swap_timer - 1;
+      if (carrier_swap_timer == 1) status.cdc.active_carrier <= status.cdc.carrier_bin;
+    end else if (status.cdc.active_carrier != status.cdc.carrier_bin) begin
+      carrier_swap_timer <= 12;
+    end
 
     // cdc: a new dispersion swaps in after 12 clocks
     if (ctrl.use_scan && (ctrl.scan_disp != pending_disp || ctrl.scan_mask != pending_mask) &&
@@ -156,6 +178,14 @@ module tb_acq;
   end
 
   int failures = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && ctrl.carrier_start && acq_status.stage != STAGE_SCAN) begin
+      $error("carrier measurement started outside the scan stage");
+      failures++;
+    end
+  end
+
   bit saw_scan;
 
   int watchdog_pulses;
@@ -192,9 +222,11 @@ module tb_acq;
     if (rst_n && acq_status.stage == STAGE_SCAN && int'(dut.scan_r) == SCAN_MEASURE_CODE &&
         !dut.scan_changed) begin
       masked_measures++;
-      if (int'(ctrl.scan_mask) != scan_mask_of(cfg) ||
-          int'(status.cdc.active_mask) != scan_mask_of(cfg) ||
-          status.cdc.active_disp != ctrl.scan_disp) begin
+      if (int'(ctrl.scan_mask) != scan_mask_of(
+              cfg
+          ) || int'(status.cdc.active_mask) != scan_mask_of(
+              cfg
+          ) || status.cdc.active_disp != ctrl.scan_disp) begin
         mask_errors++;
         $error("candidate %0d measured with mask %0d (cdc %0d), range %0d to %0d",
                int'(ctrl.scan_disp), int'(ctrl.scan_mask), int'(status.cdc.active_mask),
@@ -274,6 +306,9 @@ module tb_acq;
     pending_disp = '0;
     pending_mask = '0;
     swap_timer = 0;
+    carrier_timer = 0;
+    carrier_swap_timer = 0;
+    carrier_starts = 0;
     metric_shift = 0;
     metric_timer = 0;
     block_eq = 1'b0;
@@ -314,6 +349,9 @@ module tb_acq;
     end
     check(ctrl.eq_dd && !ctrl.eq_freeze && !ctrl.tr_hold, "tracking outputs");
     check(acq_status.tracking, "tracking flag");
+    check(carrier_starts == (ENABLE_CDC ? 1 : 0), $sformatf(
+          "%0d carrier measurements in the first acquisition", carrier_starts));
+    check(status.cdc.active_carrier == status.cdc.carrier_bin, "measured carrier bin in use");
 
     // Frequency-lock loss restarts only the estimator
     begin
@@ -443,10 +481,11 @@ module tb_acq;
 
     // LOS holds everything and restarts from the scan once the signal returns
     begin
-      int tr_before, frame_before, restart_before;
+      int tr_before, frame_before, restart_before, carrier_before;
       tr_before = restarts_tr;
       frame_before = restarts_frame;
       restart_before = restart_pulses;
+      carrier_before = carrier_starts;
       @(negedge clk) status.ingress.los = 1'b1;
       repeat (3) @(posedge clk);
       check(restarts_frame == frame_before + 1, "frame search restarted when LOS is asserted");
@@ -459,6 +498,9 @@ module tb_acq;
       repeat (3) @(posedge clk);
       check(restarts_tr == tr_before + 1, "timing restarted when LOS clears");
       check(acq_status.stage == STAGE_SCAN || !ENABLE_CDC, "scan after LOS");
+      repeat (2) @(posedge clk);
+      check(carrier_starts == carrier_before + (ENABLE_CDC ? 1 : 0),
+            "carrier measured again when LOS clears");
 
       // a result that cdc never takes expires the watchdog and the scan starts over
       if (ENABLE_CDC) begin
@@ -533,12 +575,14 @@ module tb_acq;
       check(acq_status.stage == stage, "stage kept through its expiries");
       if (frequency) begin
         check(restarts_foe == foe_before + 2, "foe restarted at each frequency expiry");
-        check(restarts_tr == tr_before && restarts_eq == eq_before && restarts_frame == frame_before,
-              "only foe restarted by the frequency watchdog");
+        check(
+            restarts_tr == tr_before && restarts_eq == eq_before && restarts_frame == frame_before,
+            "only foe restarted by the frequency watchdog");
       end else begin
         check(restarts_tr == tr_before + 2, "tr restarted at each timing expiry");
-        check(restarts_eq == eq_before && restarts_foe == foe_before && restarts_frame == frame_before,
-              "only tr restarted by the timing watchdog");
+        check(
+            restarts_eq == eq_before && restarts_foe == foe_before && restarts_frame == frame_before,
+            "only tr restarted by the timing watchdog");
       end
       block_tr  = 1'b0;
       block_foe = 1'b0;
@@ -603,6 +647,8 @@ module tb_acq;
             candidate = int'(ctrl.scan_disp);
           end
         end else begin
+          // the first candidate follows the carrier measurement
+          while (int'(ctrl.scan_disp) != -20000) @(posedge clk);
           repeat (30) @(posedge clk);
         end
         @(negedge clk);
@@ -663,19 +709,22 @@ module tb_acq;
         cfg.fine_step = 16'd250;
         reset_dut();
 
-        // the first candidate is on scan_disp three clocks after the reset ends
-        repeat (3) @(posedge clk);
+        // the first candidate is on scan_disp three clocks after the carrier measurement
+        while (!status.cdc.carrier_done) @(posedge clk);
+        repeat (4) @(posedge clk);
         outside = 0;
         @(negedge clk);
         while (acq_status.stage == STAGE_SCAN) begin
-          if (ctrl.use_scan && (int'(ctrl.scan_disp) < low || int'(ctrl.scan_disp) > high)) outside++;
+          if (ctrl.use_scan && (int'(ctrl.scan_disp) < low || int'(ctrl.scan_disp) > high))
+            outside++;
           @(negedge clk);
         end
         result = int'(acq_status.scan_result);
-        check(outside == 0, $sformatf("no candidate outside %0d to %0d (%0d clocks)", low, high,
-                                      outside));
+        check(outside == 0, $sformatf(
+              "no candidate outside %0d to %0d (%0d clocks)", low, high, outside));
         check(result == (above ? low : high), $sformatf(
-              "scan result %0d at the end of %0d to %0d nearest %0d", result, low, high, TRUE_DISP));
+              "scan result %0d at the end of %0d to %0d nearest %0d", result, low, high, TRUE_DISP
+              ));
         wait_stage(STAGE_TRACK, 200000);
       end
     end
@@ -705,10 +754,10 @@ module tb_acq;
         check(watchdog_pulses_scan == pulses_before + 1, $sformatf(
               "watchdog expiry while waiting for a %s", measure ? "metric" : "swap"));
         block_metric = 1'b0;
-        block_swap = 1'b0;
+        block_swap   = 1'b0;
         repeat (4) @(posedge clk);
-        check(acq_status.stage == STAGE_SCAN && int'(ctrl.scan_disp) == 8000,
-              $sformatf("scan started over from scan_min, candidate %0d", int'(ctrl.scan_disp)));
+        check(acq_status.stage == STAGE_SCAN && int'(ctrl.scan_disp) == 8000, $sformatf(
+              "scan started over from scan_min, candidate %0d", int'(ctrl.scan_disp)));
         wait_stage(STAGE_TRACK, 200000);
       end
     end
@@ -726,10 +775,12 @@ module tb_acq;
       frame_before = restarts_frame;
       pulse_diverged();
       repeat (3) @(posedge clk);
-      check(acq_status.stage == STAGE_CMA && !ctrl.eq_dd, "CMA after divergence in the frame stage");
-      check(restarts_eq == eq_before + 1 && restarts_foe == foe_before + 1 &&
+      check(acq_status.stage == STAGE_CMA && !ctrl.eq_dd,
+            "CMA after divergence in the frame stage");
+      check(
+          restarts_eq == eq_before + 1 && restarts_foe == foe_before + 1 &&
             restarts_frame == frame_before + 1 && restarts_tr == tr_before,
-            "equalizer, foe and frame restarted after divergence in the frame stage");
+          "equalizer, foe and frame restarted after divergence in the frame stage");
       block_frame = 1'b0;
       wait_stage(STAGE_TRACK, 5000);
     end

@@ -12,6 +12,9 @@ rtl/pdsp_cos_table.sv
 rtl/pdsp_sincos.sv
 rtl/pdsp_sincos_reg.sv
 rtl/pdsp_cdc_coef.sv
+rtl/pdsp_cdc_carrier.sv
+rtl/pdsp_cordic_vec.sv
+rtl/pdsp_adder_tree.sv
 rtl/pdsp_cdc_bank_lane.sv
 rtl/pdsp_cdc_bank.sv
 rtl/pdsp_cdc_block_window.sv

@@ -15,6 +15,7 @@ module tb_cdc
   cdc_cfg_t cfg;
   logic use_scan;
   disp_t scan_disp;
+  logic carrier_start;
   logic in_valid;
   sample_t [S-1:0] in_x;
   sample_t [S-1:0] in_y;
@@ -29,25 +30,27 @@ module tb_cdc
       .LANES (LANES),
       .POINTS(POINTS)
   ) u_dut (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_cfg      (cfg),
-      .i_use_scan (use_scan),
-      .i_scan_disp(scan_disp),
-      .i_scan_mask(scan_disp),
-      .i_valid    (in_valid),
-      .i_x        (in_x),
-      .i_y        (in_y),
-      .o_valid    (out_valid),
-      .o_x        (out_x),
-      .o_y        (out_y),
-      .o_status   (status)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_cfg          (cfg),
+      .i_use_scan     (use_scan),
+      .i_scan_disp    (scan_disp),
+      .i_scan_mask    (scan_disp),
+      .i_carrier_start(carrier_start),
+      .i_valid        (in_valid),
+      .i_x            (in_x),
+      .i_y            (in_y),
+      .o_valid        (out_valid),
+      .o_x            (out_x),
+      .o_y            (out_y),
+      .o_status       (status)
   );
 
   // SCHEDULE
   typedef struct {
     int beat;
     bit reset;
+    bit carrier;
     int length;
     int disp;
     bit bypass;
@@ -88,6 +91,8 @@ module tb_cdc
       if ($sscanf(line, "beats %d", beats) == 1) continue;
       if ($sscanf(line, "%d reset %d", ev.beat, ev.length) == 2) begin
         ev.reset = 1'b1;
+      end else if ($sscanf(line, "%d %s", ev.beat, word) == 2 && word == "carrier") begin
+        ev.carrier = 1'b1;
       end else if ($sscanf(
               line, "%d %d %d %d %d", ev.beat, ev.disp, ev.bypass, ev.use_scan, ev.scan
           ) != 5) begin
@@ -117,6 +122,7 @@ module tb_cdc
     cfg = '0;
     use_scan = 1'b0;
     scan_disp = '0;
+    carrier_start = 1'b0;
     repeat (3) @(posedge i_clk);
     reset_left = 0;
 
@@ -134,10 +140,13 @@ module tb_cdc
       end
       in_x <= beat_data[0];
       in_y <= beat_data[1];
+      carrier_start <= 1'b0;
       foreach (events[i]) begin
         if (events[i].beat == beat) begin
           if (events[i].reset) begin
             reset_left = events[i].length;
+          end else if (events[i].carrier) begin
+            carrier_start <= 1'b1;
           end else begin
             cfg.disp   <= disp_t'(events[i].disp);
             cfg.bypass <= events[i].bypass;
@@ -189,6 +198,9 @@ module tb_cdc
       end
       if (epoch >= 0 && status.swap) begin
         $fwrite(fd_out, "S %0d %0d %0d\n", epoch, cycle - epoch_clock, int'(status.active_disp));
+      end
+      if (epoch >= 0 && status.carrier_done) begin
+        $fwrite(fd_out, "K %0d %0d %0d\n", epoch, cycle - epoch_clock, int'(status.carrier_bin));
       end
       if (epoch >= 0 && out_valid) begin
         $fwrite(fd_out, "O %0d %0d", epoch, cycle - epoch_clock);

@@ -20,6 +20,7 @@ module tb_cdc_coef
   logic i_rst_n;
   disp_t target;
   disp_t mask;
+  carrier_t carrier;
   logic boundary;
   logic [WRITERS-1:0] wr_valid;
   logic wr_bank;
@@ -31,6 +32,7 @@ module tb_cdc_coef
   logic swap;
   disp_t active_disp;
   disp_t active_mask;
+  carrier_t active_carrier;
 
   always #1 i_clk = ~i_clk;
 
@@ -38,21 +40,23 @@ module tb_cdc_coef
       .PAR   (PAR),
       .POINTS(POINTS)
   ) u_dut (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_target     (target),
-      .i_mask       (mask),
-      .i_boundary   (boundary),
-      .o_wr_valid   (wr_valid),
-      .o_wr_bank    (wr_bank),
-      .o_wr_word    (wr_word),
-      .o_wr_lane    (wr_lane),
-      .o_wr_data    (wr_data),
-      .o_bank       (bank),
-      .o_bank_valid (bank_valid),
-      .o_swap       (swap),
-      .o_active_disp(active_disp),
-      .o_active_mask(active_mask)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_target        (target),
+      .i_mask          (mask),
+      .i_carrier       (carrier),
+      .i_boundary      (boundary),
+      .o_wr_valid      (wr_valid),
+      .o_wr_bank       (wr_bank),
+      .o_wr_word       (wr_word),
+      .o_wr_lane       (wr_lane),
+      .o_wr_data       (wr_data),
+      .o_bank          (bank),
+      .o_bank_valid    (bank_valid),
+      .o_swap          (swap),
+      .o_active_disp   (active_disp),
+      .o_active_mask   (active_mask),
+      .o_active_carrier(active_carrier)
   );
 
   // BANK MODEL
@@ -89,7 +93,8 @@ module tb_cdc_coef
   localparam int OWN_MASK = 1 << 20;  // mask of the target's own dispersion
 
   // Waits for the swap that brings in value, then checks and dumps the new bank.
-  task automatic expect_swap(input int value, input int limit, input int mask_given = OWN_MASK);
+  task automatic expect_swap(input int value, input int limit, input int mask_given = OWN_MASK,
+                             input int carrier_given = 0);
     int mask_value;
     int waited;
     int swaps_before;
@@ -106,12 +111,14 @@ module tb_cdc_coef
       return;
     end
     @(posedge i_clk);
-    if (int'(active_disp) != value || int'(active_mask) != mask_value || !bank_valid) begin
-      $error("active_disp %0d and mask %0d after swap, expected %0d and %0d", int'(active_disp),
-             int'(active_mask), value, mask_value);
+    if (int'(active_disp) != value || int'(active_mask) != mask_value ||
+        int'(active_carrier) != carrier_given || !bank_valid) begin
+      $error("active_disp %0d, mask %0d and carrier %0d after swap, expected %0d, %0d and %0d",
+             int'(active_disp), int'(active_mask), int'(active_carrier), value, mask_value,
+             carrier_given);
       errors++;
     end
-    $fwrite(fd_out, "D %0d %0d\n", value, mask_value);
+    $fwrite(fd_out, "D %0d %0d %0d\n", value, mask_value, carrier_given);
     for (int s = 0; s < SLOTS; s++) begin
       for (int l = 0; l < PAR; l++) begin
         if (writes[bank][s][l] != 1) begin
@@ -125,9 +132,11 @@ module tb_cdc_coef
     clear_writes(!bank);
   endtask
 
-  task automatic retune(input int value, input int mask_given = OWN_MASK);
-    target <= disp_t'(value);
-    mask   <= disp_t'((mask_given == OWN_MASK) ? value : mask_given);
+  task automatic retune(input int value, input int mask_given = OWN_MASK,
+                        input int carrier_given = 0);
+    target  <= disp_t'(value);
+    mask    <= disp_t'((mask_given == OWN_MASK) ? value : mask_given);
+    carrier <= carrier_t'(carrier_given);
     @(posedge i_clk);
   endtask
 
@@ -139,6 +148,7 @@ module tb_cdc_coef
     i_rst_n = 1'b0;
     target  = '0;
     mask    = '0;
+    carrier = '0;
     repeat (3) @(posedge i_clk);
     i_rst_n <= 1'b1;
     clear_writes(0);
@@ -185,6 +195,26 @@ module tb_cdc_coef
     expect_swap(19500, FILL_LIMIT + BOUNDARY_PERIOD + 2, 20000);
     retune(19500, 19500);
     expect_swap(19500, FILL_LIMIT + BOUNDARY_PERIOD + 2, 19500);
+
+    // Carrier bins of their own, scaled to the size, and a change of the carrier bin alone
+    begin
+      int limit;
+      int scaled;
+      limit  = POINTS / 16;
+      scaled = 20000 * POINTS / 1024;
+      retune(scaled, OWN_MASK, 58 * POINTS / 1024);
+      expect_swap(scaled, FILL_LIMIT + BOUNDARY_PERIOD + 2, OWN_MASK, 58 * POINTS / 1024);
+      retune(scaled, OWN_MASK, -limit);
+      expect_swap(scaled, FILL_LIMIT + BOUNDARY_PERIOD + 2, OWN_MASK, -limit);
+      retune(-scaled, OWN_MASK, limit);
+      expect_swap(-scaled, FILL_LIMIT + BOUNDARY_PERIOD + 2, OWN_MASK, limit);
+      retune(-scaled, OWN_MASK, -58 * POINTS / 1024);
+      expect_swap(-scaled, FILL_LIMIT + BOUNDARY_PERIOD + 2, OWN_MASK, -58 * POINTS / 1024);
+      retune(-32768, OWN_MASK, (17 * POINTS + 1023) / 1024);
+      expect_swap(-32768, FILL_LIMIT + BOUNDARY_PERIOD + 2, OWN_MASK, (17 * POINTS + 1023) / 1024);
+      retune(7000, 20000, -limit);
+      expect_swap(7000, FILL_LIMIT + BOUNDARY_PERIOD + 2, 20000, -limit);
+    end
     $fclose(fd_out);
 
     cmd = $sformatf(
