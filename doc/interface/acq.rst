@@ -90,7 +90,8 @@ LOS, and on a restart from the scan) first measures the carrier bin of
 pdsp_cdc. The sequencer pulses ``carrier_start`` in the clock after entry
 and stays in the scan stage until cdc reports ``carrier_done``, before the
 first candidate or, when the scan is skipped, before it moves to timing. The
-watchdog does not run while it waits. A ``carrier_done`` in the clock in
+watchdog runs while it waits, so the ``watchdog`` field must exceed the
+measurement time. A ``carrier_done`` in the clock in
 which ``carrier_start`` is high belongs to an earlier measurement and is
 ignored. A candidate and the scan result count as active only when cdc's
 ``active_carrier`` equals its ``carrier_bin`` as well. A scan that starts
@@ -199,6 +200,9 @@ condition to wait for, and its faults arrive as the events of the table.
    * - event
      - in stage
      - action
+   * - watchdog expiry
+     - scan, waiting for the carrier bin
+     - ``carrier_start`` again, and the wait starts over
    * - watchdog expiry
      - scan, waiting for a swap, a metric or cdc to take the result
      - the scan starts over from ``scan_min``

@@ -205,10 +205,10 @@ The measurement works on the input samples of the unit exactly as follows:
   (``-8192 .. 8191``) and ``SH = 14 - log2(POINTS)``, the carrier bin is
   ``k0 = (z + 2^(SH-1)) >>> SH``, clamped to ``-POINTS/16 .. POINTS/16``
   (±3.84 GHz at every size).
-* ``k0`` is loaded into ``o_status.carrier_bin`` and ``o_status.carrier_done``
-  is high for one clock at most 24 clocks after the last beat of the
-  measurement. ``carrier_bin`` keeps its value until the next measurement
-  ends.
+* The result is stored, and ``o_status.carrier_done`` is high for one clock
+  at most 24 clocks after the last beat of the measurement. The stored value
+  is kept until the next measurement ends. A reset clears it to 0 and stops
+  a measurement.
 
 ``k0`` is within one bin of ``round(arg(R) * POINTS / (2 pi))`` (clamped in
 the same way), the difference coming from the CORDIC's residual angle, its
@@ -226,7 +226,7 @@ before its band reaches the zero region of the mask at 20,000 ps/nm.
 Holding the carrier bin
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-``carrier_bin`` is the target value. The sequencer pulses ``i_carrier_start``
+The sequencer pulses ``i_carrier_start``
 when it enters its scan stage and waits there for ``carrier_done`` before
 its first scan candidate, or before it moves to timing when the scan is
 skipped. The scan stage is entered after reset, when the signal returns
@@ -236,10 +236,11 @@ nominal ratio in that stage, so the step of a new ``k0`` lands before
 timing acquisition. A scan that starts over within the scan stage keeps
 ``k0``. Software cannot set or read ``k0``.
 
-The bank's carrier bin is ``carrier_bin``, except while ``i_cfg.bypass``
-is set, where it is 0. After reset ``carrier_bin`` is 0 until the first
-measurement ends. Without pdsp_cdc (``ENABLE_CDC`` 0) nothing is measured
-and the sequencer does not wait.
+The carrier bin that the unit works towards, ``k0`` in the formulas above,
+is the stored value, or 0 while ``i_cfg.bypass`` is set. It is shown in
+``o_status.carrier_bin``, and ``o_status.active_carrier`` shows that of the
+bank in use. Without pdsp_cdc (``ENABLE_CDC`` 0) nothing is measured and
+the sequencer does not wait.
 
 Coefficient generation
 ----------------------
