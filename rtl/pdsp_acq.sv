@@ -23,7 +23,8 @@ module pdsp_acq
     SCAN_SETTLE,
     SCAN_MEASURE,
     SCAN_NEXT,
-    SCAN_DONE
+    SCAN_DONE,
+    SCAN_CARRIER   // scan skipped, settling on the bank with the carrier bin
   } scan_e;
 
   // STATE
@@ -66,6 +67,7 @@ module pdsp_acq
   logic scan_changed;
   logic carrier_ready;
   logic carrier_active;
+  logic carrier_settled;
   logic swap_seen;
   logic cand_active;
   logic result_active;
@@ -89,6 +91,8 @@ module pdsp_acq
       (coarse_step != coarse_step_r) || (fine_step != fine_step_r);
   assign carrier_ready = carrier_ready_r || !ENABLE_CDC;
   assign carrier_active = i_status.cdc.active_carrier == i_status.cdc.carrier_bin;
+  assign carrier_settled = !ENABLE_CDC ||
+      (carrier_ready && carrier_active && scan_r == SCAN_CARRIER && settle_r == '0);
   assign cand_active = i_status.cdc.active_disp == disp_t'(cand_r) &&
       i_status.cdc.active_mask == scan_mask_r && carrier_active;
   assign result_active = i_status.cdc.active_disp == result_r &&
@@ -220,8 +224,17 @@ module pdsp_acq
           if (skip_scan) begin
             ctrl_nxt.use_scan = 1'b0;
             scan_nxt = SCAN_IDLE;
-            if (carrier_ready && carrier_active && !stage_held) begin
+
+            // Settle on the bank with the carrier bin, so that its step reaches tr before release
+            if (ENABLE_CDC && carrier_ready && carrier_active) begin
+              scan_nxt = SCAN_CARRIER;
+              if (scan_r != SCAN_CARRIER) settle_nxt = i_cfg.settle;
+              else if (settle_r != '0) settle_nxt = settle_r - 16'd1;
+            end
+
+            if (carrier_settled && !stage_held) begin
               stage_nxt = STAGE_TIMING;
+              scan_nxt = SCAN_IDLE;
               watchdog_nxt = '0;
             end else if (watchdog_expired) begin
               watchdog_event_nxt = 1'b1;

@@ -89,7 +89,10 @@ Every entry into the scan stage (after reset, when the signal returns after
 LOS, and on a restart from the scan) first measures the carrier bin of
 pdsp_cdc. The sequencer pulses ``carrier_start`` in the clock after entry
 and stays in the scan stage until cdc reports ``carrier_done``, before the
-first candidate or, when the scan is skipped, before it moves to timing. The
+first candidate. When the scan is skipped, it then waits until cdc's
+``active_carrier`` equals its ``carrier_bin`` and ``settle`` clocks more,
+so that the delay step of the new bank reaches tr before timing starts, and
+only then moves to timing. The
 watchdog runs while it waits, so the ``watchdog`` field must exceed the
 measurement time. A ``carrier_done`` in the clock in
 which ``carrier_start`` is high belongs to an earlier measurement and is

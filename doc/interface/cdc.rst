@@ -228,8 +228,8 @@ Holding the carrier bin
 
 The sequencer pulses ``i_carrier_start``
 when it enters its scan stage and waits there for ``carrier_done`` before
-its first scan candidate, or before it moves to timing when the scan is
-skipped. The scan stage is entered after reset, when the signal returns
+its first scan candidate. When the scan is skipped, it waits for the bank
+with the new carrier bin and a settling time before it moves to timing. The scan stage is entered after reset, when the signal returns
 after LOS, and when a failed acquisition starts over from the scan (see
 the pdsp_acq section on the CD scan). The timing loop is held at its
 nominal ratio in that stage, so the step of a new ``k0`` lands before
