@@ -197,7 +197,8 @@ module tb_cdc
         $fwrite(fd_out, "E %0d %0d\n", epoch, beats_seen);
       end
       if (epoch >= 0 && status.swap) begin
-        $fwrite(fd_out, "S %0d %0d %0d\n", epoch, cycle - epoch_clock, int'(status.active_disp));
+        $fwrite(fd_out, "S %0d %0d %0d %0d\n", epoch, cycle - epoch_clock,
+                int'(status.active_disp), int'(status.active_carrier));
       end
       if (epoch >= 0 && status.carrier_done) begin
         $fwrite(fd_out, "K %0d %0d %0d\n", epoch, cycle - epoch_clock, int'(status.carrier_bin));
