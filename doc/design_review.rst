@@ -57,16 +57,26 @@ Findings
        that cdc measures from the lag-one autocorrelation of its input before
        the scan, so the mask cuts the same part of the band at every IF.
      - ``cdc_carrier_16``, ``cdc_coef_16`` (six fills with a carrier bin),
-       ``acq_sequence``, ``top_if_pos``, ``top_if_neg``
-     - open until the top-level tests run with the change
+       ``cdc_unit_carrier_16`` (filter at carrier bins 59, −59 and 64)
+     - unit tests pass. At the top level see the status of the known issues
+       in the README
    * - A carrier bin that changes while tr and eq track moves the signal by
        0.59 samples per bin at 20,000 ps/nm, a timing step.
      - medium
      - ``k0`` is measured and changed only when the sequencer enters its scan
        stage, where the timing loop is held. Retunes of the dispersion keep it.
-     - ``acq_sequence`` (measurement on every entry into the scan stage, none on
-       a scan restart within it)
-     - open until the test runs with the change
+     - ``acq_sequence`` (one measurement per acquisition from reset, one more
+       when LOS clears, none outside the scan stage)
+     - pass
+   * - With the scan skipped, the sequencer released tr on ``carrier_done``, and
+       the bank with the new ``k0`` reached tr 250 to 300 clocks later, a step of
+       about 34 samples at IF 3.5 GHz and 20,000 ps/nm during timing
+       acquisition.
+     - medium
+     - With the scan skipped, the sequencer waits for the bank with the new
+       ``k0`` and ``settle`` clocks before it moves to timing.
+     - ``acq_sequence`` (skipped scan)
+     - pass
    * - With the 192-sample delay the response spans inputs n−384 to n, so outputs 0
        to 383 wrap and the planned window 192 to 831 is wrong by 192 samples. A
        reference written from the same formula agrees with the wrong RTL.

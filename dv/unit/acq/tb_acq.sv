@@ -179,9 +179,17 @@ module tb_acq;
 
   int failures = 0;
 
+  stage_e carrier_stage_before;
+
   always @(posedge clk) begin
+    carrier_stage_before <= stage_e'(acq_status.stage);
     if (rst_n && ctrl.carrier_start && acq_status.stage != STAGE_SCAN) begin
       $error("carrier measurement started outside the scan stage");
+      failures++;
+    end
+    if (rst_n && ENABLE_CDC && carrier_stage_before == STAGE_SCAN && acq_status.stage == STAGE_TIMING &&
+        status.cdc.active_carrier != status.cdc.carrier_bin) begin
+      $error("timing started before the bank with the carrier bin");
       failures++;
     end
   end

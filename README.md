@@ -26,7 +26,8 @@ uses `sw/pdsp_regs.h`.
   samples with a 9-tap fractional stage, LOS with hysteresis.
 - CD compensation by overlap-save (1,024 points, 384 overlap) with coefficients
   generated in hardware from a signed dispersion value, double-buffered for hitless
-  retuning.
+  retuning. The response and its band mask are centred on the carrier, whose bin cdc
+  measures from the lag-one autocorrelation of its input before the CD scan.
 - Timing recovery with a cubic Farrow interpolator, a polarization-diverse
   Gardner-type detector taken from the clock-tone matrix's determinant on band-edge
   filtered samples and averaged over 2,048 detector samples per update, a PI loop
@@ -118,7 +119,8 @@ tree unless the row says otherwise.
 | elastic buffer depth within the FEC stall contract | 70 beats at 80 lanes, 75 at 16 lanes by worst-case analysis, default max(80, 72 + 96/LANES) | `dv/unit/egress/egress_depth.py`, `make test` (`egress_stall_limit`) |
 | equalizer update latency | at most 30 clocks against the 32-clock budget, with the feedback path modelled | `make test` (`eq_adapt`) |
 | cdc against a linear convolution of the whole stream | −38.6 dB at ±20,000 ps/nm, 16 lanes | `make test` (`cdc_unit_16`) |
-| cdc coefficients from the shared sine table | 1.11 LSB worst error against a bound of 4 | `make test` (`cdc_coef_16`) |
+| cdc coefficients from the shared sine table, 20 fills, six of them with a carrier bin | 1.11 LSB worst error against a bound of 4 | `make test` (`cdc_coef_16`) |
+| cdc carrier bin, QPSK at Es/N0 10 dB and 20,000 ps/nm, IF 0, ±1.0, ±1.7 and ±3.5 GHz, 16 lanes | equal to the rule in every measurement, at most one bin (60 MHz) from the carrier | `make test` (`cdc_carrier_16`) |
 | timing detector gain under DGD at 45° | +0.09 dB at 16 and 49.5 ps against zero DGD | `make test` (`tr_dgd`) |
 | target 1, fixed-point penalty | not met as a figure: only the two channels at IF 0 of the six could be measured. At IF ±3.5 GHz on 20,000 ps/nm the timing loop does not lock, in the RTL and in the float model of the same sections, because cdc's taper at that dispersion removes the far roll-off band that carries the clock tone. At IF 0, erasures counted as half wrong, BER 1e-3 at 12.09 dB RTL against 12.12 dB float on +20,000 ps/nm (−0.03 dB, 12 and 13 dB, 12 superframes scored) and at 11.78 dB against 11.96 dB on −20,000 ps/nm (−0.18 dB, 11 and 12 dB, 4 superframes scored). The test plan gives every point with its erased fraction | `make target1 TARGET_ARGS="--superframes 16 --snrs 12,13 --channels 20000:0"` and `TARGET_ARGS="--superframes 8 --snrs 11,12 --channels -20000:0"`, on the RTL before this tree's foe, frame, tr and eq changes |
 | target 2, slips and steps corrected by the second pilot | 77.3% (235 of 304 delivered events), 56 flagged, 13 missed, 8 not delivered, 312 events in six simulations, at 10.67 dB (the script's float crossing of BER 1e-3), on the RTL before this tree's foe, frame and eq changes and with the scoreboard before garbled intervals counted | `make target2 TARGET_ARGS="--jobs 2"` |
