@@ -529,6 +529,8 @@ against linear, first 16           -36.4 dB    -36.5 dB    -30
 against linear, last 16            -42.8 dB    -42.7 dB    -30
 zero dispersion, largest error     1 LSB       1 LSB       1
 coefficient error                  1.11 LSB    not run     4
+carrier bin against the rule       exact       not run     exact
+carrier bin from the carrier       1 bin       not run     3
 =================================  ==========  ==========  =====
 
 The float overlap-save itself is -39.2 dB from the linear convolution at
