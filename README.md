@@ -304,6 +304,15 @@ or a feature or check not yet built. Tests marked `known` in `dv/tests.list` run
   `top_tx_step_cd`, `top_random_1` to `_3`, `_far_5`, `_far_6`, `_far_80`, the two
   new 80-lane random seeds, the oscillator step tests and `chain_step_sweep_80`
   were not run on it.
+- The carrier-centred CD response has not run in the top-level CI set on this tree
+  (`top_basic`, `top_if_pos`, `top_if_neg`), and `cdc_unit_carrier_16` has not run
+  (its 2-lane, 64-point version `cdc_unit_carrier_2_p64` passes, as do
+  `cdc_carrier_16`, `cdc_coef_16`, `cdc_unit_16` and `acq_sequence`). One
+  `make target1` point ran with commit c594310 of this change, before the settling
+  on the new bank with the scan skipped: +20,000 ps/nm, IF +3.5 GHz, 13 dB, 16 lanes,
+  12 superframes, where tr now locks (clock 7,505) and 70 bit errors in 1,802,808
+  came with no erasure. The target 1 row above predates the change, and no point at
+  IF −3.5 GHz or −20,000 ps/nm has run on the RTL with it.
 - Target 2 is not met. Its six simulations inject 312 events (252 slips and 60
   laser steps). On the RTL before this tree's foe, frame and eq changes, at 10.67 dB,
   the script's own operating point
