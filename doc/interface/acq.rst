@@ -92,11 +92,10 @@ and stays in the scan stage until cdc reports ``carrier_done``, before the
 first candidate. When the scan is skipped, it then waits until cdc's
 ``active_carrier`` equals its ``carrier_bin`` and ``settle`` clocks more,
 so that the delay step of the new bank reaches tr before timing starts, and
-only then moves to timing. The
-watchdog runs while it waits, so the ``watchdog`` field must exceed the
-measurement time. A ``carrier_done`` in the clock in
-which ``carrier_start`` is high belongs to an earlier measurement and is
-ignored. A candidate and the scan result count as active only when cdc's
+only then moves to timing. The watchdog runs while it waits, so the
+``watchdog`` field must exceed the measurement time. A ``carrier_done`` in
+the clock in which ``carrier_start`` is high belongs to an earlier
+measurement and is ignored. A candidate and the scan result count as active only when cdc's
 ``active_carrier`` equals its ``carrier_bin`` as well. A scan that starts
 over within the stage does not measure again. With ``ENABLE_CDC`` at 0
 there is no measurement and no wait.

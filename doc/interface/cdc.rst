@@ -217,23 +217,24 @@ points. There is no hysteresis, because the value is taken only once per
 acquisition.
 
 At 16 products per polarization a measurement holds 131,072 products and
-lasts ``2^12`` valid beats (10.7 µs). At an SNR of 10 dB the rms error of
-``arg(R)`` for a 30.5 GBaud QPSK signal is about 0.5 bin at 1,024 points,
-so a test may expect ``|k0 - k_c| <= 3`` bins there. The mask tolerates far
+lasts ``2^12`` valid beats (10.7 µs). At an Es/N0 of 10 dB, with the noise
+white over the sample rate, the rms error of ``arg(R)`` for a 30.5 GBaud
+QPSK signal is below one bin at 1,024 points, so a test may expect
+``|k0 - k_c| <= 3`` bins there. The mask tolerates far
 more. The carrier has to move by about 40 bins (2.4 GHz) against ``k0``
 before its band reaches the zero region of the mask at 20,000 ps/nm.
 
 Holding the carrier bin
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-The sequencer pulses ``i_carrier_start``
-when it enters its scan stage and waits there for ``carrier_done`` before
-its first scan candidate. When the scan is skipped, it waits for the bank
-with the new carrier bin and a settling time before it moves to timing. The scan stage is entered after reset, when the signal returns
-after LOS, and when a failed acquisition starts over from the scan (see
-the pdsp_acq section on the CD scan). The timing loop is held at its
-nominal ratio in that stage, so the step of a new ``k0`` lands before
-timing acquisition. A scan that starts over within the scan stage keeps
+The sequencer pulses ``i_carrier_start`` when it enters its scan stage and
+waits there for ``carrier_done`` before its first scan candidate. When the
+scan is skipped, it waits for the bank with the new carrier bin and a
+settling time before it moves to timing. The scan stage is entered after
+reset, when the signal returns after LOS, and when a failed acquisition
+starts over from the scan (see the pdsp_acq section on the CD scan). The
+timing loop is held at its nominal ratio in that stage, so the step of a
+new ``k0`` lands before timing acquisition. A scan that starts over within the scan stage keeps
 ``k0``. Software cannot set or read ``k0``.
 
 The carrier bin that the unit works towards, ``k0`` in the formulas above,
