@@ -505,6 +505,11 @@ test                     what it checks
                          scan value, bypass, retunes during traffic (every
                          block old or new, each retune within the fill
                          time), and three resets under traffic
+``cdc_unit_carrier_*``   the whole unit on noise with the line spectrum at
+                         IF +3.5, -3.5 and +4.5 GHz, a measurement after
+                         each change, bypass and -20,000 ps/nm between,
+                         against references built on the measured bin
+                         (16 lanes, and 2 lanes at 64 points)
 ``cdc_unit_80``          the whole unit at 80 lanes, 0, 20,000 and
                          -5,000 ps/nm
 ``*_p64`` (five tests)   the reduced build (64 points at 4, 2 and 1 lanes)
