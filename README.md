@@ -307,12 +307,14 @@ or a feature or check not yet built. Tests marked `known` in `dv/tests.list` run
 - The carrier-centred CD response has not run in the top-level CI set on this tree
   (`top_basic`, `top_if_pos`, `top_if_neg`), and `cdc_unit_carrier_16` has not run
   (its 2-lane, 64-point version `cdc_unit_carrier_2_p64` passes, as do
-  `cdc_carrier_16`, `cdc_coef_16`, `cdc_unit_16` and `acq_sequence`). One
-  `make target1` point ran with commit c594310 of this change, before the settling
-  on the new bank with the scan skipped: +20,000 ps/nm, IF +3.5 GHz, 13 dB, 16 lanes,
-  12 superframes, where tr now locks (clock 7,505) and 70 bit errors in 1,802,808
-  came with no erasure. The target 1 row above predates the change, and no point at
-  IF −3.5 GHz or −20,000 ps/nm has run on the RTL with it.
+  `cdc_carrier_16`, `cdc_coef_16`, `cdc_unit_16` and `acq_sequence`). `make target1`
+  points ran on commit c594310 of this change, before the settling on the new bank
+  with the scan skipped, merged with the reference model's carrier changes, at
+  +20,000 ps/nm, 16 lanes and 12 superframes. tr now locks at IF ±3.5 GHz. BER with
+  erasures counted as wrong, RTL against float: 1.21e-3 against 1.33e-3 at 12 dB and
+  IF +3.5 GHz, 8.08e-4 against 1.14e-3 at 12 dB and IF −3.5 GHz, 3.5e-5 against
+  7.8e-5 at 13 dB and IF −3.5 GHz. No penalty figure exists yet, the target 1 row
+  above predates the change, and no point at −20,000 ps/nm has run on the RTL with it.
 - Target 2 is not met. Its six simulations inject 312 events (252 slips and 60
   laser steps). On the RTL before this tree's foe, frame and eq changes, at 10.67 dB,
   the script's own operating point
