@@ -58,8 +58,9 @@ Findings
        the scan, so the mask cuts the same part of the band at every IF.
      - ``cdc_carrier_16``, ``cdc_coef_16`` (six fills with a carrier bin),
        ``cdc_unit_carrier_16`` (filter at carrier bins 59, −59 and 64)
-     - unit tests pass. At the top level see the status of the known issues
-       in the README
+     - unit tests pass, and in ``make target1`` tr locks at IF ±3.5 GHz on
+       +20,000 ps/nm. The top-level CI set and −20,000 ps/nm have not run with
+       the change (README, known issues)
    * - A carrier bin that changes while tr and eq track moves the signal by
        0.59 samples per bin at 20,000 ps/nm, a timing step.
      - medium
