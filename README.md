@@ -305,9 +305,9 @@ or a feature or check not yet built. Tests marked `known` in `dv/tests.list` run
   new 80-lane random seeds, the oscillator step tests and `chain_step_sweep_80`
   were not run on it.
 - The carrier-centred CD response has not run in the top-level CI set on this tree
-  (`top_basic`, `top_if_pos`, `top_if_neg`), and `cdc_unit_carrier_16` has not run
-  (its 2-lane, 64-point version `cdc_unit_carrier_2_p64` passes, as do
-  `cdc_carrier_16`, `cdc_coef_16`, `cdc_unit_16` and `acq_sequence`). `make target1`
+  (`top_basic`, `top_if_pos`, `top_if_neg`). Its unit tests pass (`cdc_carrier_16`,
+  `cdc_coef_16`, `cdc_unit_16`, `cdc_unit_carrier_16`, `cdc_unit_carrier_2_p64`,
+  `acq_sequence`). `make target1`
   points ran on commit c594310 of this change, before the settling on the new bank
   with the scan skipped, merged with the reference model's carrier changes, at
   +20,000 ps/nm, 16 lanes and 12 superframes. tr now locks at IF ±3.5 GHz. BER with
