@@ -710,8 +710,8 @@ Beyond the comparison with the model, the testbench checks:
      - two slips counted in one step
    * - ``freq_step_pos``, ``freq_step_neg``
      - laser step of ±300 MHz at s = 30,000
-     - the step flagged within 47 beats, and nothing erased after the second
-       pilot that follows the last flagged beat
+     - frame lock held, the step rules below, and half a superframe of payload
+       unerased from the second pilot after the last flagged beat
    * - ``shift_pos1``, ``shift_neg1``, ``shift_pos2``, ``shift_neg2``
      - the stream moved by +1, −1, +2 or −2 symbols at s = 30,000 while locked
      - a superframe of payload delivered right afterwards
@@ -726,11 +726,11 @@ Beyond the comparison with the model, the testbench checks:
        zero (−0.15 to +0.15 GHz and so on to −3.5 to +3.5 GHz), with a step of
        0.35 to 1 GHz between the pairs to the next lower level. A step lands on a
        random lane once foe has been out of settling and frame locked for 512
-       beats, at s = 4,096 to 65,536 − 64·LANES − 4,096 of a superframe whose
-       header was found, so the 64 beats after it are never erased for a missed
-       header.
-     - every step taken, the step flag after the 7 GHz step, at least 1,024 of
-       the 2,048 payload symbols before each step left unerased
+       beats, at s = 4,096 (6,496 at 80 lanes, so that the payload checked ahead
+       of the reach lies in the same superframe) to 65,536 − 64·LANES − 4,096 of a
+       superframe whose header was found, so the 64 beats after it are never
+       erased for a missed header.
+     - every step taken, and the step rules below for each step
    * - ``swap``, ``skew_pos``, ``skew_neg``
      - transmit X on output Y, output Y 8 symbols late or early
      - the swap or a skew of ∓8 on tx X
@@ -747,6 +747,37 @@ The datapath reset handshake, overflow beyond the stall contract and every start
 lane of a superframe are not modelled in the chain yet. They are covered only by
 the unit tests of pdsp_egress against their own expected values.
 
+Carrier steps
+~~~~~~~~~~~~~
+
+The laser step and sweep scenarios hold every carrier step to the step flag of
+pdsp_foe and the step erasure of pdsp_frame. We take L as the beats from the beat
+that holds the first symbol after the step to the first flagged beat, and R as
+frame's reach of 52 beats. A flag episode is a run of flagged beats whose gaps are
+at most R beats, because the reach of the next rising mark covers such a gap. Every
+step of these scenarios is 300 MHz or more, above the step level of the
+estimator's innovation (179 MHz), so every one must be flagged. The testbench
+keeps the outcome of every delivered payload position and checks, per step:
+
+- L is at most 12 beats at 16 lanes and 6 beats at 80 lanes for a step of 1 GHz or
+  more, which the step detector must flag, and at most 47 beats for a smaller
+  step, which the update that sees it must flag. These are the latencies of the
+  table in the estimator's "Following a step".
+- The 2,048 payload symbols ahead of the earliest reach leave unerased on both
+  polarizations. The first flagged beat is never before the step's own beat, so the
+  reach starts at most R beats and frame's largest alignment delay (16 symbols)
+  ahead of that beat.
+- No payload symbol from the step to the last flagged beat of the first episode
+  leaves unerased. The reach covers the symbols ahead of the flag, since L is
+  below R, and the hold decisions cover the flagged beats.
+- The payload of the interval that follows the one closed by the second reference
+  after the last flagged beat leaves unerased on both polarizations. That pair of
+  references settles the hold, and payload leaves again from the next interval.
+
+Receiver slips after the flag has dropped are left to the slip decisions of frame,
+so later erasures are allowed, and the rotated-run rule above applies to them as
+everywhere else.
+
 What the model implements
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -759,18 +790,18 @@ The model implements them as follows.
   terms ``|16·|a| − μ|`` use the new μ. The loop shifts are arithmetic, so
   ``(mean − μ) >>> snr_shift`` rounds toward minus infinity. P and Q are formed
   from μ, ν and G before the update, as whole products with no truncation.
-- Delivery delay of pdsp_frame. The delay line holds
-  ``K = floor((LANES + 190) / LANES) + 6`` beats, 18 at 16 lanes, 9 at 80 lanes
-  and 54 at 4 lanes. The index of the aligned beat formed in the step after the
-  machine enters confirm is ``(p0 + 4·LANES − T_L + 127) mod 65,536``, and every
-  later aligned beat adds LANES. The output beat of step n carries aligned beat
-  n − K.
+- Delivery delay of pdsp_frame. The delay line holds 55 beats at every lane
+  count from 4 to 80, as the frame section states. The index of the aligned beat
+  formed in the step after the machine enters confirm is
+  ``(p0 + 4·LANES − T_L + 123) mod 65,536``, and every later aligned beat adds
+  LANES. The output beat of step n carries aligned beat n − 55.
 
 Status of the chain tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every chain test at 16 lanes passes against the model beat for beat and runs in
-CI, and the five 80-lane chain tests pass in the regression list. The model
+Every chain test at 16 lanes but ``chain_slip_back_iso`` passes against the model
+beat for beat, and the six 80-lane chain tests other than
+the sweep pass in the regression list. The model
 follows the step flag of pdsp_foe (settling from reset, from every restart and from
 every update above the step level, and the step detector on a window of
 ⌈128/LANES⌉ beats), erases the R beats ahead of a rising step mark at frame's
@@ -783,29 +814,31 @@ frame is locked, because before lock the slip state runs at an arbitrary alignme
 with no weak symbol inside one interval, which frame's limits list as left rotated
 and unflagged, so the erased interval it asks for cannot occur.
 ``chain_slip_back_weak`` covers the pattern that the ambiguity rule does catch.
-``chain_shift_pos2`` stays known too. It leaves 10 symbols of transmit Y wrong
-between the move and the first moved reference, which is one of frame's stated
-limits.
+``chain_shift_pos2`` once left 10 symbols of transmit Y wrong between the move and
+the first moved reference, one of frame's stated limits. On this tree it passes,
+with no interval delivered wrong and nothing wrong where noise left the symbol clear.
 
 At 80 lanes the estimator's block spans five times the symbols, so every
 scenario's events and end move two superframes later, and a restart scenario runs
 three more.
 
 ``chain_step_sweep`` and ``chain_step_sweep_80`` run the ``sweep`` scenario at 16
-and 80 lanes with ``+allow_silent``, so they are decided by the rotated-run check of
-the requirements (nothing rotated and unflagged for more than two pilot intervals)
-rather than by the tighter interval and single-symbol checks. They print, for every
-step, the beats from the step to the first flagged beat, the flagged beats, the
-longest run on each polarization and what the 64 beats after the step delivered.
-With the step detector of foe and the reach of frame's step erasure,
-``chain_step_sweep`` passes: the steps of 0.75 GHz and more are flagged 1 to 12
-beats after them, the step of 0.5 GHz 36 beats after it by the update that sees it,
-the steps of 0.3 and 0.35 GHz are followed without a flag, and the longest run is
-one symbol. Before those two rules the step from −3.5 to +3.5 GHz was flagged 32
-beats after it and left 126 symbols of tx X wrong and not erased in a run of 487
-positions, because an aliasing step shows only a few degrees per symbol to the beat
-condition of the step flag. ``chain_step_sweep_80`` has not been run to completion,
-so it stays known.
+and 80 lanes with ``+allow_silent``, so besides the step rules they are decided by
+the rotated-run check of the requirements (nothing rotated and unflagged for more
+than two pilot intervals) rather than by the tighter interval and single-symbol
+checks. They print, for every step, its latency against the stated one, the
+flagged beats, the flag episodes, the payload kept ahead of the reach, under the
+flag and in the interval after it, the longest run on each polarization and what
+the 64 beats after the step delivered.
+
+``chain_step_sweep`` passes. The steps of 1 GHz and more are flagged 1 to 10 beats
+after them (12 stated), the smaller ones 8 to 40 beats after them (47 stated), each
+step has one flag episode, and the longest run is one symbol.
+``chain_freq_step_pos`` and ``chain_freq_step_neg`` pass with their steps flagged
+34 beats after them and 432 and 400 beats flagged. Before the step detector and the
+reach, the step from −3.5 to +3.5 GHz was flagged 32 beats after it and left 126
+symbols of tx X wrong and not erased in a run of 487 positions, because an aliasing
+step shows only a few degrees per symbol to the beat condition of the step flag.
 
 Under the earlier step rule of two fast updates of one sign the flag also rose
 during an ordinary capture of the IF after the estimate first settled (528 of 16,634

@@ -229,7 +229,6 @@ module tb_chain #(
     expected = model.foe.out_q.pop_front();
     check_side("foe", count_foe, expected.side, foe_side);
     if (foe_side.step) foe_flagged++;
-    sweep_foe_beat(count_foe, foe_side.step);
     step_foe_beat(count_foe, foe_side.step);
     if (foe_side.freq > FREQ_LIMIT || foe_side.freq < -FREQ_LIMIT)
       mismatch("foe", count_foe, -1, "freq", "within the limit", $sformatf("%0d", foe_side.freq));
@@ -380,27 +379,217 @@ module tb_chain #(
   int unsigned watched_erased[2];  // kept payload at or after watch_from
   int unsigned watched_clean[2];
 
-  // A step that foe follows is flagged until it settles, so the laser step scenarios
-  // watch from the second pilot after the last flagged beat. The output lags foe by
-  // more than the frame delay, so nothing at or after the new watch_from has left
-  // when it moves, and the counts of the positions before it are dropped.
-  localparam int STEP_FLAG_LIMIT = 47;  // beats from the step to the flag, a-priori mode
-  int step_flag_delay = -1;  // beats from the step to its first flagged beat
-  int unsigned step_flagged;
+  // CARRIER STEPS
+  // The laser step and sweep scenarios hold every carrier step to the step flag of
+  // pdsp_foe and the step erasure of pdsp_frame. The outcome of every delivered payload
+  // position is kept, so that the rules can be applied once a step's flag episode is
+  // known. An episode is a run of flagged beats whose gaps are at most the reach, since
+  // the reach of the next rising mark covers such a gap.
+  localparam int REACH = FRAME_DELAY - 3;  // beats erased ahead of a rising step mark
+  localparam int DESKEW_MAX = 16;  // largest alignment delay of pdsp_frame, symbols
+  localparam int FOLLOW_LATENCY = 47;  // beats to the flag of a followed step, a-priori mode
+  localparam int DETECT_LATENCY = LANES == 80 ? 6 : LANES == 16 ? 12 : -1;  // steps of 1 to 7 GHz
+  localparam int DETECT_MHZ = 1000;
+  localparam int STEP_BEFORE = 2048;  // payload symbols ahead of the reach left unerased
 
+  typedef enum byte unsigned {
+    OUTCOME_NONE,
+    OUTCOME_ERASED,
+    OUTCOME_KEPT
+  } outcome_e;
+  outcome_e outcome[2][$];  // by transmit position, payload only
+  bit track_steps;
+
+  longint unsigned step_at[$];  // symbol count of each step
+  int step_mhz[$];
+  int step_first[$];  // first flagged beat, -1 before it
+  int step_episode_end[$];  // last flagged beat of the first episode
+  int step_last[$];  // last flagged beat before the next step
+  int step_flagged[$];
+  int step_episodes[$];
+
+  function automatic void add_step(longint unsigned at, int mhz);
+    step_at.push_back(at);
+    step_mhz.push_back(mhz);
+    step_first.push_back(-1);
+    step_episode_end.push_back(-1);
+    step_last.push_back(-1);
+    step_flagged.push_back(0);
+    step_episodes.push_back(0);
+  endfunction
+
+  // Latest step at or before a symbol count, -1 before the first
+  function automatic int step_of(longint count);
+    int found = -1;
+    foreach (step_at[i]) if (longint'(step_at[i]) <= count) found = i;
+    return found;
+  endfunction
+
+  // The laser step scenarios also count the payload from the second pilot after the
+  // latest flagged beat. The output lags foe by more than the frame delay, so nothing
+  // at or after the new watch_from has left when it moves.
   function automatic void step_foe_beat(int unsigned beat, bit flagged);
-    longint unsigned step_beat;
-    if (!(scenario inside {"freq_step_pos", "freq_step_neg"})) return;
-    step_beat = stim.step_at / LANES;
-    if (longint'(beat) < longint'(step_beat)) return;
-    if (flagged) begin
-      step_flagged++;
-      if (step_flag_delay < 0) step_flag_delay = int'(beat) - int'(step_beat);
+    int i;
+    if (!flagged) return;
+    i = step_of(longint'(beat + 1) * LANES - 1);
+    if (i < 0) return;
+    step_flagged[i]++;
+    if (step_first[i] < 0) begin
+      step_first[i] = int'(beat);
+      step_episode_end[i] = int'(beat);
+      step_episodes[i] = 1;
+    end else if (int'(beat) - step_last[i] > REACH) begin
+      step_episodes[i]++;
+    end else if (step_episodes[i] == 1) begin
+      step_episode_end[i] = int'(beat);
+    end
+    step_last[i] = int'(beat);
+    if (scenario inside {"freq_step_pos", "freq_step_neg"}) begin
       watch_from = longint'(pilot_after(longint'(beat + 1) * LANES - 1, 2)) + 1;
       watched_erased = '{0, 0};
       watched_clean = '{0, 0};
     end
   endfunction
+
+  function automatic void record_outcome(int pol, longint position, bit erased);
+    if (!track_steps || position < 0) return;
+    while (longint'(outcome[pol].size()) <= position) outcome[pol].push_back(OUTCOME_NONE);
+    outcome[pol][position] = erased ? OUTCOME_ERASED : OUTCOME_KEPT;
+  endfunction
+
+  function automatic outcome_e outcome_at(int pol, longint position);
+    if (position < 0 || position >= longint'(outcome[pol].size())) return OUTCOME_NONE;
+    return outcome[pol][position];
+  endfunction
+
+  function automatic bit is_payload(longint position);
+    return sym_class(sf_index_t'(index_at(longint'(position)))) == SYM_PAYLOAD;
+  endfunction
+
+  // Unerased payload of the STEP_BEFORE payload positions ahead of the earliest reach,
+  // which starts R beats and the largest alignment delay before the step's own beat.
+  function automatic int unsigned kept_before(int i, int pol);
+    longint position;
+    int unsigned payload, kept;
+    position = (longint'(step_at[i] / LANES) - REACH) * LANES - DESKEW_MAX - 1;
+    payload = 0;
+    kept = 0;
+    while (payload < STEP_BEFORE && position >= 0) begin
+      if (is_payload(position)) begin
+        payload++;
+        if (outcome_at(pol, position) == OUTCOME_KEPT) kept++;
+      end
+      position--;
+    end
+    return kept;
+  endfunction
+
+  // Unerased payload from the step to the end of its first flag episode
+  function automatic int unsigned kept_under_flag(int i, int pol);
+    int unsigned kept = 0;
+    if (step_episode_end[i] < 0) return 0;
+    for (
+        longint position = longint'(step_at[i]);
+        position < longint'(step_episode_end[i] + 1) * LANES;
+        position++
+    )
+    if (is_payload(position) && outcome_at(pol, position) == OUTCOME_KEPT) kept++;
+    return kept;
+  endfunction
+
+  // First transmit position of the interval from which payload leaves again: the one
+  // after the interval closed by the second reference after the last flagged beat
+  function automatic longint release_at(int i);
+    longint position;
+    position = longint'(step_last[i] + 1) * LANES - 1;
+    while (index_at(longint'(position)) % PILOT_PERIOD != PILOT_PERIOD - 1) position++;
+    position += PILOT_PERIOD + 1;
+    while (!is_payload(position)) position += PILOT_PERIOD;
+    return position;
+  endfunction
+
+  // Payload of that interval not delivered unerased
+  function automatic int unsigned lost_after_flag(int i, int pol);
+    longint first;
+    int unsigned lost = 0;
+    first = release_at(i);
+    for (longint position = first; position < first + PILOT_PERIOD; position++)
+    if (is_payload(position) && outcome_at(pol, position) != OUTCOME_KEPT) lost++;
+    return lost;
+  endfunction
+
+  function automatic int latency_limit(int mhz);
+    return (mhz >= DETECT_MHZ || mhz <= -DETECT_MHZ) ? DETECT_LATENCY : FOLLOW_LATENCY;
+  endfunction
+
+  function automatic void step_report();
+    $display("steps: size (MHz), beats to the first flag (limit), flagged beats, episodes, %s",
+             "kept ahead of the reach X/Y, kept under the flag X/Y, lost after it X/Y");
+    foreach (step_at[i])
+    $display(
+        "steps: %6d  %5d (%2d) %5d %2d  %4d/%-4d  %3d/%-3d  %2d/%-2d",
+        step_mhz[i],
+        step_first[i] < 0 ? -1 : step_first[i] - int'(step_at[i] / LANES),
+        latency_limit(
+            step_mhz[i]
+        ),
+        step_flagged[i],
+        step_episodes[i],
+        kept_before(
+            i, 0
+        ),
+        kept_before(
+            i, 1
+        ),
+        kept_under_flag(
+            i, 0
+        ),
+        kept_under_flag(
+            i, 1
+        ),
+        lost_after_flag(
+            i, 0
+        ),
+        lost_after_flag(
+            i, 1
+        )
+    );
+  endfunction
+
+  function automatic void check_steps();
+    int latency;
+    if (DETECT_LATENCY < 0) $fatal(1, "no detector latency stated for %0d lanes", LANES);
+    foreach (step_at[i]) begin
+      latency = step_first[i] < 0 ? -1 : step_first[i] - int'(step_at[i] / LANES);
+      require(latency >= 0 && latency <= latency_limit(step_mhz[i]), $sformatf(
+              "step %0d of %0d MHz flagged within %0d beats (%0d)",
+              i,
+              step_mhz[i],
+              latency_limit(
+                  step_mhz[i]
+              ),
+              latency
+              ));
+      for (int pol = 0; pol < 2; pol++) begin
+        require(kept_before(i, pol) == STEP_BEFORE, $sformatf(
+                "step %0d: the %0d payload symbols ahead of the reach unerased on tx %0d",
+                i,
+                STEP_BEFORE,
+                pol
+                ));
+        require(
+            kept_under_flag(i, pol) == 0, $sformatf(
+            "step %0d: no payload unerased from the step to its last flagged beat on tx %0d", i, pol
+            ));
+        require(lost_after_flag(i, pol) == 0, $sformatf(
+                "step %0d: the interval after the second reference past the flag unerased on tx %0d",
+                i,
+                pol
+                ));
+      end
+    end
+  endfunction
+
   int unsigned corrupt_kept[2];  // kept payload of the superframe with the corrupted header
 
   function automatic void close_interval(int pol);
@@ -436,6 +625,7 @@ module tb_chain #(
     end
     if (stim.corrupt_sf >= 0 && (position + longint'(stim.sf_start)) / SF_LEN == stim.corrupt_sf)
       corrupt_kept[pol]++;
+    record_outcome(pol, position, seen.erase);
     if (seen.erase) begin
       if (position >= watch_from) watched_erased[pol]++;
       track_run(pol, position, 1'b1, 1'b0);
@@ -707,6 +897,7 @@ module tb_chain #(
         stim.step_at = symbol_at(event_sf, 30_000);
         stim.step_if_rs = stim.if_rs + (name == "freq_step_pos" ? 300.0 : -300.0) / 30_500.0;
         watch_from = longint'(pilot_after(stim.step_at, 2)) + 1;
+        add_step(stim.step_at, name == "freq_step_pos" ? 300 : -300);
         beats_to_send = int'(symbol_at(event_sf + 2, 1000) / LANES);
       end
       // The stream moves in time by +shift=N symbols while frame is locked.
@@ -797,42 +988,25 @@ module tb_chain #(
   localparam int SWEEP_QUIET_BEATS = 512;  // settled time before the next step
   localparam int SWEEP_WAIT_BEATS = 4 * SF_LEN / LANES + 2048;
   localparam int SWEEP_WINDOW = 64 * LANES;  // positions after a step that are counted
-  localparam int SWEEP_FIRST_S = 4096;
+  // The payload ahead of the reach stays inside the superframe of the step.
+  localparam int SWEEP_AHEAD = (REACH + 1) * LANES + DESKEW_MAX + STEP_BEFORE + STEP_BEFORE / 32 +
+      HDR_LEN;
+  localparam int SWEEP_FIRST_S = SWEEP_AHEAD > 4096 ? SWEEP_AHEAD : 4096;
   localparam int SWEEP_LAST_S = SF_LEN - SWEEP_WINDOW - 4096;
-  localparam int SWEEP_BEFORE = 2048;  // payload symbols before a step, half must leave unerased
 
   int sweep_index;  // next step to take
-  longint unsigned sweep_at[SWEEP_STEPS];  // symbol count of each step
   longint unsigned sweep_quiet_from;  // count from which foe and frame have been settled
-  int sweep_flag_delay[SWEEP_STEPS];  // beats from the step to the first flagged beat
-  int unsigned sweep_flagged[SWEEP_STEPS];
   longint sweep_longest[SWEEP_STEPS][2];
   int unsigned sweep_long_runs[SWEEP_STEPS][2];
-  int unsigned sweep_before_clean[SWEEP_STEPS][2];  // unerased payload just before the step
   int unsigned sweep_after_clean[SWEEP_STEPS][2];  // unerased payload in the window after it
   int unsigned sweep_after_wrong[SWEEP_STEPS][2];  // of which wrong
   int unsigned sweep_after_erased[SWEEP_STEPS][2];
 
-  // The last SWEEP_BEFORE payload symbols delivered are kept, to count those that
-  // left unerased before each step.
-  bit recent_erased[2][$];
-  int unsigned recent_clean[2];
-  int sweep_before_done[2];  // steps whose count before them is taken
-
   function automatic void sweep_symbol(int pol, longint position, bit erased, bit wrong);
     longint offset;
     if (scenario != "sweep") return;
-    while (sweep_before_done[pol] < sweep_index &&
-           position >= longint'(sweep_at[sweep_before_done[pol]])) begin
-      sweep_before_clean[sweep_before_done[pol]][pol] = recent_clean[pol];
-      sweep_before_done[pol]++;
-    end
-    recent_erased[pol].push_back(erased);
-    if (!erased) recent_clean[pol]++;
-    if (recent_erased[pol].size() > SWEEP_BEFORE && !recent_erased[pol].pop_front())
-      recent_clean[pol]--;
     for (int i = sweep_index - 1; i >= 0 && i >= sweep_index - 2; i--) begin
-      offset = position - longint'(sweep_at[i]);
+      offset = position - longint'(step_at[i]);
       if (offset >= 0 && offset < SWEEP_WINDOW) begin
         if (erased) sweep_after_erased[i][pol]++;
         else sweep_after_clean[i][pol]++;
@@ -841,29 +1015,13 @@ module tb_chain #(
     end
   endfunction
 
-  // Latest step taken at or before a symbol count, -1 before the first
-  function automatic int sweep_step_of(longint count);
-    int found = -1;
-    for (int i = 0; i < sweep_index; i++) if (longint'(sweep_at[i]) <= count) found = i;
-    return found;
-  endfunction
-
   function automatic void sweep_run(int pol, longint first, longint length);
     int i;
     if (scenario != "sweep") return;
-    i = sweep_step_of(first);
+    i = step_of(first);
     if (i < 0) return;
     if (length > sweep_longest[i][pol]) sweep_longest[i][pol] = length;
     if (length > RUN_LIMIT) sweep_long_runs[i][pol]++;
-  endfunction
-
-  function automatic void sweep_foe_beat(int unsigned beat, bit flagged);
-    int i;
-    if (scenario != "sweep" || !flagged) return;
-    i = sweep_step_of(longint'(beat + 1) * LANES - 1);
-    if (i < 0) return;
-    sweep_flagged[i]++;
-    if (sweep_flag_delay[i] < 0) sweep_flag_delay[i] = int'(beat) - int'(sweep_at[i] / LANES);
   endfunction
 
   // The next step lands on a lane drawn at random in the next beat.
@@ -872,7 +1030,7 @@ module tb_chain #(
     int unsigned s;
     if (model.foe.settling || model.frame.state != 2) sweep_quiet_from = stim.count;
     if (sweep_index > 0) begin
-      waited = stim.count - sweep_at[sweep_index-1];
+      waited = stim.count - step_at[sweep_index-1];
       if (waited > longint'(SWEEP_WAIT_BEATS) * LANES)
         $fatal(
             1,
@@ -886,7 +1044,7 @@ module tb_chain #(
     if (sweep_index < SWEEP_STEPS && (s < SWEEP_FIRST_S || s > SWEEP_LAST_S ||
                                       !model.frame.header_ok))
       return;
-    if (sweep_index > 0 && stim.count < sweep_at[sweep_index-1] + longint'(SWEEP_QUIET_BEATS) *
+    if (sweep_index > 0 && stim.count < step_at[sweep_index-1] + longint'(SWEEP_QUIET_BEATS) *
         LANES)
       return;
     if (sweep_index == SWEEP_STEPS) begin
@@ -896,7 +1054,9 @@ module tb_chain #(
     if (stim.count >= stim.step_at) stim.if_rs = stim.step_if_rs;
     stim.step_at = stim.count + stim.next_u64() % LANES;
     stim.step_if_rs = real'(SWEEP_MHZ[sweep_index]) / SYMBOL_RATE_MHZ;
-    sweep_at[sweep_index] = stim.step_at;
+    add_step(
+        stim.step_at,
+        SWEEP_MHZ[sweep_index] - (sweep_index > 0 ? SWEEP_MHZ[sweep_index-1] : SWEEP_START_MHZ));
     $display("sweep: step %0d to %0d MHz at symbol %0d, input beat %0d", sweep_index,
              SWEEP_MHZ[sweep_index], stim.step_at, stim.step_at / LANES);
     sweep_index++;
@@ -905,15 +1065,14 @@ module tb_chain #(
   function automatic void sweep_report();
     int from;
     from = SWEEP_START_MHZ;
-    $display(
-        "sweep: step (MHz), beats to the first flag, flagged beats, longest run X/Y, %s %0d %s",
-        "runs over", RUN_LIMIT, "X/Y, and after the step unerased, wrong and erased X/Y");
+    $display("sweep: step (MHz), longest run X/Y, runs over %0d X/Y, %s", RUN_LIMIT,
+             "and after the step unerased, wrong and erased X/Y");
     for (int i = 0; i < sweep_index; i++) begin
-      $display("sweep: %6d to %6d  %5d %5d  %4d/%-4d  %0d/%0d  %4d/%-4d %4d/%-4d %4d/%-4d", from,
-               SWEEP_MHZ[i], sweep_flag_delay[i], sweep_flagged[i], sweep_longest[i][0],
-               sweep_longest[i][1], sweep_long_runs[i][0], sweep_long_runs[i][1],
-               sweep_after_clean[i][0], sweep_after_clean[i][1], sweep_after_wrong[i][0],
-               sweep_after_wrong[i][1], sweep_after_erased[i][0], sweep_after_erased[i][1]);
+      $display("sweep: %6d to %6d  %4d/%-4d  %0d/%0d  %4d/%-4d %4d/%-4d %4d/%-4d", from,
+               SWEEP_MHZ[i], sweep_longest[i][0], sweep_longest[i][1], sweep_long_runs[i][0],
+               sweep_long_runs[i][1], sweep_after_clean[i][0], sweep_after_clean[i][1],
+               sweep_after_wrong[i][0], sweep_after_wrong[i][1], sweep_after_erased[i][0],
+               sweep_after_erased[i][1]);
       from = SWEEP_MHZ[i];
     end
   endfunction
@@ -1172,9 +1331,7 @@ module tb_chain #(
     close_run(0);
     close_run(1);
     if (scenario == "sweep") sweep_report();
-    if (scenario inside {"freq_step_pos", "freq_step_neg"})
-      $display("laser step: first flagged beat %0d beats after the step, %0d flagged beats",
-               step_flag_delay, step_flagged);
+    if (step_at.size() != 0) step_report();
     $display(
         "delivered payload: %0d/%0d wrong and not erased, in %0d/%0d intervals; from position %0d: %0d/%0d erased, %0d/%0d right",
         delivered_wrong[0], delivered_wrong[1], silent_intervals[0], silent_intervals[1],
@@ -1236,12 +1393,9 @@ module tb_chain #(
       "reset", "reset_stall": require(reset_count >= 1, "a reset under traffic");
       "freq_step_pos", "freq_step_neg": begin
         require(model.frame.lock_lost_events == 0, "frame lock held through the step");
-        require(step_flag_delay >= 0 && step_flag_delay <= STEP_FLAG_LIMIT, $sformatf(
-                "the step flagged within %0d beats (%0d)", STEP_FLAG_LIMIT, step_flag_delay));
+        require(step_at.size() == 1, "the laser step");
         require(watched_clean[0] >= PAYLOAD_PER_SF / 2 && watched_clean[1] >= PAYLOAD_PER_SF / 2,
                 "half a superframe of payload delivered after the flag");
-        require(watched_erased[0] + watched_erased[1] == 0,
-                "no payload erased after the second pilot that follows the last flagged beat");
       end
       "shift":
       require(watched_clean[0] >= PAYLOAD_PER_SF && watched_clean[1] >= PAYLOAD_PER_SF,
@@ -1253,11 +1407,6 @@ module tb_chain #(
       end
       "sweep": begin
         require(sweep_index == SWEEP_STEPS, "every step of the sweep");
-        require(sweep_flagged[SWEEP_STEPS-1] > 0, "the step flag after the 7 GHz step");
-        for (int i = 0; i < SWEEP_STEPS; i++)
-        for (int pol = 0; pol < 2; pol++)
-        require(sweep_before_clean[i][pol] >= SWEEP_BEFORE / 2, $sformatf(
-                "payload unerased before step %0d on tx %0d", i, pol));
       end
       "slip_two": begin
         require(model.frame.slip_events[0] >= 2 && model.frame.slip_events[1] >= 2,
@@ -1274,6 +1423,7 @@ module tb_chain #(
     end
     require(long_runs[0] + long_runs[1] == 0,
             "no rotated run left unerased over two pilot intervals");
+    check_steps();
   endfunction
 
   // STREAM TIMING AND PROTOCOL
@@ -1392,7 +1542,7 @@ module tb_chain #(
     strict = !$test$plusargs("allow_silent");
     wrong_key = '{-1, -1};
     run_first = '{-1, -1};
-    sweep_flag_delay = '{default: -1};
+    track_steps = scenario inside {"sweep", "freq_step_pos", "freq_step_neg"};
     cfg = reset_cfg();
     setup(scenario);
     model = new(cfg);
