@@ -763,10 +763,9 @@ keeps the outcome of every delivered payload position and checks, per step:
   more, which the step detector must flag, and at most 47 beats for a smaller
   step, which the update that sees it must flag. These are the latencies of the
   table in the estimator's "Following a step".
-- The 2,048 payload symbols ahead of the earliest reach leave unerased on both
-  polarizations. The first flagged beat is never before the step's own beat, so the
-  reach starts at most R beats and frame's largest alignment delay (16 symbols)
-  ahead of that beat.
+- The 2,048 payload symbols ahead of the reach leave unerased on both
+  polarizations. The reach starts R beats and at most frame's largest alignment
+  delay (16 symbols) ahead of the first flagged beat.
 - No payload symbol from the step to the last flagged beat of the first episode
   leaves unerased. The reach covers the symbols ahead of the flag, since L is
   below R, and the hold decisions cover the flagged beats.

@@ -466,12 +466,13 @@ module tb_chain #(
     return sym_class(sf_index_t'(index_at(longint'(position)))) == SYM_PAYLOAD;
   endfunction
 
-  // Unerased payload of the STEP_BEFORE payload positions ahead of the earliest reach,
-  // which starts R beats and the largest alignment delay before the step's own beat.
+  // Unerased payload of the STEP_BEFORE payload positions ahead of the reach, which
+  // starts R beats and the largest alignment delay before the first flagged beat.
   function automatic int unsigned kept_before(int i, int pol);
     longint position;
     int unsigned payload, kept;
-    position = (longint'(step_at[i] / LANES) - REACH) * LANES - DESKEW_MAX - 1;
+    position = step_first[i] < 0 ? longint'(step_at[i] / LANES) : longint'(step_first[i]);
+    position = (position - REACH) * LANES - DESKEW_MAX - 1;
     payload = 0;
     kept = 0;
     while (payload < STEP_BEFORE && position >= 0) begin
