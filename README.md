@@ -349,16 +349,17 @@ or a feature or check not yet built. Tests marked `known` in `dv/tests.list` run
   the others 4 to 6 beats after them against 6 stated, and no rotation change
   outside frame's erasure, and `frame_reach_80`, `frame_lanes80`,
   `frame_patterns_80` and `frame_moves_80` pass with the delay of 55 beats.
-  `chain_step_sweep_80`
-  ran only against a copy of the bit-true model brought to the changed foe and
-  frame sections by hand, since the model has not followed them yet: RTL and model
-  agree beat for beat and no rotated run is left unerased (longest one symbol), but
-  the test still fails its requirement that half of the 2,048 payload symbols
-  before each step leave unerased, because the reach of 52 beats now erases them.
-  With the model as it stands, `chain_basic` fails at frame's third beat on
-  `erased` (the first rising step mark), and the other chain tests were not run
-  against it. `chain_freq_step_pos` and `chain_freq_step_neg` also require that a
-  ±300 MHz step erases no payload after its second pilot, which the flag now does. No top-level test has run with the detector, the followed-step flag and the reach.
+  The chain tests now hold every carrier step to the stated latency, to frame's
+  reach and to the release of payload after the flag (the test plan's "Carrier
+  steps"), in place of their earlier rules that half of the 2,048 payload symbols
+  before a step leave unerased and that nothing is erased after the second pilot
+  past the flag. `chain_step_sweep`, `chain_freq_step_pos` and `chain_freq_step_neg`
+  pass under them. `chain_step_sweep_80` passed every model comparison and the
+  rotated-run check under the earlier rules (longest run one symbol, latencies 1
+  to 6 beats for steps of 1 GHz and more, 26 to 33 for the others) and failed
+  only the earlier rule on the payload before a step. It has not yet run under the
+  new rules, so it stays known. No top-level test has run with the detector, the
+  followed-step flag and the reach.
 - `top_lo_step_pos` and `top_lo_step_neg` (±300 MHz local-oscillator step at
   ±20,000 ps/nm): on the tree before the equalizer's move rule the link was back
   4,816 and 7,632 symbols after the step, against the frame section's 1,104 symbols
