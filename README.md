@@ -93,7 +93,7 @@ tree unless the row says otherwise.
 | end to end, 80 lanes, every register at reset | 3 bit errors in 515,088 bits, no erasures | `make test` (`top_lanes80`) |
 | end to end at ±100 ppm, 16 lanes | 1 and 3 bit errors in 515,088 bits, no erasures | `make test` (`top_ppm_pos`, `top_ppm_neg`) |
 | end to end at an IF of ±3.507 GHz (±0.115 of the symbol rate), 16 lanes | 1 and 2 bit errors in 515,088 bits, no erasures | `make test` (`top_if_pos`, `top_if_neg`) |
-| laser steps of the corner case, 16 lanes | both steps corrected, no rotated run, on the tree before foe's flag on followed steps | `make regress` (`top_freq_step`) |
+| laser steps of the corner case, 16 lanes | both steps flagged by foe's flag on followed steps, no rotated run | `make regress` (`top_freq_step`) |
 | forced restart of foe in tracking, 16 lanes | no rotated run, frame lock held | `make regress` (`top_foe_restart`) |
 | random channels at 16 lanes with LOS | seeds 1 and 3 pass, no rotated run | `make regress` (`top_random_1`, `top_random_3`) |
 | sequencer paths at the top level | every watchdog, both escalations, a held stage, LOS with the scan skipped, a commit after the scan, divergence, frame loss and a step beyond π/4T pass | `make regress` (`top_acq_*`) |
@@ -369,8 +369,16 @@ or a feature or check not yet built. Tests marked `known` in `dv/tests.list` run
   whole positions (the equalizer section, "Move"), and that section states the
   whole chain's recovery time, 1,024 + 69·LANES symbols from the step. `eq_move`
   (`make test`) shows the move 49 and 50 clocks after a 3-sample jump. Both
-  top-level tests now check that time (2,128 symbols at 16 lanes), and neither has
-  run with the move rule.
+  top-level tests check that time (2,128 symbols at 16 lanes). In the full
+  regression of this tree they fail it: the link is back 4,752 and 10,384 symbols
+  after the step, and 4.1% and 12.9% of the payload from the stated time on is
+  erased, with no rotated interval. A 300 MHz oscillator step is also a carrier
+  step above foe's step level, so foe flags it until it settles, and the foe
+  section gives that episode and frame's reach as 7,000 to 7,500 erased symbols at
+  16 lanes. The equalizer section's recovery time does not count that episode, so
+  the two sections disagree, and the tests stay known until one recovery time is
+  stated. The negative step also takes longer than one flag episode, which these
+  runs do not explain.
 - Random tests with oscillator linewidth and at least 2,000 ps/nm of CD are now
   bounded by twice the float model's BER on the same samples over the superframes
   that both deliver (the test plan's "Scoreboard checks"), with every other check
