@@ -772,6 +772,10 @@ keeps the outcome of every delivered payload position and checks, per step:
 - The payload of the interval that follows the one closed by the second reference
   after the last flagged beat leaves unerased on both polarizations. That pair of
   references settles the hold, and payload leaves again from the next interval.
+  When the header of that interval's superframe lies inside the erased span, it
+  may be missed, and the frame section's "Delivery" then erases the superframe
+  whole, so an erased interval there passes when the first payload interval of
+  the next superframe leaves unerased.
 
 Receiver slips after the flag has dropped are left to the slip decisions of frame,
 so later erasures are allowed, and the rotated-run rule above applies to them as
@@ -833,6 +837,13 @@ the 64 beats after the step delivered.
 ``chain_step_sweep`` passes. The steps of 1 GHz and more are flagged 1 to 10 beats
 after them (12 stated), the smaller ones 8 to 40 beats after them (47 stated), each
 step has one flag episode, and the longest run is one symbol.
+``chain_step_sweep_80`` agrees with the model and meets the latency, the erasure
+under the flag and the run limit at every step, with the steps of 1 GHz and more
+flagged 4 to 6 beats after them (6 stated). It stays known. Its last run counted
+the payload ahead of the reach from the step's own beat rather than from the first
+flagged beat, which every step met, and it failed the release at the −5 GHz step,
+whose flag episode of 1,515 beats covered a header. It has not run with the
+present rules.
 ``chain_freq_step_pos`` and ``chain_freq_step_neg`` pass with their steps flagged
 34 beats after them and 432 and 400 beats flagged. Before the step detector and the
 reach, the step from −3.5 to +3.5 GHz was flagged 32 beats after it and left 126

@@ -500,6 +500,8 @@ module tb_chain #(
 
   // First transmit position of the interval from which payload leaves again: the one
   // after the interval closed by the second reference after the last flagged beat
+  // First transmit position of the interval from which payload leaves again: the one
+  // after the interval closed by the second reference after the last flagged beat
   function automatic longint release_at(int i);
     longint position;
     position = longint'(step_last[i] + 1) * LANES - 1;
@@ -509,13 +511,25 @@ module tb_chain #(
     return position;
   endfunction
 
-  // Payload of that interval not delivered unerased
-  function automatic int unsigned lost_after_flag(int i, int pol);
-    longint first;
+  function automatic int unsigned lost_in_interval(int pol, longint first);
     int unsigned lost = 0;
-    first = release_at(i);
     for (longint position = first; position < first + PILOT_PERIOD; position++)
     if (is_payload(position) && outcome_at(pol, position) != OUTCOME_KEPT) lost++;
+    return lost;
+  endfunction
+
+  // Payload of that interval not delivered unerased. A header inside the erased span
+  // can be missed, and frame then delivers its whole superframe erased, so the first
+  // payload interval of the next superframe stands in for it.
+  function automatic int unsigned lost_after_flag(int i, int pol);
+    longint first, header_start;
+    int unsigned lost;
+    first = release_at(i);
+    lost = lost_in_interval(pol, first);
+    header_start = first - longint'(index_at(longint'(first)));
+    if (lost != 0 &&
+        header_start + HDR_LEN > (longint'(step_first[i]) - REACH) * LANES - DESKEW_MAX)
+      lost = lost_in_interval(pol, header_start + SF_LEN + HDR_LEN);
     return lost;
   endfunction
 
