@@ -354,12 +354,15 @@ or a feature or check not yet built. Tests marked `known` in `dv/tests.list` run
   steps"), in place of their earlier rules that half of the 2,048 payload symbols
   before a step leave unerased and that nothing is erased after the second pilot
   past the flag. `chain_step_sweep`, `chain_freq_step_pos` and `chain_freq_step_neg`
-  pass under them. `chain_step_sweep_80` passed every model comparison and the
-  rotated-run check under the earlier rules (longest run one symbol, latencies 1
-  to 6 beats for steps of 1 GHz and more, 26 to 33 for the others) and failed
-  only the earlier rule on the payload before a step. It has not yet run under the
-  new rules, so it stays known. No top-level test has run with the detector, the
-  followed-step flag and the reach.
+  pass under them. `chain_step_sweep_80` agrees with the model beat for beat and
+  leaves no rotated run longer than one symbol, with the steps of 1 GHz and more
+  flagged 4 to 6 beats after them (6 stated) and the others 6 to 33 beats after them
+  (47 stated). Its last run, before the rule's last change, failed at the
+  −5 GHz step, whose flag episode of 1,515 beats covered a header: the interval
+  where payload should leave again lay in that superframe, which frame delivered
+  erased, as its "Delivery" allows for a missed header. The rule now takes the
+  first payload interval of the next superframe in that case, and the 80-lane sweep
+  has not run with it, so the test stays known.
 - `top_lo_step_pos` and `top_lo_step_neg` (±300 MHz local-oscillator step at
   ±20,000 ps/nm): on the tree before the equalizer's move rule the link was back
   4,816 and 7,632 symbols after the step, against the frame section's 1,104 symbols
@@ -385,7 +388,7 @@ or a feature or check not yet built. Tests marked `known` in `dv/tests.list` run
   absolute. On the RTL before this tree's foe and frame changes, `top_random_1`,
   `_2`, `_3` and `top_random_far_5` to `_7` passed with the RTL at 0.95 to 1.22 times
   the float model's BER, and the known marks of `top_random_2`, `_far_5` and `_far_6`
-  were cleared. On this tree `top_random_1`, `_2` and `_3` pass, and of the far
+  were cleared. On this tree `top_random_1`, `_2` and `_3` passed before, and of the far
   tests only `_4` and `_7` ran. `top_random_far_7` passes, but the float model
   delivers its superframes before the LOS at a BER of 0.25, as if one polarization
   were turned throughout, so the bound (0.41) tests nothing and the test stays
@@ -399,7 +402,15 @@ or a feature or check not yet built. Tests marked `known` in `dv/tests.list` run
   new `top_random_4` passes. `top_random_far_5`, `_6`, `top_random_far_80` and the
   new 80-lane `top_random_80_10` and `top_random_far_80_11` were not run. The foe lock detector dropped lock under
   equalization-enhanced phase noise on the earlier tree (17 times in
-  `top_random_2`), and each restart erases data.
+  `top_random_2`), and each restart erases data. In the full regression of this
+  tree `top_random_2` (26.6 MHz of linewidth with the oscillator's share at
+  18,658 ps/nm, with LOS) fails again, so it is known once more: its BER of 3.06e-3
+  is within the bound of twice the float model's 3.04e-3, but 58.3% of its payload
+  is erased against the bound of 50%, while the float model of the same algorithms
+  erases 65.4% of its superframes on the same samples, with 28 foe restarts. No
+  rotated run is longer than 17 symbols. `top_random_1`, `_3` and `_4` pass there,
+  but the float model delivers `_1` and `_3` at a BER of 0.33 and 0.19, so their
+  float bound tests nothing, as with `top_random_far_7`.
 - `top_acq_scan_pos`: the scan ends exactly at +20,000 ps/nm on the +20,000 ps/nm
   channel. The 126 erased symbols in superframes 35 and 37 were traced to frame's
   slip decisions on tx Y: each was a lone disagreeing reference, which erases the
