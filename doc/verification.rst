@@ -835,7 +835,7 @@ flag and in the interval after it, the longest run on each polarization and what
 the 64 beats after the step delivered.
 
 ``chain_step_sweep`` passes. The steps of 1 GHz and more are flagged 1 to 10 beats
-after them (12 stated), the smaller ones 8 to 40 beats after them (47 stated), each
+after them (12 stated), the smaller ones 11 to 40 beats after them (47 stated), each
 step has one flag episode, and the longest run is one symbol.
 ``chain_step_sweep_80`` agrees with the model and meets the latency, the erasure
 under the flag and the run limit at every step, with the steps of 1 GHz and more
