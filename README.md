@@ -389,9 +389,11 @@ or a feature or check not yet built. Tests marked `known` in `dv/tests.list` run
   `_2`, `_3` and `top_random_far_5` to `_7` passed with the RTL at 0.95 to 1.22 times
   the float model's BER, and the known marks of `top_random_2`, `_far_5` and `_far_6`
   were cleared. On this tree `top_random_1`, `_2` and `_3` passed before, and of the far
-  tests only `_4` and `_7` ran. `top_random_far_7` passes, but the float model
-  delivers its superframes before the LOS at a BER of 0.25, as if one polarization
-  were turned throughout, so the bound (0.41) tests nothing and the test stays
+  tests only `_4` and `_7` ran. `top_random_far_7` passed, but the float model
+  delivered its superframes before the LOS at a BER of 0.25, as if one polarization
+  were turned throughout, so the bound (0.41) tested nothing. In the full
+  regression of this tree it passes against a float BER of 8.7e-4 (RTL 8.3e-4,
+  bound 1.7e-3, 18.7% erased, no run over 128 symbols), so it is no longer
   known. `top_random_far_4` (17 MHz of oscillator linewidth at 15,584 ps/nm) and
   the new `top_random_far_9` (27 MHz at −14,773 ps/nm) fail (known) the same way:
   the receiver makes 23 short slips in six and five superframes, most of them
