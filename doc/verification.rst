@@ -1553,7 +1553,10 @@ model delivered superframes 2 to 7, before the LOS, with BER 0.25 and was right
 after it. The present model, which runs the sequencer's stages (timing, then CMA,
 then foe, then DD) from the start and after LOS, gives 2,811 bit errors in
 3,399,934 unerased bits (8.3e-4) over 15 superframes on both sides of the LOS.
-``top_random_far_7`` itself has not been run again.
+In the full regression of this tree ``top_random_far_7`` passes against a float BER
+of 8.7e-4 (RTL 8.3e-4, bound 1.7e-3), so it is no longer known. In the same run the
+float model delivers ``top_random_1`` and ``top_random_3`` at a BER of 0.33 and
+0.19, so their float bound tests nothing there.
 
 The earlier float model scaled the equalizer input to unit power after the cdc
 mask, which raised its LMS step by about 8% over the RTL's at 20,000 ps/nm and made

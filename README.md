@@ -412,7 +412,7 @@ or a feature or check not yet built. Tests marked `known` in `dv/tests.list` run
   erases 65.4% of its superframes on the same samples, with 28 foe restarts. No
   rotated run is longer than 17 symbols. `top_random_1`, `_3` and `_4` pass there,
   but the float model delivers `_1` and `_3` at a BER of 0.33 and 0.19, so their
-  float bound tests nothing, as with `top_random_far_7`.
+  float bound tests nothing, as it did for `top_random_far_7` before.
 - `top_acq_scan_pos`: the scan ends exactly at +20,000 ps/nm on the +20,000 ps/nm
   channel. The 126 erased symbols in superframes 35 and 37 were traced to frame's
   slip decisions on tx Y: each was a lone disagreeing reference, which erases the
