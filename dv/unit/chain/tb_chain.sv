@@ -500,8 +500,6 @@ module tb_chain #(
 
   // First transmit position of the interval from which payload leaves again: the one
   // after the interval closed by the second reference after the last flagged beat
-  // First transmit position of the interval from which payload leaves again: the one
-  // after the interval closed by the second reference after the last flagged beat
   function automatic longint release_at(int i);
     longint position;
     position = longint'(step_last[i] + 1) * LANES - 1;
