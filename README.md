@@ -94,7 +94,7 @@ tree unless the row says otherwise.
 | end to end, 80 lanes, every register at reset | 3 bit errors in 515,088 bits, no erasures | `make test` (`top_lanes80`) |
 | end to end at ±100 ppm, 16 lanes | 1 and 3 bit errors in 515,088 bits, no erasures | `make test` (`top_ppm_pos`, `top_ppm_neg`) |
 | end to end at an IF of ±3.507 GHz (±0.115 of the symbol rate), 16 lanes | 1 and 2 bit errors in 515,088 bits, no erasures | `make test` (`top_if_pos`, `top_if_neg`) |
-| laser steps of the corner case, 16 lanes | both steps corrected, no rotated run, on the tree before foe's flag on followed steps | `make regress` (`top_freq_step`) |
+| laser steps of the corner case, 16 lanes | both steps flagged by foe's flag on followed steps, no rotated run | `make regress` (`top_freq_step`) |
 | forced restart of foe in tracking, 16 lanes | no rotated run, frame lock held | `make regress` (`top_foe_restart`) |
 | random channels at 16 lanes with LOS | seeds 1 and 3 pass, no rotated run | `make regress` (`top_random_1`, `top_random_3`) |
 | sequencer paths at the top level | every watchdog, both escalations, a held stage, LOS with the scan skipped, a commit after the scan, divergence, frame loss and a step beyond π/4T pass | `make regress` (`top_acq_*`) |
@@ -362,16 +362,20 @@ or a feature or check not yet built. Tests marked `known` in `dv/tests.list` run
   the others 4 to 6 beats after them against 6 stated, and no rotation change
   outside frame's erasure, and `frame_reach_80`, `frame_lanes80`,
   `frame_patterns_80` and `frame_moves_80` pass with the delay of 55 beats.
-  `chain_step_sweep_80`
-  ran only against a copy of the bit-true model brought to the changed foe and
-  frame sections by hand, since the model has not followed them yet: RTL and model
-  agree beat for beat and no rotated run is left unerased (longest one symbol), but
-  the test still fails its requirement that half of the 2,048 payload symbols
-  before each step leave unerased, because the reach of 52 beats now erases them.
-  With the model as it stands, `chain_basic` fails at frame's third beat on
-  `erased` (the first rising step mark), and the other chain tests were not run
-  against it. `chain_freq_step_pos` and `chain_freq_step_neg` also require that a
-  ±300 MHz step erases no payload after its second pilot, which the flag now does. No top-level test has run with the detector, the followed-step flag and the reach.
+  The chain tests now hold every carrier step to the stated latency, to frame's
+  reach and to the release of payload after the flag (the test plan's "Carrier
+  steps"), in place of their earlier rules that half of the 2,048 payload symbols
+  before a step leave unerased and that nothing is erased after the second pilot
+  past the flag. `chain_step_sweep`, `chain_freq_step_pos` and `chain_freq_step_neg`
+  pass under them. `chain_step_sweep_80` agrees with the model beat for beat and
+  leaves no rotated run longer than one symbol, with the steps of 1 GHz and more
+  flagged 4 to 6 beats after them (6 stated) and the others 6 to 33 beats after them
+  (47 stated). Its last run, before the rule's last change, failed at the
+  −5 GHz step, whose flag episode of 1,515 beats covered a header: the interval
+  where payload should leave again lay in that superframe, which frame delivered
+  erased, as its "Delivery" allows for a missed header. The rule now takes the
+  first payload interval of the next superframe in that case, and the 80-lane sweep
+  has not run with it, so the test stays known.
 - `top_lo_step_pos` and `top_lo_step_neg` (±300 MHz local-oscillator step at
   ±20,000 ps/nm): on the tree before the equalizer's move rule the link was back
   4,816 and 7,632 symbols after the step, against the frame section's 1,104 symbols
@@ -381,18 +385,28 @@ or a feature or check not yet built. Tests marked `known` in `dv/tests.list` run
   whole positions (the equalizer section, "Move"), and that section states the
   whole chain's recovery time, 1,024 + 69·LANES symbols from the step. `eq_move`
   (`make test`) shows the move 49 and 50 clocks after a 3-sample jump. Both
-  top-level tests now check that time (2,128 symbols at 16 lanes), and neither has
-  run with the move rule.
+  top-level tests check that time (2,128 symbols at 16 lanes). In the full
+  regression of this tree they fail it: the link is back 4,752 and 10,384 symbols
+  after the step, and 4.1% and 12.9% of the payload from the stated time on is
+  erased, with no rotated interval. A 300 MHz oscillator step is also a carrier
+  step above foe's step level, so foe flags it until it settles, and the foe
+  section gives that episode and frame's reach as 7,000 to 7,500 erased symbols at
+  16 lanes. The equalizer section's recovery time does not count that episode, so
+  the two sections disagree, and the tests stay known until one recovery time is
+  stated. The negative step also takes longer than one flag episode, which these
+  runs do not explain.
 - Random tests with oscillator linewidth and at least 2,000 ps/nm of CD are now
   bounded by twice the float model's BER on the same samples over the superframes
   that both deliver (the test plan's "Scoreboard checks"), with every other check
   absolute. On the RTL before this tree's foe and frame changes, `top_random_1`,
   `_2`, `_3` and `top_random_far_5` to `_7` passed with the RTL at 0.95 to 1.22 times
   the float model's BER, and the known marks of `top_random_2`, `_far_5` and `_far_6`
-  were cleared. On this tree `top_random_1`, `_2` and `_3` pass, and of the far
-  tests only `_4` and `_7` ran. `top_random_far_7` passes, but the float model
-  delivers its superframes before the LOS at a BER of 0.25, as if one polarization
-  were turned throughout, so the bound (0.41) tests nothing and the test stays
+  were cleared. On this tree `top_random_1`, `_2` and `_3` passed before, and of the far
+  tests only `_4` and `_7` ran. `top_random_far_7` passed, but the float model
+  delivered its superframes before the LOS at a BER of 0.25, as if one polarization
+  were turned throughout, so the bound (0.41) tested nothing. In the full
+  regression of this tree it passes against a float BER of 8.7e-4 (RTL 8.3e-4,
+  bound 1.7e-3, 18.7% erased, no run over 128 symbols), so it is no longer
   known. `top_random_far_4` (17 MHz of oscillator linewidth at 15,584 ps/nm) and
   the new `top_random_far_9` (27 MHz at −14,773 ps/nm) fail (known) the same way:
   the receiver makes 23 short slips in six and five superframes, most of them
@@ -403,7 +417,15 @@ or a feature or check not yet built. Tests marked `known` in `dv/tests.list` run
   new `top_random_4` passes. `top_random_far_5`, `_6`, `top_random_far_80` and the
   new 80-lane `top_random_80_10` and `top_random_far_80_11` were not run. The foe lock detector dropped lock under
   equalization-enhanced phase noise on the earlier tree (17 times in
-  `top_random_2`), and each restart erases data.
+  `top_random_2`), and each restart erases data. In the full regression of this
+  tree `top_random_2` (26.6 MHz of linewidth with the oscillator's share at
+  18,658 ps/nm, with LOS) fails again, so it is known once more: its BER of 3.06e-3
+  is within the bound of twice the float model's 3.04e-3, but 58.3% of its payload
+  is erased against the bound of 50%, while the float model of the same algorithms
+  erases 65.4% of its superframes on the same samples, with 28 foe restarts. No
+  rotated run is longer than 17 symbols. `top_random_1`, `_3` and `_4` pass there,
+  but the float model delivers `_1` and `_3` at a BER of 0.33 and 0.19, so their
+  float bound tests nothing, as it did for `top_random_far_7` before.
 - `top_acq_scan_pos`: the scan ends exactly at +20,000 ps/nm on the +20,000 ps/nm
   channel. The 126 erased symbols in superframes 35 and 37 were traced to frame's
   slip decisions on tx Y: each was a lone disagreeing reference, which erases the
