@@ -126,10 +126,12 @@ module pdsp_eq_check
 
   function automatic logic signed [H_W-1:0] gain(input logic signed [SUM_W-1:0] sum);
     logic signed [SUM_W-1:0] shifted;
+    logic signed [  H_W-1:0] result;
     shifted = sum >>> 4;
-    if (shifted > SUM_W'(D_MAX)) return H_W'(D_MAX);
-    if (shifted < -SUM_W'(D_MAX) - 1) return H_W'(-D_MAX - 1);
-    return H_W'(shifted);
+    if (shifted > SUM_W'(D_MAX)) result = H_W'(D_MAX);
+    else if (shifted < -SUM_W'(D_MAX) - 1) result = H_W'(-D_MAX - 1);
+    else result = H_W'(shifted);
+    return result;
   endfunction
 
   logic signed [H_W-1:0] h_xx_re, h_xx_im, h_xy_re, h_xy_im;
@@ -160,10 +162,12 @@ module pdsp_eq_check
 
   function automatic logic signed [D_W-1:0] det_scale(input logic signed [DET_W-1:0] det);
     logic signed [DET_W-1:0] shifted;
+    logic signed [  D_W-1:0] result;
     shifted = det >>> 12;
-    if (shifted > DET_W'(D_MAX)) return D_W'(D_MAX);
-    if (shifted < -DET_W'(D_MAX) - 1) return D_W'(-D_MAX - 1);
-    return D_W'(shifted);
+    if (shifted > DET_W'(D_MAX)) result = D_W'(D_MAX);
+    else if (shifted < -DET_W'(D_MAX) - 1) result = D_W'(-D_MAX - 1);
+    else result = D_W'(shifted);
+    return result;
   endfunction
 
   logic signed [DET_W-1:0] det_re;

@@ -95,11 +95,13 @@ module pdsp_eq_tap
   function automatic logic signed [W_W-1:0] step(input logic signed [ACC_W-1:0] acc,
                                                  input logic [5:0] shift);
     logic signed [ACC_W:0] rounded;
+    logic signed [W_W-1:0] result;
     rounded = (shift == 6'd0) ? (ACC_W + 1)'(acc) :
         ((ACC_W + 1)'(acc) + ((ACC_W + 1)'(1) <<< (shift - 6'd1))) >>> shift;
-    if (rounded > (ACC_W + 1)'(W_MAX)) return W_W'(W_MAX);
-    if (rounded < -(ACC_W + 1)'(W_MAX) - 1) return W_W'(-W_MAX - 1);
-    return W_W'(rounded);
+    if (rounded > (ACC_W + 1)'(W_MAX)) result = W_W'(W_MAX);
+    else if (rounded < -(ACC_W + 1)'(W_MAX) - 1) result = W_W'(-W_MAX - 1);
+    else result = W_W'(rounded);
+    return result;
   endfunction
 
   logic signed [W_W-1:0] delta_re_r;
@@ -116,13 +118,15 @@ module pdsp_eq_tap
                                                    input logic [4:0] leak_shift);
     logic signed [W_W+1:0] sum;
     logic signed [W_W-1:0] leak;
+    logic signed [W_W-1:0] result;
     // Kept out of a conditional with '0, which would make the shift logical.
     leak = '0;
     if (leak_shift != 5'd0) leak = w >>> leak_shift;
     sum = (W_W + 2)'(w) - (W_W + 2)'(delta) - (W_W + 2)'(leak);
-    if (sum > (W_W + 2)'(W_MAX)) return W_W'(W_MAX);
-    if (sum < -(W_W + 2)'(W_MAX) - 1) return W_W'(-W_MAX - 1);
-    return W_W'(sum);
+    if (sum > (W_W + 2)'(W_MAX)) result = W_W'(W_MAX);
+    else if (sum < -(W_W + 2)'(W_MAX) - 1) result = W_W'(-W_MAX - 1);
+    else result = W_W'(sum);
+    return result;
   endfunction
 
   always_ff @(posedge i_clk) begin

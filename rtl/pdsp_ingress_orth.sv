@@ -23,17 +23,21 @@ module pdsp_ingress_orth #(
   localparam int SCALE_SHIFT = GAIN_FRAC + IN_FRAC;
 
   function automatic logic signed [IN_W-1:0] sat_in(input logic signed [IN_W+1:0] value);
-    if (value > (IN_W + 2)'((1 << (IN_W - 1)) - 1)) return IN_W'((1 << (IN_W - 1)) - 1);
-    if (value < -(IN_W + 2)'(1 << (IN_W - 1))) return IN_W'(-(1 << (IN_W - 1)));
-    return value[IN_W-1:0];
+    logic signed [IN_W-1:0] result;
+    if (value > (IN_W + 2)'((1 << (IN_W - 1)) - 1)) result = IN_W'((1 << (IN_W - 1)) - 1);
+    else if (value < -(IN_W + 2)'(1 << (IN_W - 1))) result = IN_W'(-(1 << (IN_W - 1)));
+    else result = value[IN_W-1:0];
+    return result;
   endfunction
 
   function automatic logic signed [OUT_W-1:0] scale_out(input logic signed [SCALED_W-1:0] value);
     logic signed [SCALED_W-1:0] rounded;
+    logic signed [OUT_W-1:0] result;
     rounded = (value + SCALED_W'(1 << (SCALE_SHIFT - 1))) >>> SCALE_SHIFT;
-    if (rounded > SCALED_W'((1 << (OUT_W - 1)) - 1)) return OUT_W'((1 << (OUT_W - 1)) - 1);
-    if (rounded < -SCALED_W'(1 << (OUT_W - 1))) return OUT_W'(-(1 << (OUT_W - 1)));
-    return rounded[OUT_W-1:0];
+    if (rounded > SCALED_W'((1 << (OUT_W - 1)) - 1)) result = OUT_W'((1 << (OUT_W - 1)) - 1);
+    else if (rounded < -SCALED_W'(1 << (OUT_W - 1))) result = OUT_W'(-(1 << (OUT_W - 1)));
+    else result = rounded[OUT_W-1:0];
+    return result;
   endfunction
 
   // CORRELATION PRODUCT

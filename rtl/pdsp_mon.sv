@@ -276,10 +276,12 @@ module pdsp_mon
 
   function automatic logic signed [31:0] narrow(input logic signed [ACC_W-1:0] value);
     logic signed [ACC_W-1:0] shifted;
+    logic signed [31:0] result;
     shifted = value >>> ACC_SHIFT;
-    if (shifted > NARROW_MAX) return 32'sh7FFF_FFFF;
-    if (shifted < NARROW_MIN) return 32'sh8000_0000;
-    return shifted[31:0];
+    if (shifted > NARROW_MAX) result = 32'sh7FFF_FFFF;
+    else if (shifted < NARROW_MIN) result = 32'sh8000_0000;
+    else result = shifted[31:0];
+    return result;
   endfunction
 
   always_ff @(posedge i_clk) begin

@@ -350,9 +350,11 @@ package pdsp_pkg;
   } sym_class_e;
 
   function automatic sym_class_e sym_class(input sf_index_t s);
-    if (s < sf_index_t'(HDR_LEN)) return SYM_HEADER;
-    if (s[5:0] == 6'd63) return SYM_PILOT;
-    return SYM_PAYLOAD;
+    sym_class_e kind;
+    if (s < sf_index_t'(HDR_LEN)) kind = SYM_HEADER;
+    else if (s[5:0] == 6'd63) kind = SYM_PILOT;
+    else kind = SYM_PAYLOAD;
+    return kind;
   endfunction
 
   // One LFSR step, x^15 + x^14 + 1. The output bit is the old MSB.

@@ -63,15 +63,17 @@ module pdsp_tr_ted
   );  // taps[k] is 2k samples back
     edge_t acc;
     edge_t rounded;
+    logic signed [SAMPLE_W-1:0] result;
     acc = '0;
     for (int k = 0; k < EDGE_TAPS; k++) begin
       if (k % 2 == 0) acc += edge_t'(WEIGHT[k]) * edge_t'($signed(taps[k]));
       else acc -= edge_t'(WEIGHT[k]) * edge_t'($signed(taps[k]));
     end
     rounded = (acc + edge_t'(1 << (EDGE_SHIFT - 1))) >>> EDGE_SHIFT;
-    if (rounded > edge_t'((1 << (SAMPLE_W - 1)) - 1)) return SAMPLE_W'((1 << (SAMPLE_W - 1)) - 1);
-    if (rounded < -edge_t'(1 << (SAMPLE_W - 1))) return SAMPLE_W'(-(1 << (SAMPLE_W - 1)));
-    return rounded[SAMPLE_W-1:0];
+    if (rounded > edge_t'((1 << (SAMPLE_W - 1)) - 1)) result = SAMPLE_W'((1 << (SAMPLE_W - 1)) - 1);
+    else if (rounded < -edge_t'(1 << (SAMPLE_W - 1))) result = SAMPLE_W'(-(1 << (SAMPLE_W - 1)));
+    else result = rounded[SAMPLE_W-1:0];
+    return result;
   endfunction
 
   sample_t [SEQUENCE-1:0][1:0] sequence_in;
