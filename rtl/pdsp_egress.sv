@@ -65,7 +65,7 @@ module pdsp_egress
     logic [LLR_W:0] rounded;
     logic [OLLR_W-1:0] q0, q1;
     logic [OLLR_W-2:0] level;
-    if (erase) return {1'b1, {(2 * OLLR_W) {1'b0}}};
+    logic [ SYM_W-1:0] symbol;
 
     magnitude = llr0[LLR_W-1] ? (LLR_W + 1)'(-llr0) : (LLR_W + 1)'(llr0);
     rounded = (magnitude + ((LLR_W + 1)'(1) << shift >> 1)) >> shift;
@@ -77,7 +77,9 @@ module pdsp_egress
     level = (rounded > (LLR_W + 1)'(LLR_MAX)) ? (OLLR_W - 1)'(LLR_MAX) : rounded[OLLR_W-2:0];
     q1 = llr1[LLR_W-1] ? -{1'b0, level} : {1'b0, level};
 
-    return {1'b0, q1, q0};
+    if (erase) symbol = {1'b1, {(2 * OLLR_W) {1'b0}}};
+    else symbol = {1'b0, q1, q0};
+    return symbol;
   endfunction
 
   // RESET CONTROL

@@ -56,10 +56,12 @@ module pdsp_eq_cma
 
   function automatic logic signed [ERR_W-1:0] scale(input logic signed [PROD_W-1:0] prod);
     logic signed [PROD_W-1:0] rounded;
+    logic signed [ ERR_W-1:0] result;
     rounded = (prod + PROD_W'(256)) >>> 9;
-    if (rounded > PROD_W'(ERR_MAX)) return ERR_W'(ERR_MAX);
-    if (rounded < -PROD_W'(ERR_MAX) - 1) return ERR_W'(-ERR_MAX - 1);
-    return ERR_W'(rounded);
+    if (rounded > PROD_W'(ERR_MAX)) result = ERR_W'(ERR_MAX);
+    else if (rounded < -PROD_W'(ERR_MAX) - 1) result = ERR_W'(-ERR_MAX - 1);
+    else result = ERR_W'(rounded);
+    return result;
   endfunction
 
   assign o_err_re = scale(prod_re_r);

@@ -123,10 +123,12 @@ module pdsp_eq_slice
   // ROUND AND SATURATE
   function automatic logic signed [EQ_W-1:0] scale(input logic signed [ACC_W-1:0] acc);
     logic signed [ACC_W-1:0] rounded;
+    logic signed [ EQ_W-1:0] result;
     rounded = (acc + ACC_W'(2048)) >>> 12;
-    if (rounded > ACC_W'(OUT_MAX)) return EQ_W'(OUT_MAX);
-    if (rounded < ACC_W'(OUT_MIN)) return EQ_W'(OUT_MIN);
-    return EQ_W'(rounded);
+    if (rounded > ACC_W'(OUT_MAX)) result = EQ_W'(OUT_MAX);
+    else if (rounded < ACC_W'(OUT_MIN)) result = EQ_W'(OUT_MIN);
+    else result = EQ_W'(rounded);
+    return result;
   endfunction
 
   always_ff @(posedge i_clk) begin
