@@ -11,6 +11,16 @@ ROOT = pathlib.Path(__file__).resolve().parents[2]
 EXCLUSIONS = ROOT / "dv" / "cover" / "exclusions.tsv"
 LIMIT = 90.0
 SHARED = {"pkg", "ram", "cordic", "adder", "sincos", "cos"}
+# Covergroups of the test plan, by unit. A group that no run sampled fails the step, so
+# that a testbench left out of the run cannot pass for want of bins.
+GROUPS = {
+    "top": {"cg_channel", "cg_event", "cg_stream"},
+    "frame": {"cg_decision", "cg_move"},
+    "unwrap": {"cg_jump"},
+    "egress": {"cg_fill"},
+    "acq": {"cg_transition", "cg_watchdog", "cg_escalation"},
+    "csr": {"cg_access", "cg_control"},
+}
 
 
 def parse(path):
@@ -47,6 +57,11 @@ def read_exclusions():
     return rows
 
 
+def bin_name(fields):
+    """Covergroup, point and bin of a covergroup point, without Verilator's prefix."""
+    return fields["h"].split("__vlAnonCG_", 1)[-1]
+
+
 def data_files(folders):
     """The data file of every test that the last run of each folder selected."""
     files = []
@@ -80,11 +95,15 @@ def main():
     # Hits per source point and per bin, summed over the instances
     points = collections.defaultdict(int)
     bins = collections.defaultdict(int)
+    bin_lines = {}
     for fields, count in parse(merged):
         kind = fields.get("t")
         file = fields.get("f", "")
         if kind == "covergroup":
-            bins[(unit_of(file), fields["h"])] += count
+            file = file[file.index("dv/"):] if "dv/" in file else file
+            key = (unit_of(file), bin_name(fields))
+            bins[key] += count
+            bin_lines[key] = (file, int(fields["l"]), f"bin {key[1].split('.', 1)[-1]}")
             continue
         if kind not in ("line", "branch") or not re.search(r"(^|/)rtl/pdsp_\w+\.sv$", file):
             continue
@@ -107,9 +126,13 @@ def main():
             entry[index] += 1
         else:
             missed.append(f"{file}:{line} {kind}{' ' + leg if kind == 'branch' else ''}")
-    for (unit, _), count in bins.items():
-        totals[unit][5] += 1
-        totals[unit][4] += count > 0
+    for key, count in list(bins.items()):
+        if bin_lines[key] in exclusions:
+            used.add(bin_lines[key])
+            del bins[key]
+            continue
+        totals[key[0]][5] += 1
+        totals[key[0]][4] += count > 0
 
     # FIGURES
     status = 1 if missing else 0
@@ -140,6 +163,12 @@ def main():
     for key in sorted(set(exclusions) - used):
         print(f"coverage: exclusion {key[0]}:{key[1]} {key[2]} matches no point")
         status = 1
+
+    sampled = {(unit, name.split(".")[0]) for unit, name in bins}
+    for unit, groups in sorted(GROUPS.items()):
+        for group in sorted(groups - {name for u, name in sampled if u == unit}):
+            print(f"coverage: covergroup {unit} {group} is in no data file")
+            status = 1
 
     unhit = sorted(key for key, count in bins.items() if count == 0)
     for unit, name in unhit:
