@@ -17,6 +17,10 @@ module tb_ingress;
   localparam int MEAS = 1 << MEAS_LOG;
   localparam int DC_MEAS = 1 << ($clog2(N + 1) - 1);  // DC mean over 2^floor(log2 N)
   localparam int WATCHDOG = 100000;
+  // Register limits of the loops, in the model's units
+  localparam real DC_MAX = 128.0 - 1.0 / 65536.0;
+  localparam real GAIN_MAX = 16.0 - 1.0 / 1048576.0;
+  localparam real RHO_MAX = 1.0 - 1.0 / 8388608.0;
 
   function automatic real fabs(real v);
     return v < 0.0 ? -v : v;
@@ -159,6 +163,8 @@ module tb_ingress;
           if (i < MEAS) corr += out[2*p][i] * out[2*p+1][i] / MEAS;
         end
         if (!cfg.freeze) rho[p] += corr / 16384.0 / (2.0 ** cfg.iq_shift);
+        if (rho[p] > RHO_MAX) rho[p] = RHO_MAX;
+        if (rho[p] < -1.0) rho[p] = -1.0;
       end
       for (int l = 0; l < 4; l++) begin
         real power;
@@ -166,8 +172,11 @@ module tb_ingress;
         for (int i = 0; i < MEAS; i++) power += out[l][i] ** 2 / MEAS;
         if (!cfg.freeze) begin
           dc[l] += mean_d[l] / (2.0 ** cfg.dc_shift);
+          if (dc[l] > DC_MAX) dc[l] = DC_MAX;
+          if (dc[l] < -128.0) dc[l] = -128.0;
           gain[l] += (real'(cfg.gain_target) - power) / 4096.0 / (2.0 ** cfg.gain_shift);
           if (gain[l] < 0.0) gain[l] = 0.0;
+          if (gain[l] > GAIN_MAX) gain[l] = GAIN_MAX;
         end
       end
     endfunction
@@ -436,6 +445,35 @@ module tb_ingress;
     end
   endtask
 
+  // LIMITS
+  // A skew past the register range is clamped to 8 samples, and loop steps at shift 0
+  // drive the DC, gain and correlation registers into their limits. The slow loops must
+  // then bring the lanes back to the model.
+  task automatic check_limits(int clocks);
+    cfg.skew[0] = 9'sd200;
+    cfg.skew[1] = -9'sd200;
+    settle();
+    run_and_check("skew past the range", clocks / 2, -30.0, -25.0, 1'b0);
+
+    amplitude = 0.0;
+    sigma = 0.0;
+    lane_dc = '{0.0, 0.0, 0.0, 0.0};
+    cfg.dc_shift = 4'd0;
+    cfg.gain_shift = 4'd0;
+    cfg.iq_shift = 4'd0;
+    for (int c = 0; c < 40; c++) clock_cycle();
+    amplitude = 120.0;
+    lane_dc = '{120.0, -120.0, 120.0, -120.0};
+    for (int c = 0; c < 200; c++) clock_cycle();
+
+    amplitude = 30.0;
+    sigma = 0.5;
+    lane_dc = '{10.0, -7.0, 4.0, -12.0};
+    for (int l = 0; l < 4; l++) cfg.skew[l] = 9'($rtoi(-16.0 * lane_delay[l]));
+    settle();
+    run_and_check("after the limits", clocks, -30.0, -25.0);
+  endtask
+
   initial begin
     int clocks;
     bit frozen_clean;
@@ -531,6 +569,7 @@ module tb_ingress;
     end
     settle();
     run_and_check("after reset", clocks, -30.0, -25.0);
+    if ($test$plusargs("limits")) check_limits(clocks);
 
     if (errors != 0) begin
       $display("%0d errors", errors);
