@@ -449,11 +449,12 @@ module tb_ingress;
   // A skew past the register range is clamped to 8 samples, and loop steps at shift 0
   // drive the DC, gain and correlation registers into their limits. The slow loops must
   // then bring the lanes back to the model.
-  task automatic check_limits(int clocks);
+  task automatic check_limits(int clocks, bit loops);
     cfg.skew[0] = 9'sd200;
     cfg.skew[1] = -9'sd200;
     settle();
     run_and_check("skew past the range", clocks / 2, -30.0, -25.0, 1'b0);
+    if (!loops) return;
 
     amplitude = 0.0;
     sigma = 0.0;
@@ -569,7 +570,8 @@ module tb_ingress;
     end
     settle();
     run_and_check("after reset", clocks, -30.0, -25.0);
-    if ($test$plusargs("limits")) check_limits(clocks);
+    if ($test$plusargs("limits")) check_limits(clocks, 1'b1);
+    else if ($test$plusargs("skew_limit")) check_limits(clocks, 1'b0);
 
     if (errors != 0) begin
       $display("%0d errors", errors);
