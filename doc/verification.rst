@@ -843,8 +843,9 @@ compile, so the RTL files stay as they are.
      - bins
    * - frame, ``pdsp_frame_slip``
      - ``cg_decision``, ``cg_move``
-     - one and two intervals corrected in a decision, one and two erased, a move
-       by each offset (−2, −1, +1, +2)
+     - one and two intervals corrected in a step, one and two erased, a move
+       by each offset (−2, −1, +1, +2). Two in one step needs more than 64
+       lanes, and two corrections in one step cannot happen (excluded, below).
    * - unwrap, ``pdsp_unwrap``
      - ``cg_jump``
      - a jump up and a jump down at every lane, lane 0 being the jump across the
@@ -876,18 +877,29 @@ data of every run with ``verilator_coverage`` and reads it with
 ``dv/cover/report.py``. It is meant to replace ``make test`` in CI once it passes,
 and it is not in CI until then (the status below). Verilator counts a line point per block of statements
 (each ``case`` arm is one) and a branch point per arm of each ``if`` and
-conditional operator. A point counts as hit when any instance of it was hit. The step fails when:
+conditional operator. A point counts as hit when any instance of it was hit. The
+report reads the bins of the unit covergroups and of the three top-level ones from
+the same data files, because ``get_coverage()`` returns 0. The step fails when:
 
 - lines or branches of ``rtl/`` are below 90%,
 - a bin of any covergroup was never hit,
+- a covergroup of the table above is in no data file,
 - an exclusion matches nothing,
 - a test of the run left no data (it failed, or was built without coverage),
 - a module of ``rtl/`` has no point in any run.
 
 Exclusions are kept in ``dv/cover/exclusions.tsv``, one line each with the file,
-the line, the kind of point and the reason. A point is excluded only when it cannot
-be reached by design. Every other point that no test reaches needs a test. The
-points that no test reached are written to ``build/coverage.missed``.
+the line, the kind of point and the reason. The kind of an excluded bin is
+``bin`` followed by its coverpoint and bin name, and a module that only
+instantiates others (pdsp_top, pdsp_cdc_block) is listed with the kind ``module``,
+because it has no point to measure. A point is excluded only when it
+cannot be reached by design. Every other point that no test reaches needs a test.
+The points that no test reached are written to ``build/coverage.missed``.
+
+Verilator 5.052 never counts a line or branch point whose arm is a ``return``,
+even when the arm runs. A function in ``rtl/`` therefore assigns its result in
+each arm and returns once. A single ``return`` of a conditional operator is
+counted correctly.
 
 Formal proofs
 -------------
@@ -981,15 +993,15 @@ Test runs
 
 ``make test`` runs the tests marked ``ci`` in ``dv/tests.list``. The set is:
 
-- every unit's own tests at 16 lanes, in each build option the unit has, and
+- every unit's own tests at 16 lanes, in each build option the unit has,
   ``egress_lanes_80``, where the fill counter wraps at a count that is not a power
-  of two,
+  of two, and ``frame_patterns_80``, where a step closes two intervals,
 - the top-level tests of the main path at 16 lanes (``top_basic_nocdc``,
   ``top_basic``, ``top_ppm_pos``, ``top_ppm_neg``, ``top_if_pos``, ``top_if_neg``),
 - ``top_lanes80``.
 
-The unit tests at 80, 4, 2 and 1 lanes run cases of the tests above at another lane
-count, each in a Verilator build of its own, so they run in ``make regress`` only.
+The other unit tests at 80, 4, 2 and 1 lanes run cases of the tests above at another
+lane count, each in a Verilator build of its own, so they run in ``make regress`` only.
 ``make regress`` runs every line of the list and keeps the last result of each test
 in the table below, with the commit it ran on. A commit with a trailing + ran with
 changes that were not committed, and a test without a row has no recorded result.

@@ -153,10 +153,16 @@ def main():
 
     # Every module of rtl/ must have been measured, so that a file left out of every build
     # cannot raise the figure.
+    # A module that only instantiates others has no point, and is listed as such.
     measured = {file for file, *_ in points}
+    structural = {key[0]: key for key in exclusions if key[2] == "module"}
     for path in sorted((ROOT / "rtl").glob("pdsp_*.sv")):
         name = f"rtl/{path.name}"
-        if re.search(r"^\s*module\b", path.read_text(), re.M) and name not in measured:
+        if not re.search(r"^\s*module\b", path.read_text(), re.M):
+            continue
+        if name in structural and name not in measured:
+            used.add(structural[name])
+        elif name not in measured:
             print(f"coverage: no point of {name} in any run")
             status = 1
 
