@@ -1625,12 +1625,15 @@ with the static channel and near 10.7 dB at 100 krad/s and 50 ps, and the float
 model at 11.3 dB. The sweep and the scoring described under Targets replace that
 method, and target 2 has not run on this commit.
 
-``make coverage`` has not run over the whole CI set. The unit tests of the CI set
-(86 tests, every one outside ``dv/top``) ran with ``COVERAGE=1`` on this tree before
-the ``a_packed`` check of egress moved to the clock, so the 30 chain tests and
-``egress_lanes_80`` stopped at time 0 on it and left no data. ``carrier_step_large``
-fails in its coverage build (below). The figures of the 54 tests that passed, read
-by ``dv/cover/report.py`` as ``make coverage-report`` reads them:
+``make coverage`` has not passed, so CI still runs ``make test``. On this tree the
+tests of the CI set ran with ``COVERAGE=1`` in several runs of ``dv/run_tests.sh``,
+because the shared machine had no room for the whole of ``make coverage`` at once,
+and ``dv/cover/report.py`` read their folders together, as ``make coverage-report``
+reads one. Every unit test of the CI set passed in those runs, with the tests added
+to it here, apart from the known ``ingress_limits``. Of the top-level tests,
+``top_basic_nocdc`` and ``top_scoreboard`` passed, the 16-lane build of the other
+five had not finished when the figures below were read, and the build of
+``top_lanes80`` was stopped unfinished, so those six left no data.
 
 .. list-table::
    :header-rows: 1
@@ -1640,91 +1643,116 @@ by ``dv/cover/report.py`` as ``make coverage-report`` reads them:
      - branch points
      - bins
    * - acq
-     - 38 of 38 (two excluded)
-     - 56 of 56
-     - 20 of 20
+     - 38 of 38 (100.0%)
+     - 56 of 56 (100.0%)
+     - 20 of 20 (100.0%)
    * - cdc
-     - 57 of 57
-     - 81 of 86
+     - 56 of 56 (100.0%)
+     - 79 of 84 (94.0%)
      -
    * - cpe
-     - 21 of 21
-     - 14 of 14
+     - 21 of 21 (100.0%)
+     - 14 of 14 (100.0%)
      -
    * - csr
-     - 96 of 96 (one excluded)
-     - 33 of 34 (one excluded)
-     - 13 of 13
-   * - egress (16 lanes only)
-     - 27 of 27
-     - 77 of 78
-     - 84 of 84
+     - 96 of 96 (100.0%)
+     - 33 of 34 (97.1%)
+     - 13 of 13 (100.0%)
+   * - egress
+     - 27 of 27 (100.0%)
+     - 78 of 78 (100.0%)
+     - 84 of 84 (100.0%)
    * - eq
-     - 57 of 319
-     - 114 of 130
+     - 346 of 352 (98.3%)
+     - 145 of 150 (96.7%)
      -
    * - foe
-     - 50 of 50
-     - 123 of 124
+     - 51 of 51 (100.0%)
+     - 125 of 126 (99.2%)
      -
    * - frame
-     - 112 of 112 (seven excluded)
-     - 161 of 168 (two excluded)
-     - 6 of 8
+     - 137 of 137 (100.0%)
+     - 177 of 182 (97.3%)
+     - 7 of 7 (100.0%)
    * - ingress
-     - 83 of 89
-     - 22 of 28
+     - 89 of 95 (93.7%)
+     - 20 of 20 (100.0%)
      -
    * - mon
-     - 27 of 38
-     - 48 of 56
+     - 28 of 41 (68.3%)
+     - 46 of 52 (88.5%)
      -
+   * - shared blocks
+     - 26 of 26 (100.0%)
+     - 34 of 38 (89.5%)
+     -
+   * - top
+     -
+     -
+     - 13 of 77 (16.9%)
    * - tr
-     - 116 of 116 (two excluded)
-     - 92 of 102
+     - 119 of 121 (98.3%)
+     - 98 of 106 (92.5%)
      -
    * - unwrap
-     - 42 of 42
-     - 67 of 70
-     - 50 of 50
-   * - shared blocks
-     - 24 of 24 (two excluded)
-     - 34 of 38
-     -
+     - 42 of 42 (100.0%)
+     - 69 of 70 (98.6%)
+     - 50 of 50 (100.0%)
    * - total
-     - 749 of 1,028 (72.9%)
-     - 916 of 986 (92.9%)
-     - 171 of 175
+     - 1,076 of 1,103 (97.6%)
+     - 974 of 1,010 (96.4%)
+     - 187 of 251 (74.5%)
 
-The excluded points are the case defaults of the acq and frame lock state machines,
-which no encoded state reaches, and the constant functions of the adder tree, csr,
-frame and the timing NCO, which only set localparams and so run at elaboration.
-The top-level tests were not run with coverage, so pdsp_top has no point and the
-top-level covergroups were not read. Most of eq's missed line points are the 261
-of pdsp_eq_ref_rom's table, which Verilator cannot count (below). The bins never
-hit are frame's two intervals corrected and two erased in one decision. The acq
-row is from ``acq_sequence`` and ``acq_sequence_nocdc`` run again with coverage
-after their new cases (the clamps of the fine scan range, the saturated watchdog
-count, the watchdogs of the scan, timing and frequency stages, and divergence in
-the frame stage), so the total above predates it. The
-bins of frame's moves by −1 and −2 read 0 in that run because Verilator never
-matches a negative bin of a signed vector coverpoint, so ``cg_move`` now samples the
-offset as an int, and ``frame_moves`` alone, run again with coverage, hits all four
-move bins. The table counts them as hit.
+The top-level row counts the bins of ``cg_channel``, ``cg_event`` and ``cg_stream``
+from ``top_basic_nocdc`` alone, and one more bin is excluded (no reset under stall,
+the empty case of the stream cross). The top-level tests of the CI set cannot hit
+most of the rest. They inject no slip or step, so every point of ``cg_event`` stays
+empty, and they run CD at zero, no DGD or rotation, the default SNR and random FEC
+stalls without a reset, so the IF × CD and rotation × DGD crosses and the stream's
+modes and resets stay empty as well. The tests meant for those bins
+(``top_random_*``, ``top_freq_step``, ``top_slip_pilot``, ``top_rst*``,
+``top_dprst*``, ``top_stall_wrap``, ``top_overflow``) run in ``make regress`` only
+and were not run with coverage. No test samples the stream group without stalls, so
+``cp_mode.no_stall`` needs a new one.
 
-Verilator 5.052 never counts a line or branch point whose arm is a ``return``,
-even when that arm runs: a small function with ``if (x == 0) return`` called with
-x = 0 four times reads 0 on that arm. Of the 349 points not hit, 296 sit on lines
-that return, among them the 261 points of pdsp_eq_ref_rom's table and the
-saturation clamps and egress's erase arm, written as early returns in acq, cdc,
-egress, eq, ingress, mon and tr. A conditional operator inside a ``return``
-(eq_adapt, frame, mon, unwrap) was not checked this way, so those may be real
-misses. None of them is excluded, because they can be reached. Each function needs
-one assignment per arm and a single return before the figure shows whether a test
-reaches its arms.
+Every unit bin is hit apart from frame's two corrections in one step, which is
+excluded: a correction sets the accepted rotation to the last reference, so the
+next correction needs a reference that differs from it and then one that agrees,
+and a step closes at most two intervals. Two erasures in one step are hit by
+``frame_patterns_80``, which joined the CI set for that reason, as did
+``carrier_snr_shift0`` and ``carrier_snr_shift15`` for unwrap's scale step and
+``ingress_skew_limit`` for the skew register past its range.
 
-``carrier_step_large`` fails in its coverage build, where the random stream differs
-from the build without coverage. In the step of −1 GHz the flag falls at beat 2,079
-while the estimate is still at −669 against −1,074, and 16 beats leave unflagged.
-The build without coverage passes with seeds 1 to 5, and the coverage build passes
-with seeds 2 to 4.
+Of the points not hit, these can be reached by a test and have none yet:
+
+- the clamps of ingress's DC, gain and correlation loops, reached by
+  ``ingress_limits``, which fails at the positive DC limit (see the README's known
+  issues) and so leaves no data,
+- mon's saturating report and narrowing arms and several of its capture and
+  counter branches,
+- the saturation arms of tr's band-edge filter and loop clamp, and unwrap's
+  statistics limit,
+- the saturation arms of eq's tap update, of its check's gain and of the CMA error
+  scale,
+- the saturation arms of the cdc functions that still end in ``return``
+  (``pdsp_cdc_coef``, ``pdsp_cdc_outbuf_round``, ``pdsp_cdc_pkg``, ``pdsp_cdc_sdf``)
+  and of tr's ``clamp``, which Verilator cannot count until those functions assign
+  their result per arm.
+
+The remaining branches of csr, foe, frame, the sine table and tr's detector were not
+examined one by one. The list of every point not hit is written to ``build/coverage.missed``.
+
+The functions of the other units now assign their result per arm. This took eq from
+57 of 319 line points in the earlier run to 346 of 352. The reference table of
+``pdsp_eq_ref_rom`` is written that way by its generator, and it gives the same
+value as before at all 1,024 angles.
+
+A mutant built with ``COVERAGE=1`` takes its objects from the compiler cache of the
+coverage builds: the build of csr's row 5 took 26 CPU seconds against 499 for the
+coverage build of ``csr_regs``. So once ``make coverage`` replaces ``make test`` in
+CI, the mutants are to run with ``COVERAGE=1`` as well.
+
+``carrier_step_large`` passed in its coverage build on this tree (seed 1).
+Whether it passes depends on the random stream of the build, which differs with
+and without coverage, so its earlier failure (the flag falling at beat 2,079 on the
+step of −1 GHz) has not been explained, only not repeated.

@@ -510,16 +510,17 @@ or a feature or check not yet built. Tests marked `known` in `dv/tests.list` run
   unfinished after 9 minutes at 3.0 GB, because the machine was short of memory, and
   pdsp_cdc at 80 lanes and 1,024 points has not been read alone. Neither finished
   synthesis at its shipped size on a 23 GB machine.
-- `make coverage` (`make test COVERAGE=1` and the report on its runs) is not in
-  `.ci/run`, because it does not pass yet. Over the 54 unit
-  tests of the CI set that left data, the RTL reads 72.9% of its line points and
-  92.9% of its branch points against 90%, and 171 of 175 unit bins (the test plan
-  lists them). 296 of the points not hit are arms that end in `return`, which
-  Verilator 5.052 never counts, so those functions need one assignment per arm
-  before the figure can show whether a test reaches them. The chain tests stopped on egress's earlier
-  `a_packed` check, the top-level tests have not run with coverage, and
-  `carrier_step_large` fails in its coverage build, so `make test COVERAGE=1` fails
-  too. The top-level covergroups have not been read from a coverage run.
+- `make coverage` is not in `.ci/run`, because it does not pass. On this tree the
+  CI set ran with `COVERAGE=1` in several runs read together by the report (the
+  test plan's coverage status says which). The RTL reads 97.6% of its line points
+  and 96.4% of its branch points against 90%, and every unit bin is hit but frame's
+  two corrections in one step, which cannot happen and is excluded. It fails on the
+  top-level covergroups, of which the CI set hits 13 of 77 bins because its
+  top-level tests run no events, dispersion, DGD, rotation or resets, on
+  `ingress_limits`, which is known failing and so leaves no data, and on five
+  16-lane top-level tests and `top_lanes80`, whose coverage builds did not finish.
+  The saturation arms of the cdc functions and of tr's loop clamp still end in
+  `return`, which Verilator 5.052 never counts.
 - `make formal` proves the order of the egress symbols only to a depth of 16 clocks at
   2 lanes and depth 2, and the exact per-superframe count is checked in simulation
   (egress's own assertion and the scoreboards), not proved. The frame lock proof
