@@ -1706,7 +1706,8 @@ five had not finished when the figures below were read, and the build of
 The top-level row counts the bins of ``cg_channel``, ``cg_event`` and ``cg_stream``
 from ``top_basic_nocdc`` alone, and one more bin is excluded (no reset under stall,
 the empty case of the stream cross). The top-level tests of the CI set cannot hit
-most of the rest. They inject no slip or step, so every point of ``cg_event`` stays
+most of the rest: worked out from their scenarios, all seven together reach at most
+20 of the 77. They inject no slip or step, so every point of ``cg_event`` stays
 empty, and they run CD at zero, no DGD or rotation, the default SNR and random FEC
 stalls without a reset, so the IF × CD and rotation × DGD crosses and the stream's
 modes and resets stay empty as well. The tests meant for those bins

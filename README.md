@@ -515,8 +515,9 @@ or a feature or check not yet built. Tests marked `known` in `dv/tests.list` run
   test plan's coverage status says which). The RTL reads 97.6% of its line points
   and 96.4% of its branch points against 90%, and every unit bin is hit but frame's
   two corrections in one step, which cannot happen and is excluded. It fails on the
-  top-level covergroups, of which the CI set hits 13 of 77 bins because its
-  top-level tests run no events, dispersion, DGD, rotation or resets, on
+  top-level covergroups, of which `top_basic_nocdc` hits 13 of 77 bins and all
+  seven top-level tests of the CI set could reach at most 20, because they run no
+  events, dispersion, DGD, rotation or resets, on
   `ingress_limits`, which is known failing and so leaves no data, and on five
   16-lane top-level tests and `top_lanes80`, whose coverage builds did not finish.
   The saturation arms of the cdc functions and of tr's loop clamp still end in
