@@ -1630,10 +1630,9 @@ tests of the CI set ran with ``COVERAGE=1`` in several runs of ``dv/run_tests.sh
 because the shared machine had no room for the whole of ``make coverage`` at once,
 and ``dv/cover/report.py`` read their folders together, as ``make coverage-report``
 reads one. Every unit test of the CI set passed in those runs, with the tests added
-to it here, apart from the known ``ingress_limits``. Of the top-level tests,
-``top_basic_nocdc`` and ``top_scoreboard`` passed, the 16-lane build of the other
-five had not finished when the figures below were read, and the build of
-``top_lanes80`` was stopped unfinished, so those six left no data.
+to it here, apart from the known ``ingress_limits``. The seven 16-lane top-level
+tests passed too. The build of ``top_lanes80`` was stopped unfinished, to leave
+memory for the others, so it has no data.
 
 .. list-table::
    :header-rows: 1
@@ -1689,7 +1688,7 @@ five had not finished when the figures below were read, and the build of
    * - top
      -
      -
-     - 13 of 77 (16.9%)
+     - 19 of 77 (24.7%)
    * - tr
      - 119 of 121 (98.3%)
      - 98 of 106 (92.5%)
@@ -1701,13 +1700,12 @@ five had not finished when the figures below were read, and the build of
    * - total
      - 1,076 of 1,103 (97.6%)
      - 974 of 1,010 (96.4%)
-     - 187 of 251 (74.5%)
+     - 193 of 251 (76.9%)
 
-The top-level row counts the bins of ``cg_channel``, ``cg_event`` and ``cg_stream``
-from ``top_basic_nocdc`` alone, and one more bin is excluded (no reset under stall,
-the empty case of the stream cross). The top-level tests of the CI set cannot hit
-most of the rest: worked out from their scenarios, all seven together reach at most
-20 of the 77. They inject no slip or step, so every point of ``cg_event`` stays
+The top-level row counts the bins of ``cg_channel``, ``cg_event`` and ``cg_stream``,
+and one more bin is excluded (no reset under stall, the empty case of the stream
+cross). Worked out from their scenarios, the top-level tests of the CI set reach at
+most 20 of the 77, the last being the 80-lane bin of ``top_lanes80``. They inject no slip or step, so every point of ``cg_event`` stays
 empty, and they run CD at zero, no DGD or rotation, the default SNR and random FEC
 stalls without a reset, so the IF × CD and rotation × DGD crosses and the stream's
 modes and resets stay empty as well. The tests meant for those bins
@@ -1744,7 +1742,8 @@ The remaining branches of csr, foe, frame, the sine table and tr's detector were
 examined one by one. The list of every point not hit is written to ``build/coverage.missed``.
 
 The functions of the other units now assign their result per arm. This took eq from
-57 of 319 line points in the earlier run to 346 of 352. The reference table of
+57 of 319 line points in the earlier run to 346 of 352. The top-level tests added no
+line or branch point that the unit tests had missed. The reference table of
 ``pdsp_eq_ref_rom`` is written that way by its generator, and it gives the same
 value as before at all 1,024 angles.
 

@@ -515,11 +515,10 @@ or a feature or check not yet built. Tests marked `known` in `dv/tests.list` run
   test plan's coverage status says which). The RTL reads 97.6% of its line points
   and 96.4% of its branch points against 90%, and every unit bin is hit but frame's
   two corrections in one step, which cannot happen and is excluded. It fails on the
-  top-level covergroups, of which `top_basic_nocdc` hits 13 of 77 bins and all
-  seven top-level tests of the CI set could reach at most 20, because they run no
-  events, dispersion, DGD, rotation or resets, on
-  `ingress_limits`, which is known failing and so leaves no data, and on five
-  16-lane top-level tests and `top_lanes80`, whose coverage builds did not finish.
+  top-level covergroups, of which the CI set hits 19 of 77 bins and could reach at
+  most 20, because its top-level tests run no events, dispersion, DGD, rotation or
+  resets, on `ingress_limits`, which is known failing and so leaves no data, and on
+  `top_lanes80`, whose coverage build was stopped unfinished.
   The saturation arms of the cdc functions and of tr's loop clamp still end in
   `return`, which Verilator 5.052 never counts.
 - `make formal` proves the order of the egress symbols only to a depth of 16 clocks at
