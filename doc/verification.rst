@@ -1705,8 +1705,8 @@ memory for the others, so it has no data.
 The top-level row counts the bins of ``cg_channel``, ``cg_event`` and ``cg_stream``,
 and one more bin is excluded (no reset under stall, the empty case of the stream
 cross). Worked out from their scenarios, the top-level tests of the CI set reach at
-most 20 of the 77, the last being the 80-lane bin of ``top_lanes80``. They inject no slip or step, so every point of ``cg_event`` stays
-empty, and they run CD at zero, no DGD or rotation, the default SNR and random FEC
+most 20 of the 77, the last being the 80-lane bin of ``top_lanes80``. They inject
+no slip or step, so every point of ``cg_event`` stays empty, and they run CD at zero, no DGD or rotation, the default SNR and random FEC
 stalls without a reset, so the IF × CD and rotation × DGD crosses and the stream's
 modes and resets stay empty as well. The tests meant for those bins
 (``top_random_*``, ``top_freq_step``, ``top_slip_pilot``, ``top_rst*``,
@@ -1742,8 +1742,8 @@ The remaining branches of csr, foe, frame, the sine table and tr's detector were
 examined one by one. The list of every point not hit is written to ``build/coverage.missed``.
 
 The functions of the other units now assign their result per arm. This took eq from
-57 of 319 line points in the earlier run to 346 of 352. The top-level tests added no
-line or branch point that the unit tests had missed. The reference table of
+57 of 319 line points in the earlier run to 346 of 352. The top-level tests added one
+line point that the unit tests had missed, a clamp of eq's determinant scale. The reference table of
 ``pdsp_eq_ref_rom`` is written that way by its generator, and it gives the same
 value as before at all 1,024 angles.
 
