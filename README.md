@@ -525,6 +525,11 @@ or a feature or check not yet built. Tests marked `known` in `dv/tests.list` run
   384 MHz timing is closed after placement.
 - `ingress_frozen_clean` passes with a thin margin (−25.4 dB against −25 dB) on one
   seed.
+- `ingress_limits` fails and is marked known. After the DC, gain and correlation
+  loops are driven into their limits at shift 0 and returned to their slow steps, XI
+  and YI stay 1.1 dB from the float model. Read from the RTL, not probed: the rounding
+  of the lane's DC register wraps at its positive limit, so the subtractor adds about
+  128 LSB and the loop stays at the limit. The negative limit recovers.
 - The LOS window resets to 16 clocks so that LOS is asserted before the first dark
   symbols leave frame. That the dark stretch is erased in every build is worked out
   from the unit latencies, not measured at the top level.
@@ -540,16 +545,17 @@ or a feature or check not yet built. Tests marked `known` in `dv/tests.list` run
   unfinished after 9 minutes at 3.0 GB, because the machine was short of memory, and
   pdsp_cdc at 80 lanes and 1,024 points has not been read alone. Neither finished
   synthesis at its shipped size on a 23 GB machine.
-- `make coverage` (`make test COVERAGE=1` and the report on its runs) is not in
-  `.ci/run`, because it does not pass yet. Over the 54 unit
-  tests of the CI set that left data, the RTL reads 72.9% of its line points and
-  92.9% of its branch points against 90%, and 171 of 175 unit bins (the test plan
-  lists them). 296 of the points not hit are arms that end in `return`, which
-  Verilator 5.052 never counts, so those functions need one assignment per arm
-  before the figure can show whether a test reaches them. The chain tests stopped on egress's earlier
-  `a_packed` check, the top-level tests have not run with coverage, and
-  `carrier_step_large` fails in its coverage build, so `make test COVERAGE=1` fails
-  too. The top-level covergroups have not been read from a coverage run.
+- `make coverage` is not in `.ci/run`, because it does not pass. On this tree the
+  CI set ran with `COVERAGE=1` in several runs read together by the report (the
+  test plan's coverage status says which). The RTL reads 97.6% of its line points
+  and 96.4% of its branch points against 90%, and every unit bin is hit but frame's
+  two corrections in one step, which cannot happen and is excluded. It fails on the
+  top-level covergroups, of which the CI set hits 19 of 77 bins and could reach at
+  most 20, because its top-level tests run no events, dispersion, DGD, rotation or
+  resets, on `ingress_limits`, which is known failing and so leaves no data, and on
+  `top_lanes80`, whose coverage build was stopped unfinished.
+  The saturation arms of the cdc functions and of tr's loop clamp still end in
+  `return`, which Verilator 5.052 never counts.
 - `make formal` proves the order of the egress symbols only to a depth of 16 clocks at
   2 lanes and depth 2, and the exact per-superframe count is checked in simulation
   (egress's own assertion and the scoreboards), not proved. The frame lock proof
