@@ -1353,7 +1353,9 @@ module tb_frame;
         if (late_erased != 0) fail("payload erased after the relock time");
         for (int k = 0; k < 2; k++) begin
           int run_first, run_last, leaked;
+          string where;
           leaked = leak_c[k].size();
+          where = "";
           run_first = -SF;
           run_last = -SF;
           foreach (leak_c[k][j]) begin
@@ -1366,8 +1368,12 @@ module tb_frame;
                    "tx %0d: wrong unflagged run over two intervals at %0d", k, run_first - shift_c
                    ));
           end
-          $display("tx %0d: %0d wrong unflagged symbols between the move and the relock", k,
-                   leaked);
+          if (leaked != 0)
+            where = $sformatf(
+                ", from %0d to %0d after it", leak_c[k][0] - shift_c, leak_c[k][$] - shift_c
+            );
+          $display("tx %0d: %0d wrong unflagged symbols between the move and the relock%s", k,
+                   leaked, where);
         end
       end else if (move_of(name) != 0) begin
         int leaked;

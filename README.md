@@ -47,7 +47,8 @@ uses `sw/pdsp_regs.h`.
   recursion.
 - Superframe lock on headers over four rotations and a polarization swap, pilot
   slip correction and erasure, a pilot position search that follows a move of the
-  symbols by up to two positions while locked, erasure of a superframe whose header
+  symbols by up to five positions while locked (a 1 GHz oscillator step at
+  20,000 ps/nm), erasure of a superframe whose header
   is missed and of the beats ahead of a rising step flag, and a stream with an
   elastic buffer, exact per-superframe counts and overflow accounting.
 - Recovery sequencer with a CD scan under one mask for every candidate, per-stage
@@ -105,7 +106,7 @@ tree unless the row says otherwise.
 | CD scan from reset on a +20,000 and a −20,000 ps/nm channel, 16 lanes, linewidth on the transmit laser | ends at +20,000 and −20,000 exactly (+19,500 before the common scan mask), then 2 and 4 bit errors in 1,287,720 bits and no erasure over five superframes with a commit among them | `make regress` (`top_acq_scan_pos_tx`, `top_acq_scan_neg_tx`) |
 | CD scan from reset at −20,000, −12,000, 0, +7,000 and +20,000 ps/nm, 16 lanes | every scan ends on the channel's dispersion, no erasure in the two superframes scored | `make regress` (`top_acq_scan_sweep_*`) |
 | foe capture at 200 MHz and ±3.5 GHz | settled 288, 1,440 and 1,392 beats after reset, no flag after that | `make test` (`carrier_capture`) |
-| frame after a move of ±1 and ±2 symbols while locked | last erasure 798 to 862 symbols after the move at 16 lanes and 1,054 to 1,182 at 80, against 1,104 and 1,424 stated | `make test` (`frame_moves`), `make regress` (`frame_moves_80`) |
+| frame after a move of ±1 to ±5 symbols while locked | last erasure 862 symbols after each of the 12 moves at 16 lanes, against 1,104 stated; the 80-lane tests have not run with the ±5 search (1,054 to 1,182 symbols for ±1 and ±2 with the ±2 search, against 1,424) | `make test` (`frame_moves`, `frame_moves_wide`), `make regress` (`frame_moves_80`, `frame_moves_wide_80`) |
 | timing lock at roll-off 0.05, 12 dB, 40 ps DGD, ±3.5 GHz, ±100 ppm | locked at 16 and 80 lanes | `make test` (`tr_channel_if_pos`, `tr_channel_if_neg`), `make regress` (`tr_lanes80_rolloff_*`) |
 | mutant table, every unit in CI | 28 of 30 rows killed or proved equivalent, rows 24 and 31 waived | `make mutants` |
 | unwrap prefix against the serial recursion | proved at four lanes, unbounded (abc pdr) | `make formal` |
@@ -310,8 +311,9 @@ or a feature or check not yet built. Tests marked `known` in `dv/tests.list` run
   (77.3%), 56 flagged and 13 missed, with the scoreboard before garbled intervals
   counted. The misses: two slips and two transmit steps of 451 and 974 MHz through
   short receiver slips (14 to 38 symbols) 2,100 to 10,400 symbols later, and nine
-  oscillator steps. Seven of those are steps of 640 to 827 MHz, which move the
-  symbols by more than frame's position search follows, and the rest of their
+  oscillator steps. Seven of those are steps of 640 to 827 MHz, which moved the
+  symbols by more than the ±2 positions that frame's position search then followed
+  (it now follows ±5, and target 2 has not run again since), and the rest of their
   superframe leaks moved data unerased in some intervals (five to eight times the
   usual bit errors). Two superframes delivered after such a step carry about 5,000
   unerased symbols at a BER near one half, beyond the scope that the scoreboard
@@ -340,6 +342,14 @@ or a feature or check not yet built. Tests marked `known` in `dv/tests.list` run
   42% of the payload near zero offset and every interval above 1 GHz (the frame
   section's "Limits"), so it is not built, and `chain_slip_back_iso` stays known for
   the same limit.
+- `chain_shift_pos5` and `chain_shift_neg5` (the stream moved by +5 and −5 symbols
+  while frame is locked) each leave one interval of moved data wrong and not
+  erased before frame's relock time, 49 symbols from 208 after the move and
+  10 symbols between the move and the first moved reference. The chain testbench
+  fails any such interval. Frame follows both moves and agrees with the bit-true
+  model beat for beat, and nothing is wrong after the relock time. The frame
+  section's "Limits" gives this weakness of the move rule, which `frame_moves` and
+  `frame_moves_wide` show as well (they list such symbols without failing).
 - Steps beyond the estimator's reach: foe's step detector flags steps of 1 to
   7 GHz, and frame erases the R = 52 beats ahead of the first flagged beat, against
   a stated latency of 12 beats at 16 lanes and 6 at 80. At 16 lanes
