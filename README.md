@@ -370,16 +370,18 @@ or a feature or check not yet built. Tests marked `known` in `dv/tests.list` run
   against it. `chain_freq_step_pos` and `chain_freq_step_neg` also require that a
   ±300 MHz step erases no payload after its second pilot, which the flag now does. No top-level test has run with the detector, the followed-step flag and the reach.
 - `top_lo_step_pos` and `top_lo_step_neg` (±300 MHz local-oscillator step at
-  ±20,000 ps/nm): on the tree before the equalizer's move rule the link was back
-  4,816 and 7,632 symbols after the step, against the frame section's 1,104 symbols
-  from the move. Both steps move the compensated signal by 2.95 input samples, an
-  odd number of samples that the timing loop cannot see, and the equalizer then had
-  to grow new taps by LMS on wrong decisions. The equalizer now moves its taps by
-  whole positions (the equalizer section, "Move"), and that section states the
-  whole chain's recovery time, 1,024 + 69·LANES symbols from the step. `eq_move`
-  (`make test`) shows the move 49 and 50 clocks after a 3-sample jump. Both
-  top-level tests now check that time (2,128 symbols at 16 lanes), and neither has
-  run with the move rule.
+  ±20,000 ps/nm) fail their recovery time. They run with the equalizer's move rule
+  and frame's ±5 search, and the link is back 4,752 and 10,384 symbols (299 and 654
+  clocks) after the step, against the 1,024 + 69·LANES symbols (2,128) that the
+  equalizer section states for the whole chain. The superframes after the step's
+  own are delivered whole. In both runs foe loses its lock about 200 clocks after
+  the step, the sequencer restarts the estimator, and the step flag into frame
+  then stays up for 270 clocks (positive step), or for 102 and then 516 clocks
+  with a gap of 22 (negative step). Frame keeps its lock and erases while the flag
+  is up, as its section states. The stated recovery time leaves out foe's flag,
+  which lasts 384 to 416 beats after a 300 MHz frequency step even without a
+  restart (`carrier_slip_probe`), so the equalizer and foe sections
+  must be brought together before these tests can pass. Both stay known.
 - Random tests with oscillator linewidth and at least 2,000 ps/nm of CD are now
   bounded by twice the float model's BER on the same samples over the superframes
   that both deliver (the test plan's "Scoreboard checks"), with every other check
