@@ -258,14 +258,20 @@ module pdsp_frame_slip
     end
   end
 
+  // The beat seen in the first step after reset was formed before it, index included, so
+  // none of its references may reach the decisions.
+  logic started_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      started_r <= 1'b0;
       present_r <= '0;
       closed_r  <= '0;
       moved_r   <= 1'b0;
     end else if (i_step) begin
-      present_r <= present_nxt;
-      closed_r  <= closed_nxt;
+      started_r <= 1'b1;
+      present_r <= started_r ? present_nxt : '0;
+      closed_r  <= started_r ? closed_nxt : '0;
       moved_r   <= |i_move_mark;
     end
   end
