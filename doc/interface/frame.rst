@@ -620,8 +620,8 @@ left. Each one leaves payload wrongly corrected and unflagged.
   reaches 3, and the suspicion rule no longer acts. At 16 lanes, ``late_2`` of
   ``frame_moves`` leaves a whole interval on tx Y, 96 to 158 symbols after the
   move, and ``early_5`` of ``frame_moves_wide`` leaves the 31 symbols from the
-  move to the first moved reference on tx Y. The other ten moves at 16 lanes
-  leave no symbol this way.
+  move to the first moved reference on tx Y. The other ten moves at 16 lanes and
+  the seven at 80 lanes leave no symbol this way.
 
 We looked at erasing an interval whose references agree but whose jump record
 holds a jump and its return. Routine jumps are frequent. Away from zero offset φ̂

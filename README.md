@@ -106,7 +106,7 @@ tree unless the row says otherwise.
 | CD scan from reset on a +20,000 and a −20,000 ps/nm channel, 16 lanes, linewidth on the transmit laser | ends at +20,000 and −20,000 exactly (+19,500 before the common scan mask), then 2 and 4 bit errors in 1,287,720 bits and no erasure over five superframes with a commit among them | `make regress` (`top_acq_scan_pos_tx`, `top_acq_scan_neg_tx`) |
 | CD scan from reset at −20,000, −12,000, 0, +7,000 and +20,000 ps/nm, 16 lanes | every scan ends on the channel's dispersion, no erasure in the two superframes scored | `make regress` (`top_acq_scan_sweep_*`) |
 | foe capture at 200 MHz and ±3.5 GHz | settled 288, 1,440 and 1,392 beats after reset, no flag after that | `make test` (`carrier_capture`) |
-| frame after a move of ±1 to ±5 symbols while locked | last erasure 862 symbols after each of the 12 moves at 16 lanes, against 1,104 stated; the 80-lane tests have not run with the ±5 search (1,054 to 1,182 symbols for ±1 and ±2 with the ±2 search, against 1,424) | `make test` (`frame_moves`, `frame_moves_wide`), `make regress` (`frame_moves_80`, `frame_moves_wide_80`) |
+| frame after a move of ±1 to ±5 symbols while locked | last erasure 862 symbols after each of the 12 moves at 16 lanes and 1,118 to 1,182 after the 7 moves at 80, against 1,104 and 1,424 stated | `make test` (`frame_moves`, `frame_moves_wide`), `make regress` (`frame_moves_80`, `frame_moves_wide_80`) |
 | timing lock at roll-off 0.05, 12 dB, 40 ps DGD, ±3.5 GHz, ±100 ppm | locked at 16 and 80 lanes | `make test` (`tr_channel_if_pos`, `tr_channel_if_neg`), `make regress` (`tr_lanes80_rolloff_*`) |
 | mutant table, every unit in CI | 28 of 30 rows killed or proved equivalent, rows 24 and 31 waived | `make mutants` |
 | unwrap prefix against the serial recursion | proved at four lanes, unbounded (abc pdr) | `make formal` |
