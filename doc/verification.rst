@@ -1395,17 +1395,25 @@ figures, every miss with its position and cause, the outcome per class of event,
 the receiver slips, the garbled intervals and the total. The fraction is taken over the delivered events,
 and events whose superframe was not delivered are printed apart. The environment
 variable ``PDSP_LAUNCH`` puts a command in front of every build, generator run and
-simulation of the targets, for a machine that queues its large jobs.
+simulation of the targets, for a machine that queues its large jobs. The time-out of
+each run (``--timeout``, 3,600 s) then also counts the time that the run waits in
+that queue.
 
 Status
 ------
 
-``make target2 TARGET_ARGS="--jobs 2"`` ran on the RTL of commit 353804d, with the
-scoreboard as it was before garbled intervals counted, two simulations at a time, in
-about 40 minutes with the build. The script found its operating point at 10.67 dB,
-where the generator's float model crosses BER 1e-3 between 10 dB (2.10e-3) and
-11 dB (6.93e-4) for seed 7 at IF −848 MHz. The earlier figure of 11.09 dB was the
-crossing of the float model before its changes and no longer applies.
+``make target2 TARGET_ARGS="--jobs 2"`` ran on this tree, two simulations at a time,
+in 98 minutes after the build, much of it spent waiting in the machine's job queue.
+The script found its operating point at 10.73 dB, where the generator's float model
+crosses BER 1e-3 between 10 dB (3.62e-3) and 11 dB (6.28e-4) for seed 7 at IF
+−848 MHz. That BER leaves the float model's erased symbols out. Counted as one wrong
+bit each, as targets 1 and 3 count them, the crossing would lie at 12.11 dB (the
+float model erased 32% of the symbols at 9 dB, 13% at 10 dB and 1.3% at 11 dB).
+
+Five of the six simulations ran, seeds 8 to 12. The simulation of seed 7 waited in
+the job queue that ``PDSP_LAUNCH`` put in front of it until the script's time-out of
+3,600 s ended it, because the time-out also counts the time in the queue, so its 52
+events have no outcome and the script reports a failed simulation.
 
 .. list-table::
    :header-rows: 1
@@ -1415,50 +1423,87 @@ crossing of the float model before its changes and no longer applies.
      - flagged
      - missed
      - not delivered
-   * - 84 slips on a pilot
-     - 75
+   * - 70 slips on a pilot
+     - 62
      - 8
-     - 1
      - 0
-   * - 84 slips on a beat boundary
-     - 80
+     - 0
+   * - 70 slips on a beat boundary
+     - 67
+     - 3
+     - 0
+     - 0
+   * - 70 slips inside an interval
+     - 64
      - 4
-     - 0
-     - 0
-   * - 84 slips inside an interval
-     - 79
-     - 4
-     - 1
-     - 0
-   * - 30 transmit laser steps
-     - 1
-     - 27
      - 2
      - 0
-   * - 30 oscillator steps
+   * - 25 transmit laser steps
      - 0
-     - 13
+     - 25
+     - 0
+     - 0
+   * - 25 oscillator steps
+     - 0
+     - 11
+     - 7
+     - 7
+   * - all 260
+     - 193 (76.3% of 253 delivered)
+     - 51
      - 9
-     - 8
-   * - all 312
-     - 235 (77.3% of 304 delivered)
-     - 56
-     - 13
-     - 8
+     - 7
 
-Every miss was charged to a run that started after the event's second pilot. The
-two slip misses are receiver slips of 30 and 15 symbols, turned and back inside one
-interval and not erased, 2,100 and 2,461 symbols after the slip. The two transmit
-step misses are runs of 14 and 38 symbols about 9,300 and 10,400 symbols after steps
-of 451 and 974 MHz that foe followed. Seven of the nine oscillator step misses
-follow steps of 640 to 827 MHz, which move the symbols by more than the position
-search follows. In those superframes the bit errors rise to 1,340 to 2,087 against
-about 250, so moved data left unerased in part of the intervals, and two
-superframes delivered after such a step carry about 5,000 unerased symbols at a BER
-near one half. The other two follow steps of −341 and +351 MHz. The scoreboard found
-129 receiver slips, 111 of them flagged and 83 in the scope of a missed event, and
-18 unflagged, 8 of them outside the scope of every event and three of those ahead
-of the first event.
+Target 2 is not met, and it cannot be met while laser steps are flagged. foe flags
+every step of 300 MHz and more that it follows, and frame erases from 52 beats ahead
+of the flag to the pilots that confirm the rotation after it, so the interval after
+the second pilot was erased on both polarizations (126 of 126 symbols) for every
+delivered transmit step and every oscillator step that was not missed. Steps are a
+fifth of the events, so even with every slip corrected this run could not pass 83%
+of the delivered events. The slips alone reach 91.9% (193 of 210). Each of the 15
+flagged slips has the interval after its second pilot erased whole on one
+polarization (63 of 126 symbols). Before the first event the simulations already
+erase 1.5% to 2.4% of the payload at this SNR, so some of these flags need not come
+from the slip. Which decision erased each interval was not traced.
+
+The misses, as the script printed them:
+
+- Seven oscillator steps of +495, +640, +641, +675, −682, −799 and −827 MHz (seeds 9,
+  8, 10, 11, 12, 11 and 12). Each is missed on a garbled interval 2,856 to 13,625
+  symbols after the step, with 42 to 49 of its 63 unerased symbols wrong, whose data
+  best match the symbols sent 3 positions away (4 for −799 and −827 MHz). The steps
+  move the symbols beyond the two positions that frame's position search follows,
+  and an interval whose two references agree with the accepted rotation by chance
+  then leaves with the moved data (the frame section's "Delivery").
+- Two slips inside an interval (+1 on Y, seed 9, and −1 on Y, seed 11), each charged
+  with an unflagged run that belongs to the next event, a slip on a pilot of both
+  polarizations: tx Y turned by +1 for the 26 symbols ahead of a slip of −1, and tx X
+  turned by 2 for the 31 symbols ahead of a slip of +2. Every symbol of both runs is
+  wrong by minus the pilot slip's turn, so the correction of that slip started 26 and
+  31 symbols ahead of the pilot. This matches the first pattern of the frame
+  section's "Limits" (a slip localized at the only weak symbol of its interval), but
+  frame's status was not traced. The scoreboard counts such a run as a receiver
+  slip, because it starts ahead of the slip's first symbol, and charges it to the
+  event before.
+
+The scoreboard found 95 receiver slips, 85 flagged and 53 charged to events. Of the
+10 unflagged, three are the corrections of a pilot slip that start early (the two
+above and one of 42 symbols, seed 10, ahead of the first event), six are runs in
+data moved by an oscillator step and one is a run of 10 symbols (seed 8) with no
+event near it. It also found 281 garbled intervals, 168 of them charged to events.
+The other 113 are every unerased interval of two superframes delivered after an
+unfollowed move: superframe 16 of seed 8 (79 intervals, data sent 3 positions
+earlier, two superframes after the step of 640 MHz) and superframe 11 of seed 11
+(34 intervals, data sent 4 positions later, after the step of −799 MHz). Each of the
+two superframes has about 5,000 unerased symbols at a BER near one half and the
+rest erased. Both lie beyond the 65,536 symbols that the scoreboard charges to a
+step, so they count against no event.
+
+The scoreboard takes the second pilot of an oscillator step from the step symbol
+plus its spread, which is 192 to 256 symbols later than the rule in "Rotated runs
+and event outcomes" gives from the first affected symbol. No run and no garbled
+interval of this run lies between the two, so no miss of these 25 steps depends on
+it.
 
 On commit 5abcbf7 ``make regress`` ran every line of the list with ``JOBS=3`` on a
 machine shared with other work. It took two hours, 4,577 CPU seconds in 51 builds

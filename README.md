@@ -121,7 +121,7 @@ tree unless the row says otherwise.
 | cdc coefficients from the shared sine table | 1.11 LSB worst error against a bound of 4 | `make test` (`cdc_coef_16`) |
 | timing detector gain under DGD at 45° | +0.09 dB at 16 and 49.5 ps against zero DGD | `make test` (`tr_dgd`) |
 | target 1, fixed-point penalty | not met as a figure: only the two channels at IF 0 of the six could be measured. At IF ±3.5 GHz on 20,000 ps/nm the timing loop does not lock, in the RTL and in the float model of the same sections, because cdc's taper at that dispersion removes the far roll-off band that carries the clock tone. At IF 0, erasures counted as half wrong, BER 1e-3 at 12.09 dB RTL against 12.12 dB float on +20,000 ps/nm (−0.03 dB, 12 and 13 dB, 12 superframes scored) and at 11.78 dB against 11.96 dB on −20,000 ps/nm (−0.18 dB, 11 and 12 dB, 4 superframes scored). The test plan gives every point with its erased fraction | `make target1 TARGET_ARGS="--superframes 16 --snrs 12,13 --channels 20000:0"` and `TARGET_ARGS="--superframes 8 --snrs 11,12 --channels -20000:0"`, on the RTL before this tree's foe, frame, tr and eq changes |
-| target 2, slips and steps corrected by the second pilot | 77.3% (235 of 304 delivered events), 56 flagged, 13 missed, 8 not delivered, 312 events in six simulations, at 10.67 dB (the script's float crossing of BER 1e-3), on the RTL before this tree's foe, frame and eq changes and with the scoreboard before garbled intervals counted | `make target2 TARGET_ARGS="--jobs 2"` |
+| target 2, slips and steps corrected by the second pilot | not met: 76.3% (193 of 253 delivered events), 51 flagged, 9 missed, 7 not delivered, of 260 events in five of the six simulations, at 10.73 dB (the script's float crossing of BER 1e-3). The simulation of seed 7 did not run, because the script's time-out ended it while it waited in the job queue. No laser step is corrected, because every followed step is flagged, and the slips alone reach 91.9% | `make target2 TARGET_ARGS="--jobs 2"` |
 | target 3, added penalty at 100 krad/s and 50 ps DGD | not met as a figure, the IF ±3.5 GHz channels as target 1. At IF 0 the RTL crossed BER 1e-3 at 12.39 dB against 12.54 dB static on +20,000 ps/nm (−0.15 dB) and at 11.99 dB against 11.78 dB on −20,000 ps/nm (+0.21 dB), against 0.5 dB, one attempt | `make target3 TARGET_ARGS="--superframes 8 --snrs 11,12 --channels 20000:0,-20000:0"`, on the RTL before this tree's foe, frame, tr and eq changes |
 
 ## Synthesis and layout
@@ -302,27 +302,34 @@ or a feature or check not yet built. Tests marked `known` in `dv/tests.list` run
   `top_tx_step_cd`, `top_random_1` to `_3`, `_far_5`, `_far_6`, `_far_80`, the two
   new 80-lane random seeds, the oscillator step tests and `chain_step_sweep_80`
   were not run on it.
-- Target 2 is not met. Its six simulations inject 312 events (252 slips and 60
-  laser steps). On the RTL before this tree's foe, frame and eq changes, at 10.67 dB,
-  the script's own operating point
-  (the float model's crossing of BER 1e-3, which moved from 11.09 dB with the float
-  model's changes), 235 of the 304 delivered were corrected by the second pilot
-  (77.3%), 56 flagged and 13 missed, with the scoreboard before garbled intervals
-  counted. The misses: two slips and two transmit steps of 451 and 974 MHz through
-  short receiver slips (14 to 38 symbols) 2,100 to 10,400 symbols later, and nine
-  oscillator steps. Seven of those are steps of 640 to 827 MHz, which move the
-  symbols by more than frame's position search follows, and the rest of their
-  superframe leaks moved data unerased in some intervals (five to eight times the
-  usual bit errors). Two superframes delivered after such a step carry about 5,000
-  unerased symbols at a BER near one half, beyond the scope that the scoreboard
-  charges to the step. The scoreboard found 129 receiver slips, 18 of them
-  unflagged, 3 of those ahead of the first event. The scoreboard now also misses an
-  event on a garbled interval (more than half of its unerased payload wrong) after
-  its second pilot, and that rule has not yet run in a whole target 2 run. With
-  this tree's flag on followed steps every laser step of 300 MHz and more is flagged,
-  not corrected, so while steps make up a fifth of the events the design cannot
-  reach 99% corrected. This is the second attempt at target 2, so the miss is listed
-  with the figure above.
+- Target 2 is not met. `make target2 TARGET_ARGS="--jobs 2"` on this tree found its
+  operating point at 10.73 dB (the float model's crossing of BER 1e-3 with its
+  erased symbols left out) and ran five of its six simulations, 260 of the 312
+  events. The simulation of seed 7 never started, because the script's time-out of
+  3,600 s also counts the time that `PDSP_LAUNCH` keeps a job waiting, and it ran
+  out in the queue. Of the 253 delivered events 193 were corrected by the second pilot (76.3%),
+  51 flagged and 9 missed, and 7 were not delivered. No laser step is corrected.
+  foe flags every step of 300 MHz and more that it follows, so frame's erasure
+  covers the interval after the second pilot on both polarizations, and all 25
+  transmit steps and the 11 oscillator steps that were not missed count as flagged.
+  While steps are a fifth of the events the design cannot reach 99%. The slips alone
+  reach 91.9% (193 of 210), with 15 flagged by a whole-interval erasure on one
+  polarization after the second pilot. The misses:
+  - seven oscillator steps of 495 to 827 MHz. They move the symbols by 3 or 4
+    positions, beyond frame's position search of ±2, and each is missed on an
+    interval of moved data that left unerased 2,856 to 13,625 symbols after the step.
+  - two slips inside an interval, charged with a run of 26 or 31 unflagged symbols
+    that belongs to the next event, a slip on a pilot. Its correction started at a
+    symbol ahead of the pilot, as in the first pattern of the frame section's
+    "Limits". The scoreboard takes a run that starts ahead of an event for a
+    receiver slip and charges it to the event before.
+
+  The scoreboard found 95 receiver slips, 10 of them unflagged (three early pilot
+  corrections, six runs in moved data, one other). Two superframes delivered after
+  an unfollowed move carry about 5,000 unerased symbols each at a BER near one half,
+  beyond the scope that the scoreboard charges to the step, so they count against
+  no event. This is the third attempt at target 2, so the miss stays listed with
+  the figure above.
 - Receiver slips while foe follows a step of 300 to 700 MHz: while the estimate
   lags, the window's tap compensation at the old estimate makes the receiver slip
   about seven times as often, and many of those slips turn and return inside one
