@@ -1413,7 +1413,14 @@ float model erased 32% of the symbols at 9 dB, 13% at 10 dB and 1.3% at 11 dB).
 Five of the six simulations ran, seeds 8 to 12. The simulation of seed 7 waited in
 the job queue that ``PDSP_LAUNCH`` put in front of it until the script's time-out of
 3,600 s ended it, because the time-out also counts the time in the queue, so its 52
-events have no outcome and the script reports a failed simulation.
+events have no outcome and the script reports a failed simulation. The table below
+is the script's. Seed 7 then ran on its own with the script's plusargs and the same
+build, outside the script: 42 of its 50 delivered events corrected, 7 flagged (the
+five transmit steps and two oscillator steps), one missed (an oscillator step of
++748 MHz, on a garbled interval 2,568 symbols after it with the data sent 4
+positions earlier) and two oscillator steps not delivered. With it, the six
+simulations give 235 of 303 delivered events corrected (77.6%), 58 flagged, 10
+missed and 9 not delivered, and 107 receiver slips, 14 of them unflagged.
 
 .. list-table::
    :header-rows: 1

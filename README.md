@@ -121,7 +121,7 @@ tree unless the row says otherwise.
 | cdc coefficients from the shared sine table | 1.11 LSB worst error against a bound of 4 | `make test` (`cdc_coef_16`) |
 | timing detector gain under DGD at 45° | +0.09 dB at 16 and 49.5 ps against zero DGD | `make test` (`tr_dgd`) |
 | target 1, fixed-point penalty | not met as a figure: only the two channels at IF 0 of the six could be measured. At IF ±3.5 GHz on 20,000 ps/nm the timing loop does not lock, in the RTL and in the float model of the same sections, because cdc's taper at that dispersion removes the far roll-off band that carries the clock tone. At IF 0, erasures counted as half wrong, BER 1e-3 at 12.09 dB RTL against 12.12 dB float on +20,000 ps/nm (−0.03 dB, 12 and 13 dB, 12 superframes scored) and at 11.78 dB against 11.96 dB on −20,000 ps/nm (−0.18 dB, 11 and 12 dB, 4 superframes scored). The test plan gives every point with its erased fraction | `make target1 TARGET_ARGS="--superframes 16 --snrs 12,13 --channels 20000:0"` and `TARGET_ARGS="--superframes 8 --snrs 11,12 --channels -20000:0"`, on the RTL before this tree's foe, frame, tr and eq changes |
-| target 2, slips and steps corrected by the second pilot | not met: 76.3% (193 of 253 delivered events), 51 flagged, 9 missed, 7 not delivered, of 260 events in five of the six simulations, at 10.73 dB (the script's float crossing of BER 1e-3). The simulation of seed 7 did not run, because the script's time-out ended it while it waited in the job queue. No laser step is corrected, because every followed step is flagged, and the slips alone reach 91.9% | `make target2 TARGET_ARGS="--jobs 2"` |
+| target 2, slips and steps corrected by the second pilot | not met: 76.3% (193 of 253 delivered events), 51 flagged, 9 missed, 7 not delivered, of 260 events in five of the six simulations, at 10.73 dB (the script's float crossing of BER 1e-3). The simulation of seed 7 did not run, because the script's time-out ended it while it waited in the job queue. Run afterwards with the script's plusargs, it brings the six to 77.6% (235 of 303), 58 flagged, 10 missed. No laser step is corrected, because every followed step is flagged, and the slips alone reach 91.9% | `make target2 TARGET_ARGS="--jobs 2"` |
 | target 3, added penalty at 100 krad/s and 50 ps DGD | not met as a figure, the IF ±3.5 GHz channels as target 1. At IF 0 the RTL crossed BER 1e-3 at 12.39 dB against 12.54 dB static on +20,000 ps/nm (−0.15 dB) and at 11.99 dB against 11.78 dB on −20,000 ps/nm (+0.21 dB), against 0.5 dB, one attempt | `make target3 TARGET_ARGS="--superframes 8 --snrs 11,12 --channels 20000:0,-20000:0"`, on the RTL before this tree's foe, frame, tr and eq changes |
 
 ## Synthesis and layout
@@ -308,7 +308,10 @@ or a feature or check not yet built. Tests marked `known` in `dv/tests.list` run
   events. The simulation of seed 7 never started, because the script's time-out of
   3,600 s also counts the time that `PDSP_LAUNCH` keeps a job waiting, and it ran
   out in the queue. Of the 253 delivered events 193 were corrected by the second pilot (76.3%),
-  51 flagged and 9 missed, and 7 were not delivered. No laser step is corrected.
+  51 flagged and 9 missed, and 7 were not delivered. Seed 7, run afterwards on its
+  own with the script's plusargs, adds 42 corrected, 7 flagged, one oscillator step
+  of 748 MHz missed (moved by 4 positions) and 2 not delivered, so the six give
+  77.6% (235 of 303). No laser step is corrected.
   foe flags every step of 300 MHz and more that it follows, so frame's erasure
   covers the interval after the second pilot on both polarizations, and all 25
   transmit steps and the 11 oscillator steps that were not missed count as flagged.
