@@ -76,8 +76,17 @@ Float receiver model
 The float model runs the algorithms of the specification on the same converter
 codes, with the register reset values and without fixed-point widths. Its ingress
 removes DC and orthogonalizes with statistics of the whole capture, and pdsp_cdc is
-overlap-save with the mask and taper of the cdc section. From timing recovery on it
-follows the unit sections step by step:
+overlap-save with the mask and taper of the cdc section, centred on the carrier bin.
+From the carrier measurement on it follows the unit sections step by step:
+
+- Carrier bin. The measurement of the cdc section's "Carrier bin" (the lag-one
+  products at its lanes, over the ``2^12`` beats after the first beat of signal)
+  gives ``k0``. The timing loop is held at its nominal step until ``carrier_done``,
+  24 clocks after the window, as the sequencer holds it in the scan stage. The
+  bank with ``k0`` takes over at the first block whose bin product comes after the
+  longest fill (``POINTS/8 + 32`` clocks) from ``carrier_done``, and blocks before
+  it use ``k0 = 0``. With the scan skipped, as in every top-level test, that block
+  reaches the timing loop about 230 clocks after its release at 16 lanes.
 
 - Timing. The cubic interpolator makes words of ``2·LANES`` output samples at the
   step in force. The detector of the tr section runs on the band-edge prefiltered
@@ -128,6 +137,12 @@ follows the unit sections step by step:
 These differences from the specification remain:
 
 - Ingress uses whole-capture statistics in place of its adaptive loops.
+- The carrier bin is rounded from the angle of the float sum, without the CORDIC
+  and its scaling, so it can differ from the unit's by one bin. The clocks of the
+  measurement and of the bank change count from the first converter sample and
+  leave out the latency of ingress and the clocks of reset. The timing loop is held
+  for a new measurement after every LOS, but the bin of the first measurement is
+  kept.
 - LOS is found from the window power against a quarter of the median window
   power, not from ``los_on`` and ``los_off``. The sequencer's CD scan, watchdogs and
   escalations are left out, and CMA lasts a fixed 40,000 symbols in place of
@@ -371,6 +386,9 @@ and scores two superframes.
      - as above
    * - ``top_if_pos``, ``top_if_neg``
      - IF ±0.115 Rs (±3,507 MHz)
+     -
+   * - ``top_if_pos_cd``, ``top_if_neg_cd``
+     - IF ±0.115 Rs (±3,507 MHz) at 20,000 ps/nm
      -
    * - ``top_freq_step``
      - LO +300 MHz and transmit laser −300 MHz steps in mid-superframe, linewidth

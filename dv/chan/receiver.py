@@ -9,6 +9,8 @@ OVERLAP = 384
 NEW = POINTS - OVERLAP
 DELAY = OVERLAP // 2
 K_Q = 1039429302
+CARRIER_BEATS = 2**12  # carrier measurement window
+CARRIER_DONE = 24  # clocks from the window's last beat to carrier_done
 
 # timing loop of pdsp_tr at its register defaults, steps in input samples per output sample
 T_NOM = round(2**32 * 61.44 / 61.0) / 2**32
@@ -55,17 +57,75 @@ RUN_MAX = 15
 SEARCH = (-2, -1, 1, 2)
 
 
-def cd_filter(disp):
-    """Per-bin response with the integer mask and taper of pdsp_cdc."""
+def cd_filter(disp, carrier=0):
+    """Per-bin response with the integer mask and taper of pdsp_cdc, centred on the carrier bin."""
     k = np.fft.fftfreq(POINTS, 1.0 / POINTS).astype(np.int64)
     delta_f = channel.FS / POINTS
     kcd = np.pi * channel.WAVELENGTH**2 * delta_f**2 / channel.LIGHT * 1e-3
     kd = (int(disp) * K_Q + (1 << 23)) >> 24
-    m = abs(kd) * np.abs(k)
+    m = abs(kd) * np.abs(k - carrier)
     thresholds = 3 * (1 << 21) * (48 + np.arange(16))
     z = np.sum(m[:, None] > thresholds[None, :], axis=1)
     amplitude = (1 + np.cos(np.pi * z / 16)) / 2
-    return amplitude * np.exp(1j * (kcd * disp * k.astype(float)**2 - 2 * np.pi * DELAY * k / POINTS))
+    linear = 2 * np.pi * DELAY / POINTS + 2 * kcd * disp * carrier
+    return amplitude * np.exp(1j * (kcd * disp * k.astype(float)**2 - linear * k))
+
+
+def carrier_bin(pols, first_beat, lanes):
+    """Carrier bin from the lag-one products of both polarizations over the measurement window."""
+    width = 2 * lanes
+    count = min(16, lanes)
+    at = 1 + np.arange(count) * (width // count)
+    beats = pols[:, first_beat * width:(first_beat + CARRIER_BEATS) * width].reshape(2, -1, width)
+    lag = np.sum(beats[:, :, at] * np.conj(beats[:, :, at - 1]))
+    k0 = int(np.rint(np.angle(lag) * POINTS / (2 * np.pi)))
+    return int(np.clip(k0, -POINTS // 16, POINTS // 16))
+
+
+def cdc_timing(lanes):
+    """Clocks of pdsp_cdc at this lane count: latency and block start to its bin product."""
+    width = 2 * lanes
+    beats = NEW // width
+    parallel = 1
+    while parallel * beats < POINTS:
+        parallel *= 2
+    slots = POINTS // parallel
+    stages = int(np.log2(POINTS))
+    return beats + 3 * slots + 6 + 6 * stages, beats + slots + 1 + 3 * stages
+
+
+def carrier_stage(pols, dark, lanes, disp):
+    """Carrier measurement of the scan stage, the compensated samples and the dark flags for tr.
+
+    The sequencer pulses the measurement in the clock after it enters the scan stage (after
+    reset and after every LOS) and moves to timing on carrier_done. tr is held at its nominal
+    step until then, which the model expresses as a dark stretch for tr alone. The bank with
+    the new carrier bin is filled after carrier_done and takes over at the next block start.
+    Only the first measurement sets the bin.
+    """
+    width = 2 * lanes
+    latency, product = cdc_timing(lanes)
+    light = np.flatnonzero(~dark[:pols.shape[1]])
+    starts = [int(light[0])] + [int(i) for i in light[1:] if dark[i - 1]] if light.size else []
+    held = dark.copy()
+    carrier = 0
+    switch = None
+    for number, start in enumerate(starts):
+        first_beat = -(-start // width) + 1
+        done = first_beat + CARRIER_BEATS - 1 + CARRIER_DONE
+        held[start:max(start, (done + 1 - latency) * width - DELAY)] = True
+        if number == 0 and (first_beat + CARRIER_BEATS) * width <= pols.shape[1]:
+            carrier = carrier_bin(pols, first_beat, lanes)
+            fill_end = done + 1 + POINTS // 8 + 32
+            switch = NEW * (-(-(fill_end - product) // (NEW // width)))
+    if disp == 0:
+        return pols, held, carrier, switch
+    before = np.array([overlap_save(p, cd_filter(disp)) for p in pols])
+    if switch is None:
+        return before, held, carrier, switch
+    after = np.array([overlap_save(p, cd_filter(disp, carrier)) for p in pols])
+    cut = max(switch - DELAY, 0)
+    return np.concatenate([before[:, :cut], after[:, cut:]], axis=1), held, carrier, switch
 
 
 def overlap_save(signal, response):
@@ -745,10 +805,16 @@ def run(codes, scenario, chan, lanes=16, per_superframe=None):
     """Float receiver over the channel's converter codes, returning errors, bits and erasures."""
     dark = dark_samples(codes, lanes)
     pols = ingress(codes)
-    if scenario.disp != 0:
-        response = cd_filter(scenario.disp)
-        pols = np.array([overlap_save(p, response) for p in pols])
-    samples, where, lock = timing(pols, dark, lanes)
+    pols, held, carrier, switch = carrier_stage(pols, dark, lanes, scenario.disp)
+    if switch is not None:
+        print(f"float model: carrier bin {carrier} ({carrier * channel.FS / POINTS / 1e6:.0f} MHz) "
+              f"from converter sample {switch - DELAY} on")
+    samples, where, lock = timing(pols, held, lanes)
+    if lock.any():
+        print(f"float model: timing lock at converter sample {where[np.argmax(lock)]:.0f} "
+              f"(clock {where[np.argmax(lock)] / (2 * lanes):.0f})")
+    else:
+        print("float model: timing never locked")
     eq = equalize(samples, where, lock, dark, lanes)
     framer = Framer(eq, lanes)
     delivered = framer.run()
