@@ -103,6 +103,12 @@ module tb_top #(
       "lanes80": sc.superframes = 8;
       "if_pos": sc.if_mhz = 3507;
       "if_neg": sc.if_mhz = -3507;
+
+      // carrier far off centre at full dispersion, so the cdc mask must follow it
+      "if_pos_cd", "if_neg_cd": begin
+        sc.if_mhz = (test_name == "if_pos_cd") ? 3507 : -3507;
+        sc.cd_ps_nm = 20000;
+      end
       "freq_step": begin
         sc.linewidth_khz = 30500;
         sc.superframes   = 12;
