@@ -13,6 +13,10 @@ K_Q = 1039429302
 K_FRAC = 24
 FFT_FRAC = 16  # 4 fraction bits inside the transforms
 COEF_FULL = 2047
+CARRIER_BEATS = 2**12  # measurement window
+CARRIER_DONE = 24  # clocks from the window's last beat to carrier_done, at most
+BAUD = 30.5e9
+ROLLOFF = 0.1
 
 
 def sizes(lanes, points):
@@ -52,32 +56,38 @@ def kd_int(disp, points):
     return ((value + (1 << 31)) % (1 << 32)) - (1 << 31)
 
 
-def taper(disp, points):
-    """Amplitude a(k) for signed bins in FFT order, from the integer rule."""
-    kd = abs(kd_int(disp, points))
+def signed_bins(points):
     k = np.arange(points)
-    ks = np.where(k < points // 2, k, k - points)
-    m = kd * np.abs(ks).astype(object)
+    return np.where(k < points // 2, k, k - points)
+
+
+def taper(disp, points, carrier=0):
+    """Amplitude a(k) for signed bins in FFT order, from the integer rule about the carrier bin."""
+    kd = abs(kd_int(disp, points))
+    m = kd * np.abs(signed_bins(points) - carrier).astype(object)
     z = np.zeros(points, dtype=int)
     for i in range(16):
         z += np.array([int(v > 3 * 2**21 * (48 + i)) for v in m])
     return np.where(z >= 16, 0.0, 0.5 * (1 + np.cos(np.pi * z / 16)))
 
 
-def response(disp, points, mask=None):
-    """Float H[k] in FFT order, tapered by the rule at the mask's dispersion."""
+def response(disp, points, mask=None, carrier=0):
+    """Float H[k] in FFT order, tapered by the rule at the mask's dispersion.
+
+    The quadratic phase is taken about the carrier bin, and its constant part
+    -K·D·k0² is kept, so H matches the coefficients bin for bin.
+    """
     kf = np.pi * WAVELENGTH**2 * (FS / points) ** 2 / LIGHT * 1e-3
     d = 3 * points // 16
-    k = np.arange(points)
-    ks = np.where(k < points // 2, k, k - points)
-    phase = kf * disp * ks.astype(float) ** 2 - 2 * np.pi * d * ks / points
-    return taper(disp if mask is None else mask, points) * np.exp(1j * phase)
+    ks = signed_bins(points).astype(float)
+    phase = kf * disp * ((ks - carrier) ** 2 - carrier**2) - 2 * np.pi * d * ks / points
+    return taper(disp if mask is None else mask, points, carrier) * np.exp(1j * phase)
 
 
-def overlap_save(x, disp, points):
+def overlap_save(x, disp, points, carrier=0):
     """Block-wise float overlap-save, output index equals input index."""
     z = sizes(1, points)
-    h = response(disp, points)
+    h = response(disp, points, carrier=carrier)
     y = np.zeros(len(x), dtype=complex)
     xp = np.concatenate([np.zeros(z["overlap"], dtype=complex), x])
     for b in range(len(x) // z["new"]):
@@ -89,8 +99,8 @@ def overlap_save(x, disp, points):
     return y
 
 
-def linear(x, disp, points):
-    h = scipy.fft.ifft(response(disp, points))
+def linear(x, disp, points, carrier=0):
+    h = scipy.fft.ifft(response(disp, points, carrier=carrier))
     return scipy.signal.oaconvolve(x, h)[:len(x)]
 
 
@@ -198,7 +208,55 @@ def scale_disp(value, points):
     return int(round(value * points / 1024))
 
 
+# Carrier scenario: parts of one IF in GHz, each with a measurement at its start and
+# then segments of (disp, bypass). The bin of the last part lies beyond the clamp.
+CARRIER_PARTS = [(3.5, [(20000, 0), (20000, 1), (-20000, 0)]),
+                 (-3.5, [(20000, 0)]),
+                 (4.5, [(-20000, 0)])]
+
+
+def band_noise(rng, count, if_hz, rms):
+    """Complex noise with a raised-cosine power spectrum of the line signal, moved to if_hz."""
+    freq = scipy.fft.fftfreq(count, 1.0 / FS)
+    edge = np.abs(freq) - (1 - ROLLOFF) * BAUD / 2
+    power = np.where(edge <= 0, 1.0, 0.5 * (1 + np.cos(np.pi * np.clip(edge, 0, ROLLOFF * BAUD) / (ROLLOFF * BAUD))))
+    white = rng.normal(size=count) + 1j * rng.normal(size=count)
+    shaped = scipy.fft.ifft(scipy.fft.fft(white) * np.sqrt(power))
+    shaped *= rms * np.sqrt(2) / np.sqrt(np.mean(np.abs(shaped) ** 2))
+    return shaped * np.exp(2j * np.pi * if_hz * np.arange(count) / FS)
+
+
+def gen_carrier(args):
+    z = sizes(args.lanes, args.points)
+    rng = np.random.default_rng(args.seed)
+    seg_len = segment_clocks(args.lanes, args.points)
+    measure = CARRIER_BEATS + CARRIER_DONE + 2
+    lines = []
+    parts = []
+    beat = 0
+    for if_ghz, segs in CARRIER_PARTS:
+        start = beat
+        lines.append(f"{beat + 1} carrier")
+        for number, (disp, bypass) in enumerate(segs):
+            lines.append(f"{beat} {scale_disp(disp, args.points)} {bypass} 0 0")
+            beat += seg_len + (measure if number == 0 else 0)
+        parts.append((start, beat, if_ghz))
+    data = np.zeros((beat, 2, z["s"]), dtype=complex)
+    for start, stop, if_ghz in parts:
+        for pol in range(2):
+            data[start:stop, pol, :] = band_noise(rng, (stop - start) * z["s"], if_ghz * 1e9,
+                                                  args.rms).reshape(-1, z["s"])
+    rows = np.clip(np.round(np.stack([data.real, data.imag], axis=-1)), -512, 511)
+    write_ints(args.out, rows.reshape(beat, -1))
+    with open(args.sched, "w") as f:
+        f.write(f"beats {beat}\n")
+        f.write("\n".join(lines) + "\n")
+    return 0
+
+
 def gen_filter(args):
+    if args.scenario == "carrier":
+        return gen_carrier(args)
     z = sizes(args.lanes, args.points)
     rng = np.random.default_rng(args.seed)
     seg_len = segment_clocks(args.lanes, args.points)
@@ -218,7 +276,7 @@ def gen_filter(args):
 
 
 def read_schedule(path):
-    segs, resets = [], []
+    segs, resets, pulses = [], [], []
     with open(path) as f:
         for line in f:
             p = line.split()
@@ -226,17 +284,63 @@ def read_schedule(path):
                 continue
             if p[1] == "reset":
                 resets.append((int(p[0]), int(p[2])))
+            elif p[1] == "carrier":
+                pulses.append(int(p[0]))
             else:
                 segs.append((int(p[0]), int(p[1]), int(p[2]), int(p[3]), int(p[4])))
-    return segs, resets
+    return segs, resets, pulses
 
 
-def target_at(segs, clock):
+def target_at(segs, clock, bins=()):
+    """Dispersion and bank carrier bin that the unit works towards at a beat.
+
+    bins holds (beat of carrier_done, carrier_bin) of the epoch. A bank in bypass has
+    bin 0, and so has every bank at zero dispersion, whose response does not depend on it.
+    """
     value = effective(segs[0])
+    bypass = segs[0][2]
     for seg in segs:
         if seg[0] <= clock:
             value = effective(seg)
-    return value
+            bypass = seg[2]
+    carrier = 0
+    for beat, found in bins:
+        if beat <= clock:
+            carrier = found
+    return (value, 0 if bypass or value == 0 else carrier)
+
+
+def carrier_estimate(stim, pulse, points):
+    """Bin of round(arg(R)·POINTS/2π), clamped, over the window that follows a pulse."""
+    s = stim.shape[2]
+    count = min(16, s // 2)
+    at = 1 + np.arange(count) * (s // count)
+    window = stim[pulse + 1:pulse + 1 + CARRIER_BEATS]
+    lag = np.sum(window[:, :, at] * np.conj(window[:, :, at - 1]))
+    k0 = int(np.rint(np.angle(lag) * points / (2 * np.pi)))
+    return int(np.clip(k0, -points // 16, points // 16))
+
+
+def check_carrier(stim, pulses, found, points):
+    """Every pulse answered once, in time and within one bin of the float estimate."""
+    failures = []
+    left = sorted(found)
+    for pulse in pulses:
+        last = pulse + CARRIER_BEATS
+        answers = [k for k in left if last <= k[0] <= last + CARRIER_DONE + 3]
+        if len(answers) != 1:
+            failures.append(f"carrier pulse at beat {pulse}: {len(answers)} carrier_done between beats "
+                            f"{last} and {last + CARRIER_DONE + 3}")
+            continue
+        left.remove(answers[0])
+        expect = carrier_estimate(stim, pulse, points)
+        print(f"carrier pulse at beat {pulse}: bin {answers[0][1]} at beat {answers[0][0]}, "
+              f"float estimate {expect}")
+        if abs(answers[0][1] - expect) > 1:
+            failures.append(f"carrier pulse at beat {pulse}: bin {answers[0][1]}, float estimate {expect}")
+    for beat, value in left:
+        failures.append(f"carrier_done at beat {beat} (bin {value}) without a pulse")
+    return failures
 
 
 def check_filter(args):
@@ -248,24 +352,28 @@ def check_filter(args):
     stim = np.loadtxt(args.stim, dtype=float, ndmin=2)
     stim = stim[:, 0::2] + 1j * stim[:, 1::2]
     stim = stim.reshape(len(stim), 2, s)
-    segs, resets = read_schedule(args.sched)
+    segs, resets, pulses = read_schedule(args.sched)
     epochs = {}
     swaps = []
+    found = []
     with open(args.got) as f:
         for line in f:
             p = line.split()
             if p[0] == "E":
                 epochs[int(p[1])] = dict(start=int(p[2]), out={})
             elif p[0] == "S":
-                swaps.append((int(p[1]), int(p[2]), int(p[3])))
+                swaps.append((int(p[1]), int(p[2]), (int(p[3]), int(p[4]) if len(p) > 4 else 0)))
+            elif p[0] == "K":
+                found.append((int(p[1]), int(p[2]), int(p[3])))
             elif p[0] == "O":
                 v = np.array([int(t) for t in p[3:]], dtype=float)
                 epochs[int(p[1])]["out"][int(p[2])] = (v[0::2] + 1j * v[1::2]).reshape(2, s)
-    failures = []
+    failures = check_carrier(stim, pulses, [(beat, value) for _, beat, value in found], args.points)
     stats = {}
     checked_blocks = 0
     for e, ep in sorted(epochs.items()):
         start = ep["start"]
+        bins = [(beat, value) for epoch, beat, value in found if epoch == e]
         end = min([r[0] for r in resets if r[0] > start] + [len(stim)])
         x = np.concatenate([stim[start:end, pol, :].reshape(-1, 1) for pol in range(2)], axis=1)
         rels = sorted(ep["out"])
@@ -286,10 +394,11 @@ def check_filter(args):
         if m0 + nblocks * new > len(x):
             nblocks = (len(x) - m0) // new
         refs = {}
-        cands = sorted({effective(seg) for seg in segs})
-        for d in cands:
-            refs[d] = (np.stack([linear(x[:, pol], d, args.points) for pol in range(2)], 1),
-                       np.stack([overlap_save(x[:, pol], d, args.points) for pol in range(2)], 1))
+        cands = sorted({(d, k if d else 0) for d in {effective(seg) for seg in segs}
+                        for k in {0} | {value for _, value in bins}})
+        for d, k in cands:
+            refs[d, k] = (np.stack([linear(x[:, pol], d, args.points, k) for pol in range(2)], 1),
+                          np.stack([overlap_save(x[:, pol], d, args.points, k) for pol in range(2)], 1))
         for b in range(nblocks):
             m = m0 + b * new
             got = y[b * new:(b + 1) * new]
@@ -297,14 +406,15 @@ def check_filter(args):
             best = min(errs, key=errs.get)
             blk = m // new
             t_mul = blk * beats + fft_delay
-            settled = all(target_at(segs, start + t) == target_at(segs, start + t_mul)
+            target = target_at(segs, start + t_mul, bins)
+            settled = all(target_at(segs, start + t, bins) == target
                           for t in range(t_mul - fill - 2 * beats, t_mul + 1))
-            in_force = {target_at(segs, t) for t in range(0, start + t_mul + beats + 1)}
+            in_force = {target_at(segs, t, bins) for t in range(0, start + t_mul + beats + 1)}
             if best not in in_force:
-                failures.append(f"epoch {e} block {blk}: uses D={best} before it was set")
-            if settled and best != target_at(segs, start + t_mul):
-                failures.append(f"epoch {e} block {blk}: uses D={best}, expected "
-                                f"{target_at(segs, start + t_mul)} (retune too slow)")
+                failures.append(f"epoch {e} block {blk}: uses D, k0 = {best} before it was set")
+            if settled and best != target:
+                failures.append(f"epoch {e} block {blk}: uses D, k0 = {best}, expected {target} "
+                                f"(retune too slow)")
             st = stats.setdefault(best, dict(lin=[], ref=[], os=[], osref=[], first=[], firstref=[],
                                              last=[], lastref=[], maxerr=0.0))
             lin = refs[best][0][m:m + new]
@@ -317,14 +427,14 @@ def check_filter(args):
             st["firstref"].append(lin[:16])
             st["last"].append(got[-16:] - lin[-16:])
             st["lastref"].append(lin[-16:])
-            if best == 0:
+            if best[0] == 0:
                 d = got - lin
                 st["maxerr"] = max(st["maxerr"], np.abs(d.real).max(), np.abs(d.imag).max())
             if errs[best] > -10:
                 failures.append(f"epoch {e} block {blk}: error {errs[best]:.1f} dB against "
                                 f"every candidate (mixed coefficients or wrong output)")
             checked_blocks += 1
-    for d, st in sorted(stats.items()):
+    for (d, k), st in sorted(stats.items()):
         cat = lambda key: np.concatenate(st[key])
         e_os = db(cat("os"), cat("osref"))
         e_lin = db(cat("lin"), cat("ref"))
@@ -339,26 +449,30 @@ def check_filter(args):
         for name, val in own.items():
             small = args.points < 1024
             bounds[name] = max(args.bound_linear, val + 1.0) if small else args.bound_linear
-        print(f"D={d:6d}: blocks {len(st['lin'])}, against float overlap-save {e_os:.1f} dB, "
+        print(f"D={d:6d} k0 {k:4d}: blocks {len(st['lin'])}, against float overlap-save {e_os:.1f} dB, "
               f"against linear {e_lin:.1f} dB (first 16 {e_first:.1f}, last 16 {e_last:.1f}), "
               f"float overlap-save itself {own['all']:.1f} dB")
         if e_os > args.bound_os:
-            failures.append(f"D={d}: {e_os:.1f} dB against float overlap-save, bound {args.bound_os}")
+            failures.append(f"D={d} k0 {k}: {e_os:.1f} dB against float overlap-save, bound {args.bound_os}")
         for name, val in (("all", e_lin), ("first 16", e_first), ("last 16", e_last)):
             if val > bounds[name]:
-                failures.append(f"D={d}: {name} {val:.1f} dB against linear, bound {bounds[name]:.1f}")
+                failures.append(f"D={d} k0 {k}: {name} {val:.1f} dB against linear, bound {bounds[name]:.1f}")
         if d == 0:
             print(f"D=0: largest component error {st['maxerr']:.0f} LSB")
             if st["maxerr"] > 1 + 1e-6:
                 failures.append(f"D=0: component error {st['maxerr']:.0f} LSB, bound 1")
     expected = {effective(seg) for seg in segs}
-    missing = expected - set(stats)
+    missing = expected - {d for d, _ in stats}
     if missing:
         failures.append(f"no output block checked at D in {sorted(missing)}")
-    swap_values = [v for _, _, v in swaps]
-    for d in stats:
-        if d not in swap_values:
-            failures.append(f"D={d} used but never shown by active_disp at a swap")
+    missing = {value for _, _, value in found} - {k for d, k in stats if d} - {0}
+    if missing:
+        failures.append(f"no output block checked with carrier bin in {sorted(missing)}")
+    swap_values = [(d, k if d else 0) for _, _, (d, k) in swaps]
+    for pair in stats:
+        if pair not in swap_values:
+            failures.append(f"D, k0 = {pair} used but never shown by active_disp and active_carrier "
+                            f"at a swap")
     print(f"{checked_blocks} blocks checked, {len(swaps)} swaps, {len(epochs)} epochs")
     for f_ in failures[:20]:
         print("FAIL:", f_)
@@ -375,17 +489,18 @@ def check_coef(args):
             p = line.split()
             if p[0] == "D":
                 mask = int(p[2]) if len(p) > 2 else int(p[1])
-                fills.append((int(p[1]), mask, np.zeros(args.points, dtype=complex)))
+                carrier = int(p[3]) if len(p) > 3 else 0
+                fills.append((int(p[1]), mask, carrier, np.zeros(args.points, dtype=complex)))
             else:
                 s_, lane, re, im = (int(t) for t in p)
-                fills[-1][2][order[s_, lane]] = re + 1j * im
+                fills[-1][3][order[s_, lane]] = re + 1j * im
     worst = 0.0
-    for disp, mask, got in fills:
-        expect = COEF_FULL * response(disp, args.points, mask)
+    for disp, mask, carrier, got in fills:
+        expect = COEF_FULL * response(disp, args.points, mask, carrier)
         err = np.abs(got - expect)
         k = int(np.argmax(err))
-        print(f"D={disp:6d} mask {mask:6d}: largest coefficient error {err.max():.2f} LSB at bin {k}, "
-              f"{int(np.sum(np.abs(got) == 0))} bins zero")
+        print(f"D={disp:6d} mask {mask:6d} k0 {carrier:4d}: largest coefficient error {err.max():.2f} LSB "
+              f"at bin {k}, {int(np.sum(np.abs(got) == 0))} bins zero")
         worst = max(worst, err.max())
     print(f"{len(fills)} fills, largest error {worst:.2f} LSB (bound {args.bound})")
     return 0 if fills and worst <= args.bound else 1
@@ -410,7 +525,7 @@ def main():
         p = sub.add_parser(name)
         p.add_argument("--lanes", type=int, required=True)
         p.add_argument("--points", type=int, required=True)
-        p.add_argument("--scenario", default="filter")
+        p.add_argument("--scenario", default="filter", choices=sorted(SCENARIOS) + ["carrier"])
         p.add_argument("--seed", type=int, default=1)
         p.add_argument("--rms", type=float, default=100.0)
         p.add_argument("--bound-linear", type=float, default=-30.0)
