@@ -1631,6 +1631,59 @@ with the static channel and near 10.7 dB at 100 krad/s and 50 ps, and the float
 model at 11.3 dB. The sweep and the scoring described under Targets replace that
 method, and target 2 has not run on this commit.
 
+With the mask centred on the carrier bin (cdc section, "Carrier bin"), the float
+model locks the timing loop on all six channels of targets 1 and 3. We ran it alone
+(``dv/chan/run.py --float-model``, seed 7, 16 lanes, start symbol 20,000, whole
+linewidth on the transmit laser, 13 superframes at 12 dB, 8 or 9 of them scored),
+with erased symbols counted as one bit wrong:
+
+.. list-table::
+   :header-rows: 1
+
+   * - channel
+     - ``k0``
+     - timing lock, clock
+     - BER (erased)
+     - BER of unerased bits
+   * - +20,000 ps/nm, IF −3.5 GHz
+     - −58
+     - 5,013
+     - 1.71e-3 (0.30%)
+     - 1.82e-4
+   * - +20,000 ps/nm, IF 0
+     - 0
+     - 5,013
+     - 1.08e-3 (0.18%)
+     - 1.65e-4
+   * - +20,000 ps/nm, IF +3.5 GHz
+     - 59
+     - 6,044
+     - 1.28e-3 (0.22%)
+     - 1.65e-4
+   * - −20,000 ps/nm, IF −3.5 GHz
+     - −58
+     - 5,013
+     - 1.67e-3 (0.30%)
+     - 1.57e-4
+   * - −20,000 ps/nm, IF 0
+     - 1
+     - 8,107
+     - 1.33e-3 (0.23%)
+     - 1.57e-4
+   * - −20,000 ps/nm, IF +3.5 GHz
+     - 59
+     - 7,076
+     - 1.46e-3 (0.25%)
+     - 1.89e-4
+
+The timing loop is released at clock 3,982, after the carrier measurement, and its
+lock is judged every 1,031 clocks. At IF ±3.5 GHz the bank with ``k0`` reaches the
+loop about 230 clocks after its release. On the +20,000 ps/nm channel at IF
++3.5 GHz and 11 dB (8 superframes) the loop locked at clock 7,076, and at 5,413
+when it was held until that bank arrived. The unerased BER is the same at every IF within ±10%, and the counted
+BER at ±3.5 GHz is 1.0 to 1.6 times that at IF 0 through frame's erasures. No target
+figure has been taken with this model.
+
 ``make coverage`` has not run over the whole CI set. The unit tests of the CI set
 (86 tests, every one outside ``dv/top``) ran with ``COVERAGE=1`` on this tree before
 the ``a_packed`` check of egress moved to the clock, so the 30 chain tests and
