@@ -364,7 +364,8 @@ def check_filter(args):
             elif p[0] == "S":
                 swaps.append((int(p[1]), int(p[2]), (int(p[3]), int(p[4]) if len(p) > 4 else 0)))
             elif p[0] == "K":
-                found.append((int(p[1]), int(p[2]), int(p[3])))
+                # clock of carrier_done from the epoch start, as a beat of the stimulus
+                found.append((int(p[1]), epochs[int(p[1])]["start"] + int(p[2]), int(p[3])))
             elif p[0] == "O":
                 v = np.array([int(t) for t in p[3:]], dtype=float)
                 epochs[int(p[1])]["out"][int(p[2])] = (v[0::2] + 1j * v[1::2]).reshape(2, s)
