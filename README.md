@@ -439,10 +439,11 @@ or a feature or check not yet built. Tests marked `known` in `dv/tests.list` run
   lock at 16 lanes.
 - `top_if_pos_cd` and `top_if_neg_cd` (IF ±3,507 MHz at 20,000 ps/nm, 16 lanes)
   are new and known. With cdc's mask centred on 0 Hz the timing loop does not lock
-  there: `top_if_pos_cd` stayed in the timing stage and erased 71% of the two
-  superframes it scored. `top_if_neg_cd` has not run. Both need the mask centred on
-  the carrier, which the float model already follows (the test plan's "Float
-  receiver model").
+  there. `top_if_pos_cd` stayed in the timing stage and erased 71% of the two
+  superframes it scored, and `top_if_neg_cd` stayed there until the samples ran
+  out, with no superframe scored (`make regress`). Both need the mask centred on the
+  carrier, which the float model already follows (the test plan's "Float receiver
+  model").
 - Targets 1 and 3 have no figure. `make target1` runs six channels (CD
   ±20,000 ps/nm at IF −3.5, 0 and +3.5 GHz), counts an erased symbol as one of its
   two bits wrong on both sides and needs 100 errors per point, and `make target3`
