@@ -81,12 +81,13 @@ From the carrier measurement on it follows the unit sections step by step:
 
 - Carrier bin. The measurement of the cdc section's "Carrier bin" (the lag-one
   products at its lanes, over the ``2^12`` beats after the first beat of signal)
-  gives ``k0``. The timing loop is held at its nominal step until ``carrier_done``,
-  24 clocks after the window, as the sequencer holds it in the scan stage. The
-  bank with ``k0`` takes over at the first block whose bin product comes after the
-  longest fill (``POINTS/8 + 32`` clocks) from ``carrier_done``, and blocks before
-  it use ``k0 = 0``. With the scan skipped, as in every top-level test, that block
-  reaches the timing loop about 230 clocks after its release at 16 lanes.
+  gives ``k0``, with ``carrier_done`` 24 clocks after the window. The bank with
+  ``k0`` takes over at the first block whose bin product comes after the longest
+  fill (``POINTS/8 + 32`` clocks) from ``carrier_done``, and blocks before it use
+  ``k0 = 0``. The timing loop is held at its nominal step until ``settle`` (256)
+  clocks after that swap, as the sequencer holds it in the scan stage when the scan
+  is skipped, so the delay step of the new bank reaches it first. After LOS the
+  bin is kept and the loop is held for ``carrier_done`` and ``settle``.
 
 - Timing. The cubic interpolator makes words of ``2·LANES`` output samples at the
   step in force. The detector of the tr section runs on the band-edge prefiltered
@@ -1676,11 +1677,11 @@ with erased symbols counted as one bit wrong:
      - 1.46e-3 (0.25%)
      - 1.89e-4
 
-The timing loop is released at clock 3,982, after the carrier measurement, and its
-lock is judged every 1,031 clocks. At IF ±3.5 GHz the bank with ``k0`` reaches the
-loop about 230 clocks after its release. On the +20,000 ps/nm channel at IF
-+3.5 GHz and 11 dB (8 superframes) the loop locked at clock 7,076, and at 5,413
-when it was held until that bank arrived. The unerased BER is the same at every IF within ±10%, and the counted
+These runs released the timing loop at ``carrier_done`` (clock 3,982), before the
+sequencer waited for the bank with ``k0``, and its lock is judged every 1,031
+clocks. The bank reached the loop about 230 clocks after its release. With the
+wait for the bank and ``settle``, the +20,000 ps/nm channel at 11 dB (8
+superframes) locked at clock 5,436 at IF 0 and at IF +3.5 GHz alike. The unerased BER is the same at every IF within ±10%, and the counted
 BER at ±3.5 GHz is 1.0 to 1.6 times that at IF 0 through frame's erasures. No target
 figure has been taken with this model.
 

@@ -11,6 +11,7 @@ DELAY = OVERLAP // 2
 K_Q = 1039429302
 CARRIER_BEATS = 2**12  # carrier measurement window
 CARRIER_DONE = 24  # clocks from the window's last beat to carrier_done
+SETTLE = 256  # ACQ_SETTLE, clocks
 
 # timing loop of pdsp_tr at its register defaults, steps in input samples per output sample
 T_NOM = round(2**32 * 61.44 / 61.0) / 2**32
@@ -98,10 +99,11 @@ def carrier_stage(pols, dark, lanes, disp):
     """Carrier measurement of the scan stage, the compensated samples and the dark flags for tr.
 
     The sequencer pulses the measurement in the clock after it enters the scan stage (after
-    reset and after every LOS) and moves to timing on carrier_done. tr is held at its nominal
-    step until then, which the model expresses as a dark stretch for tr alone. The bank with
-    the new carrier bin is filled after carrier_done and takes over at the next block start.
-    Only the first measurement sets the bin.
+    reset and after every LOS). With the scan skipped it waits for carrier_done, then for the
+    bank with the new carrier bin, which is filled after carrier_done and takes over at the
+    next block start, and then ACQ_SETTLE clocks more before it moves to timing. tr is held
+    at its nominal step until then, which the model expresses as a dark stretch for tr
+    alone. Only the first measurement sets the bin, so a later one finds its bank in use.
     """
     width = 2 * lanes
     latency, product = cdc_timing(lanes)
@@ -113,11 +115,14 @@ def carrier_stage(pols, dark, lanes, disp):
     for number, start in enumerate(starts):
         first_beat = -(-start // width) + 1
         done = first_beat + CARRIER_BEATS - 1 + CARRIER_DONE
-        held[start:max(start, (done + 1 - latency) * width - DELAY)] = True
+        release = done + 1 + SETTLE
         if number == 0 and (first_beat + CARRIER_BEATS) * width <= pols.shape[1]:
             carrier = carrier_bin(pols, first_beat, lanes)
             fill_end = done + 1 + POINTS // 8 + 32
-            switch = NEW * (-(-(fill_end - product) // (NEW // width)))
+            block = -(-(fill_end - product) // (NEW // width))
+            switch = NEW * block
+            release = block * (NEW // width) + product + 1 + SETTLE
+        held[start:max(start, (release - latency) * width - DELAY)] = True
     if disp == 0:
         return pols, held, carrier, switch
     before = np.array([overlap_save(p, cd_filter(disp)) for p in pols])
