@@ -76,8 +76,18 @@ Float receiver model
 The float model runs the algorithms of the specification on the same converter
 codes, with the register reset values and without fixed-point widths. Its ingress
 removes DC and orthogonalizes with statistics of the whole capture, and pdsp_cdc is
-overlap-save with the mask and taper of the cdc section. From timing recovery on it
-follows the unit sections step by step:
+overlap-save with the mask and taper of the cdc section, centred on the carrier bin.
+From the carrier measurement on it follows the unit sections step by step:
+
+- Carrier bin. The measurement of the cdc section's "Carrier bin" (the lag-one
+  products at its lanes, over the ``2^12`` beats after the first beat of signal)
+  gives ``k0``, with ``carrier_done`` 24 clocks after the window. The bank with
+  ``k0`` takes over at the first block whose bin product comes after the longest
+  fill (``POINTS/8 + 32`` clocks) from ``carrier_done``, and blocks before it use
+  ``k0 = 0``. The timing loop is held at its nominal step until ``settle`` (256)
+  clocks after that swap, as the sequencer holds it in the scan stage when the scan
+  is skipped, so the delay step of the new bank reaches it first. After LOS the
+  bin is kept and the loop is held for ``carrier_done`` and ``settle``.
 
 - Timing. The cubic interpolator makes words of ``2·LANES`` output samples at the
   step in force. The detector of the tr section runs on the band-edge prefiltered
@@ -128,6 +138,12 @@ follows the unit sections step by step:
 These differences from the specification remain:
 
 - Ingress uses whole-capture statistics in place of its adaptive loops.
+- The carrier bin is rounded from the angle of the float sum, without the CORDIC
+  and its scaling, so it can differ from the unit's by one bin. The clocks of the
+  measurement and of the bank change count from the first converter sample and
+  leave out the latency of ingress and the clocks of reset. The timing loop is held
+  for a new measurement after every LOS, but the bin of the first measurement is
+  kept.
 - LOS is found from the window power against a quarter of the median window
   power, not from ``los_on`` and ``los_off``. The sequencer's CD scan, watchdogs and
   escalations are left out, and CMA lasts a fixed 40,000 symbols in place of
@@ -371,6 +387,9 @@ and scores two superframes.
      - as above
    * - ``top_if_pos``, ``top_if_neg``
      - IF ±0.115 Rs (±3,507 MHz)
+     -
+   * - ``top_if_pos_cd``, ``top_if_neg_cd``
+     - IF ±0.115 Rs (±3,507 MHz) at 20,000 ps/nm
      -
    * - ``top_freq_step``
      - LO +300 MHz and transmit laser −300 MHz steps in mid-superframe, linewidth
@@ -1721,6 +1740,59 @@ own erasures. Read from the failing runs, the RTL crossed BER 1e-3 near 10.6 dB
 with the static channel and near 10.7 dB at 100 krad/s and 50 ps, and the float
 model at 11.3 dB. The sweep and the scoring described under Targets replace that
 method, and target 2 has not run on this commit.
+
+With the mask centred on the carrier bin (cdc section, "Carrier bin"), the float
+model locks the timing loop on all six channels of targets 1 and 3. We ran it alone
+(``dv/chan/run.py --float-model``, seed 7, 16 lanes, start symbol 20,000, whole
+linewidth on the transmit laser, 13 superframes at 12 dB, 8 or 9 of them scored),
+with erased symbols counted as one bit wrong:
+
+.. list-table::
+   :header-rows: 1
+
+   * - channel
+     - ``k0``
+     - timing lock, clock
+     - BER (erased)
+     - BER of unerased bits
+   * - +20,000 ps/nm, IF −3.5 GHz
+     - −58
+     - 5,013
+     - 1.71e-3 (0.30%)
+     - 1.82e-4
+   * - +20,000 ps/nm, IF 0
+     - 0
+     - 5,013
+     - 1.08e-3 (0.18%)
+     - 1.65e-4
+   * - +20,000 ps/nm, IF +3.5 GHz
+     - 59
+     - 6,044
+     - 1.28e-3 (0.22%)
+     - 1.65e-4
+   * - −20,000 ps/nm, IF −3.5 GHz
+     - −58
+     - 5,013
+     - 1.67e-3 (0.30%)
+     - 1.57e-4
+   * - −20,000 ps/nm, IF 0
+     - 1
+     - 8,107
+     - 1.33e-3 (0.23%)
+     - 1.57e-4
+   * - −20,000 ps/nm, IF +3.5 GHz
+     - 59
+     - 7,076
+     - 1.46e-3 (0.25%)
+     - 1.89e-4
+
+These runs released the timing loop at ``carrier_done`` (clock 3,982), before the
+sequencer waited for the bank with ``k0``, and its lock is judged every 1,031
+clocks. The bank reached the loop about 230 clocks after its release. With the
+wait for the bank and ``settle``, the +20,000 ps/nm channel at 11 dB (8
+superframes) locked at clock 5,436 at IF 0 and at IF +3.5 GHz alike. The unerased BER is the same at every IF within ±10%, and the counted
+BER at ±3.5 GHz is 1.0 to 1.6 times that at IF 0 through frame's erasures. No target
+figure has been taken with this model.
 
 ``make coverage`` has not passed, so CI still runs ``make test``. On this tree the
 tests of the CI set ran with ``COVERAGE=1`` in several runs of ``dv/run_tests.sh``,
