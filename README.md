@@ -239,6 +239,7 @@ its size. Rows without a note were run on this tree.
 | pdsp_frame_slip | LANES 80 | 45,490 | 5,059 | −184 ps | `make synth-frame_slip SYNTH_PARAMS="LANES 80"` |
 | pdsp_tr_gearbox | LANES 80 | 169,864 | 19,896 | +1,211 ps | `make synth-tr_gearbox SYNTH_PARAMS="LANES 80"` |
 | pdsp_egress_compact | LANES 80 | 33,147 | 3,261 | −373 ps | `make synth-egress_compact SYNTH_PARAMS="LANES 80"` |
+| pdsp_egress | LANES 80, DEPTH 80 | 139,194 | 28,653 | +413 ps | `make synth-egress SYNTH_PARAMS="LANES 80"` |
 
 These pdsp_frame_slip runs take 16 records, its default and what pdsp_frame
 gave it at 80 lanes before frame's delay grew to 55 beats. pdsp_frame now gives it
@@ -260,26 +261,36 @@ lanes. Closing it alone needs a register in frame's output path (the lookup on t
 next beat's index, one step early).
 
 pdsp_egress_compact is combinational, so alone it carries both port budgets and
-misses by 373 ps. In pdsp_egress it runs from the `a_mask_r` and `a_pair_r`
-registers, which by the same figures leaves about +1,100 ps, but pdsp_egress at 80
-lanes was not synthesized here, so that is not measured.
+misses by 373 ps. In pdsp_egress at 80 lanes it runs from the `a_mask_r` and
+`a_pair_r` registers to the `b_` registers, and the unit meets timing with +413 ps,
+so the compaction has at least that. The worst path of the unit runs from `i_index`,
+with the input budget, through the superframe-start compare of every lane, which
+picks the LLR shift, and the quantizer to `a_pair_r`. The area includes the RAM
+macros of the elastic buffer, and the run took 32 minutes and 1.1 GB.
 
-Not timed at full size: pdsp_ingress, pdsp_cdc, pdsp_tr, pdsp_eq and pdsp_frame at
-80 lanes, pdsp_foe, pdsp_cpe, pdsp_unwrap, pdsp_egress and pdsp_mon at 80 lanes,
-which did not get their turn in the synthesis queue here, the ingress lane, the
+Not timed at full size: pdsp_ingress, pdsp_cdc, pdsp_tr, pdsp_eq, pdsp_frame,
+pdsp_foe, pdsp_cpe, pdsp_unwrap and pdsp_mon at 80 lanes, the ingress lane, the
 equalizer lane slice and the transform stage at full width as whole modules, and the
 LANES-deep structures other than the unwrap prefix, the frame segment trees and
-record lookup, the gearbox's word packing, the egress compaction and pdsp_csr's
-counter sums. The adder trees of foe, cpe and mon are timed only where their unit is
-in the table above, and the timing detector with its 128 elements per word only
-where its row is. pdsp_ingress at 80 lanes ran Yosys out of memory (8.3 GB) on the
-earlier tree. pdsp_tr and pdsp_frame do not finish in Yosys at 80 lanes: pdsp_tr's
-tap selection builds a full window multiplexer for each of its 4·2·LANES taps
-(quadratic in LANES) and its detector holds 2,560 products, and pdsp_frame's header
-correlation unrolls LANES·HDR_LEN·4 chained conditional counts (two instances of
-84,596 cells after elaboration at 32 lanes, 220 s before mapping). The tap selection
-needs a 4:1 multiplexer over the four window positions that the select can reach,
-and the correlation a balanced count of its match bits.
+record lookup (16 records), the gearbox's word packing, the egress compaction
+(inside pdsp_egress) and pdsp_csr's counter sums.
+The adder trees of foe, cpe and mon and the timing detector with its 128 elements per
+word are not timed. Two units at 80 lanes were started and did not finish:
+
+- pdsp_foe was killed after 17.5 minutes in Yosys's optimization after technology
+  mapping (5.0 GB), when the machine ran out of memory.
+- pdsp_unwrap was stopped after 40 minutes (4.6 GB), with ABC still mapping its top
+  module after the 320 cosine tables of its lanes.
+
+pdsp_cpe, pdsp_mon, pdsp_tr and pdsp_frame at 80 lanes did not get their turn in
+the synthesis queue here, and pdsp_ingress at 80 lanes ran Yosys out of memory (8.3
+GB) on an earlier tree. The two changes that kept pdsp_tr and pdsp_frame from
+finishing Yosys at 80 lanes are in the RTL: each interpolator tap of pdsp_tr picks
+among the four window positions that its select can reach, in place of a multiplexer
+over the whole window, and pdsp_frame's header correlation counts its match bits in
+balanced adder trees of 16 in place of chained conditional counts. Neither unit has
+been synthesized at 80 lanes since, and pdsp_tr's detector still holds 2,560
+products.
 
 ## Known issues
 
@@ -484,9 +495,13 @@ or a feature or check not yet built. Tests marked `known` in `dv/tests.list` run
   different twiddle constants.
 - Synthesis: pdsp_frame_slip misses by 184 ps at 80 lanes (best −153 ps) on its
   record lookup, port to port, after two attempts. pdsp_egress_compact misses by
-  373 ps alone at 80 lanes, port to port, and was not changed here. Many units at
-  80 lanes and the full-width repeated modules as whole modules are not timed (see
-  "Synthesis" above for the list and the reasons). Apart from the passed layouts, no
+  373 ps alone at 80 lanes, port to port, but pdsp_egress at 80 lanes, which holds
+  it between registers, meets timing (+413 ps). pdsp_foe at 80 lanes was killed
+  when the machine ran out of memory and pdsp_unwrap was stopped after 40 minutes,
+  and pdsp_cpe, pdsp_mon, pdsp_tr, pdsp_frame and pdsp_ingress at 80 lanes have not
+  been synthesized on this tree. Many units at 80 lanes and the full-width
+  repeated modules as whole modules are not timed (see "Synthesis" above for the
+  list and the reasons). Apart from the passed layouts, no
   384 MHz timing is closed after placement.
 - `ingress_frozen_clean` passes with a thin margin (−25.4 dB against −25 dB) on one
   seed.
