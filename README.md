@@ -275,12 +275,15 @@ LANES-deep structures other than the unwrap prefix, the frame segment trees and
 record lookup (16 records), the gearbox's word packing, the egress compaction
 (inside pdsp_egress) and pdsp_csr's counter sums.
 The adder trees of foe, cpe and mon and the timing detector with its 128 elements per
-word are not timed. Two units at 80 lanes were started and did not finish:
+word are not timed. Three runs at full size were started and did not finish:
 
 - pdsp_foe was killed after 17.5 minutes in Yosys's optimization after technology
   mapping (5.0 GB), when the machine ran out of memory.
 - pdsp_unwrap was stopped after 40 minutes (4.6 GB), with ABC still mapping its top
   module after the 320 cosine tables of its lanes.
+- pdsp_tr_ted alone with 128 elements per word (`make synth-tr_ted
+  SYNTH_PARAMS="DETECT 128 BLOCK 16 SUM_W 33 HISTORY 5"`) was stopped after 16
+  minutes, at 7.5 GB, in the same optimization step where pdsp_foe was killed.
 
 pdsp_cpe, pdsp_mon, pdsp_tr and pdsp_frame at 80 lanes did not get their turn in
 the synthesis queue here, and pdsp_ingress at 80 lanes ran Yosys out of memory (8.3
