@@ -1799,7 +1799,8 @@ tests of the CI set ran with ``COVERAGE=1`` in several runs of ``dv/run_tests.sh
 because the shared machine had no room for the whole of ``make coverage`` at once,
 and ``dv/cover/report.py`` read their folders together, as ``make coverage-report``
 reads one. Every unit test of the CI set passed in those runs, with the tests added
-to it here, apart from the known ``ingress_limits``. The seven 16-lane top-level
+to it here, apart from ``ingress_limits``, which then failed on the DC rounding
+fault fixed since (it passes now, without coverage). The seven 16-lane top-level
 tests passed too. The build of ``top_lanes80`` was stopped unfinished, to leave
 memory for the others, so it has no data.
 
@@ -1894,8 +1895,9 @@ and a step closes at most two intervals. Two erasures in one step are hit by
 Of the points not hit, these can be reached by a test and have none yet:
 
 - the clamps of ingress's DC, gain and correlation loops, reached by
-  ``ingress_limits``, which fails at the positive DC limit (see the README's known
-  issues) and so leaves no data,
+  ``ingress_limits``, which failed at the positive DC limit in that run and so left
+  no data (the DC rounding has been widened since, and the test passes, but not in a
+  coverage build),
 - mon's saturating report and narrowing arms and several of its capture and
   counter branches,
 - the saturation arms of tr's band-edge filter and loop clamp, and unwrap's

@@ -42,7 +42,9 @@ module pdsp_ingress_lane
   logic signed [D_W-1:0] dc_q;
   logic signed [N-1:0][D_W-1:0] d_r;
 
-  assign dc_q = D_W'((dc_r + DC_W'(1 << (DC_FRAC - 3))) >>> (DC_FRAC - 2));
+  // The rounding add is one bit wider than dc_r, because at the positive limit it
+  // would wrap to the negative one and hold the loop there.
+  assign dc_q = D_W'(((DC_W + 1)'(dc_r) + (DC_W + 1)'(1 << (DC_FRAC - 3))) >>> (DC_FRAC - 2));
 
   always_ff @(posedge i_clk) begin
     for (int i = 0; i < N; i++) begin

@@ -564,11 +564,6 @@ or a feature or check not yet built. Tests marked `known` in `dv/tests.list` run
   384 MHz timing is closed after placement.
 - `ingress_frozen_clean` passes with a thin margin (−25.4 dB against −25 dB) on one
   seed.
-- `ingress_limits` fails and is marked known. After the DC, gain and correlation
-  loops are driven into their limits at shift 0 and returned to their slow steps, XI
-  and YI stay 1.1 dB from the float model. Read from the RTL, not probed: the rounding
-  of the lane's DC register wraps at its positive limit, so the subtractor adds about
-  128 LSB and the loop stays at the limit. The negative limit recovers.
 - The LOS window resets to 16 clocks so that LOS is asserted before the first dark
   symbols leave frame. That the dark stretch is erased in every build is worked out
   from the unit latencies, not measured at the top level.
@@ -591,7 +586,7 @@ or a feature or check not yet built. Tests marked `known` in `dv/tests.list` run
   two corrections in one step, which cannot happen and is excluded. It fails on the
   top-level covergroups, of which the CI set hits 19 of 77 bins and could reach at
   most 20, because its top-level tests run no events, dispersion, DGD, rotation or
-  resets, on `ingress_limits`, which is known failing and so leaves no data, and on
+  resets, and on
   `top_lanes80`, whose coverage build was stopped unfinished.
   The saturation arms of the cdc functions and of tr's loop clamp still end in
   `return`, which Verilator 5.052 never counts.
