@@ -34,3 +34,7 @@ export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib $(PLATFO
 # Reports for the checks
 export POST_SYNTH_TCL = $(PDSP_ROOT)/syn/synth_timing.tcl
 export POST_FINAL_REPORT_TCL = $(PDSP_ROOT)/syn/corner_slack.tcl
+
+# Hold buffer cap of the repairs
+export PRE_CTS_TCL = $(PDSP_ROOT)/syn/hold_repair.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(PDSP_ROOT)/syn/hold_repair.tcl
