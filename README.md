@@ -123,7 +123,7 @@ tree unless the row says otherwise.
 | cdc coefficients from the shared sine table, 20 fills, six of them with a carrier bin | 1.11 LSB worst error against a bound of 4 | `make test` (`cdc_coef_16`) |
 | cdc carrier bin, QPSK at Es/N0 10 dB and 20,000 ps/nm, IF 0, ±1.0, ±1.7 and ±3.5 GHz, 16 lanes | equal to the rule in every measurement, at most one bin (60 MHz) from the carrier | `make test` (`cdc_carrier_16`) |
 | timing detector gain under DGD at 45° | +0.09 dB at 16 and 49.5 ps against zero DGD | `make test` (`tr_dgd`) |
-| target 1, fixed-point penalty | not met as a figure: only the two channels at IF 0 of the six could be measured. At IF ±3.5 GHz on 20,000 ps/nm the timing loop does not lock, in the RTL and in the float model of the same sections, because cdc's taper at that dispersion removes the far roll-off band that carries the clock tone. At IF 0, erasures counted as half wrong, BER 1e-3 at 12.09 dB RTL against 12.12 dB float on +20,000 ps/nm (−0.03 dB, 12 and 13 dB, 12 superframes scored) and at 11.78 dB against 11.96 dB on −20,000 ps/nm (−0.18 dB, 11 and 12 dB, 4 superframes scored). The test plan gives every point with its erased fraction | `make target1 TARGET_ARGS="--superframes 16 --snrs 12,13 --channels 20000:0"` and `TARGET_ARGS="--superframes 8 --snrs 11,12 --channels -20000:0"`, on the RTL before this tree's foe, frame, tr and eq changes |
+| target 1, fixed-point penalty | no figure on this tree. With the mask centred on the carrier bin, the timing loop now locks at IF ±3.5 GHz on ±20,000 ps/nm. On a merge of the cdc change at commit c594310 (before the sequencer's wait for the new bank with the scan skipped) with the float model's carrier bin, the four channels at IF ±3.5 GHz gave −0.00 dB (+20,000 ps/nm, +3.5 GHz), −0.15 dB (+20,000, −3.5 GHz), +0.10 dB (−20,000, +3.5 GHz) and +0.21 dB (−20,000, −3.5 GHz), one seed with 7 superframes scored per point. The two channels at IF 0 gave −0.03 dB (+20,000) and −0.18 dB (−20,000) on the RTL before the foe, frame, tr and eq changes of the previous tree. The largest of the six, +0.21 dB, is within the 0.3 dB of the target, but the points come from three trees and none from this one. Erasures count as half wrong on both sides, and the test plan gives every point with its erased fraction | `make target1 TARGET_ARGS="--channels 20000:3500,20000:-3500,-20000:3500,-20000:-3500 --snrs 12,13 --superframes 12 --split-share 0"` on that merge; IF 0 as before: `TARGET_ARGS="--superframes 16 --snrs 12,13 --channels 20000:0"` and `"--superframes 8 --snrs 11,12 --channels -20000:0"` |
 | target 2, slips and steps corrected by the second pilot | not met: 76.3% (193 of 253 delivered events), 51 flagged, 9 missed, 7 not delivered, of 260 events in five of the six simulations, at 10.73 dB (the script's float crossing of BER 1e-3). The simulation of seed 7 did not run, because the script's time-out ended it while it waited in the job queue. Run afterwards with the script's plusargs, it brings the six to 77.6% (235 of 303), 58 flagged, 10 missed. No laser step is corrected, because every followed step is flagged, and the slips alone reach 91.9% | `make target2 TARGET_ARGS="--jobs 2"` |
 | target 3, added penalty at 100 krad/s and 50 ps DGD | not met as a figure, the IF ±3.5 GHz channels as target 1. At IF 0 the RTL crossed BER 1e-3 at 12.39 dB against 12.54 dB static on +20,000 ps/nm (−0.15 dB) and at 11.99 dB against 11.78 dB on −20,000 ps/nm (+0.21 dB), against 0.5 dB, one attempt | `make target3 TARGET_ARGS="--superframes 8 --snrs 11,12 --channels 20000:0,-20000:0"`, on the RTL before this tree's foe, frame, tr and eq changes |
 
@@ -305,20 +305,19 @@ or a feature or check not yet built. Tests marked `known` in `dv/tests.list` run
 `make regress` and are reported without failing it.
 
 - No complete `make regress` has run since commit 5abcbf7 (the test plan's table:
-  128 passed, 11 known, one testbench fault since fixed). This tree joins the work
-  of several units, and each part was tested on its own branch before the merge. On
-  the merged tree the CI set passed (`make test`, through `.ci/run`). The other
-  results in this README come from the branch of the unit that changed, with the
-  RTL of the other units as it was before the merge: `top_acq_scan_pos_tx`,
-  `top_acq_scan_neg_tx`, the five `top_acq_scan_sweep` tests, `top_mon_figures` and
-  `top_mon_figures_1` pass with this tree's acq and mon, `top_random_4` passes and
-  `top_random_far_4` and `_far_9` fail (known) with the earlier foe, frame, tr and
-  eq, and the 80-lane carrier and frame tests pass with this tree's foe and frame.
-  No top-level test other than the CI set has run with this tree's foe, frame, tr
-  and eq together. `top_freq_step`, `top_foe_restart`, `top_slip_pilot`,
-  `top_tx_step_cd`, `top_random_1` to `_3`, `_far_5`, `_far_6`, `_far_80`, the two
-  new 80-lane random seeds, the oscillator step tests and `chain_step_sweep_80`
-  were not run on it.
+  128 passed, 11 known, one testbench fault since fixed). On commit 9afd5af, the
+  tree before the changes that follow, the 51 top-level tests at 16 lanes outside
+  the CI set ran (`dv/run_tests.sh` on those lines of `dv/tests.list`): 44 passed,
+  `top_random_2` failed on its erased fraction (now known, see below), and the six
+  known ones failed again (`top_acq_scan_pos`, `top_mon_figures_2`,
+  `top_random_far_4`, `_far_9`, `top_lo_step_pos`, `_neg`). `top_random_far_7`
+  passed and is no longer known. The 80-lane top-level tests did not run there,
+  because their build was killed when the shared machine ran out of memory, and the
+  unit and chain tests outside the CI set did not run either. This tree adds the
+  carrier-centred CD response, frame's ±5 position search, the rewritten coverage
+  functions and the fixes below. Of the tests outside the CI set, only those named
+  in the items below ran on the branch of the unit that changed, and none ran on
+  the merged tree.
 - The carrier-centred CD response has not run in the top-level CI set on this tree
   (`top_basic`, `top_if_pos`, `top_if_neg`). Its unit tests pass (`cdc_carrier_16`,
   `cdc_coef_16`, `cdc_unit_16`, `cdc_unit_carrier_16`, `cdc_unit_carrier_2_p64`,
@@ -432,8 +431,8 @@ or a feature or check not yet built. Tests marked `known` in `dv/tests.list` run
   were cleared. On this tree `top_random_1`, `_2` and `_3` passed before, and of the far
   tests only `_4` and `_7` ran. `top_random_far_7` passed, but the float model
   delivered its superframes before the LOS at a BER of 0.25, as if one polarization
-  were turned throughout, so the bound (0.41) tested nothing. In the full
-  regression of this tree it passes against a float BER of 8.7e-4 (RTL 8.3e-4,
+  were turned throughout, so the bound (0.41) tested nothing. In the run of the
+  16-lane top-level tests on commit 9afd5af (first item) it passes against a float BER of 8.7e-4 (RTL 8.3e-4,
   bound 1.7e-3, 18.7% erased, no run over 128 symbols), so it is no longer
   known. `top_random_far_4` (17 MHz of oscillator linewidth at 15,584 ps/nm) and
   the new `top_random_far_9` (27 MHz at −14,773 ps/nm) fail (known) the same way:
@@ -442,11 +441,11 @@ or a feature or check not yet built. Tests marked `known` in `dv/tests.list` run
   second pilot of an injected slip (2,186 and 2,868 symbols after it), and the
   erased fraction (14% and 46%) is far above its 2% bound. The float model of the
   same algorithms erases 27% and 47% there, with 20 foe restarts in the second. The
-  new `top_random_4` passes. `top_random_far_5`, `_6`, `top_random_far_80` and the
-  new 80-lane `top_random_80_10` and `top_random_far_80_11` were not run. The foe lock detector dropped lock under
+  new `top_random_4` passes. `top_random_far_5` and `_6` pass on commit 9afd5af, and
+  `top_random_far_80` and the 80-lane `top_random_80_10` and `top_random_far_80_11`
+  were not run. The foe lock detector dropped lock under
   equalization-enhanced phase noise on the earlier tree (17 times in
-  `top_random_2`), and each restart erases data. In the full regression of this
-  tree `top_random_2` (26.6 MHz of linewidth with the oscillator's share at
+  `top_random_2`), and each restart erases data. On commit 9afd5af `top_random_2` (26.6 MHz of linewidth with the oscillator's share at
   18,658 ps/nm, with LOS) fails again, so it is known once more: its BER of 3.06e-3
   is within the bound of twice the float model's 3.04e-3, but 58.3% of its payload
   is erased against the bound of 50%, while the float model of the same algorithms
