@@ -51,6 +51,8 @@ module pdsp_foe
   localparam int FIFO_DEPTH = 4;
   localparam int STEP_SHIFT = 9;  // innovation step level, 3/32 of the beat level
   localparam int COUNT_W = 8;
+  localparam int LOSS_BLOCKS = 8;  // blocks in a row above lock_off that lose the lock
+  localparam int LOSS_COUNT_W = $clog2(LOSS_BLOCKS);
   localparam logic signed [EST_W-1:0] EST_LIMIT = EST_W'(FREQ_LIMIT) <<< EST_FRAC_W;
   localparam int DETECT_BEATS = (128 + LANES - 1) / LANES;  // window of the step detector
   localparam int DETECT_DELAY = 4;
@@ -738,10 +740,14 @@ module pdsp_foe
   end
 
   // LOCK DETECTOR
+  // Lock is lost only after LOSS_BLOCKS blocks in a row above lock_off. An oscillator step
+  // at high dispersion leaves the equalizer output unusable until its move, up to 64
+  // beats, and a single block would take that burst for a lost carrier and restart foe.
   logic [ABS_SUM_W+ANGLE_W-1:0] lock_on_limit;
   logic [ABS_SUM_W+ANGLE_W-1:0] lock_off_limit;
   logic lock_lost_r;
   logic bound_restart_r;
+  logic [LOSS_COUNT_W-1:0] loss_count_r;  // blocks in a row above lock_off while locked
 
   assign lock_on_limit = (ABS_SUM_W + ANGLE_W)'(i_cfg.lock_on) * (ABS_SUM_W + ANGLE_W)'(2048 * LANES);
   assign lock_off_limit = (ABS_SUM_W + ANGLE_W)'(i_cfg.lock_off) * (ABS_SUM_W + ANGLE_W)'(2048 * LANES);
@@ -751,19 +757,27 @@ module pdsp_foe
       lock_r <= 1'b0;
       lock_lost_r <= 1'b0;
       bound_restart_r <= 1'b0;
+      loss_count_r <= '0;
     end else begin
       lock_lost_r <= 1'b0;
       bound_restart_r <= bound_restart;
       if (i_restart) begin
         lock_r <= 1'b0;
+        loss_count_r <= '0;
       end else if (bound_restart) begin
         lock_r <= 1'b0;
         lock_lost_r <= lock_r;
+        loss_count_r <= '0;
       end else if (abs_done_r) begin
         if (!lock_r && (ABS_SUM_W + ANGLE_W)'(block_abs_r) < lock_on_limit) lock_r <= 1'b1;
-        if (lock_r && (ABS_SUM_W + ANGLE_W)'(block_abs_r) > lock_off_limit) begin
+        if (!lock_r || (ABS_SUM_W + ANGLE_W)'(block_abs_r) <= lock_off_limit) begin
+          loss_count_r <= '0;
+        end else if (loss_count_r == LOSS_COUNT_W'(LOSS_BLOCKS - 1)) begin
           lock_r <= 1'b0;
           lock_lost_r <= 1'b1;
+          loss_count_r <= '0;
+        end else begin
+          loss_count_r <= loss_count_r + 1'b1;
         end
       end
     end
@@ -790,6 +804,8 @@ module pdsp_foe
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(detect_hold_r) < DETECT_BEATS);
   a_detect_fill :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(detect_fill_r) <= DETECT_DELAY);
+  a_loss_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !lock_r |-> loss_count_r == 0);
   a_feedback_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fb_valid |-> outstanding_r != 0);
 `endif

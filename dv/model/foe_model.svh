@@ -46,6 +46,7 @@ class foe_model #(
   pending_t pending[$];
   fb_expect_t fb_expect[$];
   bit lock;
+  int unsigned loss_count;  // blocks in a row above lock_off while locked
   bit settling;
   int unsigned settle_count;  // updates in a row at normal gain inside the bound while settling
 
@@ -112,6 +113,7 @@ class foe_model #(
     sum_post = 0;
     pending.delete();
     lock = 1'b0;
+    loss_count = 0;
     settling = 1'b1;
     settle_count = 0;
     generation++;
@@ -271,8 +273,14 @@ class foe_model #(
         lock = 1'b1;
         lock_found_events++;
       end else if (lock && sum_abs > longint'(cfg.lock_off) * 2048 * LANES) begin
-        lock = 1'b0;
-        lock_lost_events++;
+        loss_count++;
+        if (loss_count == 8) begin
+          lock = 1'b0;
+          loss_count = 0;
+          lock_lost_events++;
+        end
+      end else begin
+        loss_count = 0;
       end
       sum_delta = 0;
       sum_abs   = 0;

@@ -114,6 +114,7 @@ package carrier_model_pkg;
     // foe state
     longint est;
     int beat_index, block_index, bound_count, epoch;
+    int loss_count;  // blocks in a row above lock_off while locked
     bit lock, mode;
     bit settling;
     bit calm;  // the last update was taken at normal gain
@@ -123,6 +124,7 @@ package carrier_model_pkg;
     longint block_sum, block_abs;
     int block_freq;
     int bound_restarts, lock_losses;
+    int high_blocks;  // blocks above lock_off, locked or not
     int detect_cos[$], detect_sin[$], detect_angle[$];
     int detect_beats, detect_hold;
     int beat_epochs[$];
@@ -157,6 +159,7 @@ package carrier_model_pkg;
       beat_index = 0;
       block_index = 0;
       bound_count = 0;
+      loss_count = 0;
       lock = 0;
       mode = foe_cfg.aposteriori;
       settling = 1;
@@ -199,6 +202,7 @@ package carrier_model_pkg;
       beat_index = 0;
       block_index = 0;
       bound_count = 0;
+      loss_count = 0;
       lock = 0;
       mode = foe_cfg.aposteriori;
       settling = 1;
@@ -304,11 +308,16 @@ package carrier_model_pkg;
       block_sum += delta_sum;
       block_abs += abs_sum;
       if (beat_index == 15) begin
+        if (block_abs > longint'(foe_cfg.lock_off) * 2048 * lanes) high_blocks++;
         if (!lock && block_abs < longint'(foe_cfg.lock_on) * 2048 * lanes) lock = 1;
         else if (lock && block_abs > longint'(foe_cfg.lock_off) * 2048 * lanes) begin
-          lock = 0;
-          lock_losses++;
-        end
+          loss_count++;
+          if (loss_count == 8) begin
+            lock = 0;
+            loss_count = 0;
+            lock_losses++;
+          end
+        end else loss_count = 0;
         if (!mode) fifo.push_back(longint'(block_freq) * 256 + mean_of(block_sum, 32 * lanes, 8));
       end
       beat_index = (beat_index + 1) % 16;

@@ -490,7 +490,7 @@ module tb_carrier;
 
     // Capture of a small step, against the true offset after it
     if (flag) flag_last = index;
-    if (scenario == "step_small" && index >= step_beat) begin
+    if ((scenario == "step_small" || scenario == "step_burst") && index >= step_beat) begin
       int error_units;
       error_units = freq - $rtoi(freq_b * 65536.0);
       if (error_units < 0) error_units = -error_units;
@@ -656,7 +656,7 @@ module tb_carrier;
         settle_beats = 1000000;
         expected_rotation = -1;
       end
-      "step_small": begin
+      "step_small", "step_burst": begin
         // value is the step in cycles per symbol, every foe field at its reset value
         freq_b = value;
         step_beat = 800;
@@ -667,6 +667,13 @@ module tb_carrier;
         flag_settle = 200;
         settle_beats = 1000000;
         expected_rotation = -1;
+        // Unusable input from the step on for as long as the equalizer may take to move
+        // its taps after an oscillator step at full dispersion.
+        if (name == "step_burst") begin
+          burst_start = step_beat;
+          burst_end = step_beat + 64;
+          burst_noise = 4.0 * amplitude;
+        end
       end
       "capture": begin
         // value is the offset in cycles per symbol, every foe field at its reset value
@@ -724,7 +731,7 @@ module tb_carrier;
         noise = 40.0;
         restarts = 3;
         burst_start = 1700;
-        burst_end = 1760;
+        burst_end = 1860;  // longer than the eight blocks that lose the lock
         burst_noise = 260.0;
         settle_beats = 1000000;
         expected_rotation = -1;
@@ -808,6 +815,7 @@ module tb_carrier;
     tail_changes = 0;
     model.bound_restarts = 0;
     model.lock_losses = 0;
+    model.high_blocks = 0;
     checked_foe = 0;
     checked_cpe = 0;
     checked_unwrap = 0;
@@ -966,6 +974,20 @@ module tb_carrier;
         if (episode_end - step_beat > 608) fail("flag held after the estimate was followed");
         if (uncovered != 0) fail("rotation changes left outside the erasure");
         if (bound_pulses != 0) fail("bound restart on a step inside the range");
+        if (lock_lost_pulses != 0) fail("lock lost on a followed step");
+        if (foe_status.lock != 1'b1) fail("foe unlocked at the end");
+      end
+      "step_burst": begin
+        $display("estimate within the fast threshold of the new offset from beat %0d on, lock_lost %0d, burst above lock_off in %0d blocks",
+                 off_last + 1, lock_lost_pulses, model.high_blocks);
+        if (model.high_blocks < 3) fail("burst not above lock_off for three blocks");
+        if (lock_lost_pulses != 0) fail("lock lost on a followed step with a burst");
+        if (bound_pulses != 0) fail("bound restart on a step inside the range");
+        if (step_flag_beat < step_beat || step_flag_beat > step_beat + FOLLOW_LATENCY)
+          fail("followed step not flagged within the stated latency");
+        if (off_last + 1 - step_beat > 384)
+          fail($sformatf("step followed %0d beats after it, more than 24 blocks",
+                         off_last + 1 - step_beat));
         if (foe_status.lock != 1'b1) fail("foe unlocked at the end");
       end
       "capture": begin
@@ -1046,6 +1068,7 @@ module tb_carrier;
         if (uncovered != 0) fail("rotation changes left outside the erasure");
         if (off_beats != 0) fail("beats off the followed rotation");
         if (bound_pulses != 0) fail("bound restart on a step inside the range");
+        if (lock_lost_pulses != 0) fail("lock lost on a followed step");
       end
       "fast": begin
         int target, error_units;
@@ -1078,6 +1101,10 @@ module tb_carrier;
       end
       "step_small": begin
         names  = '{"step_small", "step_small"};
+        values = '{300.0 / 30500.0, -300.0 / 30500.0};
+      end
+      "step_burst": begin
+        names  = '{"step_burst", "step_burst"};
         values = '{300.0 / 30500.0, -300.0 / 30500.0};
       end
       "capture": begin
