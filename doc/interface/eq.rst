@@ -331,13 +331,11 @@ the recovery of the chain from the step as follows.
 * frame follows a move of 1 or 2 symbols within its relock time of
   1,024 + 5·LANES symbols (the frame section, "Position search").
 
-The link is therefore back, with every payload symbol at its own index, within
-1,024 + 69·LANES symbols of the step: 2,128 symbols at 16 lanes and 6,544 at 80
-lanes. The symbols between the step and that point may be erased, and none leaves
-rotated and unflagged after the second pilot that follows the step. Nothing in
-this count depends on the sign of the step or of D, because both give the same
-move and either first trial of the move rule puts the samples back on symbol
-centres. Before the move rule the equalizer had to grow new taps by LMS on wrong
+Nothing in this count depends on the sign of the step or of D, because both give
+the same move and either first trial of the move rule puts the samples back on
+symbol centres. The recovery time of the whole chain, which also holds the
+frequency estimator's flag of the followed step, is given in the sequencer section
+("Recovery from an oscillator step"). Before the move rule the equalizer had to grow new taps by LMS on wrong
 decisions, and the link was back 4,816 and 7,632 symbols after the step
 (``top_lo_step_pos`` and ``top_lo_step_neg``, ``make regress``). The speed of that
 walk depends on the taps and decisions of the moment, which differ between the two

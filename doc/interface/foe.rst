@@ -387,15 +387,29 @@ Lock detector
 ~~~~~~~~~~~~~
 
 A_j is the sum of \|δ\| (a-priori δ, in both modes) over block j. When A_j is complete,
-foe locks if it is unlocked and A_j < lock_on·2048·LANES, and unlocks if it is locked
-and A_j > lock_off·2048·LANES, with a one-clock lock_lost pulse. The new state shows 6
-clocks after the block's last beat leaves foe.
+foe locks if it is unlocked and A_j < lock_on·2048·LANES. While locked, foe counts the
+blocks in a row with A_j > lock_off·2048·LANES, and it unlocks at the eighth, with a
+one-clock lock_lost pulse. A block with A_j at or below that level, a restart and a
+bound restart clear the count, and the count stays zero while foe is unlocked. The
+new state shows 6 clocks after the block's last beat leaves foe.
 
 Note that the mean \|δ\| is set by the noise and the linewidth far more than by a
 residual frequency error, so lock_on must sit above its value at the lowest SNR to be
 served and below the 64 of noise alone. For QPSK with the linewidth of the top-level
 tests the mean is about 33 at 12 dB and 26 at 14 dB by calculation, which the reset
 values (40 and 56) clear.
+
+The eight blocks (128 beats) let foe ride through a burst of unusable input. A step
+of the local oscillator at 20,000 ps/nm moves the compensated signal by three
+samples, and the equalizer output reads as noise alone until the equalizer moves its
+taps, which its section allows 64 clocks (see "Recovery from an oscillator step" in
+the equalizer section). With a rule of one block, foe lost its lock about 200 clocks
+after the step in ``top_lo_step_pos`` and ``top_lo_step_neg``, and the sequencer
+restarted it, so it captured the new offset from zero instead of following the
+step. Eight blocks cover twice the allowance. The cost is that a lasting loss is
+reported 112 beats later than a single block would report it. ``carrier_step_burst``
+puts 64 beats of noise on a 300 MHz step, which holds at least three blocks above
+lock_off, and checks that the lock holds and the step is followed and flagged.
 
 Restarts and reset
 ~~~~~~~~~~~~~~~~~~

@@ -671,12 +671,23 @@ module tb_top #(
     end
   endtask
 
-  // A local-oscillator step at full dispersion moves the symbols by one or two. The
-  // equalizer section ("Recovery from an oscillator step") states the time within which
-  // the whole chain is back after such a step, counted from the step symbol. From then
-  // on the link must be back and at most 2% of the payload erased, as in a superframe
-  // delivered whole.
-  localparam int RELOCK_TIME = 1024 + 69 * LANES;
+  // A local-oscillator step at full dispersion moves the symbols by one or two, and foe
+  // follows it under its step flag. The sequencer section ("Recovery from an oscillator
+  // step") gives the time within which the whole chain is back, counted from the step
+  // symbol, from foe's flag latency and fast updates at the reset values and frame's two
+  // intervals after the flag. From then on the link must be back and at most 2% of the
+  // payload erased, as in a superframe delivered whole.
+  localparam int FOLLOW_LATENCY = 47;  // beats from a followed step to its flag
+  localparam real HALF_FAST_MHZ = 64.0 / 16384.0 * 30500.0 / 2.0;  // reset fast_thresh
+  localparam real FAST_GAIN = 1.0 / 16.0;  // reset m_fast
+
+  function automatic longint relock_time();
+    real step;
+    int updates;
+    step = (sc.lo_step_mhz[0] < 0) ? -sc.lo_step_mhz[0] : sc.lo_step_mhz[0];
+    updates = $rtoi($ceil($ln(step / HALF_FAST_MHZ) / -$ln(1.0 - FAST_GAIN)));
+    return longint'(FOLLOW_LATENCY + 16 * (updates + 1)) * LANES + 2 * PILOT_PERIOD;
+  endfunction
 
   function automatic void check_lo_relock(longint relock);
     longint step;
@@ -686,7 +697,7 @@ module tb_top #(
     int payload;
     int lost;
     step = sc.lo_step_symbol[0];
-    bound = step + RELOCK_TIME;
+    bound = step + relock_time();
     next_header_end = ((step - HDR_LEN + 1 + SF_LEN - 1) / SF_LEN) * SF_LEN + HDR_LEN - 1;
     if (next_header_end <= bound)
       $fatal(
@@ -702,7 +713,7 @@ module tb_top #(
         lost, payload, bound, span_end);
     if (relock < 0 || relock > (bound / PILOT_PERIOD + 1) * PILOT_PERIOD)
       $error(
-          "the link is not back within %0d symbols of the step (symbol %0d)", RELOCK_TIME, bound
+          "the link is not back within %0d symbols of the step (symbol %0d)", relock_time(), bound
       );
     if (payload == 0) $error("no superframe was scored after the relock time");
     else if (50 * lost > payload)
