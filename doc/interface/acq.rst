@@ -239,27 +239,29 @@ Recovery from an oscillator step
 A step of the local oscillator within the estimator's reach is followed in tracking
 and restarts no unit. We count the time from the step symbol until payload leaves
 unerased, with every symbol at its own index, for a step of 300 MHz at
-20,000 ps/nm in a-priori mode and at the reset values of foe. Two paths run at the
-same time:
+20,000 ps/nm in a-priori mode and at the reset values of foe.
 
-* The equalizer moves its taps within 64 clocks, and frame follows the resulting
-  move of 1 or 2 symbols within its relock time, together 1,024 + 69·LANES symbols
-  (see "Recovery from an oscillator step" in the equalizer section). Frame's
-  position search runs on while the step flag is up.
-* foe flags the step from the update that sees it, at most 47 beats after the step,
-  until the second update in a row at normal gain (see "Following a step" in the
+* The equalizer output is unusable until the equalizer moves its taps, within 64
+  clocks, and frame follows the resulting move of 1 or 2 symbols within its relock
+  time (see "Recovery from an oscillator step" in the equalizer section). Frame's
+  position search runs on while the step flag is up, so this part is done within
+  1,024 + 69·LANES symbols of the step.
+* foe sees the step only in blocks after the move. The update that sees it comes
+  at most 47 beats after the first such beat, and from it the step is flagged until
+  the second update in a row at normal gain (see "Following a step" in the
   frequency estimator section). With S the step and F half of fast_thresh in the
   same units, the lag is within F after N = ⌈ln(S/F)/ln(2^m_fast/(2^m_fast − 1))⌉
-  fast updates, and the flag falls N + 1 updates of 16 beats after it rose. Frame
-  then erases up to two pilot intervals (128 symbols) after the last flagged beat.
+  fast updates, and the flag falls N + 1 updates of 16 beats after it rose.
+* Frame then erases up to two pilot intervals (128 symbols) after the last flagged
+  beat.
 
-The second path is the longer one at every lane count from 4 up, so the chain is
-back within
+The flag ends the recovery at every lane count from 4 up, so the chain is back
+within
 
-  T = (47 + 16·(N + 1))·LANES + 128 symbols
+  T = (64 + 47 + 16·(N + 1))·LANES + 128 symbols
 
 of the step. At the reset values S/F = 300/59.6, m_fast = 4 and N = 26, so
-T = 479·LANES + 128, which is 7,792 symbols at 16 lanes and 38,448 at 80 lanes.
-With m_fast = 2, N = 6 and T = 159·LANES + 128. ``top_lo_step_pos`` and
+T = 543·LANES + 128, which is 8,816 symbols at 16 lanes and 43,568 at 80 lanes.
+With m_fast = 2, N = 6 and T = 223·LANES + 128. ``top_lo_step_pos`` and
 ``top_lo_step_neg`` check T at 16 lanes, with at most 2% of the payload erased
 after it.

@@ -674,9 +674,10 @@ module tb_top #(
   // A local-oscillator step at full dispersion moves the symbols by one or two, and foe
   // follows it under its step flag. The sequencer section ("Recovery from an oscillator
   // step") gives the time within which the whole chain is back, counted from the step
-  // symbol, from foe's flag latency and fast updates at the reset values and frame's two
-  // intervals after the flag. From then on the link must be back and at most 2% of the
-  // payload erased, as in a superframe delivered whole.
+  // symbol, from the equalizer's move, foe's flag latency and fast updates at the reset
+  // values and frame's two intervals after the flag. From then on the link must be back
+  // and at most 2% of the payload erased, as in a superframe delivered whole.
+  localparam int MOVE_ALLOWANCE = 64;  // clocks, at most as many beats
   localparam int FOLLOW_LATENCY = 47;  // beats from a followed step to its flag
   localparam real HALF_FAST_MHZ = 64.0 / 16384.0 * 30500.0 / 2.0;  // reset fast_thresh
   localparam real FAST_GAIN = 1.0 / 16.0;  // reset m_fast
@@ -686,7 +687,8 @@ module tb_top #(
     int updates;
     step = (sc.lo_step_mhz[0] < 0) ? -sc.lo_step_mhz[0] : sc.lo_step_mhz[0];
     updates = $rtoi($ceil($ln(step / HALF_FAST_MHZ) / -$ln(1.0 - FAST_GAIN)));
-    return longint'(FOLLOW_LATENCY + 16 * (updates + 1)) * LANES + 2 * PILOT_PERIOD;
+    return longint'(MOVE_ALLOWANCE + FOLLOW_LATENCY + 16 * (updates + 1)) * LANES +
+        2 * PILOT_PERIOD;
   endfunction
 
   function automatic void check_lo_relock(longint relock);
