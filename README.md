@@ -367,9 +367,15 @@ or a feature or check not yet built. Tests marked `known` in `dv/tests.list` run
   to grow new taps by LMS on wrong decisions. The equalizer now moves its taps by
   whole positions (the equalizer section, "Move"), and that section states the
   whole chain's recovery time, 1,024 + 69·LANES symbols from the step. `eq_move`
-  (`make test`) shows the move 49 and 50 clocks after a 3-sample jump. Both
-  top-level tests now check that time (2,128 symbols at 16 lanes), and neither has
-  run with the move rule.
+  (`make test`) shows the move 49 and 50 clocks after a 3-sample jump. foe lost its
+  lock about 200 clocks after the step and was restarted, and that time left out
+  foe's followed-step flag (384 to 416 beats after a 300 MHz step,
+  `carrier_slip_probe`). foe now loses its lock only after eight blocks in a row
+  above lock_off (the frequency estimator section, "Lock detector", with
+  `carrier_step_burst`), and the chain's time moved to the sequencer section
+  ("Recovery from an oscillator step"), with the move and the flag: 543·LANES + 128
+  symbols (8,816 at 16 lanes), which both tests now check. Neither top-level test
+  has run with these changes, so both stay known.
 - Random tests with oscillator linewidth and at least 2,000 ps/nm of CD are now
   bounded by twice the float model's BER on the same samples over the superframes
   that both deliver (the test plan's "Scoreboard checks"), with every other check
