@@ -101,7 +101,8 @@ follows the unit sections step by step:
 - Frequency estimator. 16-beat blocks, the update of block j taken at the first
   beat of block j+2, gain 2^−8 and fast gain 2^−4 above ``fast_thresh``, the bound
   and its restart after 16 updates, the lock detector with ``lock_on`` 40 and
-  ``lock_off`` 56, and a restart of foe when lock is lost, as the sequencer does in
+  ``lock_off`` 56 (lost after eight blocks in a row above ``lock_off``), and a
+  restart of foe when lock is lost, as the sequencer does in
   tracking. The step flag is raised on a beat by its own mean difference, at the
   bound, while the estimate settles (from an innovation above 3·``step_thresh``·2^9
   until two updates in a row at normal gain, with the fast gain kept down to half
