@@ -246,10 +246,11 @@ unerased, with every symbol at its own index, for a step of 300 MHz at
   time (see "Recovery from an oscillator step" in the equalizer section). Frame's
   position search runs on while the step flag is up, so this part is done within
   1,024 + 69·LANES symbols of the step.
-* foe sees the step only in blocks after the move. The update that sees it comes
-  at most 47 beats after the first such beat, and from it the step is flagged until
-  the second update in a row at normal gain (see "Following a step" in the
-  frequency estimator section). With S the step and F half of fast_thresh in the
+* foe may not see the step before the move, since the equalizer output carries
+  little of the carrier until then. We therefore count the update that sees the
+  step from the move, at most 47 beats after it, and from that update the step is
+  flagged until the second update in a row at normal gain (see "Following a step"
+  in the frequency estimator section). With S the step and F half of fast_thresh in the
   same units, the lag is within F after N = ⌈ln(S/F)/ln(2^m_fast/(2^m_fast − 1))⌉
   fast updates, and the flag falls N + 1 updates of 16 beats after it rose.
 * Frame then erases up to two pilot intervals (128 symbols) after the last flagged
@@ -262,6 +263,9 @@ within
 
 of the step. At the reset values S/F = 300/59.6, m_fast = 4 and N = 26, so
 T = 543·LANES + 128, which is 8,816 symbols at 16 lanes and 43,568 at 80 lanes.
-With m_fast = 2, N = 6 and T = 223·LANES + 128. ``top_lo_step_pos`` and
+With m_fast = 2, N = 6 and T = 223·LANES + 128. Note that the flag can then rise up to 111
+beats after the step, beyond frame's reach of 52 beats, so beats of the burst
+before the reach leave unerased unless the step detector or the beat's own mean
+flags them earlier, and only the pilots correct them. ``top_lo_step_pos`` and
 ``top_lo_step_neg`` check T at 16 lanes, with at most 2% of the payload erased
 after it.
