@@ -374,8 +374,16 @@ or a feature or check not yet built. Tests marked `known` in `dv/tests.list` run
   above lock_off (the frequency estimator section, "Lock detector", with
   `carrier_step_burst`), and the chain's time moved to the sequencer section
   ("Recovery from an oscillator step"), with the move and the flag: 543·LANES + 128
-  symbols (8,816 at 16 lanes), which both tests now check. Neither top-level test
-  has run with these changes, so both stay known.
+  symbols (8,816 at 16 lanes), which both tests now check. With these changes foe
+  keeps its lock through 3 (positive step) and 5 (negative step) blocks above
+  lock_off (mean |δ| up to 61 and 63 against 56) and follows the step.
+  `top_lo_step_pos` passes, back 7,376 symbols after the step with none of the
+  payload after T erased, and its known mark is cleared. `top_lo_step_neg` stays
+  known: the link is back after 9,168 symbols, and 692 of 125,748 payload symbols
+  after T are erased. In that run the equalizer moved about 80 clocks after the
+  first block of unusable output reached foe, against its allowance of 64, and the
+  flag of the followed step lasted about 450 beats against the 432 of
+  N + 1 = 27 updates.
 - Random tests with oscillator linewidth and at least 2,000 ps/nm of CD are now
   bounded by twice the float model's BER on the same samples over the superframes
   that both deliver (the test plan's "Scoreboard checks"), with every other check
