@@ -410,18 +410,26 @@ or a feature or check not yet built. Tests marked `known` in `dv/tests.list` run
   first payload interval of the next superframe in that case, and the 80-lane sweep
   has not run with it, so the test stays known.
 - `top_lo_step_pos` and `top_lo_step_neg` (±300 MHz local-oscillator step at
-  ±20,000 ps/nm) fail their recovery time. They run with the equalizer's move rule
-  and frame's ±5 search, and the link is back 4,752 and 10,384 symbols (299 and 654
-  clocks) after the step, against the 1,024 + 69·LANES symbols (2,128) that the
-  equalizer section states for the whole chain. The superframes after the step's
-  own are delivered whole. In both runs foe loses its lock about 200 clocks after
-  the step, the sequencer restarts the estimator, and the step flag into frame
-  then stays up for 270 clocks (positive step), or for 102 and then 516 clocks
-  with a gap of 22 (negative step). Frame keeps its lock and erases while the flag
-  is up, as its section states. The stated recovery time leaves out foe's flag,
-  which lasts 384 to 416 beats after a 300 MHz frequency step even without a
-  restart (`carrier_slip_probe`), so the equalizer and foe sections
-  must be brought together before these tests can pass. Both stay known.
+  ±20,000 ps/nm). Both steps move the compensated signal by 2.95 input samples, and
+  the equalizer moves its taps by whole positions (the equalizer section, "Move")
+  49 and 50 clocks after such a jump (`eq_move`). foe used to lose its lock about
+  200 clocks after the step, while the equalizer's output was unusable, and was
+  restarted. foe now loses its lock only after eight blocks in a row above lock_off
+  (the frequency estimator section, "Lock detector", with `carrier_step_burst`), and
+  the chain's recovery time sits in the sequencer section ("Recovery from an
+  oscillator step"), with the move and foe's followed-step flag: 543·LANES + 128
+  symbols (8,816 at 16 lanes), which both tests check. On foe's branch, with frame's
+  earlier ±2 search, foe kept its lock through 3 (positive step) and 5 (negative
+  step) blocks above lock_off (mean |δ| up to 61 and 63 against 56).
+  `top_lo_step_pos` passed there, back 7,376 symbols after the step with none of
+  the payload after T erased, and its known mark is cleared. `top_lo_step_neg` stays
+  known: the link was back after 9,168 symbols, and 692 of 125,748 payload symbols
+  after T were erased. In that run the equalizer moved about 80 clocks after the
+  first block of unusable output reached foe, against its allowance of 64, and the
+  flag of the followed step lasted about 450 beats against the 432 of N + 1 = 27
+  updates. With frame's ±5 search and the earlier foe, both tests failed (back
+  after 4,752 and 10,384 symbols, with foe restarted). Neither test has run on
+  this tree.
 - Random tests with oscillator linewidth and at least 2,000 ps/nm of CD are now
   bounded by twice the float model's BER on the same samples over the superframes
   that both deliver (the test plan's "Scoreboard checks"), with every other check
