@@ -122,7 +122,9 @@ while read -r name filelist top marks rest; do
   known=-
   echo ",$marks," | grep -q ",known," && known=known
   echo "$weight $name $key $known $filelist $top ${build[*]} | ${plusargs[*]}"
-done <"$out/selected" | sort -k1,1nr >"$out/order"
+done <"$out/selected" | sort -k1,1nr >"$out/order.new"
+# The order appears whole, because .ci/run reads it to learn when the unit builds are done.
+mv "$out/order.new" "$out/order"
 
 # Each free job slot takes the first test in the order whose build is done, and the next
 # build only when no test is ready. make -j is not used for this, because it starts every
