@@ -163,12 +163,16 @@ Findings
        flagged from the update that sees it, at most 47 beats after it, until the
        estimate is within 60 MHz, because the receiver slips about seven times as
        often while the estimate lags, and frame's reach of 52 beats covers the
-       beats before the flag.
+       beats before the flag. Lock is lost only after eight blocks in a row above
+       lock_off, so the burst of an equalizer move after an oscillator step does
+       not restart foe.
      - ``carrier_fast``, ``carrier_step_sweep``, ``carrier_slip_probe``,
-       ``acq_sequence``, ``top_freq_step``
+       ``carrier_step_burst``, ``acq_sequence``, ``top_freq_step``,
+       ``top_lo_step_pos``, ``top_lo_step_neg``
      - ``carrier_fast``, ``carrier_step_sweep``, ``carrier_slip_probe`` (no
-       rotation change outside the erasure after a ±300 MHz step) pass on the
-       units. ``top_freq_step`` has not run with the followed-step flag
+       rotation change outside the erasure after a ±300 MHz step) and
+       ``carrier_step_burst`` pass on the units. ``top_freq_step`` passes with the
+       followed-step flag. ``top_lo_step_neg`` misses its recovery time (README)
    * - The stream fills at 0.976 beats per clock, so 10% random backpressure
        overflows a 64-beat buffer after 847 clocks.
      - medium
