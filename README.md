@@ -148,7 +148,7 @@ through as its children. `make pnr-<run>` lays out one module and fails unless e
 net is routed, the router reports no DRC violation, and neither setup nor hold slack
 is negative at the slow (WC) or fast (BC) corner (`syn/check_layout.py`). `make pnr`
 runs them all, smallest first. Layout runs one module at a time here, so only some
-of the runs below have started. Cells and area come from the synthesis step, and the
+of the runs below have started, and the layouts of earlier trees were not repeated. Cells and area come from the synthesis step, and the
 slack of a passed run is after routing.
 
 | run | module and parameters | cells | area (µm²) | slack | outcome |
@@ -159,24 +159,25 @@ slack of a passed run is after routing.
 | `make pnr-eq_cma` | pdsp_eq_cma | 4,610 | 554 | setup +613.6 ps WC and +1,252.6 ps BC, hold +32.5 ps WC and +19.1 ps BC | passed at the second attempt, with the hold margin: every net routed, no router violation (the first ended at −0.86 ps BC hold) |
 | `make pnr-cdc_cmul_coef` | pdsp_cdc_cmul, 12-bit coefficient, shift 11 (bin product) | 5,726 | 691 | setup +567.2 ps WC and +1,217.6 ps BC, hold +51.6 ps WC and +9.2 ps BC | passed: every net routed, no router violation |
 | `make pnr-cdc_cmul` | pdsp_cdc_cmul, 16-bit twiddle, shift 14 | 7,844 | 947 | setup +374.0 ps WC and +1,131.7 ps BC, hold +54.4 ps WC and +23.5 ps BC | passed: every net routed, no router violation |
-| `make pnr-cdc_cos_table` | pdsp_cos_table, 13-bit values | 619 | 63 | WC setup +644 ps after synthesis | not started |
+| `make pnr-cdc_cos_table` | pdsp_cos_table, 13-bit values | 619 | 63 | setup +383.3 ps WC and +713.5 ps BC, hold +295.9 ps WC and +250.1 ps BC | passed: every net routed, no router violation |
 | `make pnr-cdc_sincos` | pdsp_sincos_reg, 16-bit angle, 14-bit output | 5,721 | 640 | WC setup +420 ps after synthesis (`make synth-cdc_sincos`) | not started |
 | `make pnr-eq_slice_product` | pdsp_eq_slice_product, one tap of one filter | 4,267 | 520 | WC setup +732 ps after synthesis (`make synth-eq_slice_product`) | not started |
 | `make pnr-eq_check_square` | pdsp_eq_check_square, one tap | 3,674 | 430 | WC setup +664 ps after synthesis (`make synth-eq_check_square`) | not started |
 | `make pnr-eq_check_energy` | pdsp_adder_tree, tap energy of pdsp_eq_check (120 terms, 32 to 40 bits) | 21,657 | 3,054 | WC setup +414 ps after synthesis (`make synth-eq_check_energy`) | not started |
 | `make pnr-eq_check_dc` | pdsp_adder_tree, a DC gain of pdsp_eq_check (15 terms, 16 to 20 bits) | 1,416 | 196 | WC setup +1,016 ps after synthesis (`make synth-eq_check_dc`) | not started |
 | `make pnr-eq_slice_sum` | pdsp_adder_tree, an output sum of pdsp_eq_slice (60 terms, 26 to 32 bits) | not synthesized | | | not started |
-| `make pnr-cdc_sdf_lane_fft0` | pdsp_cdc_sdf_lane, delay 2, DIF, forward | 1,010 | 146 | WC setup +1,205 ps after synthesis (`make synth-cdc_sdf_lane_fft0`) | not started |
+| `make pnr-cdc_sdf_lane_fft0` | pdsp_cdc_sdf_lane, delay 2, DIF, forward | 1,010 | 146 | setup +1,233.9 ps WC and +1,529.1 ps BC, hold +28.2 ps WC and +17.8 ps BC | passed: every net routed, no router violation |
 | `make pnr-cdc_sdf_lane_fft1` | pdsp_cdc_sdf_lane, delay 1, DIF, forward, scaled | not synthesized | | | not started |
 | `make pnr-cdc_sdf_lane_ifft0` | pdsp_cdc_sdf_lane, delay 1, DIT, inverse | not synthesized | | | not started |
 | `make pnr-cdc_sdf_lane_ifft1` | pdsp_cdc_sdf_lane, delay 2, DIT, inverse, scaled | 1,153 | 163 | WC setup +1,165 ps after synthesis (`make synth-cdc_sdf_lane_ifft1`) | not started |
 | `make pnr-cdc_spatial_lane_45` | pdsp_cdc_spatial_lane, difference lane, twiddle at 45° | 4,439 | 545 | WC setup +946 ps after synthesis (`make synth-cdc_spatial_lane_45`) | not started |
-| `make pnr-cdc_block_window` | pdsp_cdc_block_window, 6 samples | 387 | 68 | WC setup +1,648 ps after synthesis (`make synth-cdc_block_window`) | not started |
-| `make pnr-cdc_block_feed` | pdsp_cdc_block_feed, 4 slots | 411 | 58 | WC setup +1,616 ps after synthesis (`make synth-cdc_block_feed`) | not started |
-| `make pnr-cdc_outbuf_round` | pdsp_cdc_outbuf_round | 121 | 13 | WC setup +746 ps after synthesis (`make synth-cdc_outbuf_round`) | not started |
-| `make pnr-cdc_outbuf_lane` | pdsp_cdc_outbuf_lane, 4 beats | 810 | 125 | WC setup +1,592 ps after synthesis (`make synth-cdc_outbuf_lane`) | not started |
+| `make pnr-cdc_block_window` | pdsp_cdc_block_window, 6 samples | 387 | 68 | WC setup +1,648 ps after synthesis (`make synth-cdc_block_window`) | failed in clock tree synthesis: 120 flop inputs of its shift register were below the 20 ps hold margin (none below zero), and the repair reached its default cap of hold buffers (20% of the instances). The cap is now raised for the CTS and global route repairs (`syn/hold_repair.tcl`), and the run has not been repeated |
+| `make pnr-cdc_block_feed` | pdsp_cdc_block_feed, 4 slots | 411 | 58 | setup +1,458.3 ps WC and +1,640.3 ps BC, hold +38.9 ps WC and +22.9 ps BC | passed: every net routed, no router violation |
+| `make pnr-cdc_outbuf_round` | pdsp_cdc_outbuf_round | 121 | 13 | setup +697.1 ps WC and +851.4 ps BC, hold +300.8 ps WC and +254.1 ps BC | passed: every net routed, no router violation |
+| `make pnr-cdc_outbuf_lane` | pdsp_cdc_outbuf_lane, 4 beats | 810 | 125 | setup +1,386.2 ps WC and +1,604.4 ps BC, hold +32.6 ps WC and +17.9 ps BC | passed: every net routed, no router violation |
 | `make pnr-cdc_bank_lane` | pdsp_cdc_bank_lane, 4 slots, 8 writers | not synthesized | | | not started |
 | `make pnr-cdc_coef` | pdsp_cdc_coef, 256 points per clock | not synthesized | | | not started |
+| `make pnr-cdc_carrier` | pdsp_cdc_carrier, 80 lanes, 1,024 points | not synthesized | | | not started |
 
 These modules go through as their children and have no run of their own:
 
