@@ -552,11 +552,15 @@ or a feature or check not yet built. Tests marked `known` in `dv/tests.list` run
   are killed or proved equivalent and rows 24 and 31 are waived. Row 35 (frame's
   output valid set in reset) survived the frame tests until two assertions were
   added to pdsp_frame from its port table and reset rule.
-- Layout: of the runs of `make pnr`, pdsp_eq_ref_rom, eq_err_sum, eq_cma (at its
-  second attempt, with the hold margin), cdc_cmul_coef and cdc_cmul have passed. The
-  run of pdsp_eq_tap (35,495 cells) was killed twice in detailed routing when the
-  machine ran out of memory, and the other runs have not started (see "Layout"
-  above). What the parents of the children runs hold beyond their children (the
+- Layout: of the runs of `make pnr`, eq_ref_rom, eq_err_sum, eq_cma (at its
+  second attempt, with the hold margin), cdc_cmul_coef and cdc_cmul passed on
+  earlier trees, and cdc_outbuf_round, cdc_block_feed, cdc_cos_table,
+  cdc_outbuf_lane and cdc_sdf_lane_fft0 pass on this one. cdc_block_window failed
+  in clock tree synthesis on the repair's cap of hold buffers, which is now raised,
+  and has not run again. The run of pdsp_eq_tap (35,495 cells) was killed twice in
+  detailed routing when the machine ran out of memory, and the other runs have not
+  started, among them the new pdsp_cdc_carrier (see "Layout" above). pdsp_eq_ref_rom
+  passed before its table was rewritten with one assignment per entry. What the parents of the children runs hold beyond their children (the
   slice's rounding, the check's determinant and thresholds, the stage and buffer
   control) has no layout run, and `cdc_spatial_lane_45` stands for 256 lanes with
   different twiddle constants.
