@@ -1461,8 +1461,9 @@ the target injects 252 slips and 60 steps:
 - The next event starts 2,048 to 3,071 symbols after a slip, 24,576 to 25,599
   after a transmit step and four superframes (262,144 to 270,335 symbols) after an
   oscillator step, and never in a header or the interval after it. An oscillator
-  step of up to 1 GHz at 20,000 ps/nm moves the symbols by at most 4.89, within
-  the five positions that frame's position search follows.
+  step of more than about 400 MHz at 20,000 ps/nm moves the symbols by more than
+  the two positions that frame's position search follows, so frame loses its lock
+  and delivers again from the second header after the loss.
 
 A simulation holds about 34 superframes. ``make target2`` prints each simulation's
 figures, every miss with its position and cause, the outcome per class of event,

@@ -247,10 +247,6 @@ module pdsp_frame_lock
   assign o_locked = state_r == LOCKED;
 
   // ASSERTIONS
-  if (DELAY_MAX >= (1 << DELAY_W)) begin : g_delay_check
-    $error("frame_delay_t cannot hold FRAME_DELAY_MAX");
-  end
-
 `ifndef SYNTHESIS
   a_delay_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -38,11 +38,8 @@ module pdsp_frame_slip
   localparam int LANE_W = (LANES > 1) ? $clog2(LANES) : 1;
   localparam int TREE = 1 << LANE_W;
   localparam int REC_W = $clog2(RECORDS);
-  // A beat narrower than the search range limits the offsets to the neighbouring beats.
-  localparam int SHIFT = (LANES < FRAME_SHIFT_MAX) ? LANES : FRAME_SHIFT_MAX;
-  localparam int OFFSETS = 2 * SHIFT + 1;
-  localparam int HOME = SHIFT;  // offset index of the locked position
-  localparam int SPILL_W = (SHIFT > 1) ? $clog2(SHIFT) : 1;
+  localparam int OFFSETS = 2 * FRAME_SHIFT_MAX + 1;
+  localparam int HOME = FRAME_SHIFT_MAX;  // offset index of the locked position
   localparam int RUN_W = 4;
   localparam int SUSPECT_HOME = 3;  // home runs below this let another offset cast doubt
 
@@ -131,10 +128,9 @@ module pdsp_frame_slip
   logic [SEGS-1:0][1:0] err_nxt, err_r;
   logic [SEGS-1:0][1:0] known_nxt, known_r;  // quadrant of the segment's reference
   logic [REF_W-1:0] first_ref_r;
-  logic [SHIFT-1:0][1:0] dec_tail_r;  // last decisions of the beat before
-  logic [SEGS-1:0][OFFSETS-1:0][1:0] early_err_nxt, early_err_r;  // errors within reach
-  logic [SEGS-1:0][OFFSETS-1:0] spill_nxt, spill_r;  // the symbol is in the next beat
-  logic [SEGS-1:0][OFFSETS-1:0][SPILL_W-1:0] spill_lane_nxt, spill_lane_r;
+  logic [OFF_W-1:0] first_off_r;
+  logic [LANES-1:0][1:0] dec_r;
+  logic [FRAME_SHIFT_MAX-1:0][1:0] dec_before_r;  // last decisions of the beat before dec_r
   logic moved_r;  // the registered beat follows a move
 
   // Lane positions are worked out in narrow arithmetic, because the segment membership
@@ -177,32 +173,6 @@ module pdsp_frame_slip
       end
       known_nxt[g] = REFERENCE[ref_num];
       err_nxt[g]   = quadrant - known_nxt[g];
-    end
-  end
-
-  // Offset errors a step ahead
-  // Each offset's lane select is taken here, beside the reference select, so that the
-  // position search itself only compares and counts. Symbols past the end of this beat
-  // arrive with the next one and are picked from it in the search step.
-  always_comb begin
-    logic [SHIFT+LANES-1:0][1:0] reach;  // tail of the beat before, then this beat
-    for (int j = 0; j < SHIFT; j++) reach[j] = dec_tail_r[j];
-    for (int i = 0; i < LANES; i++) reach[SHIFT+i] = i_dec[i];
-    for (int g = 0; g < SEGS; g++) begin
-      int last;
-      last = (g + 1) * PILOT_PERIOD - 1 - int'(i_index[OFF_W-1:0]);
-      if (last > LANES - 1) last = LANES - 1;
-      for (int o = 0; o < OFFSETS; o++) begin
-        early_err_nxt[g][o] = '0;
-        spill_nxt[g][o] = 1'b0;
-        spill_lane_nxt[g][o] = '0;
-        if (last + o < SHIFT + LANES) begin
-          early_err_nxt[g][o] = quadrant_of(reach[last+o]) - known_nxt[g];
-        end else begin
-          spill_nxt[g][o] = 1'b1;
-          spill_lane_nxt[g][o] = SPILL_W'(last + o - SHIFT - LANES);
-        end
-      end
     end
   end
 
@@ -251,27 +221,20 @@ module pdsp_frame_slip
       err_r <= err_nxt;
       known_r <= known_nxt;
       first_ref_r <= i_index[SF_W-1:OFF_W];
-      dec_tail_r <= i_dec[LANES-1-:SHIFT];
-      early_err_r <= early_err_nxt;
-      spill_r <= spill_nxt;
-      spill_lane_r <= spill_lane_nxt;
+      first_off_r <= i_index[OFF_W-1:0];
+      dec_r <= i_dec;
+      dec_before_r <= dec_r[LANES-1-:FRAME_SHIFT_MAX];
     end
   end
 
-  // The beat seen in the first step after reset was formed before it, index included, so
-  // none of its references may reach the decisions.
-  logic started_r;
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      started_r <= 1'b0;
       present_r <= '0;
       closed_r  <= '0;
       moved_r   <= 1'b0;
     end else if (i_step) begin
-      started_r <= 1'b1;
-      present_r <= started_r ? present_nxt : '0;
-      closed_r  <= started_r ? closed_nxt : '0;
+      present_r <= present_nxt;
+      closed_r  <= closed_nxt;
       moved_r   <= |i_move_mark;
     end
   end
@@ -292,6 +255,15 @@ module pdsp_frame_slip
   search_t [SEGS-1:0] search_nxt;
   logic move_nxt;
   frame_shift_t shift_nxt;
+  logic [LANES+2*FRAME_SHIFT_MAX-1:0][1:0] around;  // registered beat with its neighbours
+
+  always_comb begin
+    for (int j = 0; j < FRAME_SHIFT_MAX; j++) begin
+      around[j] = dec_before_r[j];
+      around[FRAME_SHIFT_MAX+LANES+j] = i_dec[j];
+    end
+    for (int i = 0; i < LANES; i++) around[FRAME_SHIFT_MAX+i] = dec_r[i];
+  end
 
   always_comb begin
     pending_nxt = pending_r && !moved_r;
@@ -303,27 +275,28 @@ module pdsp_frame_slip
     for (int g = 0; g < SEGS; g++) begin
       logic move;
       logic suspect;
+      logic [RUN_W-1:0] best_other;
+      int last;
       logic [OFFSETS-1:0][1:0] offset_now;
+      last = (g + 1) * PILOT_PERIOD - 1 - int'(first_off_r);
+      if (last > LANES - 1) last = LANES - 1;
       for (int o = 0; o < OFFSETS; o++) begin
-        offset_now[o] = spill_r[g][o] ? quadrant_of(i_dec[spill_lane_r[g][o]]) - known_r[g] :
-            early_err_r[g][o];
+        offset_now[o] = (o == HOME) ? err_r[g] : quadrant_of(around[last+o]) - known_r[g];
       end
       move = 1'b0;
       suspect = 1'b0;
+      best_other = '0;
 
-      // Doubt is cast by any longer run, compared side by side rather than through a maximum.
       if (present_r[g] && closed_r[g]) begin
         for (int o = 0; o < OFFSETS; o++) begin
           if (offset_now[o] != offset_err_nxt[o]) run_nxt[o] = '0;
           else if (run_nxt[o] != '1) run_nxt[o] = run_nxt[o] + 1'b1;
           offset_err_nxt[o] = offset_now[o];
+          if (o != HOME && run_nxt[o] > best_other) best_other = run_nxt[o];
         end
-        for (int o = 0; o < OFFSETS; o++) begin
-          if (o != HOME && int'(run_nxt[HOME]) < SUSPECT_HOME && run_nxt[o] > run_nxt[HOME])
-            suspect = 1'b1;
-        end
+        suspect = int'(run_nxt[HOME]) < SUSPECT_HOME && best_other > run_nxt[HOME];
         if (!pending_nxt && int'(run_nxt[HOME]) < FRAME_MOVE_RUN) begin
-          for (int n = 1; n <= SHIFT; n++) begin
+          for (int n = 1; n <= FRAME_SHIFT_MAX; n++) begin
             if (!move && int'(run_nxt[HOME-n]) >= FRAME_MOVE_RUN) begin
               move = 1'b1;
               shift_nxt = frame_shift_t'(-n);
@@ -580,6 +553,10 @@ module pdsp_frame_slip
   end
 
   // ASSERTIONS
+  if (LANES < FRAME_SHIFT_MAX) begin : g_lanes_check
+    $error("the position search needs at least FRAME_SHIFT_MAX lanes");
+  end
+
   a_move_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_move |-> pending_r);
 

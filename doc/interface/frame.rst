@@ -172,7 +172,7 @@ from step ``n + 1`` on.
    * - header correlation, hits for the lock machine
      - input beat ``n − 4``
    * - alignment (deskew, swap, index)
-     - input beat ``n − 1`` and the symbols before it, forming aligned beat ``n − 1``
+     - input beat ``n − 1`` and the tail of ``n − 2``, forming aligned beat ``n − 1``
    * - position search
      - aligned beat ``n − 3``
    * - slip decisions
@@ -261,39 +261,33 @@ Aligned beat ``b`` therefore has index ``(b + 1)·LANES`` until the first entry 
 confirm.
 
 * ``swapped`` is ``q_X``, and tx X is taken from output Y when it is set.
-* The output with the later header end is delayed by ``2·FRAME_SHIFT_MAX`` symbols
-  (10) and the other by ``10 + T_L − T_early`` symbols (10 to 18). The 10 symbols
-  leave room for two moves of the position either way (see "Position search").
-  ``skew`` of tx X is its end position
+* The output with the later header end is delayed by 4 symbols and the other by
+  ``4 + T_L − T_early`` symbols (4 to 12). The 4 symbols leave room for moves of the
+  position either way (see "Position search"). ``skew`` of tx X is its end position
   minus that of tx Y (signed, −8 to 8), and ``skew`` of tx Y is the negative.
 * The aligned beat formed in the next step gets the index
-  ``(p0 + 4·LANES − T_L + 117) mod 65,536`` for lane 0, and each later aligned beat
+  ``(p0 + 4·LANES − T_L + 123) mod 65,536`` for lane 0, and each later aligned beat
   gets ``LANES`` more.
 
 Lane i of aligned beat ``b`` for tx polarization ``k`` is then the symbol at raw
-position ``b·LANES + i − d_k`` of its output, with ``d_k`` the delay (0 to
-``FRAME_DELAY_MAX``, which is 28). A
+position ``b·LANES + i − d_k`` of its output, with ``d_k`` the delay (0 to 16). A
 step flag marks every symbol of its input beat on both outputs, and the mark moves
 with the symbol through the deskew.
 
 Position search
 ~~~~~~~~~~~~~~~
 
-A local-oscillator step of ``Δf`` at dispersion ``D`` moves the symbols in time by
-``D·λ²·Δf/c`` once CD is compensated. At 20,000 ps/nm and 30.5 GBaud that is 1.47
-symbols for 300 MHz and 4.89 symbols for 1 GHz. Frame follows a move of up to
-``FRAME_SHIFT_MAX`` (5) symbols either way from the pilots while it stays locked, so
-the superframe keeps its position and its index.
+A local-oscillator step at high dispersion moves the symbols in time, by about 1.5
+symbols for 300 MHz at 20,000 ps/nm. Frame follows such a move from the pilots
+while it stays locked, so the superframe keeps its position and its index.
 
 Each tx polarization compares every reference with the symbols at the offsets
-``d`` = −5 to 5 around it. The error at offset ``d`` of reference ``m`` is the
-quadrant error of the symbol at ``s = 64·m + 63 + d`` against reference ``m``. At
-``d = 0`` it is the reference error of the slip decisions. For every offset we keep
-the latest error and a run, the number of references in a row whose error equals
-the one before (0 to 15, saturating). Errors and runs reset to 0 and are updated at
-every reference, in lane order. At fewer lanes than ``FRAME_SHIFT_MAX`` the offsets
-are limited to ``±LANES``, because the search sees only the beats on either side.
-No test runs frame at such a size.
+``d`` = −2, −1, 1 and 2 around it as well as at it. The error at offset ``d`` of
+reference ``m`` is the quadrant error of the symbol at ``s = 64·m + 63 + d`` against
+reference ``m``. At ``d = 0`` it is the reference error of the slip decisions. For
+every offset we keep the latest error and a run, the number of references in a row
+whose error equals the one before (0 to 15, saturating). Errors and runs reset to
+0 and are updated at every reference, in lane order.
 
 After a reference, a move is asked for when the run at ``d = 0`` is below
 ``FRAME_MOVE_RUN`` (10) and the run at another offset has reached it. The smallest
@@ -301,67 +295,34 @@ After a reference, a move is asked for when the run at ``d = 0`` is below
 asked for until the first aligned beat after the move has reached the position
 search.
 A moved stream gives the home position random errors, and the pilots then agree at
-the offset, so about 11 references after the move the run there reaches 10.
-
-On an unmoved stream the ten data offsets see random errors. One of them reaches 10
-by chance at about one reference in 105,000 (10·4^−10), and only while the home
-run is short, which is for about 11 references after each reference error or slip.
-At a reference error ratio of 2·10^−3 (QPSK at BER 10^−3) we expect one false move
-per polarization in about 4.8 million references, or 4,700 superframes. That is 2.5
-times the rate of a search over ±2. A false move of ``d`` is followed back from
-offset ``−d`` by the same search, because the delay keeps room for two moves either
-way. It costs about the relock time in erased symbols, the superframe when a
-header ends in that time, and now and then an interval of moved data left unerased
-(see "Limits"). We keep one run length for every offset. A longer run at
-the far offsets would bring the rate back near that of ±2, but it would add two
-intervals to the relock time of exactly the large moves that a 1 GHz step causes.
-
-The suspicion rule of the slip decisions (see "Slip decisions") looks at all ten
-offsets. While the home run is 0 it now finds a longer run at 94% of decisions
-against 68% with the four data offsets of ±2, so a slip or a reference error costs somewhat more
-erased intervals than before.
+the offset, so about 11 references after the move the run there reaches 10. On an
+unmoved stream one of the four data offsets reaches 10 by chance at about one
+reference in 250,000 (4·4^−10), and only while the home run is short.
 
 The lock machine takes a request from tx polarization ``k`` for offset ``d`` in the
-clock after it, when it is locked and ``d_k − d`` lies in 0 to ``FRAME_DELAY_MAX``.
-The delay of tx ``k`` becomes ``d_k − d``, the expected header end of its output
-moves by ``d``, and ``T_L`` is taken again as the later of the two. Otherwise
-nothing changes. ``skew`` keeps the value set on entering confirm. The first
-aligned beat formed after that clock is marked on tx ``k`` alone, whether or not
-the delay changed. Its mark acts as a step mark of that polarization (see "Step
-erasure"), and the decision at the reference that asked for the move holds as well.
-
-``FRAME_DELAY_MAX = 8 + 4·FRAME_SHIFT_MAX`` covers the skew of 8 and two moves of 5
-either way from both starting delays. The delay line of ``K`` beats, the records of
-the slip decisions and egress count from the aligned beat, so none of them depends
-on the delay range. ``K`` stays 55 beats and the reach ``R`` stays 52 beats (see
-"Step erasure").
+clock after it, when it is locked and ``d_k − d`` lies in 0 to 16. The delay of tx
+``k`` becomes ``d_k − d``, the expected header end of its output moves by ``d``,
+and ``T_L`` is taken again as the later of the two. Otherwise nothing changes.
+``skew`` keeps the value set on entering confirm. The first aligned beat formed
+after that clock is marked on tx ``k`` alone, whether or not the delay changed.
+Its mark acts as a step mark of that polarization (see "Step erasure"), and the
+decision at the reference that asked for the move holds as well.
 
 The relock time that a user can rely on is ``1,024 + 5·LANES`` symbols (1,104 at
-16 lanes, 1,424 at 80 lanes). When the symbols of a polarization move by 1 to 5
+16 lanes, 1,424 at 80 lanes). When the symbols of a polarization move by 1 or 2
 while the machine is locked, and no header ends in that time after the move, lock
 is kept and every payload symbol from that time after the move on leaves at its
 own index, corrected and not erased by the move. The time adds up from the run of
 10 agreeing references after the first moved one (704 symbols), the beats already
 past the position search when the move is taken (5 beats), the interval of the marked
 beat and the two references that settle the hold, and one interval that a
-suspected move can still erase. The run length is the same at every offset, so the
-time does not grow with the size of the move. A header that ends inside that time
-is missed, and its superframe is erased whole (see "Delivery").
+suspected move can still erase. A header that ends inside that time is missed,
+and its superframe is erased whole (see "Delivery").
 
 A larger move, or one that the delay range cannot take, is not followed. Its
 headers are missed, every superframe from the next header on is erased whole, lock
 is lost after ``miss_limit`` headers, and the first superframe delivered again is
-the one of the second header after the loss. Between the move and its next header
-the references at the home position are random, so intervals whose two references
-match by chance (about one in 16) leave moved data unerased.
-
-Each reference takes 11 two-bit comparisons and 11 run counters per tx polarization
-(5 with ±2), and the search keeps 66 bits of errors and runs. The lane select of
-every offset is made a step ahead, beside the select of the reference itself, so
-the search step only compares, counts and picks. The one lane select left in it
-takes the offsets that reach into the next beat, from its first five lanes. The
-alignment keeps ``FRAME_DELAY_MAX`` symbols of each output and
-selects from 29 positions per lane (17 with ±2).
+the one of the second header after the loss.
 
 Slip decisions
 ~~~~~~~~~~~~~~
@@ -614,14 +575,8 @@ left. Each one leaves payload wrongly corrected and unflagged.
   accepted rotation by chance leaves unerased with the moved data, because the run
   at the new offset is still too short to cast doubt on it. The symbols from the
   move to the first moved reference leave this way at about one move in 16, and
-  the whole interval after it at about one move in 64. Later in the relock time
-  the same can happen when the home references agree with each other by chance
-  for three references or more: two of them are taken as a slip, the home run
-  reaches 3, and the suspicion rule no longer acts. At 16 lanes, ``late_2`` of
-  ``frame_moves`` leaves a whole interval on tx Y, 96 to 158 symbols after the
-  move, and ``early_5`` of ``frame_moves_wide`` leaves the 31 symbols from the
-  move to the first moved reference on tx Y. The other ten moves at 16 lanes and
-  the seven at 80 lanes leave no symbol this way.
+  the whole interval after it at about one move in 64. None of the nine moves of
+  the unit tests left a symbol this way.
 
 We looked at erasing an interval whose references agree but whose jump record
 holds a jump and its return. Routine jumps are frequent. Away from zero offset φ̂
@@ -667,14 +622,6 @@ header with a reference error at ``s = 127`` and checks that its superframe is
 erased whole while lock is kept, and puts a slip inside a header and checks that
 its superframe is delivered.
 ``frame_moves_80`` runs the same at 80 lanes.
-
-The test ``frame_moves_wide`` (run by ``make test``) moves the stream by −3, +3,
-−4, +4, −5 and +5 symbols, and by −5 with a flagged beat, with the checks of
-``frame_moves``. It then moves the stream by +6, which must not be followed, and
-checks that superframe 3 is erased whole, that lock is lost once, at header 4,
-and that superframe 6 is the first one delivered again. The wrong unflagged
-symbols between that move and header 3 are counted and printed, not failed.
-``frame_moves_wide_80`` runs +3, −4, +5, −5 with a flagged beat and −6 at 80 lanes.
 
 The test ``frame_patterns`` (run by ``make test``) produces three patterns at the
 edge of these limits and checks that every symbol they would leave rotated is

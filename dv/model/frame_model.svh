@@ -23,12 +23,12 @@ class frame_model #(
   localparam int HIT_DELAY = 4;
   localparam int COUNT_DELAY = 2;  // steps from the position search to the slip decisions
   localparam int KNOWN_LEN = HDR_LEN + PILOTS_PER_SF;
-  localparam int SHIFT_MAX = FRAME_SHIFT_MAX;  // offsets of the position search either side
+  localparam int SHIFT_MAX = 2;  // offsets of the position search either side
   localparam int OFFSETS = 2 * SHIFT_MAX + 1;
   localparam int MOVE_RUN = 10;  // run at an offset that asks for a move
   localparam int RUN_MAX = 15;
-  localparam int DELAY_MAX = FRAME_DELAY_MAX;
-  localparam int DELAY_ROOM = 2 * FRAME_SHIFT_MAX;  // delay of the output with the later header end
+  localparam int DELAY_MAX = 16;
+  localparam int DELAY_ROOM = 4;  // delay of the output with the later header end
   localparam int REACH = K - 3;  // beats before a rising mark that are erased
 
   typedef enum int {

@@ -289,11 +289,11 @@ module tb_frame;
         bit tentative;
         bit hold;
         bit prev_marked;
-        int run[2*FRAME_SHIFT_MAX+1];
-        int offset_err[2*FRAME_SHIFT_MAX+1];
+        int run[5];
+        int offset_err[5];
         p = k ^ int'(chan.swap);
-        run = '{default: 0};
-        offset_err = '{default: 0};
+        run = '{0, 0, 0, 0, 0};
+        offset_err = '{0, 0, 0, 0, 0};
         accepted = -1;
         have_before = 1'b0;
         before_weak = 1'b0;
@@ -327,11 +327,11 @@ module tb_frame;
             if (int'(sym.rel) < chan.rel_thresh) weak_count++;
           end
           err = (quadrant(sym.dec) - quadrant(chan.known[k][ref_symbol(start+63)]) + 4) % 4;
-          // errors at the offsets around the reference and their runs
-          for (int o = 0; o <= 2 * FRAME_SHIFT_MAX; o++) begin
+          // errors at the offsets -2 to 2 around the reference and their runs
+          for (int o = 0; o < 5; o++) begin
             int e;
             soft_sym_t near;
-            near = chan.rx(p, start + 63 + o - FRAME_SHIFT_MAX + chan.skew[p]);
+            near = chan.rx(p, start + 63 + o - 2 + chan.skew[p]);
             e = (quadrant(near.dec) - quadrant(chan.known[k][ref_symbol(start+63)]) + 4) % 4;
             run[o] = (e != offset_err[o]) ? 0 : (run[o] < 15) ? run[o] + 1 : 15;
             offset_err[o] = e;
@@ -353,9 +353,8 @@ module tb_frame;
                 !marked && !erase_next && !erase_was;
             unconfirmed = tentative && err != accepted;
             best_other = 0;
-            for (int o = 0; o <= 2 * FRAME_SHIFT_MAX; o++)
-            if (o != FRAME_SHIFT_MAX && run[o] > best_other) best_other = run[o];
-            suspect = run[FRAME_SHIFT_MAX] < 3 && best_other > run[FRAME_SHIFT_MAX];
+            for (int o = 0; o < 5; o++) if (o != 2 && run[o] > best_other) best_other = run[o];
+            suspect = run[2] < 3 && best_other > run[2];
             hold_now = hold || prev_marked;
             settled = hold_now && !prev_marked && !marked && err == last_err;
             split = (!confirm || hold_now) ? 64 : localized ? prev_off : 0;
@@ -384,7 +383,7 @@ module tb_frame;
             end else begin
               if (confirm) accepted = last_err;
               erase_next = lone || (confirm && !localized) || unconfirmed;
-              tentative  = localized;
+              tentative = localized;
             end
             before_weak = has_weak;
             before_start = prev_start;
@@ -402,14 +401,12 @@ module tb_frame;
     endfunction
 
     // A rising step mark erases the REACH beats ahead of its aligned beat on both
-    // polarizations. The later output is delayed by 2 * FRAME_SHIFT_MAX, so aligned beats
-    // start where c + 2 * FRAME_SHIFT_MAX + max_skew is a multiple of LANES.
+    // polarizations. Aligned beats start where c + 4 + max_skew is a multiple of LANES.
     function void reach();
       bit marked_before;
       int first;
       marked_before = 1'b0;
-      first = first_c +
-          ((LANES - (first_c + 2 * FRAME_SHIFT_MAX + chan.max_skew()) % LANES) % LANES);
+      first  = first_c + ((LANES - (first_c + 4 + chan.max_skew()) % LANES) % LANES);
       for (int c0 = first; c0 + LANES <= first_c + count; c0 += LANES) begin
         bit marked;
         marked = 1'b0;
@@ -780,33 +777,6 @@ module tb_frame;
     return t - (t % LANES) - next.skew[p];
   endfunction
 
-  // Moves of the stream: late_N and early_N by -N and +N symbols, lo_late_N and lo_early_N
-  // the same with a flagged beat, lo_step as lo_early_2
-  function automatic int move_of(string name);
-    string rest;
-    int sign;
-    if (name == "lo_step") return 2;
-    rest = name;
-    if (rest.len() > 3 && rest.substr(0, 2) == "lo_") rest = rest.substr(3, rest.len() - 1);
-    sign = 0;
-    if (rest.len() > 5 && rest.substr(0, 4) == "late_") begin
-      sign = -1;
-      rest = rest.substr(5, rest.len() - 1);
-    end else if (rest.len() > 6 && rest.substr(0, 5) == "early_") begin
-      sign = 1;
-      rest = rest.substr(6, rest.len() - 1);
-    end
-    return sign * rest.atoi();
-  endfunction
-
-  function automatic bit move_flagged(string name);
-    return name == "lo_step" || (name.len() > 3 && name.substr(0, 2) == "lo_");
-  endfunction
-
-  function automatic bit move_followed(string name);
-    return move_of(name) >= -FRAME_SHIFT_MAX && move_of(name) <= FRAME_SHIFT_MAX;
-  endfunction
-
   task automatic run_scenario(string name, int start_lane);
     channel next;
     int want;
@@ -1072,6 +1042,27 @@ module tb_frame;
         want = 3;
         count_check = 1'b1;
       end
+      "late_1", "late_2", "early_1", "early_2", "lo_step": begin
+        int c_shift;
+        exact = 1'b0;
+        next.weak_from = next.sf_start(8);
+        c_shift = next.sf_start(2) + 20000;
+        next.jump_t = {c_shift};
+        case (name)
+          "late_1": next.jump_j = {-1};
+          "late_2": next.jump_j = {-2};
+          "early_1": next.jump_j = {1};
+          default: next.jump_j = {2};
+        endcase
+        // the local-oscillator step flags a beat as well
+        if (name == "lo_step") next.flag_t = {c_shift};
+        want = 3;
+        limit = 5;
+        leak_lo = c_shift - 64;
+        leak_hi = c_shift + RELOCK;
+        relock_c = c_shift + RELOCK;
+        relock_end = next.sf_start(4);
+      end
       "header_miss": begin
         next.corrupt_sf = {3};
         // reference errors at s = 127 so that the references around the header disagree
@@ -1099,32 +1090,7 @@ module tb_frame;
         next.skew[1] = 3;
         limit = 3;
       end
-      default: begin
-        int c_shift;
-        if (move_of(name) == 0) $fatal(1, "unknown scenario %s", name);
-        exact = 1'b0;
-        next.weak_from = next.sf_start(8);
-        c_shift = next.sf_start(2) + 20000;
-        next.jump_t = {c_shift};
-        next.jump_j = {move_of(name)};
-        // the local-oscillator step flags a beat as well
-        if (move_flagged(name)) next.flag_t = {c_shift};
-        want = 3;
-        limit = 5;
-        leak_lo = c_shift - 64;
-        leak_hi = c_shift + RELOCK;
-        relock_c = c_shift + RELOCK;
-        relock_end = next.sf_start(4);
-        // Not followed: the moved rest of superframe 2 is listed, superframe 3 is erased
-        // whole, lock ends at header 4 and returns with the second header after it.
-        if (!move_followed(name)) begin
-          leak_hi = next.sf_start(3);
-          relock_c = 0;
-          relock_end = 0;
-          want = 4;
-          limit = 9;
-        end
-      end
+      default: $fatal(1, "unknown scenario %s", name);
     endcase
 
     if (limit < want + 2) limit = want + 2;
@@ -1224,16 +1190,57 @@ module tb_frame;
         for (int c = first; c <= chan.alias_c1; c++)
         if (chan.is_payload(chan.sf_pos(c)) && !(erased_at(0, c) && erased_at(1, c))) unerased++;
         for (int c = chan.alias_c1 + 4 * 64; c < chan.sf_start(3); c++)
-        if (chan.is_payload(chan.sf_pos(c)) && (erased_at(0, c) || erased_at(1, c))) erased_after++;
+        if (chan.is_payload(chan.sf_pos(c)) && (erased_at(0, c) || erased_at(1, c)))
+          erased_after++;
         $display("%s: %0d turned symbols left unerased, %0d erased from 256 after it", name,
                  unerased, erased_after);
         if (unerased != 0) fail("a turned symbol left unerased");
         if (erased_after != 0) fail("erasure did not end after two agreeing references");
       end
+      "late_1", "late_2", "early_1", "early_2", "lo_step": begin
+        int chance;
+        int refs;
+        int shift_c;
+        chance = 0;
+        refs = 0;
+        shift_c = chan.jump_t[0];
+        for (int t = shift_c; t < chan.sf_start(3); t++) begin
+          if (chan.sf_pos(t) % 64 == 63) begin
+            soft_sym_t sym;
+            sym = chan.rx(0, t);
+            refs++;
+            if (sym.dec == chan.known[0][HDR_LEN+(chan.sf_pos(t)-HDR_LEN)/64]) chance++;
+          end
+        end
+        $display("references after the move matching by chance: %0d of %0d", chance, refs);
+        if (chance == 0) fail("stimulus has no reference matching by chance");
+        wait_delivered(want);
+        if (lost_pulses != 0) fail("lock lost after the move");
+        if (!sf_payload.exists(2) || !sf_payload.exists(3)) fail("superframes 2 and 3 expected");
+        $display("move: last erased payload %0d symbols after it, %0d erased after %0d",
+                 last_erased_c - shift_c, late_erased, RELOCK);
+        if (late_erased != 0) fail("payload erased after the relock time");
+        for (int k = 0; k < 2; k++) begin
+          int run_first, run_last, leaked;
+          leaked = leak_c[k].size();
+          run_first = -SF;
+          run_last = -SF;
+          foreach (leak_c[k][j]) begin
+            int c;
+            c = leak_c[k][j];
+            if (c > run_last + 2) run_first = c;
+            run_last = c;
+            if (run_last - run_first + 1 > 2 * 64)
+              fail($sformatf("tx %0d: wrong unflagged run over two intervals at %0d", k,
+                             run_first - shift_c));
+          end
+          $display("tx %0d: %0d wrong unflagged symbols between the move and the relock", k,
+                   leaked);
+        end
+      end
       "header_slip": begin
         wait_delivered(want);
-        if (chan.header_found(3, int'(cfg.hdr_thresh)))
-          fail("the slip did not make the header miss");
+        if (chan.header_found(3, int'(cfg.hdr_thresh))) fail("the slip did not make the header miss");
         if (lost_pulses != 0) fail("lock lost on one missed header");
         if (!sf_payload.exists(3) || sf_erased_payload[3] > 2 * 500)
           fail("superframe with a slip in its header erased");
@@ -1324,73 +1331,11 @@ module tb_frame;
           break;
         end
         for (int c = last_flag + 4 * 64; c < chan.sf_start(3); c++)
-        if (chan.is_payload(chan.sf_pos(c)) && (erased_at(0, c) || erased_at(1, c))) erased_after++;
+        if (chan.is_payload(chan.sf_pos(c)) && (erased_at(0, c) || erased_at(1, c)))
+          erased_after++;
         if (erased_after != 0) fail("erasure did not end after two agreeing references");
       end
-      default:
-      if (move_of(name) != 0 && move_followed(name)) begin
-        int chance;
-        int refs;
-        int shift_c;
-        chance = 0;
-        refs = 0;
-        shift_c = chan.jump_t[0];
-        for (int t = shift_c; t < chan.sf_start(3); t++) begin
-          if (chan.sf_pos(t) % 64 == 63) begin
-            soft_sym_t sym;
-            sym = chan.rx(0, t);
-            refs++;
-            if (sym.dec == chan.known[0][HDR_LEN+(chan.sf_pos(t)-HDR_LEN)/64]) chance++;
-          end
-        end
-        $display("references after the move matching by chance: %0d of %0d", chance, refs);
-        if (chance == 0) fail("stimulus has no reference matching by chance");
-        wait_delivered(want);
-        if (lost_pulses != 0) fail("lock lost after the move");
-        if (!sf_payload.exists(2) || !sf_payload.exists(3)) fail("superframes 2 and 3 expected");
-        $display("move: last erased payload %0d symbols after it, %0d erased after %0d",
-                 last_erased_c - shift_c, late_erased, RELOCK);
-        if (late_erased != 0) fail("payload erased after the relock time");
-        for (int k = 0; k < 2; k++) begin
-          int run_first, run_last, leaked;
-          string where;
-          leaked = leak_c[k].size();
-          where = "";
-          run_first = -SF;
-          run_last = -SF;
-          foreach (leak_c[k][j]) begin
-            int c;
-            c = leak_c[k][j];
-            if (c > run_last + 2) run_first = c;
-            run_last = c;
-            if (run_last - run_first + 1 > 2 * 64)
-              fail($sformatf(
-                   "tx %0d: wrong unflagged run over two intervals at %0d", k, run_first - shift_c
-                   ));
-          end
-          if (leaked != 0)
-            where = $sformatf(
-                ", from %0d to %0d after it", leak_c[k][0] - shift_c, leak_c[k][$] - shift_c
-            );
-          $display("tx %0d: %0d wrong unflagged symbols between the move and the relock%s", k,
-                   leaked, where);
-        end
-      end else if (move_of(name) != 0) begin
-        int leaked;
-        wait_delivered(want);
-        leaked = leak_c[0].size() + leak_c[1].size();
-        $display("move of %0d: %0d wrong unflagged symbols before the next header", move_of(name),
-                 leaked);
-        if (!sf_payload.exists(2) || !sf_payload.exists(3)) fail("superframes 2 and 3 expected");
-        if (sf_payload.exists(3) && sf_erased_payload[3] != 2 * PAYLOAD_PER_SF)
-          fail("superframe after the move not erased whole");
-        if (sf_payload.exists(4) || sf_payload.exists(5))
-          fail("superframe delivered before the second header after the loss");
-        if (!sf_payload.exists(6)) fail("no relock on superframe 6");
-        if (lost_pulses != 1) fail("lock not lost exactly once");
-      end else begin
-        wait_good(want);
-      end
+      default: wait_good(want);
     endcase
 
     if (count_check) begin

@@ -48,8 +48,7 @@ uses `sw/pdsp_regs.h`.
   recursion.
 - Superframe lock on headers over four rotations and a polarization swap, pilot
   slip correction and erasure, a pilot position search that follows a move of the
-  symbols by up to five positions while locked (a 1 GHz oscillator step at
-  20,000 ps/nm), erasure of a superframe whose header
+  symbols by up to two positions while locked, erasure of a superframe whose header
   is missed and of the beats ahead of a rising step flag, and a stream with an
   elastic buffer, exact per-superframe counts and overflow accounting.
 - Recovery sequencer with a CD scan under one mask for every candidate, per-stage
@@ -107,7 +106,7 @@ tree unless the row says otherwise.
 | CD scan from reset on a +20,000 and a −20,000 ps/nm channel, 16 lanes, linewidth on the transmit laser | ends at +20,000 and −20,000 exactly (+19,500 before the common scan mask), then 2 and 4 bit errors in 1,287,720 bits and no erasure over five superframes with a commit among them | `make regress` (`top_acq_scan_pos_tx`, `top_acq_scan_neg_tx`) |
 | CD scan from reset at −20,000, −12,000, 0, +7,000 and +20,000 ps/nm, 16 lanes | every scan ends on the channel's dispersion, no erasure in the two superframes scored | `make regress` (`top_acq_scan_sweep_*`) |
 | foe capture at 200 MHz and ±3.5 GHz | settled 288, 1,440 and 1,392 beats after reset, no flag after that | `make test` (`carrier_capture`) |
-| frame after a move of ±1 to ±5 symbols while locked | last erasure 862 symbols after each of the 12 moves at 16 lanes and 1,118 to 1,182 after the 7 moves at 80, against 1,104 and 1,424 stated | `make test` (`frame_moves`, `frame_moves_wide`), `make regress` (`frame_moves_80`, `frame_moves_wide_80`) |
+| frame after a move of ±1 and ±2 symbols while locked | last erasure 798 to 862 symbols after the move at 16 lanes and 1,054 to 1,182 at 80, against 1,104 and 1,424 stated | `make test` (`frame_moves`), `make regress` (`frame_moves_80`) |
 | timing lock at roll-off 0.05, 12 dB, 40 ps DGD, ±3.5 GHz, ±100 ppm | locked at 16 and 80 lanes | `make test` (`tr_channel_if_pos`, `tr_channel_if_neg`), `make regress` (`tr_lanes80_rolloff_*`) |
 | mutant table, every unit in CI | 28 of 30 rows killed or proved equivalent, rows 24 and 31 waived | `make mutants` |
 | unwrap prefix against the serial recursion | proved at four lanes, unbounded (abc pdr) | `make formal` |
@@ -315,7 +314,7 @@ or a feature or check not yet built. Tests marked `known` in `dv/tests.list` run
   passed and is no longer known. The 80-lane top-level tests did not run there,
   because their build was killed when the shared machine ran out of memory, and the
   unit and chain tests outside the CI set did not run either. This tree adds the
-  carrier-centred CD response, frame's ±5 position search, the rewritten coverage
+  carrier-centred CD response, the rewritten coverage
   functions and the fixes below. Of the tests outside the CI set, only those named
   in the items below ran on the branch of the unit that changed, and none ran on
   the merged tree.
@@ -347,8 +346,7 @@ or a feature or check not yet built. Tests marked `known` in `dv/tests.list` run
   reach 91.9% (193 of 210), with 15 flagged by a whole-interval erasure on one
   polarization after the second pilot. The misses:
   - seven oscillator steps of 495 to 827 MHz. They move the symbols by 3 or 4
-    positions, beyond the position search of ±2 that frame had in this run (it now
-    follows ±5, and target 2 has not run with it), and each is missed on an
+    positions, beyond frame's position search of ±2, and each is missed on an
     interval of moved data that left unerased 2,856 to 13,625 symbols after the step.
   - two slips inside an interval, charged with a run of 26 or 31 unflagged symbols
     that belongs to the next event, a slip on a pilot. Its correction started at a
@@ -379,14 +377,6 @@ or a feature or check not yet built. Tests marked `known` in `dv/tests.list` run
   42% of the payload near zero offset and every interval above 1 GHz (the frame
   section's "Limits"), so it is not built, and `chain_slip_back_iso` stays known for
   the same limit.
-- `chain_shift_pos5` and `chain_shift_neg5` (the stream moved by +5 and −5 symbols
-  while frame is locked) each leave one interval of moved data wrong and not
-  erased before frame's relock time, 49 symbols from 208 after the move and
-  10 symbols between the move and the first moved reference. The chain testbench
-  fails any such interval. Frame follows both moves and agrees with the bit-true
-  model beat for beat, and nothing is wrong after the relock time. The frame
-  section's "Limits" gives this weakness of the move rule, which `frame_moves` and
-  `frame_moves_wide` show as well (they list such symbols without failing).
 - Steps beyond the estimator's reach: foe's step detector flags steps of 1 to
   7 GHz, and frame erases the R = 52 beats ahead of the first flagged beat, against
   a stated latency of 12 beats at 16 lanes and 6 at 80. At 16 lanes
@@ -428,9 +418,7 @@ or a feature or check not yet built. Tests marked `known` in `dv/tests.list` run
   after T were erased. In that run the equalizer moved about 80 clocks after the
   first block of unusable output reached foe, against its allowance of 64, and the
   flag of the followed step lasted about 450 beats against the 432 of N + 1 = 27
-  updates. With frame's ±5 search and the earlier foe, both tests failed (back
-  after 4,752 and 10,384 symbols, with foe restarted). Neither test has run on
-  this tree.
+  updates. Neither test has run on this tree.
 - Random tests with oscillator linewidth and at least 2,000 ps/nm of CD are now
   bounded by twice the float model's BER on the same samples over the superframes
   that both deliver (the test plan's "Scoreboard checks"), with every other check
