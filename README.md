@@ -360,6 +360,17 @@ or a feature or check not yet built. Tests marked `known` in `dv/tests.list` run
   beyond the scope that the scoreboard charges to the step, so they count against
   no event. This is the third attempt at target 2, so the miss stays listed with
   the figure above.
+- Frame's position search follows moves of ±2 symbols. Oscillator steps of 495 MHz
+  and more at 20,000 ps/nm move the symbols by 3 to 5 positions and are missed in
+  target 2. A search of ±5 (`FRAME_SHIFT_MAX` of 5, alignment delay up to 28
+  symbols) was built and passed the frame unit tests and the chain tests of that
+  time, but it is not in this tree: with it, the chain tests' rule that no payload
+  symbol leaves unerased from a laser step to the last flagged beat failed in
+  `chain_freq_step_pos`, `_neg` and `chain_step_sweep`, with one payload symbol
+  unerased on both polarizations about 6,900 symbols before the end of the flag
+  episode, and the bit-true model agreed with the RTL there, so the frame section
+  needs its rule first. The same search also left up to 63 symbols of moved data
+  unerased before the relock time after a move of 2, where the ±2 search left none.
 - Receiver slips while foe follows a step of 300 to 700 MHz: while the estimate
   lags, the window's tap compensation at the old estimate makes the receiver slip
   about seven times as often, and many of those slips turn and return inside one
