@@ -105,6 +105,8 @@ tree unless the row says otherwise.
 | receiver slips around a ±300 MHz step from zero, 11.1 dB, linewidth 0.001, 16 lanes | 5 rotation changes in the 400 beats after each step, all inside frame's erasure, flag 384 and 416 beats long, 20 and 17 rotation changes in about 7,600 beats after the flag against 16 and 15 in 7,700 before the step | `make test` (`carrier_slip_probe`) |
 | CD scan from reset on a +20,000 and a −20,000 ps/nm channel, 16 lanes, linewidth on the transmit laser | ends at +20,000 and −20,000 exactly (+19,500 before the common scan mask), then 2 and 4 bit errors in 1,287,720 bits and no erasure over five superframes with a commit among them | `make regress` (`top_acq_scan_pos_tx`, `top_acq_scan_neg_tx`) |
 | CD scan from reset at −20,000, −12,000, 0, +7,000 and +20,000 ps/nm, 16 lanes | every scan ends on the channel's dispersion, no erasure in the two superframes scored | `make regress` (`top_acq_scan_sweep_*`) |
+| end to end at IF ±3.507 GHz and 20,000 ps/nm, 16 lanes, linewidth on the transmit laser | 15 and 11 bit errors in 515,088 bits (limit 17.7), no erasures, with the CD mask centred on the carrier bin | `make regress` (`top_if_pos_cd`, `top_if_neg_cd`) |
+| oscillator step of +300 MHz at 20,000 ps/nm, 16 lanes | link back 5,264 symbols after the step against 8,816 stated, nothing erased after that | `make regress` (`top_lo_step_pos`) |
 | foe capture at 200 MHz and ±3.5 GHz | settled 288, 1,440 and 1,392 beats after reset, no flag after that | `make test` (`carrier_capture`) |
 | frame after a move of ±1 and ±2 symbols while locked | last erasure 798 to 862 symbols after the move at 16 lanes and 1,054 to 1,182 at 80, against 1,104 and 1,424 stated | `make test` (`frame_moves`), `make regress` (`frame_moves_80`) |
 | timing lock at roll-off 0.05, 12 dB, 40 ps DGD, ±3.5 GHz, ±100 ppm | locked at 16 and 80 lanes | `make test` (`tr_channel_if_pos`, `tr_channel_if_neg`), `make regress` (`tr_lanes80_rolloff_*`) |
@@ -429,7 +431,9 @@ or a feature or check not yet built. Tests marked `known` in `dv/tests.list` run
   after T were erased. In that run the equalizer moved about 80 clocks after the
   first block of unusable output reached foe, against its allowance of 64, and the
   flag of the followed step lasted about 450 beats against the 432 of N + 1 = 27
-  updates. Neither test has run on this tree.
+  updates. On this tree `top_lo_step_pos` passes, back 5,264 symbols after the
+  step with none of the payload after T erased, and `top_lo_step_neg` fails the
+  same way as on foe's branch (back after 9,168 symbols, 692 erased after T).
 - Random tests with oscillator linewidth and at least 2,000 ps/nm of CD are now
   bounded by twice the float model's BER on the same samples over the superframes
   that both deliver (the test plan's "Scoreboard checks"), with every other check
@@ -507,13 +511,6 @@ or a feature or check not yet built. Tests marked `known` in `dv/tests.list` run
   narrowed loop (77.8 and 103.6 ppm against 83 and 100, `make test` and
   `make regress`), but a channel of that kind can take more than 12,000 clocks to
   lock at 16 lanes.
-- `top_if_pos_cd` and `top_if_neg_cd` (IF ±3,507 MHz at 20,000 ps/nm, 16 lanes)
-  are new and known. With cdc's mask centred on 0 Hz the timing loop does not lock
-  there. `top_if_pos_cd` stayed in the timing stage and erased 71% of the two
-  superframes it scored, and `top_if_neg_cd` stayed there until the samples ran
-  out, with no superframe scored (`make regress`). Both need the mask centred on the
-  carrier, which the float model already follows (the test plan's "Float receiver
-  model").
 - Targets 1 and 3 have no figure. `make target1` runs six channels (CD
   ±20,000 ps/nm at IF −3.5, 0 and +3.5 GHz), counts an erased symbol as one of its
   two bits wrong on both sides and needs 100 errors per point, and `make target3`
