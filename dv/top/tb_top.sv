@@ -100,7 +100,7 @@ module tb_top #(
         if (!ENABLE_CDC) sc.cd_ps_nm = 0;
         sc.rot_angle_milli = -1;
       end
-      "lanes80": sc.superframes = 8;
+      "lanes80": sc.superframes = 12;  // the carrier measurement alone takes 5 superframes here
       "if_pos": sc.if_mhz = 3507;
       "if_neg": sc.if_mhz = -3507;
 

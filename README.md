@@ -89,11 +89,11 @@ tree unless the row says otherwise.
 
 | result | figure | measured by |
 | --- | --- | --- |
-| unit tests and chain tests of the CI set | 97 of 97 pass | `make test` |
-| end to end, 16 lanes, CD 0, 14 dB, IF 200 MHz, 3.05 MHz linewidth | 3 bit errors in 515,088 with cdc, 1 without, no erasures, exact superframe counts | `make test` (`top_basic`, `top_basic_nocdc`) |
-| end to end, 80 lanes, every register at reset | 3 bit errors in 515,088 bits, no erasures | `make test` (`top_lanes80`) |
-| end to end at ±100 ppm, 16 lanes | 1 and 3 bit errors in 515,088 bits, no erasures | `make test` (`top_ppm_pos`, `top_ppm_neg`) |
-| end to end at an IF of ±3.507 GHz (±0.115 of the symbol rate), 16 lanes | 1 and 2 bit errors in 515,088 bits, no erasures | `make test` (`top_if_pos`, `top_if_neg`) |
+| unit tests and chain tests of the CI set | 105 of 105 pass (104 in `.ci/run`, and `top_lanes80` once more after its stimulus grew to 12 superframes) | `make test` |
+| end to end, 16 lanes, CD 0, 14 dB, IF 200 MHz, 3.05 MHz linewidth | 1 bit error in 515,088 with cdc and 1 without, no erasures, exact superframe counts | `make test` (`top_basic`, `top_basic_nocdc`) |
+| end to end, 80 lanes, every register at reset | 4 bit errors in 515,088 bits, no erasures | `make test` (`top_lanes80`) |
+| end to end at ±100 ppm, 16 lanes | 0 and 1 bit errors in 515,088 bits, no erasures | `make test` (`top_ppm_pos`, `top_ppm_neg`) |
+| end to end at an IF of ±3.507 GHz (±0.115 of the symbol rate), 16 lanes | 1 and 1 bit errors in 515,088 bits, no erasures | `make test` (`top_if_pos`, `top_if_neg`) |
 | laser steps of the corner case, 16 lanes | both steps flagged by foe's flag on followed steps, no rotated run | `make regress` (`top_freq_step`) |
 | forced restart of foe in tracking, 16 lanes | no rotated run, frame lock held | `make regress` (`top_foe_restart`) |
 | random channels at 16 lanes with LOS | seeds 1 and 3 pass, no rotated run | `make regress` (`top_random_1`, `top_random_3`) |
@@ -320,17 +320,16 @@ or a feature or check not yet built. Tests marked `known` in `dv/tests.list` run
   functions and the fixes below. Of the tests outside the CI set, only those named
   in the items below ran on the branch of the unit that changed, and none ran on
   the merged tree.
-- The carrier-centred CD response has not run in the top-level CI set on this tree
-  (`top_basic`, `top_if_pos`, `top_if_neg`). Its unit tests pass (`cdc_carrier_16`,
-  `cdc_coef_16`, `cdc_unit_16`, `cdc_unit_carrier_16`, `cdc_unit_carrier_2_p64`,
-  `acq_sequence`). `make target1`
-  points ran on commit c594310 of this change, before the settling on the new bank
-  with the scan skipped, merged with the reference model's carrier changes, at
-  +20,000 ps/nm, 16 lanes and 12 superframes. tr now locks at IF ±3.5 GHz. BER with
-  erasures counted as wrong, RTL against float: 1.21e-3 against 1.33e-3 at 12 dB and
-  IF +3.5 GHz, 8.08e-4 against 1.14e-3 at 12 dB and IF −3.5 GHz, 3.5e-5 against
-  7.8e-5 at 13 dB and IF −3.5 GHz. No penalty figure exists yet, the target 1 row
-  above predates the change, and no point at −20,000 ps/nm has run on the RTL with it.
+- The carrier measurement of cdc runs over 4,096 beats at every entry to the
+  sequencer's scan stage, so acquisition takes about 4,100 clocks longer: about
+  1 superframe at 16 lanes and 5 at 80 lanes. `top_lanes80` now plays 12
+  superframes in place of 8 for that reason. The measurement assumes a spectrum
+  symmetric about the carrier, and a response of ingress that is not flat pulls it
+  towards 0 Hz, which is not measured. The carrier bin is held while tracking, so a
+  carrier that drifts by more than about 2.4 GHz reaches the mask's zero region.
+  `make target1` points ran on commit c594310 of this change, before the settling
+  on the new bank with the scan skipped, merged with the float model's carrier
+  changes (the results table).
 - Target 2 is not met. `make target2 TARGET_ARGS="--jobs 2"` on this tree found its
   operating point at 10.73 dB (the float model's crossing of BER 1e-3 with its
   erased symbols left out) and ran five of its six simulations, 260 of the 312
@@ -535,13 +534,15 @@ or a feature or check not yet built. Tests marked `known` in `dv/tests.list` run
   step detector and flag on followed steps and frame's step reach. The differences
   that remain are listed in the test plan's "Float receiver model".
 - `.ci/run` runs lint, elab and formal beside `make test` and starts the mutants
-  once the unit testbenches are built. A clean clone of this tree with an empty
-  HOME passed it here in 2,557 s (43 minutes) on eight cores with the default
-  `JOBS` of 8 and a warm compiler cache, with nothing else running: `make test`
-  2,555 s (10,807 CPU seconds), whose last 20 minutes were the 80-lane top-level
-  testbench alone, lint and elab 1,542 s, formal 561 s and mutants
-  688 s beside it. The aim of half an hour from a cold cache, with coverage added,
-  is not met: the 80-lane build alone sets the length, and no cold-cache run was
+  once the unit testbenches are built. A clean clone of this tree, before
+  `top_lanes80` grew to 12 superframes, ran it here with an empty HOME in 2,425 s
+  (40 minutes) on eight cores with the default `JOBS` and a compiler cache warm for
+  most units: `make test` 2,424 s (10,188 CPU seconds), lint and elab 1,546 s,
+  formal 61 s and mutants 332 s beside it. All passed but `top_lanes80`, whose
+  samples ran out before it scored, which the longer stimulus fixes (it passes on
+  its own). The Verilator builds of that run waited for memory behind a limit of
+  this machine, so the 80-lane build started 18 minutes in. The aim of half an hour
+  from a cold cache, with coverage added, is not met, and no cold-cache run was
   made.
 - Mutants: rows 32 to 35 were drawn to replace rows 1, 15, 16 and 26, whose lines
   are gone, so the table holds 30 rows again. In `make mutants` on this tree 28 rows
