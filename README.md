@@ -165,12 +165,12 @@ slack of a passed run is after routing.
 | `make pnr-eq_slice_product` | pdsp_eq_slice_product, one tap of one filter | 4,267 | 520 | WC setup +732 ps after synthesis (`make synth-eq_slice_product`) | not started |
 | `make pnr-eq_check_square` | pdsp_eq_check_square, one tap | 3,674 | 430 | WC setup +664 ps after synthesis (`make synth-eq_check_square`) | not started |
 | `make pnr-eq_check_energy` | pdsp_adder_tree, tap energy of pdsp_eq_check (120 terms, 32 to 40 bits) | 21,657 | 3,054 | WC setup +414 ps after synthesis (`make synth-eq_check_energy`) | not started |
-| `make pnr-eq_check_dc` | pdsp_adder_tree, a DC gain of pdsp_eq_check (15 terms, 16 to 20 bits) | 1,416 | 196 | WC setup +1,016 ps after synthesis (`make synth-eq_check_dc`) | not started |
+| `make pnr-eq_check_dc` | pdsp_adder_tree, a DC gain of pdsp_eq_check (15 terms, 16 to 20 bits) | 1,416 | 196 | setup +1,033.9 ps WC and +1,434.2 ps BC, hold +41.5 ps WC and +19.5 ps BC | passed: every net routed, no router violation |
 | `make pnr-eq_slice_sum` | pdsp_adder_tree, an output sum of pdsp_eq_slice (60 terms, 26 to 32 bits) | not synthesized | | | not started |
 | `make pnr-cdc_sdf_lane_fft0` | pdsp_cdc_sdf_lane, delay 2, DIF, forward | 1,010 | 146 | setup +1,233.9 ps WC and +1,529.1 ps BC, hold +28.2 ps WC and +17.8 ps BC | passed: every net routed, no router violation |
-| `make pnr-cdc_sdf_lane_fft1` | pdsp_cdc_sdf_lane, delay 1, DIF, forward, scaled | not synthesized | | | not started |
-| `make pnr-cdc_sdf_lane_ifft0` | pdsp_cdc_sdf_lane, delay 1, DIT, inverse | not synthesized | | | not started |
-| `make pnr-cdc_sdf_lane_ifft1` | pdsp_cdc_sdf_lane, delay 2, DIT, inverse, scaled | 1,153 | 163 | WC setup +1,165 ps after synthesis (`make synth-cdc_sdf_lane_ifft1`) | not started |
+| `make pnr-cdc_sdf_lane_fft1` | pdsp_cdc_sdf_lane, delay 1, DIF, forward, scaled | 1,100 | 147 | setup +1,199.1 ps WC and +1,511.7 ps BC, hold +26.1 ps WC and +16.6 ps BC | passed: every net routed, no router violation |
+| `make pnr-cdc_sdf_lane_ifft0` | pdsp_cdc_sdf_lane, delay 1, DIT, inverse | 912 | 129 | setup +1,184.5 ps WC and +1,509.0 ps BC, hold +26.2 ps WC and +16.8 ps BC | passed: every net routed, no router violation |
+| `make pnr-cdc_sdf_lane_ifft1` | pdsp_cdc_sdf_lane, delay 2, DIT, inverse, scaled | 1,153 | 163 | setup +1,168.3 ps WC and +1,499.2 ps BC, hold +32.5 ps WC and +17.2 ps BC | passed: every net routed, no router violation |
 | `make pnr-cdc_spatial_lane_45` | pdsp_cdc_spatial_lane, difference lane, twiddle at 45° | 4,439 | 545 | WC setup +946 ps after synthesis (`make synth-cdc_spatial_lane_45`) | not started |
 | `make pnr-cdc_block_window` | pdsp_cdc_block_window, 6 samples | 387 | 68 | WC setup +1,648 ps after synthesis (`make synth-cdc_block_window`) | failed in clock tree synthesis: 120 flop inputs of its shift register were below the 20 ps hold margin (none below zero), and the repair reached its default cap of hold buffers (20% of the instances). The cap is now raised for the CTS and global route repairs (`syn/hold_repair.tcl`), and the run has not been repeated |
 | `make pnr-cdc_block_feed` | pdsp_cdc_block_feed, 4 slots | 411 | 58 | setup +1,458.3 ps WC and +1,640.3 ps BC, hold +38.9 ps WC and +22.9 ps BC | passed: every net routed, no router violation |
@@ -552,7 +552,7 @@ or a feature or check not yet built. Tests marked `known` in `dv/tests.list` run
 - Layout: of the runs of `make pnr`, eq_ref_rom, eq_err_sum, eq_cma (at its
   second attempt, with the hold margin), cdc_cmul_coef and cdc_cmul passed on
   earlier trees, and cdc_outbuf_round, cdc_block_feed, cdc_cos_table,
-  cdc_outbuf_lane and cdc_sdf_lane_fft0 pass on this one. cdc_block_window failed
+  cdc_outbuf_lane, the four cdc_sdf_lane runs and eq_check_dc pass on this one. cdc_block_window failed
   in clock tree synthesis on the repair's cap of hold buffers, which is now raised,
   and has not run again. The run of pdsp_eq_tap (35,495 cells) was killed twice in
   detailed routing when the machine ran out of memory, and the other runs have not
