@@ -11,6 +11,7 @@ module pdsp_foe
 
     input logic                   i_valid,
     input tag_t                   i_tag,
+    input move_t                  i_move,
     input eq_sample_t [LANES-1:0] i_x,
     input eq_sample_t [LANES-1:0] i_y,
 
@@ -197,6 +198,7 @@ module pdsp_foe
   logic  [PIPE-1:0] first_pipe;
   logic  [PIPE-1:0] last_pipe;
   tag_t  [PIPE-1:0] tag_pipe;
+  move_t [PIPE-1:0] move_pipe;
   freq_t [PIPE-1:0] freq_pipe;
   logic  [PIPE-1:0] settling_pipe;
 
@@ -212,6 +214,7 @@ module pdsp_foe
     first_pipe <= {first_pipe[PIPE-2:0], bound_restart || beat_index_r == 0};
     last_pipe <= {last_pipe[PIPE-2:0], !bound_restart && beat_index_r == 4'(BEATS_PER_BLOCK - 1)};
     tag_pipe <= {tag_pipe[PIPE-2:0], i_tag};
+    move_pipe <= {move_pipe[PIPE-2:0], i_move};
     freq_pipe <= {freq_pipe[PIPE-2:0], freq_in};
     settling_pipe <= {settling_pipe[PIPE-2:0], settling_beat};
   end
@@ -444,6 +447,7 @@ module pdsp_foe
     if (!i_rst_n) o_valid <= 1'b0;
     else o_valid <= valid_pipe[PIPE-1];
     o_side.tag  <= tag_pipe[PIPE-1];
+    o_side.move <= move_pipe[PIPE-1];
     o_side.freq <= freq_pipe[PIPE-1];
     o_side.step <= step;
     for (int s = 0; s < SYMBOLS; s++) begin

@@ -112,6 +112,15 @@ package pdsp_pkg;
     logic [1:0] dec;
   } fb_sym_t;
 
+  // Whole-symbol move of the CD response at a re-centre. It rides with the beat that
+  // holds the first symbol filtered by the new response, and lane is that symbol's lane.
+  // A positive move delays the response, so that many symbols arrive again.
+  typedef struct packed {
+    logic valid;
+    logic signed [3:0] symbols;
+    logic [7:0] lane;
+  } move_t;
+
   // Side data of a beat from the equalizer onward. The step flag is raised by foe
   // for a beat whose own mean angle difference shows a step or whose estimate sits
   // at the bound, and frame erases from it until a header is found again.
@@ -119,6 +128,7 @@ package pdsp_pkg;
     tag_t  tag;
     freq_t freq;  // wT applied to this beat
     logic  step;
+    move_t move;
   } beat_side_t;
 
   // AXI4-STREAM SLOT

@@ -165,6 +165,7 @@ module pdsp_top
   // EQUALIZER
   logic eq_valid;
   tag_t eq_tag;
+  move_t eq_move;
   eq_sample_t [LANES-1:0] eq_x;
   eq_sample_t [LANES-1:0] eq_y;
   tap_t [3:0][EQ_TAPS-1:0] eq_taps;
@@ -199,6 +200,9 @@ module pdsp_top
       .o_status  (status.eq)
   );
 
+  // No re-centre moves the CD response, so no beat carries a move
+  assign eq_move = '0;
+
   // FREQUENCY ESTIMATION
   logic foe_valid;
   beat_side_t foe_side;
@@ -214,6 +218,7 @@ module pdsp_top
       .i_restart (acq_ctrl.foe_restart),
       .i_valid   (eq_valid),
       .i_tag     (eq_tag),
+      .i_move    (eq_move),
       .i_x       (eq_x),
       .i_y       (eq_y),
       .i_fb_valid(fb_valid),

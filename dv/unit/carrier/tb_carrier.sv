@@ -52,6 +52,7 @@ module tb_carrier;
       .i_restart (restart),
       .i_valid   (in_valid),
       .i_tag     (in_tag),
+      .i_move    ('0),
       .i_x       (in_x),
       .i_y       (in_y),
       .i_fb_valid(fb_valid),

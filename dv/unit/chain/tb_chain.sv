@@ -68,6 +68,7 @@ module tb_chain #(
       .i_restart (foe_restart),
       .i_valid   (eq_valid),
       .i_tag     (eq_tag),
+      .i_move    ('0),
       .i_x       (eq_x),
       .i_y       (eq_y),
       .i_fb_valid(fb_valid),
