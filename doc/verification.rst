@@ -1929,3 +1929,255 @@ CI, the mutants are to run with ``COVERAGE=1`` as well.
 Whether it passes depends on the random stream of the build, which differs with
 and without coverage, so its earlier failure (the flag falling at beat 2,079 on the
 step of −1 GHz) has not been explained, only not repeated.
+
+Results and run notes
+---------------------
+
+The README's results table names the commit of every figure. These notes give the
+runs behind the table and behind its known issues, with the details that a line of
+the README leaves out. A run that is not named here has no figure on the present
+tree.
+
+CI run
+~~~~~~
+
+The CI figures of commit f5b55d9 come from ``bash .ci/run`` on a clean clone with an
+empty HOME, taken shortly before that commit. The clone's RTL and the tests of
+``make test`` are those of f5b55d9, apart from the stimulus of ``top_lanes80``,
+which f5b55d9 lengthened from 8 to 12 superframes. The carrier measurement of cdc
+runs over 4,096 beats at every entry to the scan stage, which is about one
+superframe at 16 lanes and five at 80 lanes, so the 80-lane test ran out of samples
+before it scored. It then ran alone on f5b55d9 and passed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - wall time
+     - outcome
+   * - ``make test``
+     - 2,424 s (10,188 CPU seconds)
+     - 104 of 105 passed, ``top_lanes80`` out of samples
+   * - ``make lint`` and ``make elab``
+     - 1,546 s, beside ``make test``
+     - passed
+   * - ``make formal``
+     - 61 s
+     - passed
+   * - ``make mutants``
+     - 332 s
+     - passed, rows 24 and 31 waived
+
+The whole run took 2,425 s on eight cores with the default ``JOBS`` and a compiler
+cache that was warm for most units. Its Verilator builds waited for memory behind a
+limit of the machine, so the 80-lane build started 18 minutes in. No run from a
+cold cache was made, and the aim of half an hour with coverage added is not met.
+
+Top-level tests outside the CI set
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+On commit 9afd5af the 51 top-level tests at 16 lanes outside the CI set ran through
+``dv/run_tests.sh``. 44 passed, ``top_random_2`` failed on its erased fraction and
+was marked known, and the six known tests failed again (``top_acq_scan_pos``,
+``top_mon_figures_2``, ``top_random_far_4``, ``top_random_far_9``,
+``top_lo_step_pos`` and ``top_lo_step_neg``). The 80-lane top-level tests did not
+run, because their build was killed when the machine ran out of memory, and
+neither did the unit and chain tests outside the CI set. Since then the carrier-centred
+CD response, the rewritten coverage functions and the changes to foe, frame and
+ingress have landed, and only the tests named below have run again.
+
+- ``top_if_pos_cd`` and ``top_if_neg_cd`` (IF ±3,507 MHz at 20,000 ps/nm) pass on
+  commit ef6f13f with 15 and 11 bit errors in 515,088 bits against a limit of 17.7
+  and no erasure. With the mask centred on 0 Hz the timing loop had not locked
+  there.
+- ``top_lo_step_pos`` and ``top_lo_step_neg`` step the local oscillator by
+  ±300 MHz at ±20,000 ps/nm, which moves the compensated signal by 2.95 input
+  samples. The stated recovery time is 543·LANES + 128 symbols (8,816 at 16 lanes).
+  On ef6f13f the positive step was back after 5,264 symbols with no payload erased
+  after that, and the negative step after 9,168 symbols with 692 of 125,748 payload
+  symbols erased after it. In the run of the negative step on foe's branch the
+  equalizer moved its taps about 80 clocks after the first block of unusable output
+  reached foe, against its allowance of 64, and the followed-step flag lasted about
+  450 beats against the 432 of 27 updates.
+- ``top_random_2`` (26.6 MHz of linewidth, with the oscillator's share at
+  18,658 ps/nm, and LOS) failed on 9afd5af with a BER of 3.06e-3 within its bound of
+  twice the float model's 3.04e-3, but with 58.3% of its payload erased against the
+  bound of 50%. The float model of the same algorithms erases 65.4% of its
+  superframes on the same samples, with 28 foe restarts. No rotated run is longer
+  than 17 symbols.
+- ``top_random_far_4`` (17 MHz of oscillator linewidth at 15,584 ps/nm) and
+  ``top_random_far_9`` (27 MHz at −14,773 ps/nm) fail the same way. The receiver
+  makes 23 short slips in six and five superframes, most of them turned and back
+  inside one interval and not erased. One of them in each test falls after the
+  second pilot of an injected slip (2,186 and 2,868 symbols after it), and 14% and
+  46% of the payload is erased against a bound of 2%. The float model erases 27%
+  and 47% there.
+- ``top_random_far_7`` passes on 9afd5af against a float BER of 8.7e-4 (RTL 8.3e-4,
+  bound 1.7e-3, 18.7% erased). ``top_random_1``, ``_3`` and ``_4`` pass there too,
+  but the float model delivers ``top_random_1`` and ``_3`` at a BER of 0.33 and
+  0.19, so their float bound tests nothing. ``top_random_far_80``,
+  ``top_random_80_10`` and ``top_random_far_80_11`` have not run since commit
+  5abcbf7.
+- ``top_acq_scan_pos`` keeps its channel with half of the 3.05 MHz linewidth in the
+  oscillator, whose noise through the dispersion compensation leaves an error floor
+  at ±20,000 ps/nm. Its scan ends at +20,000 ps/nm exactly. The 126 erased symbols
+  that fail it were traced to lone disagreeing references on transmit Y, each of
+  which erases the two intervals beside it, with no step mark, move, missed header,
+  cdc swap or stage change near them. Transmit Y had 2 reference errors in 3,072
+  against a payload symbol error rate of about 2.3e-5, which two events cannot
+  settle. ``top_acq_scan_pos_tx`` and ``top_acq_scan_neg_tx`` run the same scans
+  with the linewidth on the transmit laser.
+- ``top_mon_figures_2`` fails on the tap spread only. Its channel grows the spread
+  of the 15-tap MMSE equalizer by 1.82 to 2.08 with a skew of 2 (computed), and the
+  adaptive equalizer reads 2.20, 31% above the expected 1.68. The DGD orientation is
+  drawn at random by the channel generator, so its DGD check is a bound only.
+
+Targets
+~~~~~~~
+
+``make target2`` ran on commit 9afd5af, as "Status" gives in full. No target 1 or
+target 3 figure has been taken since the CD response was centred on the carrier.
+On a merge of the cdc change at commit c594310 (before the sequencer's wait for the
+new bank with the scan skipped) with the float model's carrier bin, ``make target1
+TARGET_ARGS="--channels 20000:3500,20000:-3500,-20000:3500,-20000:-3500 --snrs 12,13
+--superframes 12 --split-share 0"`` gave these penalties, one seed with 7
+superframes scored per point:
+
+.. list-table::
+   :header-rows: 1
+
+   * - channel
+     - penalty
+   * - +20,000 ps/nm, IF +3.5 GHz
+     - −0.00 dB
+   * - +20,000 ps/nm, IF −3.5 GHz
+     - −0.15 dB
+   * - −20,000 ps/nm, IF +3.5 GHz
+     - +0.10 dB
+   * - −20,000 ps/nm, IF −3.5 GHz
+     - +0.21 dB
+
+With the two points at IF 0 from commit 353804d (−0.03 and −0.18 dB, "Status"),
+the largest of the six is +0.21 dB, within the 0.3 dB of target 1. The points come
+from three trees and none from the present one, so target 1 has no figure.
+
+Frame and carrier steps
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Frame's position search follows moves of ±2 symbols. Oscillator steps of 495 MHz
+and more at 20,000 ps/nm move the symbols by 3 to 5 positions and are missed in
+target 2. A search of ±5 (``FRAME_SHIFT_MAX`` of 5, alignment delay up to 28
+symbols) was built and passed the frame unit tests, but it was taken out again.
+With it ``chain_freq_step_pos``, ``chain_freq_step_neg`` and ``chain_step_sweep``
+left one payload symbol unerased on both polarizations about 6,900 symbols before
+the end of the flag episode, against the rule that nothing leaves unerased from a
+laser step to the last flagged beat, and the bit-true model agreed with the RTL. It
+also left up to 63 symbols of moved data unerased before the relock time after a
+move of 2, where the ±2 search leaves none. The frame section needs its rule first.
+
+While foe follows a step of 300 to 700 MHz, the window's tap compensation at the
+old estimate makes the receiver slip about seven times as often, and many of those
+slips turn and return inside one pilot interval. foe therefore flags a step from
+the update that sees it (step level 179 MHz) until the estimate is within half the
+fast threshold, and frame erases from 52 beats ahead of the flag. The frequency
+estimator section ("Following a step") gives the cost in erased symbols, which
+grows about threefold with the reset m_fast of 4 over m_fast = 2. Erasing on frame's
+jump record instead would cost 42% of the payload near zero offset and every
+interval above 1 GHz (the frame section's "Limits"), so it is not built.
+
+Elaboration, synthesis and layout
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make elab`` reads every build at 4 lanes and 64 cdc points, because Yosys runs
+out of memory on the full-size transforms. Every unit but pdsp_eq and pdsp_cdc is
+also read alone at its shipped size, in ``make elab-unit-<unit>``, one unit at a
+time on a loaded machine, with no latch, loop or driver fault:
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - CPU time
+     - memory
+   * - pdsp_frame
+     - 197 s
+     - 2.6 GB
+   * - pdsp_cpe
+     - 159 s
+     - 5.7 GB
+   * - pdsp_ingress, pdsp_tr, pdsp_foe, pdsp_unwrap, pdsp_mon
+     - under 65 s each
+     - under 1.4 GB each
+
+pdsp_cpe is left out of ``ELAB_UNITS``, because its 5.7 GB beside the builds of
+``make test`` would crowd the memory of CI, and is read by ``make elab-unit-cpe``.
+pdsp_eq at 80 lanes and 15 taps was stopped unfinished after 9 minutes at 3.0 GB,
+and pdsp_cdc at full size has not been read alone.
+
+pdsp_frame_slip missed by 725 ps at 80 lanes from ``i_index`` through the lane
+membership of each segment and a 7-level merge tree. With the membership and the
+lower four levels of each tree registered, its worst path ran port to port from
+``i_out_index`` through the record lookup to ``o_erase`` (−153 ps). The lookup now
+reads the records of the output beat's intervals once and each lane picks its own,
+which halves the module but still misses by 184 ps, mostly on the fanout of one
+record-select bit. Closing it needs a register in frame's output path, with the
+lookup made one step early on the next beat's index.
+
+pdsp_egress_compact alone misses by 373 ps, port to port. In pdsp_egress at 80 lanes
+it runs between registers and the unit meets timing with +413 ps. The worst path of
+the unit runs from ``i_index`` through the superframe-start compare of every lane
+and the quantizer to ``a_pair_r``. That run took 32 minutes and 1.1 GB.
+
+Three synthesis runs at full size did not finish. pdsp_foe was killed after
+17.5 minutes in Yosys's optimization after technology mapping (5.0 GB) when the
+machine ran out of memory. pdsp_unwrap was stopped after 40 minutes (4.6 GB), with
+ABC still mapping its top module. pdsp_tr_ted alone with 128 elements per word was
+stopped after 16 minutes at 7.5 GB, in the step where pdsp_foe was killed.
+pdsp_ingress at 80 lanes ran Yosys out of memory (8.3 GB) on an earlier tree. Since
+pdsp_tr and pdsp_frame last failed to finish at 80 lanes, each interpolator tap of
+pdsp_tr picks among the four window positions its select can reach, and the header
+correlation of pdsp_frame counts its match bits in balanced adder trees of 16.
+Neither unit has been synthesized at 80 lanes since.
+
+The layout of pdsp_eq_tap (35,495 cells) was killed twice in detailed routing when
+the machine ran out of memory, the second time at 10% of the first iteration with no
+violation so far and 3.5 GB in the router. pdsp_eq_cma first ended at −0.86 ps of
+hold at the fast corner, because detailed routing took the last of a repair that
+stopped at zero, which is why hold is now repaired to 20 ps. cdc_block_window failed
+in clock tree synthesis with 120 flop inputs of its shift register below the 20 ps
+margin (none below zero), when the repair reached its default cap of hold buffers
+(20% of the instances). The cap is raised for the clock tree and global route repairs
+(``syn/hold_repair.tcl``), and the run has not been repeated. pdsp_eq_ref_rom passed
+before its table was rewritten with one assignment per entry.
+
+The parents of the children runs hold logic that no run lays out: the four rounding
+stages of pdsp_eq_slice, the determinant, its square and the threshold products of
+pdsp_eq_check, the valid and slot pipelines and twiddle tables of the transform
+stages, and the write and read control of pdsp_cdc_outbuf. pdsp_sincos is
+combinational, and alone the SDC's port budgets leave it 992 ps against the
+2,020 ps of the step interpolation of a 16-bit angle. pdsp_cdc_coef now uses
+pdsp_sincos_reg, which holds the angle and output registers that pdsp_cdc_coef had
+around it, so the coefficient latency is unchanged. The 10-bit users (pdsp_cpe,
+pdsp_unwrap and pdsp_mon) read the table without a step and keep pdsp_sincos.
+
+Other notes
+~~~~~~~~~~~
+
+- The gate-level check of ``make gatesim`` passed on an earlier tree: after reset
+  from unknown state ``o_tvalid``, ``o_tlast``, ``o_tuser``, ``o_pready``,
+  ``o_pslverr`` and ``o_irq`` are known, and an identity read returns the block ID.
+  The top does not synthesize here at its smallest size (pdsp_eq alone is 360,590
+  cells at 2 lanes and 3 taps, and pdsp_cdc at 2 lanes and 64 points did not finish
+  synthesis in 45 minutes), so no top-level test has run on a netlist.
+- The timing loop pulls in from the 32 updates of its frequency term. With the weak
+  clock tone of a roll-off of 0.05 at 12 dB their noise can leave it tens of ppm
+  off, and it then locks only when the term runs again 8 lock windows later.
+  ``tr_channel_neg`` and ``tr_lanes80_rc_neg`` pass with the narrowed loop, but such
+  a channel can take more than 12,000 clocks to lock at 16 lanes.
+- The LOS window resets to 16 clocks, so that LOS is asserted before the first dark
+  symbols leave frame. That the dark stretch is erased in every build follows from
+  the unit latencies and is not measured at the top level.
+- The carrier measurement assumes a spectrum symmetric about the carrier. An ingress
+  response that is not flat pulls it towards 0 Hz, which is not measured. The bin is
+  held while tracking, so a carrier that drifts by more than about 2.4 GHz reaches
+  the zero region of the mask.
