@@ -2030,7 +2030,11 @@ ingress have landed, and only the tests named below have run again.
 - ``top_mon_figures_2`` fails on the tap spread only. Its channel grows the spread
   of the 15-tap MMSE equalizer by 1.82 to 2.08 with a skew of 2 (computed), and the
   adaptive equalizer reads 2.20, 31% above the expected 1.68. The DGD orientation is
-  drawn at random by the channel generator, so its DGD check is a bound only.
+  drawn at random by the channel generator, so its DGD check is a bound only. In
+  all three ``top_mon_figures`` points the superframe that the 300 ps/nm retune
+  enters erased 2,835, 30,571 and 31,185 symbols while the equalizer adapted to the
+  new residual. Which unit raised those erasures was not traced, and the test
+  leaves that superframe and the next out of its BER and erasure figures.
 
 Targets
 ~~~~~~~

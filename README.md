@@ -91,7 +91,7 @@ plan's "Results and run notes" says how.
 | elastic buffer depth under the FEC stall contract, worst case | 70 beats at 80 lanes and 75 at 16 lanes, against the default of 80 | `dv/unit/egress/egress_depth.py` | f3638ea |
 | SymbiYosys proofs of unwrap equivalence (4 lanes), egress buffer bounds and symbol order, gearbox order, csr commit, frame lock progress and acq watchdogs | 7 of 7 proved, egress order to a depth of 16 clocks, the others unbounded | `make formal` | f3638ea |
 | target 1, fixed-point penalty (at most 0.3 dB) | no figure | `make target1` | |
-| target 2, slips and steps corrected by the second pilot (at least 99%) | 76.3% of 253 delivered events, 51 flagged, 9 missed | `make target2 TARGET_ARGS="--jobs 2"` | 9afd5af |
+| target 2, slips and steps corrected by the second pilot (at least 99%) | 76.3% of 253 delivered events in five of six simulations, 51 flagged, 9 missed | `make target2 TARGET_ARGS="--jobs 2"` | 9afd5af |
 | target 3, added penalty at 100 krad/s and 50 ps DGD (at most 0.5 dB) | no figure | `make target3` | |
 
 ## Synthesis and layout
@@ -198,16 +198,16 @@ its size. A note marks a row that ran on an earlier version of the RTL.
 
 ## Known issues
 
-Each line is a failing or unrun test, a missed or unmeasured target, or a feature or
-check not built, with its reason. Tests marked `known` in `dv/tests.list` run in
-`make regress` and are reported without failing it. The test plan's "Results and
-run notes" gives the figures behind each line.
+Each line is a failing or unrun test, a missed or unmeasured target, a feature or
+check not built, or a weakness, with its reason. Tests marked `known` in
+`dv/tests.list` run in `make regress` and are reported without failing it. The test
+plan's "Results and run notes" gives the runs behind these lines.
 
 - Target 1 and target 3 have no figure, because their six channels have not run on one tree since the CD response was centred on the carrier.
 - Target 2 is not met (76.3% on commit 9afd5af), because foe flags every followed laser step of 300 MHz or more, so no step counts as corrected, and steps are a fifth of the events.
 - Target 2 has been measured at 16 lanes only, and the run at 80 lanes, the shipped size, has not been made.
 - Oscillator steps of about 495 MHz and more at 20,000 ps/nm are missed, because they move the symbols by 3 to 5 positions and frame's position search follows only ±2.
-- After such a move frame can deliver intervals of moved data unflagged (about 5,000 symbols per superframe at a BER near one half in target 2), because their references agree with the accepted rotation by chance.
+- After such a move frame can deliver intervals of moved data unflagged (about 5,000 symbols per superframe at a BER near one half in target 2, charged to no event), because their references agree with the accepted rotation by chance.
 - Frame leaves the slip patterns of its "Limits" wrongly corrected and unflagged (a slip and a return inside one interval with no weak jump, among others), so `chain_slip_back_iso` is known.
 - A slip on a pilot can be corrected up to 31 symbols ahead of the pilot, because frame localizes it at the only weak symbol of the interval.
 - A followed laser step of 300 to 700 MHz costs 7,000 to 12,000 erased symbols per polarization at 16 lanes with the reset m_fast of 4 and five times that at 80, because foe's flag covers the lag in which the receiver slips seven times as often.
@@ -215,9 +215,10 @@ run notes" gives the figures behind each line.
 - `chain_step_sweep_80` (known) has not run since its release rule was changed for a flag episode that covers a header, the case it last failed on.
 - `top_lo_step_neg` (known) misses its recovery time (link back after 9,168 symbols against 8,816, 692 symbols erased after it), because the equalizer moved its taps about 80 clocks after the step against its allowance of 64.
 - `top_random_2` (known) erases 58.3% of its payload against its bound of 50%, because foe restarts under equalization-enhanced phase noise (the float model erases 65.4%).
-- `top_random_far_4` and `top_random_far_9` (known) fail on short receiver slips under 17 and 27 MHz of oscillator linewidth, one of them after the second pilot of an injected slip, and erase 14% and 46% against 2%.
+- `top_random_far_4` and `top_random_far_9` (known) fail on short receiver slips under 17 and 27 MHz of oscillator linewidth, one in each after the second pilot of an injected slip, and erase 14% and 46% against 2%.
 - `top_random_far_80` (known) has not run since commit 5abcbf7, where it exceeded its BER bound with 22% of its symbols erased.
 - `top_acq_scan_pos` (known) erases 126 symbols around lone disagreeing pilots, because half of its linewidth is in the oscillator, which leaves an error floor at 20,000 ps/nm.
+- `top_mon_figures` leaves the superframe of its 300 ps/nm retune and the next out of its figures, because up to 31,185 symbols are erased there while the equalizer adapts, and the unit that erases them was not traced.
 - `top_mon_figures_2` (known) reads a tap spread of 2.20 against its bound of 1.68 ± 30%, because the adaptive taps spread wider than the 15-tap MMSE solution of its channel (1.82 to 2.08).
 - With half of the linewidth in the local oscillator, equalization-enhanced phase noise at 20,000 ps/nm leaves even the float model near BER 0.2, a limit of the architecture, so the targets put the whole linewidth on the transmit laser.
 - The float model still differs from the RTL (the test plan's "Float receiver model"), and where it fails, as in `top_random_1` and `_3` (BER 0.33 and 0.19), the random tests' float bound tests nothing.
@@ -229,11 +230,13 @@ run notes" gives the figures behind each line.
 - pdsp_egress supports at most 80 lanes, and `ENABLE_CDC` of 0 forces zero dispersion rather than a bit-exact delay.
 - No complete `make regress` has run on this tree, so the test plan's results table is that of commit 5abcbf7.
 - `make coverage` fails and is not in CI, because the CI set hits 19 of 77 top-level bins (at most 20 are in its reach), although lines (97.6%) and branches (96.4%) pass.
+- The saturation arms of the cdc functions and of tr's loop clamp still end in `return`, which Verilator never counts, so their coverage is unknown.
 - `.ci/run` took 40 minutes with a mostly warm cache against the aim of 30, and no cold-cache run was made.
 - `make elab` reads the whole builds at 4 lanes and 64 points only, pdsp_cpe (5.7 GB) is left out of `ELAB_UNITS`, and pdsp_eq and pdsp_cdc are not read alone at full size, all for memory.
 - The egress order proof is bounded, the per-superframe count is checked in simulation only, the frame lock proof leaves moves out, and the acq proof holds its limits below 16.
 - Mutant rows 24 and 31 are waived, because their extra loop iteration writes past a per-lane array and the elaborated netlists are identical.
 - `make gatesim` checks only the pdsp_csr and pdsp_egress netlists, outside CI, because the top does not synthesize here at its smallest size.
-- 384 MHz is closed after routing only in the passed layout runs, and the full-size design has no synthesis figure, because pdsp_eq and pdsp_cdc at full size do not finish synthesis in 23 GB.
+- `make pnr` does not pass, because `eq_tap` was killed for memory, `cdc_block_window` failed clock tree synthesis, nine runs have not started, and the parents' own logic has no run.
+- The full-size design has no synthesis figure, because pdsp_eq and pdsp_cdc at full size do not finish synthesis in 23 GB.
 - pdsp_frame_slip misses by 184 ps at 80 lanes on its record lookup, which needs a register in frame's output path.
 - pdsp_foe and pdsp_unwrap at 80 lanes and pdsp_tr_ted at 128 elements did not finish synthesis, and pdsp_ingress, pdsp_tr, pdsp_frame, pdsp_cpe and pdsp_mon at 80 lanes have not run on this tree.
