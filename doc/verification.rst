@@ -2006,18 +2006,18 @@ ingress have landed, and only the tests named below have run again.
   superframes on the same samples, with 28 foe restarts. No rotated run is longer
   than 17 symbols.
 - ``top_random_far_4`` (17 MHz of oscillator linewidth at 15,584 ps/nm) and
-  ``top_random_far_9`` (27 MHz at −14,773 ps/nm) fail the same way. The receiver
-  makes 23 short slips in six and five superframes, most of them turned and back
-  inside one interval and not erased. One of them in each test falls after the
-  second pilot of an injected slip (2,186 and 2,868 symbols after it), and 14% and
-  46% of the payload is erased against a bound of 2%. The float model erases 27%
-  and 47% there.
+  ``top_random_far_9`` (27 MHz at −14,773 ps/nm) fail the same way on 9afd5af. The
+  receiver makes 23 short slips in six and five superframes, most of them turned
+  and back inside one interval and not erased. One of them in each test falls after
+  the second pilot of an injected slip (2,186 and 2,868 symbols after it), and 14%
+  and 46% of the payload is erased against a bound of 2%. The float model erases
+  27% and 47% there.
 - ``top_random_far_7`` passes on 9afd5af against a float BER of 8.7e-4 (RTL 8.3e-4,
   bound 1.7e-3, 18.7% erased). ``top_random_1``, ``_3`` and ``_4`` pass there too,
   but the float model delivers ``top_random_1`` and ``_3`` at a BER of 0.33 and
-  0.19, so their float bound tests nothing. ``top_random_far_80``,
-  ``top_random_80_10`` and ``top_random_far_80_11`` have not run since commit
-  5abcbf7.
+  0.19, so their float bound tests nothing. ``top_random_far_80`` has not run
+  since commit 5abcbf7, and ``top_random_80_10`` and ``top_random_far_80_11`` have
+  no recorded result.
 - ``top_acq_scan_pos`` keeps its channel with half of the 3.05 MHz linewidth in the
   oscillator, whose noise through the dispersion compensation leaves an error floor
   at ±20,000 ps/nm. Its scan ends at +20,000 ps/nm exactly. The 126 erased symbols
@@ -2063,7 +2063,7 @@ superframes scored per point:
 
 With the two points at IF 0 from commit 353804d (−0.03 and −0.18 dB, "Status"),
 the largest of the six is +0.21 dB, within the 0.3 dB of target 1. The points come
-from three trees and none from the present one, so target 1 has no figure.
+from earlier trees and none from the present one, so target 1 has no figure.
 
 Frame and carrier steps
 ~~~~~~~~~~~~~~~~~~~~~~~
