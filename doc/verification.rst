@@ -2077,7 +2077,8 @@ left one payload symbol unerased on both polarizations about 6,900 symbols befor
 the end of the flag episode, against the rule that nothing leaves unerased from a
 laser step to the last flagged beat, and the bit-true model agreed with the RTL. It
 also left up to 63 symbols of moved data unerased before the relock time after a
-move of 2, where the ±2 search leaves none. The frame section needs its rule first.
+move of 2, where the ±2 search leaves none. The frame section has to settle that
+rule for the wider search before it returns.
 
 While foe follows a step of 300 to 700 MHz, the window's tap compensation at the
 old estimate makes the receiver slip about seven times as often, and many of those
@@ -2094,8 +2095,9 @@ Elaboration, synthesis and layout
 
 ``make elab`` reads every build at 4 lanes and 64 cdc points, because Yosys runs
 out of memory on the full-size transforms. Every unit but pdsp_eq and pdsp_cdc is
-also read alone at its shipped size, in ``make elab-unit-<unit>``, one unit at a
-time on a loaded machine, with no latch, loop or driver fault:
+also read alone at its shipped size. In ``make elab-unit-<unit>``, one unit at a
+time on a loaded machine and on an earlier tree, none showed a latch, loop or
+driver fault:
 
 .. list-table::
    :header-rows: 1
