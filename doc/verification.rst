@@ -2169,9 +2169,11 @@ pdsp_unwrap and pdsp_mon) read the table without a step and keep pdsp_sincos.
 Other notes
 ~~~~~~~~~~~
 
-- The gate-level check of ``make gatesim`` passed on an earlier tree: after reset
+- The gate-level check of ``make gatesim`` passes on commit f3638ea. After reset
   from unknown state ``o_tvalid``, ``o_tlast``, ``o_tuser``, ``o_pready``,
   ``o_pslverr`` and ``o_irq`` are known, and an identity read returns the block ID.
+  Icarus reports that it does not support the ``ifnone`` timing paths of the
+  sequential cell models, which the check does not need.
   The top does not synthesize here at its smallest size (pdsp_eq alone is 360,590
   cells at 2 lanes and 3 taps, and pdsp_cdc at 2 lanes and 64 points did not finish
   synthesis in 45 minutes), so no top-level test has run on a netlist.

@@ -90,6 +90,7 @@ plan's "Results and run notes" says how.
 | mutant table | 28 of 30 rows killed or proved equivalent, rows 24 and 31 waived | `make mutants` | f5b55d9 |
 | elastic buffer depth under the FEC stall contract, worst case | 70 beats at 80 lanes and 75 at 16 lanes, against the default of 80 | `dv/unit/egress/egress_depth.py` | f3638ea |
 | SymbiYosys proofs of unwrap equivalence (4 lanes), egress buffer bounds and symbol order, gearbox order, csr commit, frame lock progress and acq watchdogs | 7 of 7 proved, egress order to a depth of 16 clocks, the others unbounded | `make formal` | f3638ea |
+| pdsp_csr and pdsp_egress netlists at 4 lanes, reset from unknown state | every control output known after reset, identity read returns the block ID | `make gatesim` | f3638ea |
 | target 1, fixed-point penalty (at most 0.3 dB) | no figure | `make target1` | |
 | target 2, slips and steps corrected by the second pilot (at least 99%) | 76.3% of 253 delivered events in five of six simulations, 51 flagged, 9 missed | `make target2 TARGET_ARGS="--jobs 2"` | 9afd5af |
 | target 3, added penalty at 100 krad/s and 50 ps DGD (at most 0.5 dB) | no figure | `make target3` | |
