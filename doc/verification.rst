@@ -1973,6 +1973,16 @@ cache that was warm for most units. Its Verilator builds waited for memory behin
 limit of the machine, so the 80-lane build started 18 minutes in. No run from a
 cold cache was made, and the aim of half an hour with coverage added is not met.
 
+Runs on commit f3638ea
+~~~~~~~~~~~~~~~~~~~~~~
+
+``make formal`` passed on commit f3638ea with two proofs at a time, every proof
+decided as the formal proofs table states, and the cover task of the egress harness
+reached its order check at step 6. ``make gatesim`` passed there too (below). The
+worst-case analysis of the elastic buffer
+(``dv/unit/egress/egress_depth.py 80`` and ``16``) gives a smallest depth of 70
+beats at 80 lanes and 75 at 16 lanes, under the default of 80.
+
 Top-level tests outside the CI set
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
