@@ -158,7 +158,7 @@ These modules go through as their children and have no run of their own:
 ### Synthesis
 
 `make synth-<run>` synthesizes and times one unit or module, and `SYNTH_PARAMS` sets
-its size. A note marks a row that ran on an earlier version of the RTL.
+its size. A row that names an earlier tree or change ran on an earlier version of the RTL.
 
 | unit or module | size | cells | area (µm²) | worst setup slack | measured by |
 | --- | --- | --- | --- | --- | --- |
