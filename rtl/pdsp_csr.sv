@@ -178,7 +178,7 @@ module pdsp_csr
     value.eq.sing_thresh = 16'd3277;
     value.eq.cma_blocks = 4'd8;
     value.foe.m = 4'd8;
-    value.foe.m_fast = 4'd4;
+    value.foe.m_fast = 4'd1;
     value.foe.fast_thresh = ANGLE_W'(64);
     value.foe.bound_updates = 8'd16;
     value.foe.lock_on = ANGLE_W'(40);

@@ -76,7 +76,7 @@ REGS = [
     ("EQ_GUARD", 0x14C, None, [("DIV_BLOCKS", 0, 4, 8, "RW"), ("SING_THRESH", 16, 16, 3277, "RW")]),
     ("FOE_GAIN", 0x150, None, [
         ("M", 0, 4, 8, "RW"),
-        ("M_FAST", 8, 4, 4, "RW"),
+        ("M_FAST", 8, 4, 1, "RW"),
         ("BOUND_UPDATES", 16, 8, 16, "RW"),
         ("APOSTERIORI", 24, 1, 0, "RW"),
     ]),

@@ -155,9 +155,10 @@ is read one clock before that beat.
 
 Frequency steps up to ±300 MHz must be followed in fast mode at the reset
 configuration. Such a step is 10.1 angle steps per symbol, so D exceeds the reset
-threshold of 4 angle steps (119 MHz) from the first block that holds the step. At
-m_fast = 4 the estimate is then within the threshold of the new offset after about 15
-updates, and the normal gain removes the rest. The beats from the update that sees
+threshold of 4 angle steps (119 MHz) from the first block that holds the step. At the
+reset m_fast of 1 every fast update halves the lag, so the estimate is within the
+threshold of the new offset one or two updates after the first block that holds the
+step, and the normal gain removes the rest. The beats from the update that sees
 the step until two updates in a row are taken at normal gain carry the step flag (see
 "Following a step").
 
@@ -286,8 +287,8 @@ the receiver slips far more often than at a settled estimate. The lag moves the
 biased difference of pdsp_unwrap by only 3.5° per symbol against its π/4 decision, so
 the window causes most of these slips. Many of them are a slip and its return inside
 one pilot interval, which the pilots cannot see (see the frame section's "Limits").
-Before this rule ``carrier_slip_probe`` counted 5 and 6 rotation changes in the 400
-beats after a 300 MHz step at the targets' operating point, against 0.8 in 400 beats
+With m_fast = 4 and before this rule, ``carrier_slip_probe`` counted 5 and 6 rotation
+changes in the 400 beats after a 300 MHz step at the targets' operating point, against 0.8 in 400 beats
 before it.
 
 foe therefore flags a step that it follows. The update that sees a step above the
@@ -347,41 +348,52 @@ polarization that follow from them as (flagged beats + R)·LANES.
      - erased symbols, 16 lanes
      - erased symbols, 80 lanes
    * - 300 MHz
-     - 4 (reset)
-     - 384 to 416
-     - 7,000 to 7,500
-     - 35,000 to 37,000
+     - 1 (reset)
+     - 64
+     - 1,856
+     - 9,280
    * - 500 MHz
-     - 4 (reset)
-     - 432 to 464
-     - 7,700 to 8,300
-     - 39,000 to 41,000
-   * - 700 MHz
-     - 4 (reset)
-     - 710 (one polarity)
-     - 12,200
-     - 61,000
+     - 1 (reset)
+     - 64 to 80
+     - 1,856 to 2,112
+     - 9,280 to 10,560
    * - 300 MHz
      - 2
      - 80 to 112
-     - 2,100 to 2,600
-     - 10,600 to 13,100
+     - 2,112 to 2,624
+     - 10,560 to 13,120
    * - 700 MHz
      - 2
      - 230 (one polarity)
-     - 4,500
-     - 22,600
+     - 4,512
+     - 22,560
+   * - 300 MHz
+     - 4
+     - 384 to 416
+     - 7,008 to 7,488
+     - 35,040 to 37,440
+   * - 500 MHz
+     - 4
+     - 432 to 464
+     - 7,744 to 8,256
+     - 38,720 to 41,280
+   * - 700 MHz
+     - 4
+     - 710 (one polarity)
+     - 12,192
+     - 60,960
 
-At 80 lanes the flagged time of the reset values is most of a superframe for a step
-of 700 MHz, so a link that expects steps should program m_fast = 2, which follows
-the step about three times sooner. The 80-lane column assumes the flagged beats of
-16 lanes, since the flagged time is set in beats by the block count.
+In the rows with one polarity the probe stopped after the first one, because it fails
+on any beat off its rotation and one such beat came before the flag. At the reset
+m_fast of 1 the flag falls about six times sooner after a 300 MHz step than at
+m_fast = 4. The 80-lane column assumes the flagged beats of 16 lanes, since the
+flagged time is set in beats by the block count.
 
 After the flag falls the estimate is still up to half of fast_thresh from the
 carrier, and the normal gain removes the rest over about 2^m blocks. Receiver slips
 in that time are left to the slip decisions of frame. ``carrier_slip_probe`` counts the rotation
-changes after the flag episode at the rate before the step: 17 and 20 in about 7,600
-beats after the 300 MHz steps, against 15 and 16 in 7,700 beats before them.
+changes after the flag episode at the rate before the step: 15 and 17 in about 7,900
+beats after the 300 MHz steps, against 16 and 15 in 7,700 beats before them.
 
 Lock detector
 ~~~~~~~~~~~~~

@@ -360,7 +360,7 @@ field of ``cfg_t``. Signed fields are two's complement.
      -
      - 11:8
      - ``foe.m_fast``
-     - 4
+     - 1
    * -
      -
      - 23:16

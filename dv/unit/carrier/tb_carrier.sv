@@ -564,7 +564,7 @@ module tb_carrier;
   function automatic void reset_foe_cfg();
     int m_fast;
     foe_cfg.m = 4'd8;
-    foe_cfg.m_fast = 4'd4;
+    foe_cfg.m_fast = 4'd1;
     foe_cfg.fast_thresh = 10'd64;
     foe_cfg.bound_updates = 8'd16;
     foe_cfg.lock_on = 10'd40;
