@@ -48,6 +48,8 @@ rtl/pdsp_cos_table.sv
 rtl/pdsp_sincos.sv
 rtl/pdsp_sincos_reg.sv
 rtl/pdsp_unwrap_prefix.sv
+rtl/pdsp_foe_step.sv
+rtl/pdsp_foe_lock.sv
 rtl/pdsp_foe.sv
 rtl/pdsp_cpe.sv
 rtl/pdsp_unwrap.sv

@@ -39,9 +39,7 @@ module pdsp_foe
   localparam int DELTA_W = 16;  // delta in 2^-16 turn, a-posteriori range included
   localparam int ABS_W = 15;
   localparam int BEAT_SUM_W = DELTA_W + $clog2(SYMBOLS);
-  localparam int BEAT_ABS_W = ABS_W + $clog2(SYMBOLS);
   localparam int SUM_W = DELTA_W + 1 + $clog2(BLOCK_TERMS);
-  localparam int ABS_SUM_W = ABS_W + 1 + $clog2(BLOCK_TERMS);
   localparam int PROD_W = SUM_W + RECIP_W;
   localparam int EST_W = 26;  // estimate in 2^-24 turn
   localparam int EST_FRAC_W = 8;
@@ -52,26 +50,7 @@ module pdsp_foe
   localparam int FIFO_DEPTH = 4;
   localparam int STEP_SHIFT = 9;  // innovation step level, 3/32 of the beat level
   localparam int COUNT_W = 8;
-  localparam int LOSS_BLOCKS = 8;  // blocks in a row above lock_off that lose the lock
-  localparam int LOSS_COUNT_W = $clog2(LOSS_BLOCKS);
   localparam logic signed [EST_W-1:0] EST_LIMIT = EST_W'(FREQ_LIMIT) <<< EST_FRAC_W;
-  localparam int DETECT_BEATS = (128 + LANES - 1) / LANES;  // window of the step detector
-  localparam int DETECT_DELAY = 4;
-  localparam int DETECT_LEVEL = 24;  // residual level in step_thresh units
-  localparam int DETECT_TERM_W = 6;
-  localparam int DETECT_BEAT_W = DETECT_TERM_W + $clog2(SYMBOLS);
-  localparam int DETECT_WINDOW_W = DETECT_TERM_W + $clog2(SYMBOLS * DETECT_BEATS);
-  localparam int DETECT_WORK_W = DETECT_WINDOW_W + 4;
-  localparam int DETECT_Z_W = 14;
-  localparam logic [5:0][DETECT_Z_W-1:0] DETECT_ATAN = {
-    14'd81, 14'd163, 14'd324, 14'd639, 14'd1209, 14'd2048
-  };
-
-  typedef struct packed {
-    logic signed [DETECT_WORK_W-1:0] x;
-    logic signed [DETECT_WORK_W-1:0] y;
-    logic [DETECT_Z_W-1:0] z;
-  } detect_vec_t;
 
   // CONTROL STATE
   logic aposteriori_r;
@@ -79,7 +58,6 @@ module pdsp_foe
   logic [2:0] block_index_r;
   logic signed [EST_W-1:0] est_r;
   logic [7:0] bound_count_r;
-  logic lock_r;
 
   // MEASUREMENT QUEUE
   logic signed [FIFO_DEPTH-1:0][EST_W-1:0] fifo_r;
@@ -287,160 +265,17 @@ module pdsp_foe
   assign step = (32'(coarse_magnitude) > 32'(step_limit)) || at_bound || settling_pipe[PIPE-1]
       || detect_flag;
 
-  // STEP DETECTOR
-  // The window sum of e^(j4 delta) is taken over the coarse differences without the
-  // estimate, so its angle is the carrier itself modulo pi/2 per symbol and a change of
-  // the estimate inside the window cannot bias it. Every register advances on valid
-  // beats only, which fixes the delay at DETECT_DELAY beats whatever the bubbles.
-  logic signed [SYMBOLS-1:0][DETECT_TERM_W-1:0] detect_cos;
-  logic signed [SYMBOLS-1:0][DETECT_TERM_W-1:0] detect_sin;
-  logic signed [DETECT_BEAT_W-1:0] detect_beat_cos;
-  logic signed [DETECT_BEAT_W-1:0] detect_beat_sin;
-  logic signed [DETECT_BEATS-1:0][DETECT_BEAT_W-1:0] detect_history_cos_r;
-  logic signed [DETECT_BEATS-1:0][DETECT_BEAT_W-1:0] detect_history_sin_r;
-  logic signed [DETECT_WINDOW_W-1:0] detect_window_cos_r;
-  logic signed [DETECT_WINDOW_W-1:0] detect_window_sin_r;
-  detect_vec_t detect_start;
-  detect_vec_t [2:0] detect_stage_r;
-  logic [2:0] detect_fill_r;
-  logic [4:0] detect_hold_r;
-  logic detect_beat;
-  logic detect_hit;
-  logic [DETECT_Z_W-1:0] detect_residual;
-  logic signed [DETECT_Z_W+1:0] detect_carrier;
-  logic [DETECT_Z_W+ANGLE_W+1:0] detect_level;
-  logic [DETECT_Z_W:0] detect_magnitude;
-
-  function automatic logic signed [DETECT_TERM_W-1:0] detect_table(input logic [5:0] index);
-    logic [4:0] k;
-    logic signed [DETECT_TERM_W-1:0] value;
-    k = index[4] ? 5'd16 - 5'(index[3:0]) : 5'(index[3:0]);
-    case (k)
-      5'd0, 5'd1, 5'd2: value = 6'sd15;
-      5'd3, 5'd4: value = 6'sd14;
-      5'd5: value = 6'sd13;
-      5'd6, 5'd7: value = 6'sd12;
-      5'd8: value = 6'sd11;
-      5'd9: value = 6'sd10;
-      5'd10: value = 6'sd8;
-      5'd11: value = 6'sd7;
-      5'd12: value = 6'sd6;
-      5'd13: value = 6'sd4;
-      5'd14: value = 6'sd3;
-      5'd15: value = 6'sd1;
-      default: value = 6'sd0;
-    endcase
-    return index[5] ^ index[4] ? -value : value;
-  endfunction
-
-  function automatic detect_vec_t detect_iterate(input detect_vec_t v, input int i);
-    detect_vec_t r;
-    if (!v.y[DETECT_WORK_W-1]) begin
-      r.x = v.x + (v.y >>> i);
-      r.y = v.y - (v.x >>> i);
-      r.z = v.z + DETECT_ATAN[i];
-    end else begin
-      r.x = v.x - (v.y >>> i);
-      r.y = v.y + (v.x >>> i);
-      r.z = v.z - DETECT_ATAN[i];
-    end
-    return r;
-  endfunction
-
-  always_comb begin
-    for (int s = 0; s < SYMBOLS; s++) begin
-      detect_cos[s] = detect_table(coarse_step[s]);
-      detect_sin[s] = detect_table(coarse_step[s] - 6'd16);
-    end
-  end
-
-  pdsp_adder_tree #(
-      .N     (SYMBOLS),
-      .IN_W  (DETECT_TERM_W),
-      .OUT_W (DETECT_BEAT_W),
-      .GROUP (26),
-      .STAGES(2)
-  ) u_detect_cos_tree (
-      .i_clk  (i_clk),
-      .i_terms(detect_cos),
-      .o_sum  (detect_beat_cos)
+  pdsp_foe_step #(
+      .LANES(LANES)
+  ) u_step (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_step_thresh(i_cfg.step_thresh),
+      .i_coarse_step(coarse_step),
+      .i_beat       (valid_pipe[PIPE-1]),
+      .i_freq       (freq_pipe[PIPE-1]),
+      .o_flag       (detect_flag)
   );
-
-  pdsp_adder_tree #(
-      .N     (SYMBOLS),
-      .IN_W  (DETECT_TERM_W),
-      .OUT_W (DETECT_BEAT_W),
-      .GROUP (26),
-      .STAGES(2)
-  ) u_detect_sin_tree (
-      .i_clk  (i_clk),
-      .i_terms(detect_sin),
-      .o_sum  (detect_beat_sin)
-  );
-
-  assign detect_beat = valid_pipe[PIPE-1];
-
-  always_comb begin
-    if (detect_window_cos_r[DETECT_WINDOW_W-1]) begin
-      detect_start.x = -(DETECT_WORK_W'(detect_window_cos_r) <<< 2);
-      detect_start.y = -(DETECT_WORK_W'(detect_window_sin_r) <<< 2);
-      detect_start.z = DETECT_Z_W'(1 << (DETECT_Z_W - 1));
-    end else begin
-      detect_start.x = DETECT_WORK_W'(detect_window_cos_r) <<< 2;
-      detect_start.y = DETECT_WORK_W'(detect_window_sin_r) <<< 2;
-      detect_start.z = '0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      detect_history_cos_r <= '0;
-      detect_history_sin_r <= '0;
-      detect_window_cos_r <= '0;
-      detect_window_sin_r <= '0;
-      detect_stage_r <= '0;
-      detect_fill_r <= '0;
-      detect_hold_r <= '0;
-    end else if (detect_beat) begin
-      detect_history_cos_r <= {detect_history_cos_r[DETECT_BEATS-2:0], detect_beat_cos};
-      detect_history_sin_r <= {detect_history_sin_r[DETECT_BEATS-2:0], detect_beat_sin};
-      detect_window_cos_r <= detect_window_cos_r + DETECT_WINDOW_W'(detect_beat_cos)
-          - DETECT_WINDOW_W'($signed(
-          detect_history_cos_r[DETECT_BEATS-1]
-      ));
-      detect_window_sin_r <= detect_window_sin_r + DETECT_WINDOW_W'(detect_beat_sin)
-          - DETECT_WINDOW_W'($signed(
-          detect_history_sin_r[DETECT_BEATS-1]
-      ));
-      detect_stage_r[0] <= detect_iterate(detect_iterate(detect_start, 0), 1);
-      detect_stage_r[1] <= detect_iterate(detect_iterate(detect_stage_r[0], 2), 3);
-      detect_stage_r[2] <= detect_iterate(detect_iterate(detect_stage_r[1], 4), 5);
-      if (detect_fill_r != 3'(DETECT_DELAY)) detect_fill_r <= detect_fill_r + 1'b1;
-      if (detect_hit) detect_hold_r <= 5'(DETECT_BEATS - 1);
-      else if (detect_hold_r != 0) detect_hold_r <= detect_hold_r - 1'b1;
-    end
-  end
-
-  // The angle of the window is four times the carrier, which is the carrier itself in
-  // freq units. Its residual about the beat's estimate points to the nearest candidate.
-  assign detect_residual = detect_stage_r[2].z - DETECT_Z_W'(freq_pipe[PIPE-1]);
-  assign detect_carrier = (DETECT_Z_W + 2)'(freq_pipe[PIPE-1]) + (DETECT_Z_W + 2)'($signed(
-      detect_residual
-  ));
-  assign detect_magnitude = detect_residual[DETECT_Z_W-1]
-      ? (DETECT_Z_W + 1)'(-(DETECT_Z_W + 1)'($signed(
-      detect_residual
-  ))) : (DETECT_Z_W + 1)'(detect_residual);
-  assign detect_level = ($bits(
-      detect_level
-  ))'(i_cfg.step_thresh) * ($bits(
-      detect_level
-  ))'(DETECT_LEVEL);
-  assign detect_hit = detect_fill_r == 3'(DETECT_DELAY) && (($bits(
-      detect_level
-  ))'(detect_magnitude) > detect_level || detect_carrier > (DETECT_Z_W + 2)'(FREQ_LIMIT) ||
-      detect_carrier < -(DETECT_Z_W + 2)'(FREQ_LIMIT));
-  assign detect_flag = detect_hit || detect_hold_r != 0;
 
   // OUTPUT STAGE
   always_ff @(posedge i_clk) begin
@@ -586,32 +421,17 @@ module pdsp_foe
   logic [TREE_STAGES-1:0] tree_first_pipe;
   logic [TREE_STAGES-1:0] tree_last_pipe;
   freq_t [TREE_STAGES-1:0] tree_freq_pipe;
-  logic [TREE_STAGES-1:0] abs_valid_pipe;
-  logic [TREE_STAGES-1:0] abs_first_pipe;
-  logic [TREE_STAGES-1:0] abs_last_pipe;
   logic signed [BEAT_SUM_W-1:0] beat_sum;
-  logic signed [BEAT_ABS_W:0] beat_abs;
-  logic signed [SYMBOLS-1:0][ABS_W:0] abs_terms;
 
   assign tree_terms = aposteriori_r ? fb_delta_r : delta_r;
 
-  always_comb begin
-    for (int s = 0; s < SYMBOLS; s++) abs_terms[s] = {1'b0, delta_abs_r[s]};
-  end
-
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || any_restart) begin
       tree_valid_pipe <= '0;
-      abs_valid_pipe  <= '0;
     end else begin
       tree_valid_pipe <= {
         tree_valid_pipe[TREE_STAGES-2:0], aposteriori_r ? fb_delta_valid_r : delta_valid_r
       };
-      abs_valid_pipe <= {abs_valid_pipe[TREE_STAGES-2:0], delta_valid_r};
-      if (any_restart) begin
-        tree_valid_pipe <= '0;
-        abs_valid_pipe  <= '0;
-      end
     end
     tree_first_pipe <= {
       tree_first_pipe[TREE_STAGES-2:0], aposteriori_r ? fb_delta_first_r : delta_first_r
@@ -620,8 +440,6 @@ module pdsp_foe
       tree_last_pipe[TREE_STAGES-2:0], aposteriori_r ? fb_delta_last_r : delta_last_r
     };
     tree_freq_pipe <= {tree_freq_pipe[TREE_STAGES-2:0], delta_freq_r};
-    abs_first_pipe <= {abs_first_pipe[TREE_STAGES-2:0], delta_first_r};
-    abs_last_pipe <= {abs_last_pipe[TREE_STAGES-2:0], delta_last_r};
   end
 
   pdsp_adder_tree #(
@@ -636,32 +454,14 @@ module pdsp_foe
       .o_sum  (beat_sum)
   );
 
-  pdsp_adder_tree #(
-      .N     (SYMBOLS),
-      .IN_W  (ABS_W + 1),
-      .OUT_W (BEAT_ABS_W + 1),
-      .GROUP (9),
-      .STAGES(TREE_STAGES)
-  ) u_abs_tree (
-      .i_clk  (i_clk),
-      .i_terms(abs_terms),
-      .o_sum  (beat_abs)
-  );
-
   logic signed [SUM_W-1:0] block_sum_r;
-  logic [ABS_SUM_W-1:0] block_abs_r;
   logic block_done_r;
-  logic abs_done_r;
   freq_t block_freq_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      block_done_r <= 1'b0;
-      abs_done_r   <= 1'b0;
-    end else begin
+    if (!i_rst_n) block_done_r <= 1'b0;
+    else
       block_done_r <= tree_valid_pipe[TREE_STAGES-1] && tree_last_pipe[TREE_STAGES-1] && !any_restart;
-      abs_done_r <= abs_valid_pipe[TREE_STAGES-1] && abs_last_pipe[TREE_STAGES-1] && !any_restart;
-    end
     if (tree_valid_pipe[TREE_STAGES-1]) begin
       if (tree_first_pipe[TREE_STAGES-1]) begin
         block_sum_r  <= SUM_W'(beat_sum);
@@ -669,10 +469,6 @@ module pdsp_foe
       end else begin
         block_sum_r <= block_sum_r + SUM_W'(beat_sum);
       end
-    end
-    if (abs_valid_pipe[TREE_STAGES-1]) begin
-      if (abs_first_pipe[TREE_STAGES-1]) block_abs_r <= ABS_SUM_W'(beat_abs);
-      else block_abs_r <= block_abs_r + ABS_SUM_W'(beat_abs);
     end
   end
 
@@ -744,53 +540,37 @@ module pdsp_foe
   end
 
   // LOCK DETECTOR
-  // Lock is lost only after LOSS_BLOCKS blocks in a row above lock_off. An oscillator step
-  // at high dispersion leaves the equalizer output unusable until its move, up to 64
-  // beats, and a single block would take that burst for a lost carrier and restart foe.
-  logic [ABS_SUM_W+ANGLE_W-1:0] lock_on_limit;
-  logic [ABS_SUM_W+ANGLE_W-1:0] lock_off_limit;
-  logic lock_lost_r;
+  logic lock;
+  logic lock_lost;
   logic bound_restart_r;
-  logic [LOSS_COUNT_W-1:0] loss_count_r;  // blocks in a row above lock_off while locked
 
-  assign lock_on_limit = (ABS_SUM_W + ANGLE_W)'(i_cfg.lock_on) * (ABS_SUM_W + ANGLE_W)'(2048 * LANES);
-  assign lock_off_limit = (ABS_SUM_W + ANGLE_W)'(i_cfg.lock_off) * (ABS_SUM_W + ANGLE_W)'(2048 * LANES);
+  pdsp_foe_lock #(
+      .LANES(LANES),
+      .ABS_W(ABS_W)
+  ) u_lock (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_lock_on      (i_cfg.lock_on),
+      .i_lock_off     (i_cfg.lock_off),
+      .i_restart      (i_restart),
+      .i_bound_restart(bound_restart),
+      .i_valid        (delta_valid_r),
+      .i_first        (delta_first_r),
+      .i_last         (delta_last_r),
+      .i_abs          (delta_abs_r),
+      .o_lock         (lock),
+      .o_lock_lost    (lock_lost)
+  );
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      lock_r <= 1'b0;
-      lock_lost_r <= 1'b0;
-      bound_restart_r <= 1'b0;
-      loss_count_r <= '0;
-    end else begin
-      lock_lost_r <= 1'b0;
-      bound_restart_r <= bound_restart;
-      if (i_restart) begin
-        lock_r <= 1'b0;
-        loss_count_r <= '0;
-      end else if (bound_restart) begin
-        lock_r <= 1'b0;
-        lock_lost_r <= lock_r;
-        loss_count_r <= '0;
-      end else if (abs_done_r) begin
-        if (!lock_r && (ABS_SUM_W + ANGLE_W)'(block_abs_r) < lock_on_limit) lock_r <= 1'b1;
-        if (!lock_r || (ABS_SUM_W + ANGLE_W)'(block_abs_r) <= lock_off_limit) begin
-          loss_count_r <= '0;
-        end else if (loss_count_r == LOSS_COUNT_W'(LOSS_BLOCKS - 1)) begin
-          lock_r <= 1'b0;
-          lock_lost_r <= 1'b1;
-          loss_count_r <= '0;
-        end else begin
-          loss_count_r <= loss_count_r + 1'b1;
-        end
-      end
-    end
+    if (!i_rst_n) bound_restart_r <= 1'b0;
+    else bound_restart_r <= bound_restart;
   end
 
   // STATUS
   assign o_status.freq = freq_t'(est_r >>> EST_FRAC_W);
-  assign o_status.lock = lock_r;
-  assign o_status.lock_lost = lock_lost_r;
+  assign o_status.lock = lock;
+  assign o_status.lock_lost = lock_lost;
   assign o_status.bound_restart = bound_restart_r;
 
   // ASSERTIONS
@@ -804,12 +584,6 @@ module pdsp_foe
   assert property (@(posedge i_clk) disable iff (!i_rst_n) commit |-> cand_valid_r);
   a_queue_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fifo_push |-> fifo_count_r < 3'(FIFO_DEPTH));
-  a_detect_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(detect_hold_r) < DETECT_BEATS);
-  a_detect_fill :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(detect_fill_r) <= DETECT_DELAY);
-  a_loss_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !lock_r |-> loss_count_r == 0);
   a_feedback_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fb_valid |-> outstanding_r != 0);
 `endif
