@@ -472,13 +472,8 @@ module pdsp_eq_adapt
   logic dc_singular;
   logic [15:0] tap_energy;
   logic [15:0] err_power;
-
-  localparam int CHECK_DEPTH = 10;  // clocks from i_valid to o_valid of pdsp_eq_check
-
   logic dd8_r;
   logic [15:0] mod_power8_r;
-  logic [CHECK_DEPTH-1:0] check_dd_r;
-  logic [CHECK_DEPTH-1:0][15:0] check_mod_r;
   logic check_dd;
   logic [15:0] mod_power;
 
@@ -488,12 +483,7 @@ module pdsp_eq_adapt
     err_power8_r <= err_power7_r;
     dd8_r <= dd7_r;
     mod_power8_r <= mod_power7_r;
-    check_dd_r <= {check_dd_r[CHECK_DEPTH-2:0], dd8_r};
-    check_mod_r <= {check_mod_r[CHECK_DEPTH-2:0], mod_power8_r};
   end
-
-  assign check_dd  = check_dd_r[CHECK_DEPTH-1];
-  assign mod_power = check_mod_r[CHECK_DEPTH-1];
 
   pdsp_eq_check #(
       .TAPS(TAPS)
@@ -504,6 +494,8 @@ module pdsp_eq_adapt
       .i_valid      (check_in_r),
       .i_taps       (o_taps),
       .i_err_power  (err_power8_r),
+      .i_dd         (dd8_r),
+      .i_mod_power  (mod_power8_r),
       .i_tap_limit  (i_cfg.tap_limit),
       .i_err_limit  (i_cfg.err_limit),
       .i_sing_thresh(i_cfg.sing_thresh),
@@ -511,7 +503,9 @@ module pdsp_eq_adapt
       .o_over       (over),
       .o_singular   (dc_singular),
       .o_tap_energy (tap_energy),
-      .o_err_power  (err_power)
+      .o_err_power  (err_power),
+      .o_dd         (check_dd),
+      .o_mod_power  (mod_power)
   );
 
   // TAP BALANCE

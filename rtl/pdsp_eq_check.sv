@@ -11,6 +11,8 @@ module pdsp_eq_check
     input logic        i_valid,
     input tap_t        i_taps       [4][TAPS],
     input logic [15:0] i_err_power,
+    input logic        i_dd,
+    input logic [15:0] i_mod_power,
     input logic [15:0] i_tap_limit,
     input logic [15:0] i_err_limit,
     input logic [15:0] i_sing_thresh,
@@ -19,7 +21,9 @@ module pdsp_eq_check
     output logic        o_over,
     output logic        o_singular,
     output logic [15:0] o_tap_energy,
-    output logic [15:0] o_err_power
+    output logic [15:0] o_err_power,
+    output logic        o_dd,
+    output logic [15:0] o_mod_power
 );
 
   localparam int DEPTH = 10;
@@ -34,9 +38,11 @@ module pdsp_eq_check
   localparam int HP_W = 2 * H_W;
   localparam int DP_W = 2 * D_W;
 
-  // VALID AND ERROR POWER
+  // VALID AND SIDE INPUTS
   logic [DEPTH-1:0] valid_r;
   logic [DEPTH-1:0][15:0] err_power_r;
+  logic [DEPTH-1:0] dd_r;
+  logic [DEPTH-1:0][15:0] mod_power_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
@@ -45,10 +51,14 @@ module pdsp_eq_check
       valid_r <= {valid_r[DEPTH-2:0], i_valid};
     end
     err_power_r <= {err_power_r[DEPTH-2:0], i_err_power};
+    dd_r <= {dd_r[DEPTH-2:0], i_dd};
+    mod_power_r <= {mod_power_r[DEPTH-2:0], i_mod_power};
   end
 
   assign o_valid = valid_r[DEPTH-1];
   assign o_err_power = err_power_r[DEPTH-1];
+  assign o_dd = dd_r[DEPTH-1];
+  assign o_mod_power = mod_power_r[DEPTH-1];
 
   // TAP ENERGY
   logic [TERMS-1:0][SQ_W-1:0] squares_r;
