@@ -389,6 +389,49 @@ m_fast of 1 the flag falls about six times sooner after a 300 MHz step than at
 m_fast = 4. The 80-lane column assumes the flagged beats of 16 lanes, since the
 flagged time is set in beats by the block count.
 
+Steps above 300 MHz that keep the carrier inside the range are flagged as well, by the
+step detector from about 700 MHz on and by the settling estimate below that. The
+larger the step, the more updates the estimate takes, because the wrap of noisy
+differences pulls the block mean towards zero while the lag is large. The table gives
+what ``carrier_step_cost`` measured at 16 lanes, 11.1 dB and the reset values, on steps
+from zero of either sign. The span runs from the first flagged beat to the last one
+of the episode, and the erased symbols per polarization are (span + R)·LANES, to which
+frame adds one to two intervals after the span. In every case the test found no beat
+off its rotation left unflagged after the detector's latency and no rotation change
+outside the erasure.
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - flag latency
+     - flagged span
+     - erased symbols, 16 lanes
+   * - ±500 MHz
+     - 24 beats
+     - 96 to 128 beats
+     - 2,368 to 2,880
+   * - ±700 MHz
+     - 11 beats
+     - 141 beats
+     - 3,088
+   * - ±1 GHz
+     - 8 to 9 beats
+     - 127 to 144 beats
+     - 2,864 to 3,136
+   * - ±1.5 GHz
+     - 7 beats
+     - 161 beats
+     - 3,408
+   * - ±2 GHz
+     - 6 beats
+     - 162 to 290 beats
+     - 3,424 to 5,472
+   * - ±3 GHz
+     - 7 beats
+     - 209 to 257 beats
+     - 4,176 to 4,944
+
 After the flag falls the estimate is still up to half of fast_thresh from the
 carrier, and the normal gain removes the rest over about 2^m blocks. Receiver slips
 in that time are left to the slip decisions of frame. ``carrier_slip_probe`` counts the rotation

@@ -386,7 +386,8 @@ module tb_carrier;
             end
           end
         end
-        if (scenario == "step_sweep" || scenario == "slip_probe" || scenario == "step_small")
+        if (scenario == "step_sweep" || scenario == "slip_probe" || scenario == "step_small"
+            || scenario == "step_cost")
           watch_rotation(index, quads, unwrap_side.step);
         checked_unwrap++;
       end
@@ -717,6 +718,18 @@ module tb_carrier;
         // value is the step in cycles per symbol, from zero, at the targets' operating point
         freq_b = value;
         step_beat = beats / 2;
+        linewidth = 1.0e-3;
+        noise = amplitude / $pow(10.0, snr_db / 20.0);
+        bubble_percent = 0;
+        reset_foe_cfg();
+        flag_settle = 300;
+        settle_beats = 1000000;
+        expected_rotation = -1;
+      end
+      "step_cost": begin
+        // value is the step in cycles per symbol, from zero, at the targets' operating point
+        freq_b = value;
+        step_beat = 1000;
         linewidth = 1.0e-3;
         noise = amplitude / $pow(10.0, snr_db / 20.0);
         bubble_percent = 0;
@@ -1078,6 +1091,37 @@ module tb_carrier;
         if (error_units < 0) error_units = -error_units;
         if (error_units > 128 * 4 + 64) fail("fast mode did not reach the threshold");
       end
+      "step_cost": begin
+        int target, error_units, latency, span;
+        bit followed;
+        target = $rtoi(freq_b * 65536.0);
+        error_units = foe_status.freq - target;
+        if (error_units < 0) error_units = -error_units;
+        followed = value * 30500.0 < 700.0 && value * 30500.0 > -700.0;
+        latency = step_flag_beat < 0 ? -1 : step_flag_beat - step_beat;
+        check_cover();
+        span = episode_end < step_flag_beat ? 0 : episode_end - step_flag_beat + 1;
+        $display(
+            "step cost %0.0f MHz: flag latency %0d beats, flagged span %0d beats, %0d erased symbols per polarization with the reach of %0d beats",
+            value * 30500.0, latency, span, (span + REACH) * LANES, REACH);
+        $display(
+            "off beats %0d, unflagged after the stated latency %0d, %0d rotation changes outside the erasure, %0d rises after the episode, lock_lost %0d",
+            off_beats, off_unflagged, uncovered, later_rises(), lock_lost_pulses);
+        if (settled_beat < 0 || settled_beat > flag_settle)
+          fail("estimate not settled before the step");
+        if (step_flags_before != 0) fail("step flag raised before the step");
+        if (followed && (latency < 0 || latency > FOLLOW_LATENCY))
+          fail($sformatf("followed step flag latency %0d beats, stated %0d", latency,
+                         FOLLOW_LATENCY));
+        if (!followed && (latency < 0 || latency > stated_latency))
+          fail($sformatf("flag latency %0d beats above the stated %0d", latency, stated_latency));
+        if (span == 0) fail("no flag episode seen at the unwrap output");
+        if (off_unflagged != 0) fail("beats off the followed rotation left unflagged");
+        if (uncovered != 0) fail("rotation changes left outside the erasure");
+        if (bound_pulses != 0) fail("bound restart on a step inside the range");
+        if (flag_last >= beats - 100) fail("step flag still raised at the end");
+        if (error_units > 4 * int'(foe_cfg.fast_thresh)) fail("estimate not captured");
+      end
       default: ;
     endcase
   endtask
@@ -1128,6 +1172,16 @@ module tb_carrier;
         names  = '{"slip_probe", "slip_probe"};
         values = '{size / 30500.0, -size / 30500.0};
       end
+      "step_cost": begin
+        // steps above 300 MHz from zero, up and down
+        real sizes[6] = '{500.0, 700.0, 1000.0, 1500.0, 2000.0, 3000.0};
+        foreach (sizes[k]) begin
+          names.push_back("step_cost");
+          values.push_back(sizes[k] / 30500.0);
+          names.push_back("step_cost");
+          values.push_back(-sizes[k] / 30500.0);
+        end
+      end
       "step_large": begin
         // above the beat level, between the two levels, and a step across the whole range
         // whose alias lies inside it
@@ -1141,7 +1195,7 @@ module tb_carrier;
     endcase
     // latency of the step detector stated in the specification, in beats
     stated_latency = LANES == 16 ? 12 : LANES == 80 ? 6 : -1;
-    if (scenario == "step_sweep" && stated_latency < 0) $fatal(1, "no stated latency at %0d lanes", LANES);
+    if ((scenario == "step_sweep" || scenario == "step_cost") && stated_latency < 0) $fatal(1, "no stated latency at %0d lanes", LANES);
     errors = 0;
     model  = new(LANES);
     foreach (names[k]) begin
