@@ -243,4 +243,10 @@ module pdsp_eq_check
     o_tap_energy <= tap_energy_delay_r[2];
   end
 
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_flush_clears :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flush |=> !o_valid);
+`endif
+
 endmodule
