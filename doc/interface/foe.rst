@@ -393,44 +393,89 @@ Steps above 300 MHz that keep the carrier inside the range are flagged as well, 
 step detector from about 700 MHz on and by the settling estimate below that. The
 larger the step, the more updates the estimate takes, because the wrap of noisy
 differences pulls the block mean towards zero while the lag is large. The table gives
-what ``carrier_step_cost`` measured at 16 lanes, 11.1 dB and the reset values, on steps
-from zero of either sign. The span runs from the first flagged beat to the last one
-of the episode, and the erased symbols per polarization are (span + R)·LANES, to which
-frame adds one to two intervals after the span. In every case the test found no beat
-off its rotation left unflagged after the detector's latency and no rotation change
-outside the erasure.
+what ``carrier_step_cost`` (16 lanes) and ``carrier_step_cost_80`` measured at 11.1 dB
+and the reset values, on steps from zero of either sign. The span runs from the first
+flagged beat to the last one of the episode, and the erased symbols per polarization
+are (span + R)·LANES, to which frame adds one to two intervals after the span.
 
 .. list-table::
    :header-rows: 1
 
    * - step
+     - LANES
      - flag latency
      - flagged span
-     - erased symbols, 16 lanes
+     - erased symbols
    * - ±500 MHz
+     - 16
      - 24 beats
      - 96 to 128 beats
      - 2,368 to 2,880
    * - ±700 MHz
+     - 16
      - 11 beats
      - 141 beats
      - 3,088
    * - ±1 GHz
+     - 16
      - 8 to 9 beats
      - 127 to 144 beats
      - 2,864 to 3,136
    * - ±1.5 GHz
+     - 16
      - 7 beats
      - 161 beats
      - 3,408
    * - ±2 GHz
+     - 16
      - 6 beats
      - 162 to 290 beats
      - 3,424 to 5,472
    * - ±3 GHz
+     - 16
      - 7 beats
      - 209 to 257 beats
      - 4,176 to 4,944
+   * - ±500 MHz
+     - 80
+     - 24 beats
+     - 96 to 112 beats
+     - 11,840 to 13,120
+   * - ±700 MHz
+     - 80
+     - 5 beats
+     - 131 beats
+     - 14,640
+   * - ±1 GHz
+     - 80
+     - 5 beats
+     - 131 to 147 beats
+     - 14,640 to 15,920
+   * - ±1.5 GHz
+     - 80
+     - 4 beats
+     - 164 to 180 beats
+     - 17,280 to 18,560
+   * - ±2 GHz
+     - 80
+     - 4 beats
+     - 164 to 180 beats
+     - 17,280 to 18,560
+   * - ±3 GHz
+     - 80
+     - 4 beats
+     - 212 to 244 beats
+     - 21,120 to 23,680
+
+At 16 lanes the test found no beat off its rotation left unflagged after the
+detector's latency and no rotation change outside the erasure. At 80 lanes no rotation
+change fell outside the erasure either, but ``carrier_step_cost_80`` fails on the
+steps of 500 and 700 MHz, where one to six beats off their rotation were left
+unflagged later than the detector's 6 beats. They lie in the gap between the
+detector's hold and the settling flag, or before the settling flag of a step that the
+detector does not see, and the reach of the next rising edge erases them. The check
+is stricter than the reach that this section allows, and the test is kept as a known
+failure.
 
 After the flag falls the estimate is still up to half of fast_thresh from the
 carrier, and the normal gain removes the rest over about 2^m blocks. Receiver slips
