@@ -288,8 +288,9 @@ biased difference of pdsp_unwrap by only 3.5° per symbol against its π/4 decis
 the window causes most of these slips. Many of them are a slip and its return inside
 one pilot interval, which the pilots cannot see (see the frame section's "Limits").
 With m_fast = 4 and before this rule, ``carrier_slip_probe`` counted 5 and 6 rotation
-changes in the 400 beats after a 300 MHz step at the targets' operating point, against 0.8 in 400 beats
-before it.
+changes in the 400 beats after a 300 MHz step at the targets' operating point, against
+0.8 in 400 beats before it. At the reset values it counts 3 and 1, all of them inside
+the erasure.
 
 foe therefore flags a step that it follows. The update that sees a step above the
 step level of the innovation (179 MHz at the reset values) makes the estimate
