@@ -155,9 +155,10 @@ is read one clock before that beat.
 
 Frequency steps up to ±300 MHz must be followed in fast mode at the reset
 configuration. Such a step is 10.1 angle steps per symbol, so D exceeds the reset
-threshold of 4 angle steps (119 MHz) from the first block that holds the step. At
-m_fast = 4 the estimate is then within the threshold of the new offset after about 15
-updates, and the normal gain removes the rest. The beats from the update that sees
+threshold of 4 angle steps (119 MHz) from the first block that holds the step. At the
+reset m_fast of 1 every fast update halves the lag, so the estimate is within the
+threshold of the new offset one or two updates after the first block that holds the
+step, and the normal gain removes the rest. The beats from the update that sees
 the step until two updates in a row are taken at normal gain carry the step flag (see
 "Following a step").
 
@@ -286,9 +287,10 @@ the receiver slips far more often than at a settled estimate. The lag moves the
 biased difference of pdsp_unwrap by only 3.5° per symbol against its π/4 decision, so
 the window causes most of these slips. Many of them are a slip and its return inside
 one pilot interval, which the pilots cannot see (see the frame section's "Limits").
-Before this rule ``carrier_slip_probe`` counted 5 and 6 rotation changes in the 400
-beats after a 300 MHz step at the targets' operating point, against 0.8 in 400 beats
-before it.
+With m_fast = 4 and before this rule, ``carrier_slip_probe`` counted 5 and 6 rotation
+changes in the 400 beats after a 300 MHz step at the targets' operating point, against
+0.8 in 400 beats before it. At the reset values it counts 3 and 1, all of them inside
+the erasure.
 
 foe therefore flags a step that it follows. The update that sees a step above the
 step level of the innovation (179 MHz at the reset values) makes the estimate
@@ -347,41 +349,140 @@ polarization that follow from them as (flagged beats + R)·LANES.
      - erased symbols, 16 lanes
      - erased symbols, 80 lanes
    * - 300 MHz
-     - 4 (reset)
-     - 384 to 416
-     - 7,000 to 7,500
-     - 35,000 to 37,000
+     - 1 (reset)
+     - 64
+     - 1,856
+     - 9,280
    * - 500 MHz
-     - 4 (reset)
-     - 432 to 464
-     - 7,700 to 8,300
-     - 39,000 to 41,000
-   * - 700 MHz
-     - 4 (reset)
-     - 710 (one polarity)
-     - 12,200
-     - 61,000
+     - 1 (reset)
+     - 64 to 80
+     - 1,856 to 2,112
+     - 9,280 to 10,560
    * - 300 MHz
      - 2
      - 80 to 112
-     - 2,100 to 2,600
-     - 10,600 to 13,100
+     - 2,112 to 2,624
+     - 10,560 to 13,120
    * - 700 MHz
      - 2
      - 230 (one polarity)
-     - 4,500
-     - 22,600
+     - 4,512
+     - 22,560
+   * - 300 MHz
+     - 4
+     - 384 to 416
+     - 7,008 to 7,488
+     - 35,040 to 37,440
+   * - 500 MHz
+     - 4
+     - 432 to 464
+     - 7,744 to 8,256
+     - 38,720 to 41,280
+   * - 700 MHz
+     - 4
+     - 710 (one polarity)
+     - 12,192
+     - 60,960
 
-At 80 lanes the flagged time of the reset values is most of a superframe for a step
-of 700 MHz, so a link that expects steps should program m_fast = 2, which follows
-the step about three times sooner. The 80-lane column assumes the flagged beats of
-16 lanes, since the flagged time is set in beats by the block count.
+In the rows with one polarity the probe stopped after the first one, because it fails
+on any beat off its rotation and one such beat came before the flag. At the reset
+m_fast of 1 the flag falls about six times sooner after a 300 MHz step than at
+m_fast = 4. The 80-lane column assumes the flagged beats of 16 lanes, since the
+flagged time is set in beats by the block count.
+
+Steps above 300 MHz that keep the carrier inside the range are flagged as well, by the
+step detector from about 700 MHz on and by the settling estimate below that. The
+larger the step, the more updates the estimate takes, because the wrap of noisy
+differences pulls the block mean towards zero while the lag is large. The table gives
+what ``carrier_step_cost`` (16 lanes) and ``carrier_step_cost_80`` measured at 11.1 dB
+and the reset values, on steps from zero of either sign. The span runs from the first
+flagged beat to the last one of the episode, and the erased symbols per polarization
+are (span + R)·LANES, to which frame adds one to two intervals after the span.
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - LANES
+     - flag latency
+     - flagged span
+     - erased symbols
+   * - ±500 MHz
+     - 16
+     - 24 beats
+     - 96 to 128 beats
+     - 2,368 to 2,880
+   * - ±700 MHz
+     - 16
+     - 11 beats
+     - 141 beats
+     - 3,088
+   * - ±1 GHz
+     - 16
+     - 8 to 9 beats
+     - 127 to 144 beats
+     - 2,864 to 3,136
+   * - ±1.5 GHz
+     - 16
+     - 7 beats
+     - 161 beats
+     - 3,408
+   * - ±2 GHz
+     - 16
+     - 6 beats
+     - 162 to 290 beats
+     - 3,424 to 5,472
+   * - ±3 GHz
+     - 16
+     - 7 beats
+     - 209 to 257 beats
+     - 4,176 to 4,944
+   * - ±500 MHz
+     - 80
+     - 24 beats
+     - 96 to 112 beats
+     - 11,840 to 13,120
+   * - ±700 MHz
+     - 80
+     - 5 beats
+     - 131 beats
+     - 14,640
+   * - ±1 GHz
+     - 80
+     - 5 beats
+     - 131 to 147 beats
+     - 14,640 to 15,920
+   * - ±1.5 GHz
+     - 80
+     - 4 beats
+     - 164 to 180 beats
+     - 17,280 to 18,560
+   * - ±2 GHz
+     - 80
+     - 4 beats
+     - 164 to 180 beats
+     - 17,280 to 18,560
+   * - ±3 GHz
+     - 80
+     - 4 beats
+     - 212 to 244 beats
+     - 21,120 to 23,680
+
+At 16 lanes the test found no beat off its rotation left unflagged after the
+detector's latency and no rotation change outside the erasure. At 80 lanes no rotation
+change fell outside the erasure either, but ``carrier_step_cost_80`` fails on the
+steps of 500 and 700 MHz, where one to six beats off their rotation were left
+unflagged later than the detector's 6 beats. They lie in the gap between the
+detector's hold and the settling flag, or before the settling flag of a step that the
+detector does not see, and the reach of the next rising edge erases them. The check
+is stricter than the reach that this section allows, and the test is kept as a known
+failure.
 
 After the flag falls the estimate is still up to half of fast_thresh from the
 carrier, and the normal gain removes the rest over about 2^m blocks. Receiver slips
 in that time are left to the slip decisions of frame. ``carrier_slip_probe`` counts the rotation
-changes after the flag episode at the rate before the step: 17 and 20 in about 7,600
-beats after the 300 MHz steps, against 15 and 16 in 7,700 beats before them.
+changes after the flag episode at the rate before the step: 15 and 17 in about 7,900
+beats after the 300 MHz steps, against 16 and 15 in 7,700 beats before them.
 
 Lock detector
 ~~~~~~~~~~~~~
