@@ -27,7 +27,9 @@ module pdsp_frame
   localparam int DELAY_W = $clog2(DELAY);
   localparam int REACH = DELAY - 3;  // beats a rising step mark erases ahead of itself
   localparam int RECORDS = 1 << $clog2(LANES * DELAY / PILOT_PERIOD + 3);
-  localparam int HOLD_W = 2 * LLR_W;
+  localparam int HOLD_W = 2 * LLR_W + 1;
+  localparam int MOVE_ERASE = 5;  // symbols erased either side of a response move
+  localparam int AT_W = $clog2(LANES + FRAME_DELAY_MAX + 1) + 2;  // signed lane offsets
   localparam int LINE_W = SF_W + 2 * LANES * HOLD_W;
 
   typedef struct packed {
@@ -38,6 +40,7 @@ module pdsp_frame
   typedef struct packed {
     llr_t llr0;
     llr_t llr1;
+    logic cut;   // inside the window of a response move
   } held_t;
 
   typedef struct packed {
@@ -52,6 +55,7 @@ module pdsp_frame
   // INPUT
   soft_sym_t [1:0][LANES-1:0] raw_r;
   logic raw_step_r;
+  move_t raw_move_r;
   sf_index_t raw_pos_r;
 
   always_ff @(posedge i_clk) begin
@@ -62,8 +66,13 @@ module pdsp_frame
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) raw_step_r <= 1'b0;
-    else if (i_valid) raw_step_r <= i_side.step;
+    if (!i_rst_n) begin
+      raw_step_r <= 1'b0;
+      raw_move_r <= '0;
+    end else if (i_valid) begin
+      raw_step_r <= i_side.step;
+      raw_move_r <= i_side.move;
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -105,6 +114,9 @@ module pdsp_frame
   frame_delay_t [1:0] delay;
   logic [1:0] move;
   frame_shift_t [1:0] move_shift;
+  logic [1:0] cdc_apply;
+  frame_shift_t cdc_shift;
+  logic cdc_restart_r;
   logic [1:0][4:0] skew;
   sf_index_t align_index;
   logic lock_found, lock_lost, pol_same;
@@ -115,7 +127,7 @@ module pdsp_frame
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_miss_limit(i_cfg.miss_limit),
-      .i_restart   (i_restart),
+      .i_restart   (i_restart || cdc_restart_r),
       .i_step      (i_valid),
       .i_pos       (raw_pos_r - sf_index_t'(3 * LANES)),
       .i_hit       (hit),
@@ -123,6 +135,8 @@ module pdsp_frame
       .i_hit_pol   (hit_pol),
       .i_move      (move),
       .i_shift     (move_shift),
+      .i_cdc_apply (cdc_apply),
+      .i_cdc_shift (cdc_shift),
       .o_locked    (locked),
       .o_header_ok (header_ok),
       .o_swapped   (swapped),
@@ -141,6 +155,73 @@ module pdsp_frame
   logic [1:0] move_wait_r;  // a move was asked for, so mark the next aligned beat
   logic [1:0] aligned_moved_r;
 
+  // RESPONSE MOVES
+  // A move of cdc switches each polarization's delay at its own aligned lane, possibly a
+  // beat or two after the input beat that carries it, and erases a window around the
+  // switch. The window can start in the aligned beat formed one step earlier, which is
+  // still on its way into the delay line, so its bits are added there.
+  typedef logic signed [AT_W-1:0] lane_at_t;
+
+  logic [1:0] cdc_active_r;
+  lane_at_t [1:0] cdc_at_r;  // switch lane relative to the beat being formed
+  frame_shift_t [1:0] cdc_n_r;
+  logic [1:0] cdc_switch;
+  lane_at_t [1:0] cdc_at;
+  frame_shift_t [1:0] cdc_n;
+  logic [1:0] cdc_have;
+  logic [1:0] cdc_fail;
+  logic [1:0][LANES-1:0] cut_nxt, cut_r, cut_before;
+
+  always_comb begin
+    for (int k = 0; k < 2; k++) begin
+      int at, n, size, moved;
+      cdc_have[k] = cdc_active_r[k];
+      cdc_at[k] = cdc_at_r[k];
+      cdc_n[k] = cdc_n_r[k];
+      if (raw_move_r.valid) begin
+        cdc_have[k] = 1'b1;
+        cdc_n[k] = frame_shift_t'(raw_move_r.symbols);
+        at = int'(raw_move_r.lane) + int'(delay[k]);
+        if (raw_move_r.symbols > 0) at = at - int'(raw_move_r.symbols);
+        cdc_at[k] = AT_W'(at);
+      end
+      at = int'(cdc_at[k]);
+      n = int'(cdc_n[k]);
+      size = (n < 0) ? -n : n;
+      moved = int'(delay[k]) - n;
+      cdc_switch[k] = cdc_have[k] && at >= 0 && at < LANES && moved >= 0 &&
+          moved <= FRAME_DELAY_MAX;
+      cdc_fail[k] = cdc_have[k] && at >= 0 && at < LANES && !cdc_switch[k];
+      for (int i = 0; i < LANES; i++) begin
+        cut_nxt[k][i] = cdc_have[k] && i >= at - MOVE_ERASE && i < at + MOVE_ERASE + size;
+        cut_before[k][i] = cdc_have[k] && i - LANES >= at - MOVE_ERASE &&
+            i - LANES < at + MOVE_ERASE + size;
+      end
+    end
+    cdc_apply = i_valid ? cdc_switch : 2'b00;
+    cdc_shift = cdc_switch[0] ? cdc_n[0] : cdc_n[1];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cdc_active_r <= '0;
+      cdc_at_r <= '0;
+      cdc_n_r <= '0;
+      cdc_restart_r <= 1'b0;
+    end else begin
+      cdc_restart_r <= i_valid && |cdc_fail;
+      if (i_valid) begin
+        for (int k = 0; k < 2; k++) begin
+          int size;
+          size = (cdc_n[k] < 0) ? -int'(cdc_n[k]) : int'(cdc_n[k]);
+          cdc_at_r[k] <= cdc_at[k] - AT_W'(LANES);
+          cdc_n_r[k] <= cdc_n[k];
+          cdc_active_r[k] <= cdc_have[k] && int'(cdc_at[k]) - LANES + MOVE_ERASE + size > 0;
+        end
+      end
+    end
+  end
+
   always_comb begin
     for (int k = 0; k < 2; k++) begin
       marked_t [FRAME_DELAY_MAX+LANES-1:0] line;
@@ -149,7 +230,12 @@ module pdsp_frame
       for (int i = 0; i < FRAME_DELAY_MAX; i++) line[i] = tail_r[source][i];
       for (int i = 0; i < LANES; i++)
       line[FRAME_DELAY_MAX+i] = '{sym: raw_r[source][i], mark: raw_step_r};
-      for (int i = 0; i < LANES; i++) aligned_nxt[k][i] = line[FRAME_DELAY_MAX+i-int'(delay[k])];
+      for (int i = 0; i < LANES; i++) begin
+        int lane_delay;
+        lane_delay = int'(delay[k]);
+        if (cdc_switch[k] && i >= int'(cdc_at[k])) lane_delay = lane_delay - int'(cdc_n[k]);
+        aligned_nxt[k][i] = line[FRAME_DELAY_MAX+i-lane_delay];
+      end
     end
   end
 
@@ -170,6 +256,7 @@ module pdsp_frame
         for (int i = 0; i < FRAME_DELAY_MAX; i++) tail_r[p][i] <= line[LANES+i];
       end
       aligned_r <= aligned_nxt;
+      cut_r <= cut_nxt;
       aligned_index_r <= align_index;
     end
   end
@@ -253,7 +340,11 @@ module pdsp_frame
     line_in.index = aligned_index_r;
     for (int k = 0; k < 2; k++) begin
       for (int i = 0; i < LANES; i++) begin
-        line_in.sym[k][i] = '{llr0: aligned_r[k][i].sym.llr0, llr1: aligned_r[k][i].sym.llr1};
+        line_in.sym[k][i] = '{
+            llr0: aligned_r[k][i].sym.llr0,
+            llr1: aligned_r[k][i].sym.llr1,
+            cut: cut_r[k][i] || (i_valid && cut_before[k][i])
+        };
       end
     end
     rd_addr = (int'(wr_addr_r) + 3 >= DELAY) ? DELAY_W'(int'(wr_addr_r) + 3 - DELAY) :
@@ -301,7 +392,7 @@ module pdsp_frame
       for (int i = 0; i < LANES; i++) aligned_mark[k][i] = aligned_r[k][i].mark;
     end
     mark_rise  = |aligned_mark && !mark_before_r;
-    reach_left = reach_from_r + sf_index_t'((REACH - 1) * LANES) - out_index;
+    reach_left = reach_from_r + sf_index_t'(REACH * LANES) - out_index;
   end
 
   always_ff @(posedge i_clk) begin
@@ -329,7 +420,7 @@ module pdsp_frame
     for (int i = 0; i < LANES; i++) begin
       sf_index_t s;
       s = out_index + sf_index_t'(i) - reach_from_r;
-      reach_erase[i] = reach_on_r && int'(s) < REACH * LANES;
+      reach_erase[i] = reach_on_r && int'(s) < (REACH + 1) * LANES;
     end
   end
 
@@ -364,9 +455,10 @@ module pdsp_frame
         logic erase;
         llr_t llr0;
         llr_t llr1;
-        erase = slip_erase[k][i] || reach_erase[i] || missed_nxt || !locked;
-        llr0  = line_out.sym[k][i].llr0;
-        llr1  = line_out.sym[k][i].llr1;
+        erase = slip_erase[k][i] || reach_erase[i] || line_out.sym[k][i].cut || missed_nxt ||
+            !locked;
+        llr0 = line_out.sym[k][i].llr0;
+        llr1 = line_out.sym[k][i].llr1;
         unique case (rot[k][i])
           2'd0: out_nxt[k][i] = '{llr0: llr0, llr1: llr1, erase: 1'b0, keep: 1'b1};
           2'd1: out_nxt[k][i] = '{llr0: llr1, llr1: negate(llr0), erase: 1'b0, keep: 1'b1};
@@ -483,7 +575,11 @@ module pdsp_frame
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> erased_nonzero == '0);
   a_reach_ahead :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      locked && reach_on_r |-> int'(reach_left) < REACH * LANES || reach_left[SF_W-1]);
+      locked && reach_on_r |-> int'(reach_left) < (REACH + 1) * LANES || reach_left[SF_W-1]);
+  a_move_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && raw_move_r.valid |-> !(cdc_active_r[0] && cdc_at_r[0] >= 0) &&
+      !(cdc_active_r[1] && cdc_at_r[1] >= 0));
   a_no_hazard :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> hazard == '0);
 

@@ -15,6 +15,8 @@ module pdsp_frame_lock
     input  logic         [1:0]      i_hit_pol,
     input  logic         [1:0]      i_move,        // per tx polarization, from its slip state
     input  frame_shift_t [1:0]      i_shift,
+    input  logic         [1:0]      i_cdc_apply,   // per tx polarization, response move now
+    input  frame_shift_t            i_cdc_shift,
     output logic                    o_locked,
     output logic                    o_header_ok,
     output logic                    o_swapped,
@@ -183,8 +185,19 @@ module pdsp_frame_lock
     end
 
     // MOVES
-    // A move shifts one polarization's expected header end with its delay, so the
-    // aligned index runs on unchanged. A move that leaves the delay range is not taken.
+    // A response move of cdc is exact and comes first. A search move shifts one
+    // polarization's expected header end with its delay, so the aligned index runs on
+    // unchanged. A move that leaves the delay range is not taken.
+    for (int k = 0; k < 2; k++) begin
+      logic p;
+      p = k[0] ^ pol_x_r;
+      if (i_cdc_apply[k]) begin
+        delay_nxt[k] = DELAY_W'($signed({2'b00, delay_nxt[k]}) - (DELAY_W + 2)'(i_cdc_shift));
+        if (state_r != HUNT) expect_nxt[p] = expect_nxt[p] + sf_index_t'(i_cdc_shift);
+      end
+    end
+    if (state_r != HUNT && |i_cdc_apply) late_y_nxt = $signed(expect_nxt[1] - expect_nxt[0]) > 0;
+
     for (int k = 0; k < 2; k++) begin
       logic p;
       logic signed [DELAY_W+1:0] moved;
@@ -247,6 +260,10 @@ module pdsp_frame_lock
   assign o_locked = state_r == LOCKED;
 
   // ASSERTIONS
+  if (DELAY_MAX >= (1 << DELAY_W)) begin : g_delay_check
+    $error("frame_delay_t cannot hold FRAME_DELAY_MAX");
+  end
+
 `ifndef SYNTHESIS
   a_delay_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -38,10 +38,17 @@ module pdsp_frame_slip
   localparam int LANE_W = (LANES > 1) ? $clog2(LANES) : 1;
   localparam int TREE = 1 << LANE_W;
   localparam int REC_W = $clog2(RECORDS);
-  localparam int OFFSETS = 2 * FRAME_SHIFT_MAX + 1;
-  localparam int HOME = FRAME_SHIFT_MAX;  // offset index of the locked position
+  // A beat narrower than the search range limits the offsets to the neighbouring beats.
+  localparam int SHIFT = (LANES < FRAME_SHIFT_MAX) ? LANES : FRAME_SHIFT_MAX;
+  localparam int OFFSETS = 2 * SHIFT + 1;
+  localparam int HOME = SHIFT;  // offset index of the locked position
+  localparam int SPILL_W = (SHIFT > 1) ? $clog2(SHIFT) : 1;
   localparam int RUN_W = 4;
   localparam int SUSPECT_HOME = 3;  // home runs below this let another offset cast doubt
+  localparam int NEAR = 5;  // symbols either side of a reference where a jump stops localization
+  localparam int TRUST_RUN = 4;  // home run that makes the reference four back trusted
+  localparam int DOUBT_EXIT_RUN = 3;  // home run that ends a doubt
+  localparam int PROBATION = 8;  // decisions after a doubt in which any disagreement doubts again
 
   typedef logic [REFS-1:0][1:0] table_t;
 
@@ -72,6 +79,8 @@ module pdsp_frame_slip
     rel_t runner;  // smallest rel of the other symbols
     logic [1:0] weak_count;  // weak symbols, saturating at 2
     logic mark;  // a symbol of a flagged beat or of the first beat after a move
+    logic [1:0] tail_jumps;  // jumps in the last NEAR symbols, saturating at 2
+    logic head_jump;  // a jump in the first NEAR symbols
   } loc_t;
 
   typedef struct packed {
@@ -83,7 +92,15 @@ module pdsp_frame_slip
     logic all;
   } record_t;
 
-  localparam loc_t LOC_EMPTY = '{key: '1, off: '1, runner: '1, weak_count: 2'd0, mark: 1'b0};
+  localparam loc_t LOC_EMPTY = '{
+      key: '1,
+      off: '1,
+      runner: '1,
+      weak_count: 2'd0,
+      mark: 1'b0,
+      tail_jumps: 2'd0,
+      head_jump: 1'b0
+  };
 
   function automatic logic [1:0] quadrant_of(input logic [1:0] dec);
     return {dec[1], dec[1] ^ dec[0]};
@@ -105,6 +122,9 @@ module pdsp_frame_slip
     result.weak_count = early.weak_count + late.weak_count;
     if (early.weak_count[1] || late.weak_count[1]) result.weak_count = 2'd2;
     result.mark = early.mark || late.mark;
+    result.tail_jumps = early.tail_jumps + late.tail_jumps;
+    if (early.tail_jumps[1] || late.tail_jumps[1]) result.tail_jumps = 2'd2;
+    result.head_jump = early.head_jump || late.head_jump;
     return result;
   endfunction
 
@@ -128,9 +148,10 @@ module pdsp_frame_slip
   logic [SEGS-1:0][1:0] err_nxt, err_r;
   logic [SEGS-1:0][1:0] known_nxt, known_r;  // quadrant of the segment's reference
   logic [REF_W-1:0] first_ref_r;
-  logic [OFF_W-1:0] first_off_r;
-  logic [LANES-1:0][1:0] dec_r;
-  logic [FRAME_SHIFT_MAX-1:0][1:0] dec_before_r;  // last decisions of the beat before dec_r
+  logic [SHIFT-1:0][1:0] dec_tail_r;  // last decisions of the beat before
+  logic [SEGS-1:0][OFFSETS-1:0][1:0] early_err_nxt, early_err_r;  // errors within reach
+  logic [SEGS-1:0][OFFSETS-1:0] spill_nxt, spill_r;  // the symbol is in the next beat
+  logic [SEGS-1:0][OFFSETS-1:0][SPILL_W-1:0] spill_lane_nxt, spill_lane_r;
   logic moved_r;  // the registered beat follows a move
 
   // Lane positions are worked out in narrow arithmetic, because the segment membership
@@ -176,6 +197,32 @@ module pdsp_frame_slip
     end
   end
 
+  // Offset errors a step ahead
+  // Each offset's lane select is taken here, beside the reference select, so that the
+  // position search itself only compares and counts. Symbols past the end of this beat
+  // arrive with the next one and are picked from it in the search step.
+  always_comb begin
+    logic [SHIFT+LANES-1:0][1:0] reach;  // tail of the beat before, then this beat
+    for (int j = 0; j < SHIFT; j++) reach[j] = dec_tail_r[j];
+    for (int i = 0; i < LANES; i++) reach[SHIFT+i] = i_dec[i];
+    for (int g = 0; g < SEGS; g++) begin
+      int last;
+      last = (g + 1) * PILOT_PERIOD - 1 - int'(i_index[OFF_W-1:0]);
+      if (last > LANES - 1) last = LANES - 1;
+      for (int o = 0; o < OFFSETS; o++) begin
+        early_err_nxt[g][o] = '0;
+        spill_nxt[g][o] = 1'b0;
+        spill_lane_nxt[g][o] = '0;
+        if (last + o < SHIFT + LANES) begin
+          early_err_nxt[g][o] = quadrant_of(reach[last+o]) - known_nxt[g];
+        end else begin
+          spill_nxt[g][o] = 1'b1;
+          spill_lane_nxt[g][o] = SPILL_W'(last + o - SHIFT - LANES);
+        end
+      end
+    end
+  end
+
   // Lower levels of the merge trees
   always_comb begin
     for (int g = 0; g < SEGS; g++) begin
@@ -187,6 +234,8 @@ module pdsp_frame_slip
           tree[i].off = OFF_W'(int'(lane_off_r) + i);
           tree[i].weak_count = {1'b0, lane_weak_r[i]};
           tree[i].mark = lane_mark_r[i];
+          tree[i].tail_jumps = {1'b0, lane_jump_r[i] && int'(tree[i].off) >= PILOT_PERIOD - NEAR};
+          tree[i].head_jump = lane_jump_r[i] && int'(tree[i].off) < NEAR;
         end
       end
       for (int width = TREE / 2; width >= NODES; width = width / 2) begin
@@ -221,20 +270,27 @@ module pdsp_frame_slip
       err_r <= err_nxt;
       known_r <= known_nxt;
       first_ref_r <= i_index[SF_W-1:OFF_W];
-      first_off_r <= i_index[OFF_W-1:0];
-      dec_r <= i_dec;
-      dec_before_r <= dec_r[LANES-1-:FRAME_SHIFT_MAX];
+      dec_tail_r <= i_dec[LANES-1-:SHIFT];
+      early_err_r <= early_err_nxt;
+      spill_r <= spill_nxt;
+      spill_lane_r <= spill_lane_nxt;
     end
   end
 
+  // The beat seen in the first step after reset was formed before it, index included, so
+  // none of its references may reach the decisions.
+  logic started_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      started_r <= 1'b0;
       present_r <= '0;
       closed_r  <= '0;
       moved_r   <= 1'b0;
     end else if (i_step) begin
-      present_r <= present_nxt;
-      closed_r  <= closed_nxt;
+      started_r <= 1'b1;
+      present_r <= started_r ? present_nxt : '0;
+      closed_r  <= started_r ? closed_nxt : '0;
       moved_r   <= |i_move_mark;
     end
   end
@@ -247,56 +303,61 @@ module pdsp_frame_slip
     logic move;
     logic suspect;
     logic pending;  // pending after this reference
+    logic garbled;  // three references in a row that no single event explains
+    logic [3:0] home_run;
   } search_t;
 
   logic pending_r, pending_nxt;  // a move was asked for and its first beat is still to come
   logic [OFFSETS-1:0][1:0] offset_err_r, offset_err_nxt;  // latest error at each offset
   logic [OFFSETS-1:0][RUN_W-1:0] run_r, run_nxt;  // agreeing errors in a row at each offset
+  logic [1:0] home_before_r, home_before_nxt;  // home error two references back
+  logic [1:0] changes_r, changes_nxt;  // the last two home references differed from theirs
   search_t [SEGS-1:0] search_nxt;
   logic move_nxt;
   frame_shift_t shift_nxt;
-  logic [LANES+2*FRAME_SHIFT_MAX-1:0][1:0] around;  // registered beat with its neighbours
-
-  always_comb begin
-    for (int j = 0; j < FRAME_SHIFT_MAX; j++) begin
-      around[j] = dec_before_r[j];
-      around[FRAME_SHIFT_MAX+LANES+j] = i_dec[j];
-    end
-    for (int i = 0; i < LANES; i++) around[FRAME_SHIFT_MAX+i] = dec_r[i];
-  end
 
   always_comb begin
     pending_nxt = pending_r && !moved_r;
     offset_err_nxt = offset_err_r;
     run_nxt = run_r;
+    home_before_nxt = home_before_r;
+    changes_nxt = changes_r;
     move_nxt = 1'b0;
     shift_nxt = '0;
 
     for (int g = 0; g < SEGS; g++) begin
       logic move;
       logic suspect;
-      logic [RUN_W-1:0] best_other;
-      int last;
+      logic change;
+      logic garbled;
       logic [OFFSETS-1:0][1:0] offset_now;
-      last = (g + 1) * PILOT_PERIOD - 1 - int'(first_off_r);
-      if (last > LANES - 1) last = LANES - 1;
       for (int o = 0; o < OFFSETS; o++) begin
-        offset_now[o] = (o == HOME) ? err_r[g] : quadrant_of(around[last+o]) - known_r[g];
+        offset_now[o] = spill_r[g][o] ? quadrant_of(i_dec[spill_lane_r[g][o]]) - known_r[g] :
+            early_err_r[g][o];
       end
       move = 1'b0;
       suspect = 1'b0;
-      best_other = '0;
+      change = 1'b0;
+      garbled = 1'b0;
 
+      // Doubt is cast by any longer run, compared side by side rather than through a maximum.
       if (present_r[g] && closed_r[g]) begin
+        change = offset_now[HOME] != offset_err_nxt[HOME];
+        garbled = change && changes_nxt[0] &&
+            (changes_nxt[1] || offset_now[HOME] != home_before_nxt);
+        home_before_nxt = offset_err_nxt[HOME];
+        changes_nxt = {changes_nxt[0], change};
         for (int o = 0; o < OFFSETS; o++) begin
           if (offset_now[o] != offset_err_nxt[o]) run_nxt[o] = '0;
           else if (run_nxt[o] != '1) run_nxt[o] = run_nxt[o] + 1'b1;
           offset_err_nxt[o] = offset_now[o];
-          if (o != HOME && run_nxt[o] > best_other) best_other = run_nxt[o];
         end
-        suspect = int'(run_nxt[HOME]) < SUSPECT_HOME && best_other > run_nxt[HOME];
+        for (int o = 0; o < OFFSETS; o++) begin
+          if (o != HOME && int'(run_nxt[HOME]) < SUSPECT_HOME && run_nxt[o] > run_nxt[HOME])
+            suspect = 1'b1;
+        end
         if (!pending_nxt && int'(run_nxt[HOME]) < FRAME_MOVE_RUN) begin
-          for (int n = 1; n <= FRAME_SHIFT_MAX; n++) begin
+          for (int n = 1; n <= SHIFT; n++) begin
             if (!move && int'(run_nxt[HOME-n]) >= FRAME_MOVE_RUN) begin
               move = 1'b1;
               shift_nxt = frame_shift_t'(-n);
@@ -309,6 +370,7 @@ module pdsp_frame_slip
         end
         if (move) begin
           run_nxt = '0;
+          changes_nxt = '0;
           pending_nxt = 1'b1;
           move_nxt = 1'b1;
         end
@@ -320,7 +382,9 @@ module pdsp_frame_slip
           err: err_r[g],
           move: move,
           suspect: suspect,
-          pending: pending_nxt
+          pending: pending_nxt,
+          garbled: garbled,
+          home_run: run_nxt[HOME]
       };
     end
   end
@@ -330,6 +394,8 @@ module pdsp_frame_slip
       pending_r <= 1'b0;
       offset_err_r <= '0;
       run_r <= '0;
+      home_before_r <= '0;
+      changes_r <= '0;
       o_move <= 1'b0;
       o_shift <= '0;
     end else begin
@@ -337,6 +403,8 @@ module pdsp_frame_slip
         pending_r <= pending_nxt;
         offset_err_r <= offset_err_nxt;
         run_r <= run_nxt;
+        home_before_r <= home_before_nxt;
+        changes_r <= changes_nxt;
       end
       o_move <= i_step && move_nxt;
       if (i_step && move_nxt) o_shift <= shift_nxt;
@@ -373,6 +441,9 @@ module pdsp_frame_slip
   logic weak_before_r, weak_before_nxt;  // the interval before the latest one has a weak symbol
   logic tentative_r, tentative_nxt;  // the decision before localized a change
   logic hold_r, hold_nxt;  // erase until two references agree
+  logic doubt_r, doubt_nxt;  // the alignment may be gone, erase until the home run is long
+  logic [REF_W-1:0] trust_r, trust_nxt;  // latest reference known to be at the home position
+  logic [3:0] probation_r, probation_nxt;
   loc_t open_r, open_nxt;
   loc_t done_r, done_nxt;  // latest complete interval
   record_t [RECORDS-1:0] record_r, record_nxt;
@@ -387,6 +458,9 @@ module pdsp_frame_slip
     weak_before_nxt = weak_before_r;
     tentative_nxt = tentative_r;
     hold_nxt = hold_r;
+    doubt_nxt = doubt_r;
+    trust_nxt = trust_r;
+    probation_nxt = probation_r;
     open_nxt = open_r;
     done_nxt = done_r;
     record_nxt = record_r;
@@ -406,6 +480,9 @@ module pdsp_frame_slip
       logic unconfirmed;
       logic hold;
       logic settled;
+      logic near_clear;
+      logic trigger;
+      logic on_home;
       record_t rec;
       found = search_r[1][g];
       whole = merge(open_nxt, seg_r[g]);
@@ -418,6 +495,9 @@ module pdsp_frame_slip
       unconfirmed = 1'b0;
       hold = 1'b0;
       settled = 1'b0;
+      near_clear = 1'b0;
+      trigger = 1'b0;
+      on_home = 1'b0;
       rec = '0;
 
       if (found.present && found.closed) begin
@@ -430,10 +510,20 @@ module pdsp_frame_slip
         localized = confirm && single && !weak_before_nxt &&
             whole.key[KEY_W-1:1] >= rel_thresh_r[1] && !whole.mark && !erase_next_nxt &&
             !erase_was_nxt;
+        // A slip on a reference shows its jump near that reference, so no other symbol
+        // may take the change unless the only nearby jump is the candidate itself.
+        near_clear = !whole.head_jump && (done_nxt.tail_jumps == 2'd0 ||
+            (done_nxt.tail_jumps == 2'd1 && !done_nxt.key[0] &&
+            int'(done_nxt.off) >= PILOT_PERIOD - NEAR));
+        localized = localized && near_clear;
         unconfirmed = tentative_nxt && found.err != accepted_nxt;
-        hold = hold_nxt || found.move || done_nxt.mark;
+        on_home = found.err == accepted_nxt && int'(found.home_run) >= TRUST_RUN;
+        trigger = (found.garbled || (probation_nxt != '0 && found.err != accepted_nxt)) &&
+            !hold_nxt && !doubt_nxt && !found.move && !done_nxt.mark;
+        hold = hold_nxt || doubt_nxt || trigger || found.move || done_nxt.mark;
         settled = hold && !found.move && !found.pending && !done_nxt.mark && !whole.mark &&
-            found.err == last_err_nxt;
+            found.err == last_err_nxt &&
+            (!(doubt_nxt || trigger) || int'(found.home_run) >= DOUBT_EXIT_RUN);
         rec.ref_num = search_ref_r[1] + REF_W'(g) - 1'b1;
         rec.old_rot = accepted_nxt;
         rec.new_rot = (confirm && !hold) ? last_err_nxt : accepted_nxt;
@@ -451,6 +541,22 @@ module pdsp_frame_slip
         // errors, so its interval is erased after all.
         if ((confirm && !localized && !hold) || unconfirmed)
           record_nxt[rec.ref_num[REC_W-1:0]-1'b1].all = 1'b1;
+
+        // Doubt erases every interval after the trusted reference that is still held.
+        // Records of intervals that have already left are rewritten harmlessly.
+        if (trigger) begin
+          for (int r = 0; r < RECORDS; r++) begin
+            if (record_nxt[r].ref_num - trust_nxt - 1'b1 < rec.ref_num - trust_nxt)
+              record_nxt[r].all = 1'b1;
+          end
+        end
+        if (!hold && on_home && probation_nxt == '0)
+          trust_nxt = rec.ref_num - REF_W'(TRUST_RUN - 1);
+        if (!hold && probation_nxt != '0) probation_nxt = probation_nxt - 1'b1;
+        if (settled && (doubt_nxt || trigger)) probation_nxt = 4'(PROBATION);
+        if (found.move) doubt_nxt = 1'b0;
+        else if (trigger) doubt_nxt = 1'b1;
+        if (settled) doubt_nxt = 1'b0;
 
         erased_nxt = erased_nxt + 2'(rec.all);
         erase_was_nxt = erase_next_nxt;
@@ -485,6 +591,9 @@ module pdsp_frame_slip
       weak_before_r <= 1'b0;
       tentative_r <= 1'b0;
       hold_r <= 1'b0;
+      doubt_r <= 1'b0;
+      trust_r <= '0;
+      probation_r <= '0;
       open_r <= LOC_EMPTY;
       done_r <= LOC_EMPTY;
       for (int r = 0; r < RECORDS; r++) begin
@@ -509,6 +618,9 @@ module pdsp_frame_slip
         weak_before_r <= weak_before_nxt;
         tentative_r <= tentative_nxt;
         hold_r <= hold_nxt;
+        doubt_r <= doubt_nxt;
+        trust_r <= trust_nxt;
+        probation_r <= probation_nxt;
         open_r <= open_nxt;
         done_r <= done_nxt;
         record_r <= record_nxt;
@@ -553,10 +665,6 @@ module pdsp_frame_slip
   end
 
   // ASSERTIONS
-  if (LANES < FRAME_SHIFT_MAX) begin : g_lanes_check
-    $error("the position search needs at least FRAME_SHIFT_MAX lanes");
-  end
-
   a_move_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_move |-> pending_r);
 

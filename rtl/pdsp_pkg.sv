@@ -199,12 +199,12 @@ package pdsp_pkg;
   } frame_cfg_t;
 
   localparam rel_t FRAME_LOC_MARGIN = rel_t'(32);  // reset value of loc_margin
-  localparam int FRAME_SHIFT_MAX = 2;  // symbols one move of the frame position takes
+  localparam int FRAME_SHIFT_MAX = 5;  // symbols one move of the frame position takes
   localparam int FRAME_MOVE_RUN = 10;  // agreeing references that take a new position
   localparam int FRAME_DELAY_MAX = 8 + 4 * FRAME_SHIFT_MAX;  // skew and room for two moves
 
-  typedef logic signed [2:0] frame_shift_t;
-  typedef logic [4:0] frame_delay_t;  // alignment delay, 0 to 16 symbols
+  typedef logic signed [3:0] frame_shift_t;
+  typedef logic [4:0] frame_delay_t;  // alignment delay, 0 to FRAME_DELAY_MAX symbols
 
   typedef struct packed {
     logic [2:0] llr_shift;  // internal to stream LLR shift

@@ -40,6 +40,8 @@ module formal_frame_lock
       .i_hit_pol   (i_hit_pol),
       .i_move      (2'b00),
       .i_shift     (i_shift),
+      .i_cdc_apply (2'b00),
+      .i_cdc_shift ('0),
       .o_locked    (o_locked),
       .o_header_ok (o_header_ok),
       .o_swapped   (o_swapped),

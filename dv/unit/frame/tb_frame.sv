@@ -34,6 +34,8 @@ module tb_frame;
     int weak_from;  // isolated weak_count symbols from this tx count on
     int alias_c0;
     int alias_c1;
+    int garble_lo;  // global positions whose symbols mix two responses
+    int garble_hi;
     int corrupt_sf[$];
     int jump_t[$];
     int jump_j[$];
@@ -47,6 +49,8 @@ module tb_frame;
       seed[1] = 'h5EED;
       alias_c0 = -1;
       alias_c1 = -1;
+      garble_lo = 0;
+      garble_hi = 0;
       rel_thresh = 40;
       for (int k = 0; k < 2; k++) begin
         bit [14:0] state;
@@ -165,6 +169,10 @@ module tb_frame;
         llr1 = held;
       end
       rel_jump(k, c, rel, jump);
+      if (t >= garble_lo && t < garble_hi) begin
+        llr0 = hash(p, t, 9) % 200 - 100;
+        llr1 = hash(p, t, 10) % 200 - 100;
+      end
       sym.llr0 = llr_t'(llr0);
       sym.llr1 = llr_t'(llr1);
       sym.dec  = {llr1 < 0, llr0 < 0};
@@ -289,11 +297,24 @@ module tb_frame;
         bit tentative;
         bit hold;
         bit prev_marked;
-        int run[5];
-        int offset_err[5];
+        int run[2*FRAME_SHIFT_MAX+1];
+        int offset_err[2*FRAME_SHIFT_MAX+1];
+        bit doubt;
+        int probation;
+        int trust_start;  // first tx count that a doubt erases
+        int home_before;
+        bit change_1, change_2;
+        int prev_tail;
         p = k ^ int'(chan.swap);
-        run = '{0, 0, 0, 0, 0};
-        offset_err = '{0, 0, 0, 0, 0};
+        doubt = 1'b0;
+        probation = 0;
+        trust_start = first_c;
+        home_before = 0;
+        change_1 = 1'b0;
+        change_2 = 1'b0;
+        prev_tail = 0;
+        run = '{default: 0};
+        offset_err = '{default: 0};
         accepted = -1;
         have_before = 1'b0;
         before_weak = 1'b0;
@@ -304,9 +325,11 @@ module tb_frame;
         slip_at[k].delete();
         erase_at[k].delete();
         for (int start = first_c; start + 64 <= first_c + count; start += 64) begin
-          int key, off, weak_count, err, runner;
-          bit marked;
+          int key, off, weak_count, err, runner, tail;
+          bit marked, head, garbled, change;
           soft_sym_t sym;
+          tail = 0;
+          head = 1'b0;
           key = 1 << 30;
           off = 0;
           weak_count = 0;
@@ -325,13 +348,21 @@ module tb_frame;
               runner = int'(sym.rel);
             end
             if (int'(sym.rel) < chan.rel_thresh) weak_count++;
+            if (sym.jump && j >= 64 - 5) tail++;
+            if (sym.jump && j < 5) head = 1'b1;
           end
           err = (quadrant(sym.dec) - quadrant(chan.known[k][ref_symbol(start+63)]) + 4) % 4;
-          // errors at the offsets -2 to 2 around the reference and their runs
-          for (int o = 0; o < 5; o++) begin
+          // three home references that no single event explains
+          change = err != offset_err[FRAME_SHIFT_MAX];
+          garbled = change && change_1 && (change_2 || err != home_before);
+          home_before = offset_err[FRAME_SHIFT_MAX];
+          change_2 = change_1;
+          change_1 = change;
+          // errors at the offsets around the reference and their runs
+          for (int o = 0; o <= 2 * FRAME_SHIFT_MAX; o++) begin
             int e;
             soft_sym_t near;
-            near = chan.rx(p, start + 63 + o - 2 + chan.skew[p]);
+            near = chan.rx(p, start + 63 + o - FRAME_SHIFT_MAX + chan.skew[p]);
             e = (quadrant(near.dec) - quadrant(chan.known[k][ref_symbol(start+63)]) + 4) % 4;
             run[o] = (e != offset_err[o]) ? 0 : (run[o] < 15) ? run[o] + 1 : 15;
             offset_err[o] = e;
@@ -342,7 +373,7 @@ module tb_frame;
             erase_next = 0;
           end else begin
             bit disagree, confirm, lone, has_weak, single, localized, unconfirmed, all;
-            bit hold_now, settled, suspect;
+            bit hold_now, settled, suspect, trigger, on_home, near_clear;
             int split, new_rot, best_other;
             disagree = last_err != accepted;
             confirm = disagree && err == last_err;
@@ -351,12 +382,20 @@ module tb_frame;
             single = prev_weak == 1 && prev_runner >= prev_key / 2 + loc_margin;
             localized = confirm && single && !before_weak && (key / 2) >= chan.rel_thresh &&
                 !marked && !erase_next && !erase_was;
+            near_clear = !head && (prev_tail == 0 ||
+                (prev_tail == 1 && prev_key % 2 == 0 && prev_off >= 64 - 5));
+            localized = localized && near_clear;
             unconfirmed = tentative && err != accepted;
             best_other = 0;
-            for (int o = 0; o < 5; o++) if (o != 2 && run[o] > best_other) best_other = run[o];
-            suspect = run[2] < 3 && best_other > run[2];
-            hold_now = hold || prev_marked;
-            settled = hold_now && !prev_marked && !marked && err == last_err;
+            for (int o = 0; o <= 2 * FRAME_SHIFT_MAX; o++)
+            if (o != FRAME_SHIFT_MAX && run[o] > best_other) best_other = run[o];
+            suspect = run[FRAME_SHIFT_MAX] < 3 && best_other > run[FRAME_SHIFT_MAX];
+            on_home = err == accepted && run[FRAME_SHIFT_MAX] >= 4;
+            trigger = (garbled || (probation > 0 && err != accepted)) && !hold && !doubt &&
+                !prev_marked;
+            hold_now = hold || doubt || trigger || prev_marked;
+            settled = hold_now && !prev_marked && !marked && err == last_err &&
+                (!(doubt || trigger) || run[FRAME_SHIFT_MAX] >= 3);
             split = (!confirm || hold_now) ? 64 : localized ? prev_off : 0;
             new_rot = (confirm && !hold_now) ? last_err : accepted;
             if (hold_now) localized = 1'b0;
@@ -372,6 +411,21 @@ module tb_frame;
             if (((confirm && !localized && !hold_now) || unconfirmed) && have_before) begin
               for (int j = 0; j < 64; j++) exp_erase[k][before_start+j-first_c] = 1'b1;
             end
+            // Doubt erases back to the trusted reference, as far as the symbols are still
+            // held: a decision of the aligned beat holding reference m + 1 reaches the output
+            // from aligned beat DELAY - 6 before it.
+            if (trigger) begin
+              int oldest;
+              oldest = aligned_beat(start + 63) + 6 - DELAY;
+              for (int c = trust_start; c < prev_start + 64; c++) begin
+                if (c >= first_c && aligned_beat(c) >= oldest) exp_erase[k][c-first_c] = 1'b1;
+              end
+            end
+            if (!hold_now && on_home && probation == 0) trust_start = prev_start - 2 * 64;
+            if (!hold_now && probation > 0) probation--;
+            if (settled && (doubt || trigger)) probation = 8;
+            if (trigger) doubt = 1'b1;
+            if (settled) doubt = 1'b0;
             if (hold_now ? (settled && disagree) : confirm) slip_at[k].push_back(start + 63);
             if (all) erase_at[k].push_back(start + 63);
             erase_was = erase_next;
@@ -383,7 +437,7 @@ module tb_frame;
             end else begin
               if (confirm) accepted = last_err;
               erase_next = lone || (confirm && !localized) || unconfirmed;
-              tentative = localized;
+              tentative  = localized;
             end
             before_weak = has_weak;
             before_start = prev_start;
@@ -391,6 +445,7 @@ module tb_frame;
             last_err = err;
           end
           prev_marked = marked;
+          prev_tail = tail;
           prev_key = key;
           prev_off = off;
           prev_weak = weak_count;
@@ -400,20 +455,29 @@ module tb_frame;
       end
     endfunction
 
-    // A rising step mark erases the REACH beats ahead of its aligned beat on both
-    // polarizations. Aligned beats start where c + 4 + max_skew is a multiple of LANES.
+    // The later output is delayed by 2 * FRAME_SHIFT_MAX, so aligned beats start where
+    // c + 2 * FRAME_SHIFT_MAX + max_skew is a multiple of LANES.
+    function int aligned_beat(int c);
+      int t;
+      t = c + 2 * FRAME_SHIFT_MAX + chan.max_skew();
+      return (t >= 0) ? t / LANES : -((-t + LANES - 1) / LANES);
+    endfunction
+
+    // A rising step mark erases the REACH beats ahead of its aligned beat and that beat on
+    // both polarizations.
     function void reach();
       bit marked_before;
       int first;
       marked_before = 1'b0;
-      first  = first_c + ((LANES - (first_c + 4 + chan.max_skew()) % LANES) % LANES);
+      first = first_c +
+          ((LANES - (first_c + 2 * FRAME_SHIFT_MAX + chan.max_skew()) % LANES) % LANES);
       for (int c0 = first; c0 + LANES <= first_c + count; c0 += LANES) begin
         bit marked;
         marked = 1'b0;
         for (int c = c0; c < c0 + LANES; c++) if (chan.marked(c)) marked = 1'b1;
         if (marked && !marked_before) begin
           rise_at.push_back(c0);
-          for (int c = c0 - REACH * LANES; c < c0; c++) begin
+          for (int c = c0 - REACH * LANES; c < c0 + LANES; c++) begin
             if (c >= first_c) for (int k = 0; k < 2; k++) exp_erase[k][c-first_c] = 1'b1;
           end
         end
@@ -521,6 +585,8 @@ module tb_frame;
   int double_seen;  // clocks with a count of two
   bit window_done;
   bit sf2_erase[2][SF];  // erase flag of every symbol of superframe 2 at the output
+  longint cdc_at;  // global position of the first symbol after a response move
+  int cdc_size;  // the move, 0 for none
   int leak_lo;  // wrong unflagged symbols in [leak_lo, leak_hi) are listed, not failed
   int leak_hi;
   int leak_c[2][$];
@@ -568,6 +634,12 @@ module tb_frame;
       side.tag <= '0;
       side.freq <= '0;
       side.step <= chan.flagged(int'(global_pos), int'(global_pos) + LANES);
+      side.move <= '0;
+      if (cdc_size != 0 && cdc_at >= global_pos && cdc_at < global_pos + LANES) begin
+        side.move.valid <= 1'b1;
+        side.move.symbols <= 4'(cdc_size);
+        side.move.lane <= 8'(cdc_at - global_pos);
+      end
       if (!reset_request && !base_taken) begin
         base_pos   <= global_pos;
         base_taken <= 1'b1;
@@ -777,6 +849,88 @@ module tb_frame;
     return t - (t % LANES) - next.skew[p];
   endfunction
 
+  function automatic bit has_prefix(string name, string prefix);
+    return name.len() > prefix.len() && name.substr(0, prefix.len() - 1) == prefix;
+  endfunction
+
+  // Moves of the stream: late_N and early_N by -N and +N symbols, lo_late_N and lo_early_N
+  // the same with a flagged beat, lo_step as lo_early_2. With clean_ no wrong unflagged
+  // symbol is allowed anywhere, and chance_ adds a move placed so that the two references
+  // after it match by chance.
+  function automatic int move_of(string name);
+    string rest;
+    int sign;
+    if (name == "lo_step") return 2;
+    rest = name;
+    if (has_prefix(rest, "clean_")) rest = rest.substr(6, rest.len() - 1);
+    if (has_prefix(rest, "chance_")) rest = rest.substr(7, rest.len() - 1);
+    if (rest.len() > 3 && rest.substr(0, 2) == "lo_") rest = rest.substr(3, rest.len() - 1);
+    sign = 0;
+    if (rest.len() > 5 && rest.substr(0, 4) == "late_") begin
+      sign = -1;
+      rest = rest.substr(5, rest.len() - 1);
+    end else if (rest.len() > 6 && rest.substr(0, 5) == "early_") begin
+      sign = 1;
+      rest = rest.substr(6, rest.len() - 1);
+    end
+    return sign * rest.atoi();
+  endfunction
+
+  function automatic bit move_strict(string name);
+    return has_prefix(name, "clean_") || has_prefix(name, "chance_");
+  endfunction
+
+  // Response moves of cdc: cdc_pN_lL and cdc_mN_lL move by +N and -N at lane L, and lane
+  // "last" is LANES - 1.
+  function automatic int cdc_move_of(string name);
+    if (!has_prefix(name, "cdc_") || name.len() < 8) return 0;
+    return (name.substr(4, 4) == "m" ? -1 : 1) * name.substr(5, 5).atoi();
+  endfunction
+
+  function automatic int cdc_lane_of(string name);
+    string lane;
+    lane = name.substr(8, name.len() - 1);
+    return (lane == "last") ? LANES - 1 : lane.atoi();
+  endfunction
+
+  // First move position from c on, at the same place in its interval, whose two following
+  // references match their known symbols by chance on both polarizations, or on tx X alone
+  // when no such position comes before the end of the search.
+  function automatic int chance_shift(channel next, int from, int move);
+    int fallback;
+    fallback = -1;
+    for (int c = from; c < from + 64 * 600; c += 64) begin
+      bit [1:0] match;
+      next.jump_t = {c};
+      next.jump_j = {move};
+      match = 2'b11;
+      for (int k = 0; k < 2; k++) begin
+        int found;
+        found = 0;
+        for (int t = c; found < 2; t++) begin
+          if (next.sf_pos(t) >= HDR_LEN && next.sf_pos(t) % 64 == 63) begin
+            soft_sym_t sym;
+            sym = next.rx(k, t);
+            if (sym.dec != next.known[k][HDR_LEN+(next.sf_pos(t)-HDR_LEN)/64]) match[k] = 1'b0;
+            found++;
+          end
+        end
+      end
+      if (match == 2'b11) return c;
+      if (match[0] && fallback < 0) fallback = c;
+    end
+    if (fallback < 0) $fatal(1, "no move position with two references matching by chance");
+    return fallback;
+  endfunction
+
+  function automatic bit move_flagged(string name);
+    return name == "lo_step" || (name.len() > 3 && name.substr(0, 2) == "lo_");
+  endfunction
+
+  function automatic bit move_followed(string name);
+    return move_of(name) >= -FRAME_SHIFT_MAX && move_of(name) <= FRAME_SHIFT_MAX;
+  endfunction
+
   task automatic run_scenario(string name, int start_lane);
     channel next;
     int want;
@@ -807,6 +961,7 @@ module tb_frame;
     last_erased_c = 0;
     leak_c[0].delete();
     leak_c[1].delete();
+    cdc_size = 0;
 
     case (name)
       "slips": begin
@@ -1042,27 +1197,6 @@ module tb_frame;
         want = 3;
         count_check = 1'b1;
       end
-      "late_1", "late_2", "early_1", "early_2", "lo_step": begin
-        int c_shift;
-        exact = 1'b0;
-        next.weak_from = next.sf_start(8);
-        c_shift = next.sf_start(2) + 20000;
-        next.jump_t = {c_shift};
-        case (name)
-          "late_1": next.jump_j = {-1};
-          "late_2": next.jump_j = {-2};
-          "early_1": next.jump_j = {1};
-          default: next.jump_j = {2};
-        endcase
-        // the local-oscillator step flags a beat as well
-        if (name == "lo_step") next.flag_t = {c_shift};
-        want = 3;
-        limit = 5;
-        leak_lo = c_shift - 64;
-        leak_hi = c_shift + RELOCK;
-        relock_c = c_shift + RELOCK;
-        relock_end = next.sf_start(4);
-      end
       "header_miss": begin
         next.corrupt_sf = {3};
         // reference errors at s = 127 so that the references around the header disagree
@@ -1090,7 +1224,71 @@ module tb_frame;
         next.skew[1] = 3;
         limit = 3;
       end
-      default: $fatal(1, "unknown scenario %s", name);
+      "pilot_slip": begin
+        int c2;
+        c2 = next.sf_start(2);
+        next.weak_from = next.sf_start(4);
+        want = 3;
+        limit = 6;
+        // strong slips on a reference and three symbols ahead of one, each with one weak
+        // symbol well ahead of it in its interval
+        next.weak_k = {0, 1};
+        next.weak_c = {c2 + 64 * 100 + 37, c2 + 64 * 200 + 30};
+        next.weak_rel = {10, 10};
+        next.slip_k = {0, 1};
+        next.slip_c = {c2 + 64 * 100 + 63, c2 + 64 * 200 + 60};
+        next.slip_d = {1, 3};
+        next.slip_rel = {200, 200};
+      end
+      default: begin
+        int c_shift;
+        if (cdc_move_of(name) != 0) begin
+          int t0;
+          exact = 1'b0;
+          next.weak_from = next.sf_start(8);
+          t0 = next.sf_start(2) + 20000;
+          t0 = t0 - t0 % LANES + cdc_lane_of(name);
+          cdc_size = cdc_move_of(name);
+          cdc_at = t0;
+          next.jump_t = {t0};
+          next.jump_j = {-cdc_size};
+          next.garble_lo = t0 - 4;
+          next.garble_hi = t0 + 5;
+          want = 3;
+          limit = 5;
+          relock_c = t0 + 3 * 64;
+          relock_end = next.sf_start(4);
+        end else begin
+          if (move_of(name) == 0) $fatal(1, "unknown scenario %s", name);
+          exact = 1'b0;
+          next.weak_from = next.sf_start(8);
+          c_shift = next.sf_start(2) + 20000;
+          if (has_prefix(name, "chance_")) begin
+            c_shift = chance_shift(next, next.sf_start(2) + 5000, move_of(name));
+            $display("move placed %0d symbols into superframe 2", c_shift - next.sf_start(2));
+          end
+          next.jump_t = {c_shift};
+          next.jump_j = {move_of(name)};
+          // the local-oscillator step flags a beat as well
+          if (move_flagged(name)) next.flag_t = {c_shift};
+          want = 3;
+          limit = 5;
+          leak_lo = c_shift - 64;
+          leak_hi = c_shift + RELOCK;
+          relock_c = c_shift + RELOCK;
+          relock_end = next.sf_start(4);
+          // Not followed: the moved rest of superframe 2 is listed, superframe 3 is erased
+          // whole, lock ends at header 4 and returns with the second header after it.
+          if (!move_followed(name)) begin
+            leak_hi = next.sf_start(3);
+            relock_c = 0;
+            relock_end = 0;
+            want = 4;
+            limit = 9;
+          end
+          if (move_strict(name)) leak_hi = 0;
+        end
+      end
     endcase
 
     if (limit < want + 2) limit = want + 2;
@@ -1190,57 +1388,16 @@ module tb_frame;
         for (int c = first; c <= chan.alias_c1; c++)
         if (chan.is_payload(chan.sf_pos(c)) && !(erased_at(0, c) && erased_at(1, c))) unerased++;
         for (int c = chan.alias_c1 + 4 * 64; c < chan.sf_start(3); c++)
-        if (chan.is_payload(chan.sf_pos(c)) && (erased_at(0, c) || erased_at(1, c)))
-          erased_after++;
+        if (chan.is_payload(chan.sf_pos(c)) && (erased_at(0, c) || erased_at(1, c))) erased_after++;
         $display("%s: %0d turned symbols left unerased, %0d erased from 256 after it", name,
                  unerased, erased_after);
         if (unerased != 0) fail("a turned symbol left unerased");
         if (erased_after != 0) fail("erasure did not end after two agreeing references");
       end
-      "late_1", "late_2", "early_1", "early_2", "lo_step": begin
-        int chance;
-        int refs;
-        int shift_c;
-        chance = 0;
-        refs = 0;
-        shift_c = chan.jump_t[0];
-        for (int t = shift_c; t < chan.sf_start(3); t++) begin
-          if (chan.sf_pos(t) % 64 == 63) begin
-            soft_sym_t sym;
-            sym = chan.rx(0, t);
-            refs++;
-            if (sym.dec == chan.known[0][HDR_LEN+(chan.sf_pos(t)-HDR_LEN)/64]) chance++;
-          end
-        end
-        $display("references after the move matching by chance: %0d of %0d", chance, refs);
-        if (chance == 0) fail("stimulus has no reference matching by chance");
-        wait_delivered(want);
-        if (lost_pulses != 0) fail("lock lost after the move");
-        if (!sf_payload.exists(2) || !sf_payload.exists(3)) fail("superframes 2 and 3 expected");
-        $display("move: last erased payload %0d symbols after it, %0d erased after %0d",
-                 last_erased_c - shift_c, late_erased, RELOCK);
-        if (late_erased != 0) fail("payload erased after the relock time");
-        for (int k = 0; k < 2; k++) begin
-          int run_first, run_last, leaked;
-          leaked = leak_c[k].size();
-          run_first = -SF;
-          run_last = -SF;
-          foreach (leak_c[k][j]) begin
-            int c;
-            c = leak_c[k][j];
-            if (c > run_last + 2) run_first = c;
-            run_last = c;
-            if (run_last - run_first + 1 > 2 * 64)
-              fail($sformatf("tx %0d: wrong unflagged run over two intervals at %0d", k,
-                             run_first - shift_c));
-          end
-          $display("tx %0d: %0d wrong unflagged symbols between the move and the relock", k,
-                   leaked);
-        end
-      end
       "header_slip": begin
         wait_delivered(want);
-        if (chan.header_found(3, int'(cfg.hdr_thresh))) fail("the slip did not make the header miss");
+        if (chan.header_found(3, int'(cfg.hdr_thresh)))
+          fail("the slip did not make the header miss");
         if (lost_pulses != 0) fail("lock lost on one missed header");
         if (!sf_payload.exists(3) || sf_erased_payload[3] > 2 * 500)
           fail("superframe with a slip in its header erased");
@@ -1331,11 +1488,102 @@ module tb_frame;
           break;
         end
         for (int c = last_flag + 4 * 64; c < chan.sf_start(3); c++)
-        if (chan.is_payload(chan.sf_pos(c)) && (erased_at(0, c) || erased_at(1, c)))
-          erased_after++;
+        if (chan.is_payload(chan.sf_pos(c)) && (erased_at(0, c) || erased_at(1, c))) erased_after++;
         if (erased_after != 0) fail("erasure did not end after two agreeing references");
       end
-      default: wait_good(want);
+      "pilot_slip": begin
+        wait_delivered(want);
+        // The scoreboard fails on any symbol of either slip left wrong and unflagged. The
+        // erasure must end with the interval closed by the first reference after the slip.
+        for (int k = 0; k < 2; k++) begin
+          int at;
+          at = chan.sf_start(2) + 64 * (k == 0 ? 100 : 200);
+          for (int c = at + 128; c < at + 192; c++) begin
+            if (chan.is_payload(chan.sf_pos(c)) && erased_at(k, c)) begin
+              fail($sformatf("tx %0d: erased past the second reference after the slip", k));
+              break;
+            end
+          end
+        end
+      end
+      default:
+      if (cdc_size != 0) begin
+        int erased_near;
+        wait_delivered(want);
+        if (lost_pulses != 0) fail("lock lost after the response move");
+        if (!sf_payload.exists(2) || !sf_payload.exists(3)) fail("superframes 2 and 3 expected");
+        erased_near = 0;
+        for (int k = 0; k < 2; k++) begin
+          for (int c = int'(cdc_at) - 3 * 64; c < int'(cdc_at) + 3 * 64; c++)
+          if (chan.is_payload(chan.sf_pos(c)) && erased_at(k, c)) erased_near++;
+        end
+        $display("response move of %0d at lane %0d: %0d payload symbols erased near it, %0d later",
+                 cdc_size, int'(cdc_at % LANES), erased_near, late_erased);
+        if (erased_near < 2 * 6) fail("the window of the response move not erased");
+        if (late_erased != 0) fail("payload erased three intervals after the response move");
+      end else if (move_of(name) != 0 && move_followed(name)) begin
+        int chance;
+        int refs;
+        int shift_c;
+        chance = 0;
+        refs = 0;
+        shift_c = chan.jump_t[0];
+        for (int t = shift_c; t < chan.sf_start(3); t++) begin
+          if (chan.sf_pos(t) % 64 == 63) begin
+            soft_sym_t sym;
+            sym = chan.rx(0, t);
+            refs++;
+            if (sym.dec == chan.known[0][HDR_LEN+(chan.sf_pos(t)-HDR_LEN)/64]) chance++;
+          end
+        end
+        $display("references after the move matching by chance: %0d of %0d", chance, refs);
+        if (chance == 0) fail("stimulus has no reference matching by chance");
+        wait_delivered(want);
+        if (lost_pulses != 0) fail("lock lost after the move");
+        if (!sf_payload.exists(2) || !sf_payload.exists(3)) fail("superframes 2 and 3 expected");
+        $display("move: last erased payload %0d symbols after it, %0d erased after %0d",
+                 last_erased_c - shift_c, late_erased, RELOCK);
+        if (late_erased != 0) fail("payload erased after the relock time");
+        for (int k = 0; k < 2; k++) begin
+          int run_first, run_last, leaked;
+          string where;
+          leaked = leak_c[k].size();
+          where = "";
+          run_first = -SF;
+          run_last = -SF;
+          foreach (leak_c[k][j]) begin
+            int c;
+            c = leak_c[k][j];
+            if (c > run_last + 2) run_first = c;
+            run_last = c;
+            if (run_last - run_first + 1 > 2 * 64)
+              fail($sformatf(
+                   "tx %0d: wrong unflagged run over two intervals at %0d", k, run_first - shift_c
+                   ));
+          end
+          if (leaked != 0)
+            where = $sformatf(
+                ", from %0d to %0d after it", leak_c[k][0] - shift_c, leak_c[k][$] - shift_c
+            );
+          $display("tx %0d: %0d wrong unflagged symbols between the move and the relock%s", k,
+                   leaked, where);
+        end
+      end else if (move_of(name) != 0) begin
+        int leaked;
+        wait_delivered(want);
+        leaked = leak_c[0].size() + leak_c[1].size();
+        $display("move of %0d: %0d wrong unflagged symbols before the next header", move_of(name),
+                 leaked);
+        if (!sf_payload.exists(2) || !sf_payload.exists(3)) fail("superframes 2 and 3 expected");
+        if (sf_payload.exists(3) && sf_erased_payload[3] != 2 * PAYLOAD_PER_SF)
+          fail("superframe after the move not erased whole");
+        if (sf_payload.exists(4) || sf_payload.exists(5))
+          fail("superframe delivered before the second header after the loss");
+        if (!sf_payload.exists(6)) fail("no relock on superframe 6");
+        if (lost_pulses != 1) fail("lock not lost exactly once");
+      end else begin
+        wait_good(want);
+      end
     endcase
 
     if (count_check) begin
