@@ -36,6 +36,7 @@ module tb_frame;
     int alias_c1;
     int garble_lo;  // global positions whose symbols mix two responses
     int garble_hi;
+    int garble_more[$];  // first of nine more such positions for each later move
     int corrupt_sf[$];
     int jump_t[$];
     int jump_j[$];
@@ -158,6 +159,8 @@ module tb_frame;
       soft_sym_t sym;
       int k, c, llr0, llr1, rel, r;
       bit jump;
+      bit garbled;
+      garbled = 1'b0;
       k = same ? 0 : p ^ int'(swap);
       c = tx_count(p, t);
       tx_llr(k, c, llr0, llr1);
@@ -169,7 +172,8 @@ module tb_frame;
         llr1 = held;
       end
       rel_jump(k, c, rel, jump);
-      if (t >= garble_lo && t < garble_hi) begin
+      foreach (garble_more[j]) if (t >= garble_more[j] && t < garble_more[j] + 9) garbled = 1'b1;
+      if (garbled || (t >= garble_lo && t < garble_hi)) begin
         llr0 = hash(p, t, 9) % 200 - 100;
         llr1 = hash(p, t, 10) % 200 - 100;
       end
@@ -587,6 +591,8 @@ module tb_frame;
   bit sf2_erase[2][SF];  // erase flag of every symbol of superframe 2 at the output
   longint cdc_at;  // global position of the first symbol after a response move
   int cdc_size;  // the move, 0 for none
+  longint cdc_more_at[$];  // later response moves
+  int cdc_more_size[$];
   int leak_lo;  // wrong unflagged symbols in [leak_lo, leak_hi) are listed, not failed
   int leak_hi;
   int leak_c[2][$];
@@ -639,6 +645,13 @@ module tb_frame;
         side.move.valid <= 1'b1;
         side.move.symbols <= 4'(cdc_size);
         side.move.lane <= 8'(cdc_at - global_pos);
+      end
+      foreach (cdc_more_at[j]) begin
+        if (cdc_more_at[j] >= global_pos && cdc_more_at[j] < global_pos + LANES) begin
+          side.move.valid <= 1'b1;
+          side.move.symbols <= 4'(cdc_more_size[j]);
+          side.move.lane <= 8'(cdc_more_at[j] - global_pos);
+        end
       end
       if (!reset_request && !base_taken) begin
         base_pos   <= global_pos;
@@ -962,6 +975,8 @@ module tb_frame;
     leak_c[0].delete();
     leak_c[1].delete();
     cdc_size = 0;
+    cdc_more_at.delete();
+    cdc_more_size.delete();
 
     case (name)
       "slips": begin
@@ -1240,6 +1255,25 @@ module tb_frame;
         next.slip_d = {1, 3};
         next.slip_rel = {200, 200};
       end
+      "cdc_range": begin
+        int t0;
+        exact = 1'b0;
+        next.weak_from = next.sf_start(8);
+        // three moves of +4 symbols, the third beyond the delay room
+        t0 = next.sf_start(2) + 20000;
+        t0 = t0 - t0 % LANES + 3;
+        cdc_size = 4;
+        cdc_at = t0;
+        cdc_more_at = {t0 + 2000, t0 + 4000};
+        cdc_more_size = {4, 4};
+        next.jump_t = {t0, t0 + 2000, t0 + 4000};
+        next.jump_j = {-4, -4, -4};
+        next.garble_lo = t0 - 4;
+        next.garble_hi = t0 + 5;
+        next.garble_more = {t0 + 2000 - 4, t0 + 4000 - 4};
+        want = 3;
+        limit = 7;
+      end
       default: begin
         int c_shift;
         if (cdc_move_of(name) != 0) begin
@@ -1505,6 +1539,13 @@ module tb_frame;
             end
           end
         end
+      end
+      "cdc_range": begin
+        wait_delivered(want);
+        if (lost_pulses != 1) fail("lock not lost exactly once at the move beyond the room");
+        if (!sf_payload.exists(4) || sf_erased_payload[4] * 10 >= 2 * PAYLOAD_PER_SF)
+          fail("no relock on superframe 4");
+        if (sf_payload.exists(3)) fail("superframe 3 delivered while the search was in hunt");
       end
       default:
       if (cdc_size != 0) begin
