@@ -46,7 +46,7 @@ module pdsp_frame_slip
   localparam int RUN_W = 4;
   localparam int SUSPECT_HOME = 3;  // home runs below this let another offset cast doubt
   localparam int NEAR = 5;  // symbols either side of a reference where a jump stops localization
-  localparam int TRUST_RUN = 4;  // home run that makes the reference four back trusted
+  localparam int TRUST_RUN = 6;  // home run that makes the reference six back trusted
   localparam int DOUBT_EXIT_RUN = 3;  // home run that ends a doubt
   localparam int PROBATION = 8;  // decisions after a doubt in which any disagreement doubts again
 
@@ -542,9 +542,9 @@ module pdsp_frame_slip
         if ((confirm && !localized && !hold) || unconfirmed)
           record_nxt[rec.ref_num[REC_W-1:0]-1'b1].all = 1'b1;
 
-        // Doubt erases every interval after the trusted reference that is still held.
-        // Records of intervals that have already left are rewritten harmlessly.
-        if (trigger) begin
+        // Doubt and a move erase every interval after the trusted reference that is still
+        // held. Records of intervals that have already left are rewritten harmlessly.
+        if (trigger || found.move) begin
           for (int r = 0; r < RECORDS; r++) begin
             if (record_nxt[r].ref_num - trust_nxt - 1'b1 < rec.ref_num - trust_nxt)
               record_nxt[r].all = 1'b1;

@@ -9,7 +9,8 @@ module tb_frame;
   localparam int REFS = SF / 64;
   localparam int REACH = DELAY - 3;  // beats a rising step mark erases ahead of itself
   // a turn long enough for a flag REACH beats late and 60 beats of flicker after it
-  localparam int ALIAS_SYMBOLS = (REACH + 70) * LANES > 3001 ? (REACH + 70) * LANES : 3001;
+  // and one quadrant of net turn at its end at every lane count
+  localparam int ALIAS_SYMBOLS = (REACH + 70) * LANES > 3001 ? (REACH + 70) * LANES + 1 : 3001;
   localparam int RELOCK = 1024 + 5 * LANES;  // symbols from a move to its last erasure
 
   // TRANSMITTER AND CHANNEL
@@ -394,7 +395,7 @@ module tb_frame;
             for (int o = 0; o <= 2 * FRAME_SHIFT_MAX; o++)
             if (o != FRAME_SHIFT_MAX && run[o] > best_other) best_other = run[o];
             suspect = run[FRAME_SHIFT_MAX] < 3 && best_other > run[FRAME_SHIFT_MAX];
-            on_home = err == accepted && run[FRAME_SHIFT_MAX] >= 4;
+            on_home = err == accepted && run[FRAME_SHIFT_MAX] >= 6;
             trigger = (garbled || (probation > 0 && err != accepted)) && !hold && !doubt &&
                 !prev_marked;
             hold_now = hold || doubt || trigger || prev_marked;
@@ -425,7 +426,7 @@ module tb_frame;
                 if (c >= first_c && aligned_beat(c) >= oldest) exp_erase[k][c-first_c] = 1'b1;
               end
             end
-            if (!hold_now && on_home && probation == 0) trust_start = prev_start - 2 * 64;
+            if (!hold_now && on_home && probation == 0) trust_start = prev_start - 4 * 64;
             if (!hold_now && probation > 0) probation--;
             if (settled && (doubt || trigger)) probation = 8;
             if (trigger) doubt = 1'b1;
