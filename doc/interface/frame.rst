@@ -37,7 +37,7 @@ Ports
    * - ``i_valid``, ``i_side``, ``i_x``, ``i_y``
      - in
      - logic, ``beat_side_t``, LANES × ``soft_sym_t``
-     - unwrap output beat, only ``i_side.step`` is used
+     - unwrap output beat, only ``i_side.step`` and ``i_side.move`` are used
    * - ``o_valid``
      - out
      - logic
@@ -172,7 +172,7 @@ from step ``n + 1`` on.
    * - header correlation, hits for the lock machine
      - input beat ``n − 4``
    * - alignment (deskew, swap, index)
-     - input beat ``n − 1`` and the tail of ``n − 2``, forming aligned beat ``n − 1``
+     - input beat ``n − 1`` and the symbols before it, forming aligned beat ``n − 1``
    * - position search
      - aligned beat ``n − 3``
    * - slip decisions
@@ -261,33 +261,77 @@ Aligned beat ``b`` therefore has index ``(b + 1)·LANES`` until the first entry 
 confirm.
 
 * ``swapped`` is ``q_X``, and tx X is taken from output Y when it is set.
-* The output with the later header end is delayed by 4 symbols and the other by
-  ``4 + T_L − T_early`` symbols (4 to 12). The 4 symbols leave room for moves of the
-  position either way (see "Position search"). ``skew`` of tx X is its end position
+* The output with the later header end is delayed by ``2·FRAME_SHIFT_MAX`` symbols
+  (10) and the other by ``10 + T_L − T_early`` symbols (10 to 18). The 10 symbols
+  leave room for two moves of the position either way (see "Position search").
+  ``skew`` of tx X is its end position
   minus that of tx Y (signed, −8 to 8), and ``skew`` of tx Y is the negative.
 * The aligned beat formed in the next step gets the index
-  ``(p0 + 4·LANES − T_L + 123) mod 65,536`` for lane 0, and each later aligned beat
+  ``(p0 + 4·LANES − T_L + 117) mod 65,536`` for lane 0, and each later aligned beat
   gets ``LANES`` more.
 
 Lane i of aligned beat ``b`` for tx polarization ``k`` is then the symbol at raw
-position ``b·LANES + i − d_k`` of its output, with ``d_k`` the delay (0 to 16). A
+position ``b·LANES + i − d_k`` of its output, with ``d_k`` the delay (0 to
+``FRAME_DELAY_MAX``, which is 28). A
 step flag marks every symbol of its input beat on both outputs, and the mark moves
 with the symbol through the deskew.
+
+Response moves
+~~~~~~~~~~~~~~
+
+When cdc re-centres its response on the carrier, the symbols move by a whole
+number of positions, and cdc says so in ``i_side.move`` of the input beat that holds
+the first symbol filtered by the new response. We call its raw position ``p0``
+(the beat's raw position plus ``move.lane``) and the move ``n`` (``move.symbols``,
+−8 to 7, positive when the symbols arrive ``n`` positions later). Frame applies the
+move exactly, without a search, on both tx polarizations and in every lock state:
+
+* The switch of tx ``k`` is the aligned position ``a_k = p0 + d_k − max(n, 0)``.
+  Aligned lanes before ``a_k`` keep the delay ``d_k`` and lanes from ``a_k`` on take
+  ``d_k − n``, so from ``p0`` on the superframe index of every symbol steps back by
+  ``n``. For ``n > 0`` the ``n`` symbols that arrive again are dropped, and for
+  ``n < 0`` the ``|n|`` positions that never arrive are filled with copies.
+* The aligned positions ``a_k − 5`` to ``a_k + 4 + |n|`` of tx ``k`` are erased at
+  the output (``10 + |n|`` symbols).
+* In confirm and locked, the expected header end of both outputs moves by ``n``.
+
+The erased window covers every symbol that the equalizer formed from samples of
+both responses. Its 15 taps at T/2 reach 3.5 symbols either side of the centre tap,
+and the cubic interpolator of the timing recovery reaches two more samples, so an
+output within 4.5 symbols of ``p0`` can mix the two. The window adds the ``|n|``
+positions that are dropped or copied.
+
+A move that would take either delay outside 0 to ``FRAME_DELAY_MAX`` is not applied.
+Frame then acts as on ``i_restart`` in the clock after the switch would have been
+formed, unless the machine is in hunt. The delay room at lock is 10 symbols either
+way (see "Alignment") and is shared by response moves and search moves, so a carrier
+that drifts further than about 2 GHz at 20,000 ps/nm from where frame locked costs
+a relock.
+
+The switch of a move is formed in the step that forms the aligned beat holding
+``a_k``, at most ``1 + FRAME_DELAY_MAX / LANES`` steps after the step that takes the
+input beat of ``p0``, and the window can start up to 5 positions before that
+beat. A second move must not arrive before the switch of the one before has been
+formed on both tx polarizations, and an assertion checks it.
 
 Position search
 ~~~~~~~~~~~~~~~
 
-A local-oscillator step at high dispersion moves the symbols in time, by about 1.5
-symbols for 300 MHz at 20,000 ps/nm. Frame follows such a move from the pilots
-while it stays locked, so the superframe keeps its position and its index.
+A local-oscillator step of ``Δf`` at dispersion ``D`` moves the symbols in time by
+``D·λ²·Δf/c`` once CD is compensated. At 20,000 ps/nm and 30.5 GBaud that is 1.47
+symbols for 300 MHz and 4.89 symbols for 1 GHz. Frame follows a move of up to
+``FRAME_SHIFT_MAX`` (5) symbols either way from the pilots while it stays locked, so
+the superframe keeps its position and its index.
 
 Each tx polarization compares every reference with the symbols at the offsets
-``d`` = −2, −1, 1 and 2 around it as well as at it. The error at offset ``d`` of
-reference ``m`` is the quadrant error of the symbol at ``s = 64·m + 63 + d`` against
-reference ``m``. At ``d = 0`` it is the reference error of the slip decisions. For
-every offset we keep the latest error and a run, the number of references in a row
-whose error equals the one before (0 to 15, saturating). Errors and runs reset to
-0 and are updated at every reference, in lane order.
+``d`` = −5 to 5 around it. The error at offset ``d`` of reference ``m`` is the
+quadrant error of the symbol at ``s = 64·m + 63 + d`` against reference ``m``. At
+``d = 0`` it is the reference error of the slip decisions. For every offset we keep
+the latest error and a run, the number of references in a row whose error equals
+the one before (0 to 15, saturating). Errors and runs reset to 0 and are updated at
+every reference, in lane order. At fewer lanes than ``FRAME_SHIFT_MAX`` the offsets
+are limited to ``±LANES``, because the search sees only the beats on either side.
+No test runs frame at such a size.
 
 After a reference, a move is asked for when the run at ``d = 0`` is below
 ``FRAME_MOVE_RUN`` (10) and the run at another offset has reached it. The smallest
@@ -295,34 +339,133 @@ After a reference, a move is asked for when the run at ``d = 0`` is below
 asked for until the first aligned beat after the move has reached the position
 search.
 A moved stream gives the home position random errors, and the pilots then agree at
-the offset, so about 11 references after the move the run there reaches 10. On an
-unmoved stream one of the four data offsets reaches 10 by chance at about one
-reference in 250,000 (4·4^−10), and only while the home run is short.
+the offset, so about 11 references after the move the run there reaches 10.
+
+On an unmoved stream the ten data offsets see random errors. One of them reaches 10
+by chance at about one reference in 105,000 (10·4^−10), and only while the home
+run is short, which is for about 11 references after each reference error or slip.
+At a reference error ratio of 2·10^−3 (QPSK at BER 10^−3) we expect one false move
+per polarization in about 4.8 million references, or 4,700 superframes. That is 2.5
+times the rate of a search over ±2. A false move of ``d`` is followed back from
+offset ``−d`` by the same search, because the delay keeps room for two moves either
+way. It costs about the relock time in erased symbols, the superframe when a
+header ends in that time, and now and then an interval of moved data left unerased
+(see "Limits"). We keep one run length for every offset. A longer run at
+the far offsets would bring the rate back near that of ±2, but it would add two
+intervals to the relock time of exactly the large moves that a 1 GHz step causes.
+
+The suspicion rule of the slip decisions (see "Slip decisions") looks at all ten
+offsets. While the home run is 0 it finds a longer run at 94% of decisions
+against 68% with the four data offsets of ±2, so a slip or a reference error costs somewhat more
+erased intervals than before.
 
 The lock machine takes a request from tx polarization ``k`` for offset ``d`` in the
-clock after it, when it is locked and ``d_k − d`` lies in 0 to 16. The delay of tx
-``k`` becomes ``d_k − d``, the expected header end of its output moves by ``d``,
-and ``T_L`` is taken again as the later of the two. Otherwise nothing changes.
-``skew`` keeps the value set on entering confirm. The first aligned beat formed
-after that clock is marked on tx ``k`` alone, whether or not the delay changed.
-Its mark acts as a step mark of that polarization (see "Step erasure"), and the
-decision at the reference that asked for the move holds as well.
+clock after it, when it is locked and ``d_k − d`` lies in 0 to ``FRAME_DELAY_MAX``.
+The delay of tx ``k`` becomes ``d_k − d``, the expected header end of its output
+moves by ``d``, and ``T_L`` is taken again as the later of the two. Otherwise
+nothing changes. ``skew`` keeps the value set on entering confirm. The first
+aligned beat formed after that clock is marked on tx ``k`` alone, whether or not
+the delay changed. Its mark acts as a step mark of that polarization (see "Step
+erasure"), and the decision at the reference that asked for the move holds as well.
+
+``FRAME_DELAY_MAX = 8 + 4·FRAME_SHIFT_MAX`` covers the skew of 8 and two moves of 5
+either way from both starting delays. The delay line of ``K`` beats, the records of
+the slip decisions and egress count from the aligned beat, so none of them depends
+on the delay range. ``K`` stays 55 beats and the reach ``R`` stays 52 beats (see
+"Step erasure").
 
 The relock time that a user can rely on is ``1,024 + 5·LANES`` symbols (1,104 at
-16 lanes, 1,424 at 80 lanes). When the symbols of a polarization move by 1 or 2
+16 lanes, 1,424 at 80 lanes). When the symbols of a polarization move by 1 to 5
 while the machine is locked, and no header ends in that time after the move, lock
 is kept and every payload symbol from that time after the move on leaves at its
 own index, corrected and not erased by the move. The time adds up from the run of
 10 agreeing references after the first moved one (704 symbols), the beats already
 past the position search when the move is taken (5 beats), the interval of the marked
 beat and the two references that settle the hold, and one interval that a
-suspected move can still erase. A header that ends inside that time is missed,
-and its superframe is erased whole (see "Delivery").
+suspected move can still erase. The run length is the same at every offset, so the
+time does not grow with the size of the move. A header that ends inside that time
+is missed, and its superframe is erased whole (see "Delivery").
 
 A larger move, or one that the delay range cannot take, is not followed. Its
 headers are missed, every superframe from the next header on is erased whole, lock
 is lost after ``miss_limit`` headers, and the first superframe delivered again is
-the one of the second header after the loss.
+the one of the second header after the loss. Between the move and its next header
+the references at the home position are random, and the doubt of the alignment
+(see "Alignment doubt") erases them.
+
+Each reference takes 11 two-bit comparisons and 11 run counters per tx polarization
+(5 with ±2), and the search keeps 66 bits of errors and runs. The lane select of
+every offset is made a step ahead, beside the select of the reference itself, so
+the search step only compares, counts and picks. The one lane select left in it
+takes the offsets that reach into the next beat, from its first five lanes. The
+alignment keeps ``FRAME_DELAY_MAX`` symbols of each output and
+selects from 29 positions per lane (17 with ±2).
+
+Alignment doubt
+~~~~~~~~~~~~~~~
+
+After a move that has not been followed yet, the symbols at the home position are
+data of other positions, and each reference matches the accepted rotation by chance
+at one in four. An interval whose two references both match leaves at a wrong
+position, so frame must see that its alignment is gone and erase until it is back.
+
+Each tx polarization keeps, from the references at ``d = 0`` in lane order, the
+errors of the two references before the latest one and whether each of the last
+three differed from the one before it (a change). A reference is garbled when
+
+* it and the reference before it are both changes and its error differs from the
+  one two references back, so three references in a row carry three different
+  errors, or
+* it and the two references before it are all changes.
+
+A single slip gives one change, and a single reference error gives two changes
+that return to the old error, so neither is garbled. The history is cleared when a
+search move is taken, because the references on either side of it sit at different
+positions.
+
+Doubt is a flag ``Q`` of the slip state, together with a trusted reference ``T``
+(both reset to 0). A decision of interval ``m`` outside doubt and hold whose
+reference ``m + 1`` has a home run of at least 4 and matches ``A`` sets
+``T = m − 3``, the first of five references in a row on ``A``. A decision whose
+reference ``m + 1`` is garbled raises ``Q`` when it would not be a hold decision
+without it (``H`` and ``Q`` clear, no mark in interval ``m`` and no move asked for at
+reference ``m + 1``). Every interval from ``T + 1`` to ``m`` is then erased whole, as
+far as it has not begun to leave. Under a step flag the hold does the erasing, and
+``T`` is not updated, so a doubt raised after the hold has settled reaches back to
+before the flag. While
+``Q`` is set every decision is a hold decision (see "Step erasure"), and it settles
+only when the home run at reference ``m + 1`` has reached ``FRAME_MOVE_RUN`` (10).
+A move that is taken clears ``Q``, and the hold of its mark takes over. The decision
+that raises ``Q`` counts one erasure, as every decision that erases its interval
+whole does.
+
+So a move, followed or not, is erased from the last reference that is trusted
+before it. A followed move (up to ±5) is released by the hold after the move, and
+an unfollowed one when the lock machine has relocked and the home run is 10 again.
+
+We take the reference error probability at the operating point as ``p = 2·10⁻³``
+(QPSK at BER 10⁻³, where nearly every symbol error is to a neighbouring quadrant)
+and the receiver slip probability per interval as ``s = 6.4·10⁻³`` (10⁻⁴ per
+symbol). On an aligned stream a reference is garbled only after two events in
+three references:
+
+* two reference errors in a row to different quadrants, ``p²/2 = 2·10⁻⁶``,
+* two reference errors two references apart, ``p² = 4·10⁻⁶``,
+* a slip next to a reference error to a third quadrant, about ``s·p = 1.3·10⁻⁵``.
+
+That is about ``2·10⁻⁵`` per reference, or one false doubt per polarization in about
+50 superframes. A false doubt erases the intervals from ``T + 1``, about four before
+the event, to the home run of 10 after it, about 17 intervals (1,100 symbols), which
+is 0.03% of the payload. On moved data a reference is garbled with probability 3/8
+by the first rule alone. The trusted reference lies in moved data only when the
+five references after the move all match ``A`` by chance, ``4⁻⁵`` (one move in
+1,000).
+
+A decision of aligned beat ``b`` is made in step ``b + 5``, while the output carries
+aligned beat ``b + 5 − K``, so the erasure reaches back about ``49·LANES`` symbols
+(12 intervals at 16 lanes, 61 at 80 lanes). On moved data no garbled reference in
+the first 12 references after the move has a probability below ``(5/8)^12 = 4·10⁻³``
+by the first rule alone and far lower with the second.
 
 Slip decisions
 ~~~~~~~~~~~~~~
@@ -353,7 +496,10 @@ taken in lane order), interval ``m`` is decided:
   ``late = h AND (e ≠ A)``.
 * With ``conf``, the slip is localized at ``k`` when all of these hold: interval
   ``m`` is single, intervals ``m − 1`` and ``m + 1`` are not weak, interval ``m + 1``
-  holds no mark, ``u`` is 0, and ``u`` was 0 at the decision before. Symbols with
+  holds no mark, ``u`` is 0, ``u`` was 0 at the decision before, and no jump lies
+  near reference ``m`` apart from the candidate. Near means the last five symbols of
+  interval ``m`` (offsets 59 to 63, the reference included) and the first five of
+  interval ``m + 1``, the half width of the carrier window. Symbols with
   offset below ``k`` are corrected
   with ``A`` and the others with ``e_last``, and offsets ``k − erase_half`` to
   ``k + erase_half − 1`` within the interval are erased. A change that is not
@@ -407,14 +553,15 @@ turns the data by 90° per symbol, or an estimate restarting from zero. Its symb
 carry a step mark (see "Alignment"), and the marks act through the slip decisions
 alone. The stream, the lock machine and the superframe position run on.
 
-The decision of interval ``m`` is a hold decision when ``H`` is set, when interval
-``m`` holds a mark, or when a move is asked for at reference ``m + 1``. A hold
-decision
+The decision of interval ``m`` is a hold decision when ``H`` or ``Q`` is set, when
+interval ``m`` holds a mark, when a move is asked for at reference ``m + 1``, or when
+it raises ``Q`` (see "Alignment doubt"). A hold decision
 
 * erases interval ``m`` whole and counts an erasure,
-* settles when intervals ``m`` and ``m + 1`` hold no mark, no move is pending and
-  ``e = e_last``. ``A`` becomes ``e_last``, ``H`` becomes 0, and the decision counts
-  a slip when ``A`` changed,
+* settles when intervals ``m`` and ``m + 1`` hold no mark, no move is pending,
+  ``e = e_last``, and either ``Q`` is clear or the home run at reference ``m + 1``
+  has reached 10. ``A`` becomes ``e_last``, ``H`` and ``Q`` become 0, and the
+  decision counts a slip when ``A`` changed,
 * otherwise sets ``H``,
 * sets ``u`` and ``h`` to 0 and updates ``e_last`` and the weak flag as an ordinary
   decision does. ``late`` erases interval ``m − 1`` as in an ordinary decision, but
@@ -432,8 +579,8 @@ The carrier path raises the flag a few beats after the first beat that it turns
 beat that carries a step mark on either tx polarization, after an aligned beat that
 carries none, is a rising mark. The mark of a move (see "Position search") does not
 count here. With ``s_b`` the index of its lane 0, every
-symbol of both tx polarizations with ``s`` from ``s_b − R·LANES`` to ``s_b − 1``
-(modulo 65,536) is erased at the output, with
+symbol of both tx polarizations with ``s`` from ``s_b − R·LANES`` to
+``s_b + LANES − 1`` (modulo 65,536) is erased at the output, with
 
 ``R = K − 3``
 
@@ -442,7 +589,10 @@ lanes).
 R is frame's delay from the oldest beat that a flag can still erase to the flagged
 beat. The rising mark is seen in the step after its aligned beat is formed, and the
 oldest beat still in the delay line then is the one ``R`` beats before it, so the
-reach needs no longer delay line. A flag that comes at most ``R`` beats after the
+reach needs no longer delay line. The range runs to the end of the rising beat,
+because the deskew puts up to ``FRAME_DELAY_MAX`` unflagged symbols ahead of the
+first marked one in that beat, and a reference between them would leave them
+outside every marked interval. A flag that comes at most ``R`` beats after the
 beat holding the first turned symbol therefore leaves no turned symbol unerased.
 The reach acts at the output alone and changes no slip state, and the hold decisions
 run from the first marked interval as above. A rising mark counts one erasure on
@@ -453,6 +603,22 @@ after a restart of the estimator, costs up to ``R·LANES`` more erased symbols a
 of its first flagged beat. The range of a rising mark starts at the next beat to
 leave, so the hardware keeps one range, and a new rising mark replaces it while
 covering whatever was left of it.
+
+Under the flag, frame guarantees the following on both tx polarizations. We call a
+run of flagged input beats whose gaps are at most ``R`` beats an episode.
+
+* Every symbol of a flagged input beat is erased.
+* Every symbol of a gap inside an episode is erased.
+* Of the symbols ahead of the first flagged input beat, at least the
+  ``(R − 1)·LANES`` raw positions before it are erased (``R·LANES`` at
+  ``LANES > FRAME_DELAY_MAX``). No symbol more than ``R·LANES + FRAME_DELAY_MAX``
+  raw positions before it is erased by the reach.
+* After the last flagged input beat, payload leaves again from the interval after
+  the first interval whose own reference and the next one come after the last mark
+  and agree, unless a slip decision of its own erases it.
+
+A gap longer than ``R`` beats can release payload between two flagged beats, after
+the two agreeing references that settle the hold.
 
 This needs the flag on every beat whose carrier rotation is not constant from one
 pilot to the next. An alias turns the data by the same multiple of 90° at
@@ -560,8 +726,11 @@ A case the rules cannot decide is erased, so the slip patterns below are the one
 left. Each one leaves payload wrongly corrected and unflagged.
 
 * A slip at a jump whose ``rel`` is at least ``loc_margin`` above that of the only
-  weak symbol of its interval, when the neighbouring intervals hold no weak symbol.
-  The slip is localized at the weak symbol.
+  weak symbol of its interval, when the neighbouring intervals hold no weak symbol
+  and no other jump lies near the reference. The slip is localized at the weak
+  symbol. A slip on a reference, or within five symbols of it, shows its jump near
+  the reference, so it is corrected at the reference or its interval is erased
+  whole, and it is never localized ahead of the reference.
 * A slip and a slip back inside one interval where neither jump is weak, or where
   only one is and the other has a ``rel`` at least ``loc_margin`` above it.
   The jump record cannot single out such a pair from routine jumps, see below.
@@ -571,12 +740,14 @@ left. Each one leaves payload wrongly corrected and unflagged.
 * A rotation that still changes between pilots after the step flag has dropped,
   or one that changes from symbol to symbol more than ``R`` beats before the flag
   is raised.
-* Right after a move of the symbols, an interval whose references both match the
-  accepted rotation by chance leaves unerased with the moved data, because the run
-  at the new offset is still too short to cast doubt on it. The symbols from the
-  move to the first moved reference leave this way at about one move in 16, and
-  the whole interval after it at about one move in 64. None of the nine moves of
-  the unit tests left a symbol this way.
+* Moved data at a wrong position leaves unerased when the five references after
+  the move all match the accepted rotation by chance (about one move in 1,000), so
+  that the trusted reference lies after the move, or when no reference is garbled
+  before the intervals of moved data have begun to leave (12 intervals at 16 lanes,
+  61 at 80 lanes, below 4·10⁻³ of moves at 16 lanes). See "Alignment doubt".
+* A cdc move that does not match the symbols (a move stated wrongly by cdc) is
+  applied as stated. The data is then at a wrong position and is left to the
+  doubt and the position search.
 
 We looked at erasing an interval whose references agree but whose jump record
 holds a jump and its return. Routine jumps are frequent. Away from zero offset φ̂
@@ -622,6 +793,14 @@ header with a reference error at ``s = 127`` and checks that its superframe is
 erased whole while lock is kept, and puts a slip inside a header and checks that
 its superframe is delivered.
 ``frame_moves_80`` runs the same at 80 lanes.
+
+The test ``frame_moves_wide`` (run by ``make test``) moves the stream by −3, +3,
+−4, +4, −5 and +5 symbols, and by −5 with a flagged beat, with the checks of
+``frame_moves``. It then moves the stream by +6, which must not be followed, and
+checks that superframe 3 is erased whole, that lock is lost once, at header 4,
+and that superframe 6 is the first one delivered again. The wrong unflagged
+symbols between that move and header 3 are counted and printed, not failed.
+``frame_moves_wide_80`` runs +3, −4, +5, −5 with a flagged beat and −6 at 80 lanes.
 
 The test ``frame_patterns`` (run by ``make test``) produces three patterns at the
 edge of these limits and checks that every symbol they would leave rotated is
