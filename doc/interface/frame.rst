@@ -303,7 +303,7 @@ positions that are dropped or copied.
 
 A move that would take either delay outside 0 to ``FRAME_DELAY_MAX`` is not applied.
 Frame then acts as on ``i_restart`` in the clock after the switch would have been
-formed, unless the machine is in hunt. The delay room at lock is 10 symbols either
+formed. The delay room at lock is 10 symbols either
 way (see "Alignment") and is shared by response moves and search moves, so a carrier
 that drifts further than about 2 GHz at 20,000 ps/nm from where frame locked costs
 a relock.
@@ -419,29 +419,45 @@ three differed from the one before it (a change). A reference is garbled when
 * it and the two references before it are all changes.
 
 A single slip gives one change, and a single reference error gives two changes
-that return to the old error, so neither is garbled. The history is cleared when a
-search move is taken, because the references on either side of it sit at different
-positions.
+that return to the old error, so neither is garbled. The history is cleared when the
+position search asks for a move, because the references on either side of it sit at
+different positions.
 
-Doubt is a flag ``Q`` of the slip state, together with a trusted reference ``T``
-(both reset to 0). A decision of interval ``m`` outside doubt and hold whose
-reference ``m + 1`` has a home run of at least 4 and matches ``A`` sets
-``T = m − 3``, the first of five references in a row on ``A``. A decision whose
-reference ``m + 1`` is garbled raises ``Q`` when it would not be a hold decision
+Doubt is a flag ``Q`` of the slip state, together with a trusted reference ``T`` and
+a probation count ``P`` (all reset to 0). A decision of interval ``m`` outside doubt
+and hold, with ``P = 0``, whose reference ``m + 1`` has a home run of at least 4 and
+matches ``A`` sets ``T = m − 3``, the first of five references in a row on ``A``. A
+decision whose reference ``m + 1`` is garbled, or differs from ``A`` while ``P`` is
+not 0, raises ``Q`` when it would not be a hold decision
 without it (``H`` and ``Q`` clear, no mark in interval ``m`` and no move asked for at
 reference ``m + 1``). Every interval from ``T + 1`` to ``m`` is then erased whole, as
 far as it has not begun to leave. Under a step flag the hold does the erasing, and
 ``T`` is not updated, so a doubt raised after the hold has settled reaches back to
-before the flag. While
-``Q`` is set every decision is a hold decision (see "Step erasure"), and it settles
-only when the home run at reference ``m + 1`` has reached ``FRAME_MOVE_RUN`` (10).
-A move that is taken clears ``Q``, and the hold of its mark takes over. The decision
-that raises ``Q`` counts one erasure, as every decision that erases its interval
-whole does.
+before the flag.
+
+While ``Q`` is set every decision is a hold decision (see "Step erasure"), and it
+settles only when the home run at reference ``m + 1`` has reached 3, so that four
+references in a row agree. The decision that settles a doubt sets ``P`` to 8, and
+every later decision outside hold takes 1 from it. A move that is asked for clears
+``Q``, and the hold of its mark takes over. When the lock machine does not take the move, the references
+stay garbled and raise ``Q`` again. The decision that raises ``Q`` counts one
+erasure, as every decision that erases its interval whole does.
 
 So a move, followed or not, is erased from the last reference that is trusted
 before it. A followed move (up to ±5) is released by the hold after the move, and
-an unfollowed one when the lock machine has relocked and the home run is 10 again.
+an unfollowed one when four home references agree again, normally after the lock
+machine has relocked.
+
+On moved data four references agree by chance at about one reference in 64, and the
+doubt then ends early. ``A`` takes the chance value and ``T`` stays where it was.
+During the probation every reference that does not match ``A`` raises ``Q`` again
+and erases back to the same ``T``, so the intervals released in between are erased
+as well, because eight intervals have not begun to leave at 16 lanes and more. Moved
+data passes the probation only when eight more references match by chance
+(``4⁻⁸``). We end a doubt on a run of 3 rather than 10 to keep false doubts cheap,
+and the retained ``T`` with the probation keeps that safe. A false doubt on an
+aligned stream is raised again in the probation only by a reference error there
+(about ``8·p``, 1.6%).
 
 We take the reference error probability at the operating point as ``p = 2·10⁻³``
 (QPSK at BER 10⁻³, where nearly every symbol error is to a neighbouring quadrant)
@@ -451,12 +467,14 @@ three references:
 
 * two reference errors in a row to different quadrants, ``p²/2 = 2·10⁻⁶``,
 * two reference errors two references apart, ``p² = 4·10⁻⁶``,
-* a slip next to a reference error to a third quadrant, about ``s·p = 1.3·10⁻⁵``.
+* a slip next to a reference error to a third quadrant, about ``s·p = 1.3·10⁻⁵``,
+* two slips in consecutive intervals where the second does not turn back, about
+  ``s²·2/3 = 2.7·10⁻⁵``.
 
-That is about ``2·10⁻⁵`` per reference, or one false doubt per polarization in about
-50 superframes. A false doubt erases the intervals from ``T + 1``, about four before
-the event, to the home run of 10 after it, about 17 intervals (1,100 symbols), which
-is 0.03% of the payload. On moved data a reference is garbled with probability 3/8
+That is about ``5·10⁻⁵`` per reference, or one false doubt per polarization in about
+20 superframes. A false doubt erases the intervals from ``T + 1``, about four before
+the event, to the home run of 3 after it, about 9 intervals (580 symbols), which is
+under 0.05% of the payload. On moved data a reference is garbled with probability 3/8
 by the first rule alone. The trusted reference lies in moved data only when the
 five references after the move all match ``A`` by chance, ``4⁻⁵`` (one move in
 1,000).
@@ -464,8 +482,9 @@ five references after the move all match ``A`` by chance, ``4⁻⁵`` (one move 
 A decision of aligned beat ``b`` is made in step ``b + 5``, while the output carries
 aligned beat ``b + 5 − K``, so the erasure reaches back about ``49·LANES`` symbols
 (12 intervals at 16 lanes, 61 at 80 lanes). On moved data no garbled reference in
-the first 12 references after the move has a probability below ``(5/8)^12 = 4·10⁻³``
-by the first rule alone and far lower with the second.
+the first 12 references after the move has a probability below
+``(5/8)^12 = 4·10⁻³`` by the first rule alone and lower with the second. At 80
+lanes, where the erasure reaches back 61 intervals, the probability is negligible.
 
 Slip decisions
 ~~~~~~~~~~~~~~
@@ -742,9 +761,10 @@ left. Each one leaves payload wrongly corrected and unflagged.
   is raised.
 * Moved data at a wrong position leaves unerased when the five references after
   the move all match the accepted rotation by chance (about one move in 1,000), so
-  that the trusted reference lies after the move, or when no reference is garbled
+  that the trusted reference lies after the move, when no reference is garbled
   before the intervals of moved data have begun to leave (12 intervals at 16 lanes,
-  61 at 80 lanes, below 4·10⁻³ of moves at 16 lanes). See "Alignment doubt".
+  61 at 80 lanes), or when a doubt ends by chance and eight more references match
+  by chance. See "Alignment doubt" for the rates.
 * A cdc move that does not match the symbols (a move stated wrongly by cdc) is
   applied as stated. The data is then at a wrong position and is left to the
   doubt and the position search.
@@ -801,6 +821,32 @@ checks that superframe 3 is erased whole, that lock is lost once, at header 4,
 and that superframe 6 is the first one delivered again. The wrong unflagged
 symbols between that move and header 3 are counted and printed, not failed.
 ``frame_moves_wide_80`` runs +3, −4, +5, −5 with a flagged beat and −6 at 80 lanes.
+
+The test ``frame_doubt`` (run by ``make test``) moves the stream by −3, +4, −5, +6
+and −8 symbols and fails on any payload symbol that leaves wrong and unflagged,
+anywhere. The moves of 3 to 5 must be followed as in ``frame_moves``, and those of 6
+and 8 must erase superframe 3 whole and relock as in ``frame_moves_wide``. A last
+case places a move of −3 where the two references after it match the accepted
+rotation by chance on both polarizations (on tx X alone when no such place comes
+first), which the earlier rules let through. ``frame_doubt_80`` runs +3, −4, +5, −6,
++8 and a chance case of +4 at 80 lanes.
+
+The test ``frame_cdc_moves`` (run by ``make test``) drives ``i_side.move`` with moves
+of ±1 to ±4 at lanes 0, 7, 9 and ``LANES − 1``, while the channel moves the symbols
+by the same amount at that symbol and garbles the nine symbols around it as the
+equalizer would. It fails on any wrong unflagged payload symbol, on a loss of lock,
+on a window with fewer than six erased payload symbols per polarization, and on any
+payload erased from three intervals after the move on. ``frame_cdc_moves_80`` runs six
+such moves at 80 lanes, at lanes 0, 40, 79 and ``LANES − 1``.
+
+The test ``frame_pilot_slip`` (run by ``make test``) places a slip with a reliable
+jump (``rel`` 200) on a reference of tx X, with a weak symbol 26 symbols ahead of
+it, and one three symbols ahead of a reference of tx Y, with a weak symbol 30 ahead
+of that. Both would be localized at the weak symbol without the rule on nearby
+jumps. The test compares every symbol with the test's own model of these rules and
+checks that no payload is erased in the second interval after the one holding the
+slip.
+``frame_pilot_slip_80`` runs the same at 80 lanes.
 
 The test ``frame_patterns`` (run by ``make test``) produces three patterns at the
 edge of these limits and checks that every symbol they would leave rotated is
