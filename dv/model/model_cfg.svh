@@ -3,7 +3,7 @@ function automatic cfg_t reset_cfg();
   cfg_t cfg;
   cfg = '0;
   cfg.foe.m = 4'd8;
-  cfg.foe.m_fast = 4'd4;
+  cfg.foe.m_fast = 4'd1;
   cfg.foe.bound_updates = 8'd16;
   cfg.foe.aposteriori = 1'b0;
   cfg.foe.fast_thresh = 10'd64;
