@@ -45,8 +45,9 @@ class chain_model #(
   endfunction
 
   // INPUT
-  function void push_beat(tag_t tag, eq_sample_t [LANES-1:0] x, eq_sample_t [LANES-1:0] y);
-    foe.push_beat(tag, x, y);
+  function void push_beat(tag_t tag, eq_sample_t [LANES-1:0] x, eq_sample_t [LANES-1:0] y,
+                          move_t move = '0);
+    foe.push_beat(tag, x, y, move);
     forward();
   endfunction
 

@@ -209,7 +209,8 @@ class foe_model #(
   endfunction
 
   // BEAT
-  function void push_beat(tag_t tag, eq_sample_t [LANES-1:0] x, eq_sample_t [LANES-1:0] y);
+  function void push_beat(tag_t tag, eq_sample_t [LANES-1:0] x, eq_sample_t [LANES-1:0] y,
+                          move_t move = '0);
     beat_t beat;
     polar_result_t polar;
     longint w, w8, delta, coarse_sum, beat_sum, beat_abs, jump, term_c, term_s;
@@ -258,6 +259,7 @@ class foe_model #(
     has_pred = 1'b1;
 
     beat.side.tag = tag;
+    beat.side.move = move;
     beat.side.freq = freq_t'(w);
     beat.side.step = 4 * abs_value(coarse_sum) > longint'(cfg.step_thresh) * 2 * LANES ||
         abs_value(w) == FREQ_LIMIT || settling;

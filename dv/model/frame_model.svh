@@ -23,13 +23,20 @@ class frame_model #(
   localparam int HIT_DELAY = 4;
   localparam int COUNT_DELAY = 2;  // steps from the position search to the slip decisions
   localparam int KNOWN_LEN = HDR_LEN + PILOTS_PER_SF;
-  localparam int SHIFT_MAX = 2;  // offsets of the position search either side
+  localparam int FRAME_SHIFT_MAX = 5;
+  localparam int SHIFT_MAX = LANES < FRAME_SHIFT_MAX ? LANES : FRAME_SHIFT_MAX;  // search offsets
   localparam int OFFSETS = 2 * SHIFT_MAX + 1;
   localparam int MOVE_RUN = 10;  // run at an offset that asks for a move
   localparam int RUN_MAX = 15;
-  localparam int DELAY_MAX = 16;
-  localparam int DELAY_ROOM = 4;  // delay of the output with the later header end
+  localparam int DELAY_MAX = 8 + 4 * FRAME_SHIFT_MAX;
+  localparam int DELAY_ROOM = 2 * FRAME_SHIFT_MAX;  // delay of the output with the later header end
   localparam int REACH = K - 3;  // beats before a rising mark that are erased
+  localparam int TRUST_RUN = 4;  // home run of a reference that sets the trusted one
+  localparam int DOUBT_RUN = 3;  // home run that ends a doubt
+  localparam int PROBATION = 8;  // decisions after a doubt on which a disagreement doubts again
+  localparam int NEAR = 5;  // symbols either side of a reference where a jump stops localization
+  localparam int DECIDE_LAG = 5;  // steps from forming an aligned beat to its slip decisions
+  localparam int HISTORY_INTERVALS = 128;
 
   typedef enum int {
     HUNT,
@@ -78,7 +85,15 @@ class frame_model #(
     int other_rel;  // smallest rel of the symbols other than the candidate
     int weak_count;
     bit marked;  // a step mark on either polarization
+    bit jump_head;  // a jump in the first NEAR symbols
+    int jump_tail[$];  // offsets of the jumps in the last NEAR symbols
+    longint number;  // reference count of the reference that closes it
   } interval_t;
+
+  typedef struct {
+    longint first;  // aligned sequence numbers of the erased window
+    longint last;
+  } window_t;
 
   frame_cfg_t cfg;
 
@@ -130,6 +145,27 @@ class frame_model #(
   interval_t earlier[2];
   logic [2:0] decision[2][longint];  // rotation and erase per aligned symbol
 
+  // ALIGNMENT DOUBT PER TX POLARIZATION
+  bit doubt[2];  // Q
+  longint trusted[2];  // T, a reference count
+  int probation[2];  // P
+  longint references[2];  // references seen since reset
+  int latest_error[2];  // error of the latest reference at d = 0
+  int error_before[2];  // error of the reference before the latest
+  bit change_latest[2];  // the latest reference differed from the one before it
+  bit change_before[2];
+  interval_t decided[2][$];  // recent decided intervals, oldest first
+
+  // RESPONSE MOVES PER OUTPUT PORT
+  bit switch_pending[2];
+  longint switch_at[2];  // aligned position of the switch
+  int unsigned switch_delay[2];
+  window_t move_windows[2][$];  // per tx polarization
+  longint refused_step;  // step forming the last switch of a move not applied, -1 for none
+  bit refused_restart;  // acts as i_restart in the next clock
+  int unsigned response_moves;
+  int unsigned refused_moves;
+
   // POSITION SEARCH PER TX POLARIZATION, offset d at index d + SHIFT_MAX
   int search_error[2][OFFSETS];
   int search_run[2][OFFSETS];
@@ -153,6 +189,7 @@ class frame_model #(
   int unsigned localized_events[2];
   int unsigned late_events[2];
   int unsigned erased_events[2];
+  int unsigned doubt_events[2];  // decisions that raised doubt
   int unsigned undecided;
   longint lock_found_step;  // input beat of the latest lock found
   counts_t step_counts;  // decisions of the beat being pushed
@@ -184,6 +221,9 @@ class frame_model #(
     interval.other_rel = 255;
     interval.weak_count = 0;
     interval.marked = 1'b0;
+    interval.jump_head = 1'b0;
+    interval.jump_tail.delete();
+    interval.number = -1;
   endfunction
 
   function void reset();
@@ -210,6 +250,7 @@ class frame_model #(
       localized_events[port] = 0;
       late_events[port] = 0;
       erased_events[port] = 0;
+      doubt_events[port] = 0;
     end
     hits.delete();
     state = HUNT;
@@ -224,6 +265,19 @@ class frame_model #(
     aligned_count = 0;
     aligned_beats = 0;
     for (int pol = 0; pol < 2; pol++) begin
+      doubt[pol] = 1'b0;
+      trusted[pol] = 0;
+      probation[pol] = 0;
+      references[pol] = 0;
+      latest_error[pol] = 0;
+      error_before[pol] = 0;
+      change_latest[pol] = 1'b0;
+      change_before[pol] = 1'b0;
+      decided[pol].delete();
+      switch_pending[pol] = 1'b0;
+      switch_at[pol] = 0;
+      switch_delay[pol] = 0;
+      move_windows[pol].delete();
       hold[pol] = 1'b0;
       agree[pol] = 1'b0;
       search_error[pol] = '{default: 0};
@@ -235,6 +289,10 @@ class frame_model #(
       mark_next[pol] = 1'b0;
       move_events[pol] = 0;
     end
+    refused_step = -1;
+    refused_restart = 1'b0;
+    response_moves = 0;
+    refused_moves = 0;
     missed = 1'b0;
     deliver = 1'b0;
     out_index = 0;
@@ -403,18 +461,43 @@ class frame_model #(
     if (decision[pol].exists(earlier[pol].seq[i])) decision[pol][earlier[pol].seq[i]][2] = 1'b1;
   endfunction
 
+  // Whether an interval has begun to leave by the step that decides the references of
+  // an aligned beat. The unit decides DECIDE_LAG steps after forming the beat, the
+  // model COUNT_DELAY steps after it.
+  function automatic bit begun_to_leave(interval_t interval, longint number);
+    if (interval.seq.size() == 0) return 1'b1;
+    return interval.seq[0] < (number + DECIDE_LAG - K + 2) * LANES;
+  endfunction
+
+  // A garbled reference erases the decided intervals after the trusted reference.
+  function void erase_trusted(int pol, longint number, longint last);
+    foreach (decided[pol][i])
+    if (decided[pol][i].number > trusted[pol] && decided[pol][i].number < last &&
+        !begun_to_leave(decided[pol][i], number))
+      foreach (decided[pol][i].seq[j])
+      if (decision[pol].exists(decided[pol][i].seq[j])) decision[pol][decided[pol][i].seq[j]][2] = 1'b1;
+  endfunction
+
   // A hold decision erases its interval and settles once two references after the
-  // last mark agree.
-  function void decide_hold(int pol, int e, bit late);
-    bit settle, changed;
+  // last mark agree, and under doubt once the home run is back.
+  function void decide_hold(int pol, int e, bit late, bit raise, longint number);
+    bit settle, changed, doubted;
     interval_t interval;
     interval = previous[pol];
-    settle   = !interval.marked && !current[pol].marked && !move_pending[pol] && e == e_last[pol];
-    changed  = settle && e_last[pol] != accepted[pol];
+    doubted = doubt[pol] || raise;
+    settle = !interval.marked && !current[pol].marked && !move_pending[pol] &&
+        e == e_last[pol] && (!doubted || search_run[pol][SHIFT_MAX] >= DOUBT_RUN);
+    changed = settle && e_last[pol] != accepted[pol];
     foreach (interval.seq[i]) decision[pol][interval.seq[i]] = {1'b1, 2'(accepted[pol])};
     if (late) erase_earlier(pol);
+    if (raise) begin
+      erase_trusted(pol, number, interval.number);
+      doubt_events[pol]++;
+    end
     if (settle) accepted[pol] = e_last[pol];
+    if (settle && doubted) probation[pol] = PROBATION;
     hold[pol] = !settle;
+    doubt[pol] = doubted && !settle;
     count_decision(pol, changed, 1'b1, 1'b0, late);
     lone_before[pol] = lone[pol];
     lone[pol] = 1'b0;
@@ -422,22 +505,35 @@ class frame_model #(
     e_last[pol] = e;
   endfunction
 
-  function void decide(int pol, int e, bit suspected, bit asked);
-    bit dis, conf, unc, late, whole, localized;
+  // No jump near the reference that closes an interval but its candidate
+  function automatic bit quiet_reference(interval_t interval, interval_t next);
+    if (next.jump_head) return 1'b0;
+    foreach (interval.jump_tail[i]) if (interval.jump_tail[i] != interval.min_offset) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function void decide(int pol, int e, bit suspected, bit asked, bit garbled, longint number);
+    bit dis, conf, unc, late, whole, localized, raise;
     int k, low, high, rotation;
     bit erase;
     interval_t interval;
     interval = previous[pol];
     late = held[pol] && e != accepted[pol];
-    if (hold[pol] || interval.marked || asked) begin
-      decide_hold(pol, e, late);
+    raise = (garbled || (probation[pol] != 0 && e != accepted[pol])) && !hold[pol] &&
+        !doubt[pol] && !interval.marked && !asked;
+    if (hold[pol] || doubt[pol] || interval.marked || asked || raise) begin
+      decide_hold(pol, e, late, raise, number);
       return;
     end
+    if (probation[pol] == 0 && search_run[pol][SHIFT_MAX] >= TRUST_RUN && e == accepted[pol])
+      trusted[pol] = interval.number - 3;
+    if (probation[pol] != 0) probation[pol]--;
     dis = e_last[pol] != accepted[pol];
     conf = dis && e == e_last[pol];
     unc = dis && !conf;
     localized = conf && is_single(interval) && !is_weak(current[pol]) && !is_weak(earlier[pol]) &&
-        !current[pol].marked && !lone[pol] && !lone_before[pol];
+        !current[pol].marked && !lone[pol] && !lone_before[pol] &&
+        quiet_reference(interval, current[pol]);
     whole = unc || lone[pol] || late || (is_weak(interval) && !is_single(interval)) ||
         (suspected && !conf) || (conf && !localized);
     k = interval.min_offset;
@@ -492,6 +588,10 @@ class frame_model #(
     if (best == 0) return;
     asked = 1'b1;
     search_run[pol] = '{default: 0};
+    doubt[pol] = 1'b0;
+    error_before[pol] = 0;
+    change_latest[pol] = 1'b0;
+    change_before[pol] = 1'b0;
     move_pending[pol] = 1'b1;
     move_beat[pol] = -1;
     move_waiting[pol] = 1'b1;
@@ -513,10 +613,13 @@ class frame_model #(
     expect_late = difference <= 0 ? expect_t[0] : expect_t[1];
   endfunction
 
-  function void slip_symbol(int pol, aligned_t sym, int unsigned s);
+  function void slip_symbol(int pol, aligned_t sym, int unsigned s, longint number);
     int key, known_quadrant, error;
-    bit suspected, asked;
+    bit suspected, asked, change, garbled;
     key = {sym.sym.rel, !sym.sym.jump};
+    if (sym.sym.jump && s % PILOT_PERIOD < NEAR) current[pol].jump_head = 1'b1;
+    if (sym.sym.jump && s % PILOT_PERIOD >= PILOT_PERIOD - NEAR)
+      current[pol].jump_tail.push_back(s % PILOT_PERIOD);
     current[pol].seq.push_back(sym.seq);
     current[pol].offset.push_back(s % PILOT_PERIOD);
     if (key < current[pol].min_key) begin
@@ -535,8 +638,23 @@ class frame_model #(
     known_quadrant = quadrant(known[pol][known_index(s)]);
     error = int'(modulo(quadrant(sym.sym.dec) - known_quadrant, 4));
     if (s == HDR_LEN + PILOT_PERIOD - 1) agree[pol] = error == e_last[pol];
+
+    // garbled reference: three different errors in a row, or three changes in a row
+    change = error != latest_error[pol];
+    garbled = change && change_latest[pol] && (error != error_before[pol] || change_before[pol]);
+    error_before[pol] = latest_error[pol];
+    latest_error[pol] = error;
+    change_before[pol] = change_latest[pol];
+    change_latest[pol] = change;
+
+    // An ask for a move clears the history, this reference included.
     search(pol, sym.seq, known_quadrant, suspected, asked);
-    decide(pol, error, suspected, asked);
+
+    references[pol]++;
+    current[pol].number = references[pol];
+    decide(pol, error, suspected, asked, garbled, number);
+    if (previous[pol].number >= 0) decided[pol].push_back(previous[pol]);
+    while (decided[pol].size() > HISTORY_INTERVALS) void'(decided[pol].pop_front());
     earlier[pol]  = previous[pol];
     previous[pol] = current[pol];
     clear_interval(current[pol]);
@@ -555,18 +673,29 @@ class frame_model #(
     aligned_beat_t out;
     int port;
     bit marked;
+    longint position;
     out.index = next_index;
     marked = 1'b0;
     for (int pol = 0; pol < 2; pol++) begin
       port = swapped ? 1 - pol : pol;
       for (int lane = 0; lane < LANES; lane++) begin
-        out.sym[pol][lane] = raw_symbol(port, beat * LANES + lane - delay[port]);
+        position = beat * LANES + lane;
+        if (switch_pending[port] && position >= switch_at[port])
+          out.sym[pol][lane] = raw_symbol(port, position - switch_delay[port]);
+        else out.sym[pol][lane] = raw_symbol(port, position - delay[port]);
         out.sym[pol][lane].seq = aligned_count + lane;
         if (out.sym[pol][lane].mark) marked = 1'b1;
         if (mark_next[pol]) out.sym[pol][lane].mark = 1'b1;
       end
       if (mark_next[pol]) move_beat[pol] = aligned_beats - 1;
       mark_next[pol] = 1'b0;
+    end
+
+    // response moves switch inside the beat that holds their switch position
+    for (int port = 0; port < 2; port++)
+    if (switch_pending[port] && (beat + 1) * LANES > switch_at[port]) begin
+      delay[port] = switch_delay[port];
+      switch_pending[port] = 1'b0;
     end
 
     // Only a step mark rises, the mark of a move does not.
@@ -582,10 +711,17 @@ class frame_model #(
     aligned.push_back(out);
   endfunction
 
+  // Whether the output erases a symbol around the switch of a response move
+  function automatic bit in_window(int pol, longint seq);
+    foreach (move_windows[pol][i])
+    if (seq >= move_windows[pol][i].first && seq <= move_windows[pol][i].last) return 1'b1;
+    return 1'b0;
+  endfunction
+
   // Whether the output erases a symbol ahead of a rising mark
   function automatic bit reached(int unsigned s);
     foreach (reach_q[i])
-    if (modulo(longint'(s) - reach_q[i].first, SF_LEN) < REACH * LANES) return 1'b1;
+    if (modulo(longint'(s) - reach_q[i].first, SF_LEN) < (REACH + 1) * LANES) return 1'b1;
     return 1'b0;
   endfunction
 
@@ -606,7 +742,7 @@ class frame_model #(
       move_pending[pol] = 1'b0;
     for (int lane = 0; lane < LANES; lane++)
     for (int pol = 0; pol < 2; pol++)
-    slip_symbol(pol, beat.sym[pol][lane], (beat.index + lane) % SF_LEN);
+    slip_symbol(pol, beat.sym[pol][lane], (beat.index + lane) % SF_LEN, number);
   endfunction
 
   function automatic int rotation_status(int pol);
@@ -658,7 +794,11 @@ class frame_model #(
     int unsigned s;
     bit erase_all;
     out = '0;
-    while (reach_q.size() != 0 && reach_q[0].beat <= number) void'(reach_q.pop_front());
+    while (reach_q.size() != 0 && reach_q[0].beat < number) void'(reach_q.pop_front());
+    for (int pol = 0; pol < 2; pol++)
+    while (move_windows[pol].size() != 0 &&
+           move_windows[pol][0].last < beat.sym[pol][0].seq)
+      void'(move_windows[pol].pop_front());
     // a delivered superframe keeps counting through a new alignment
     if (deliver) beat.index = (out_index + LANES) % SF_LEN;
     out_index = beat.index;
@@ -671,8 +811,10 @@ class frame_model #(
       end
       if (deliver) begin
         erase_all   = missed || state != LOCKED || reached(s);
-        out.x[lane] = output_symbol(0, beat.sym[0][lane], erase_all);
-        out.y[lane] = output_symbol(1, beat.sym[1][lane], erase_all);
+        out.x[lane] = output_symbol(0, beat.sym[0][lane], erase_all ||
+                                    in_window(0, beat.sym[0][lane].seq));
+        out.y[lane] = output_symbol(1, beat.sym[1][lane], erase_all ||
+                                    in_window(1, beat.sym[1][lane].seq));
       end else begin
         for (int pol = 0; pol < 2; pol++)
         if (decision[pol].exists(beat.sym[pol][lane].seq))
@@ -680,6 +822,61 @@ class frame_model #(
       end
     end
     return out;
+  endfunction
+
+  // RESPONSE MOVES
+  // A move arrives with input beat n of step n. Aligned position A reads raw position
+  // A - d, and its sequence number is A + LANES.
+  function void response_move(move_t move, longint n);
+    longint first, switch_position, latest;
+    int moved, next_delay[2], size;
+    bit refuse;
+    first = n * LANES + longint'(move.lane);
+    moved = int'(move.symbols);
+    size = moved < 0 ? -moved : moved;
+    refuse = 1'b0;
+    for (int port = 0; port < 2; port++) begin
+      next_delay[port] = int'(delay[port]) - moved;
+      if (next_delay[port] < 0 || next_delay[port] > DELAY_MAX) refuse = 1'b1;
+    end
+    if (refuse) begin
+      latest = 0;
+      for (int port = 0; port < 2; port++) begin
+        switch_position = first + longint'(delay[port]) - (moved > 0 ? moved : 0);
+        if (switch_position > latest) latest = switch_position;
+      end
+      refused_step = latest / LANES + 1;
+      refused_moves++;
+      return;
+    end
+    response_moves++;
+    for (int pol = 0; pol < 2; pol++) begin
+      int port;
+      port = swapped ? 1 - pol : pol;
+      switch_position = first + longint'(delay[port]) - (moved > 0 ? moved : 0);
+      switch_pending[port] = 1'b1;
+      switch_at[port] = switch_position;
+      switch_delay[port] = unsigned'(next_delay[port]);
+      move_windows[pol].push_back('{switch_position - 5 + LANES,
+                                    switch_position + 4 + size + LANES});
+    end
+    if (state != HUNT) begin
+      for (int port = 0; port < 2; port++)
+      expect_t[port] = unsigned'(int'(modulo(longint'(expect_t[port]) + moved, SF_LEN)));
+      expect_late = unsigned'(int'(modulo(longint'(expect_late) + moved, SF_LEN)));
+    end
+  endfunction
+
+  // A refused move acts as i_restart in the clock after its switch would have formed.
+  function void refused_clock(longint step);
+    if (refused_restart) begin
+      refused_restart = 1'b0;
+      restart();
+    end
+    if (step >= 0 && step == refused_step) begin
+      refused_restart = 1'b1;
+      refused_step = -1;
+    end
   endfunction
 
   // BEAT
@@ -730,6 +927,8 @@ class frame_model #(
       raw_base++;
     end
 
+    if (beat.side.move.valid) response_move(beat.side.move, n);
+
     // lock machine on the hits of input beat n - 4
     if (n >= HIT_DELAY)
       lock_step(hits.pop_front(), unsigned'(int'(((n - HIT_DELAY) * LANES) % SF_LEN)));
@@ -750,6 +949,7 @@ class frame_model #(
     for (int pol = 0; pol < 2; pol++)
     if (shown.erased[pol] > max_count) max_count = shown.erased[pol];
     counts_q.push_back(shown);
+    refused_clock(n);
     steps++;
     out_q.push_back(out);
     next_q.push_back('{1'b1, out});
@@ -758,6 +958,7 @@ class frame_model #(
   function void push_bubble();
     for (int pol = 0; pol < 2; pol++) if (move_waiting[pol]) take_move(pol);
     move_waiting = '{0, 0};
+    refused_clock(-1);
     next_q.push_back('{1'b0, '0});
   endfunction
 
