@@ -674,6 +674,11 @@ Beyond the comparison with the model, the testbench checks:
   correction can turn it. At 14 dB about 6% of the symbols are not clear by
   calculation, and a lone noise error among them is still allowed by the interval
   rule;
+- every payload symbol of a flagged input beat, of a gap of at most R beats between
+  two flagged beats and of the raw positions ahead of the first flagged beat that
+  frame's reach must cover leaves erased (the frame section's "Step erasure"). The
+  testbench keeps the outcome of every delivered payload position for this, and
+  skips the check after a reset, which drops the beats in flight;
 - no run of wrong payload symbols that are not erased is longer than two pilot
   intervals (128 transmit positions) on either polarization. A run spans from its
   first to its last wrong unerased symbol and ends only after more than 8 right
@@ -712,6 +717,10 @@ Beyond the comparison with the model, the testbench checks:
    * - ``slip_pilot``, ``slip_end``, ``slip_beat``
      - a quadrant slip on a pilot, near a superframe end, on lane 0 of a beat
      - a slip accepted by frame
+   * - ``slip_pilots``
+     - 24 slips of alternating sign, each on a pilot, 40 intervals apart
+     - every slip accepted on both polarizations, and no payload of the interval
+       that the slipped pilot closes delivered wrong and unerased
    * - ``slip_back``
      - a slip and its return 28 symbols later, inside one interval
      - an erased interval
@@ -732,9 +741,23 @@ Beyond the comparison with the model, the testbench checks:
      - laser step of ±300 MHz at s = 30,000
      - frame lock held, the step rules below, and half a superframe of payload
        unerased from the second pilot after the last flagged beat
-   * - ``shift_pos1``, ``shift_neg1``, ``shift_pos2``, ``shift_neg2``
-     - the stream moved by +1, −1, +2 or −2 symbols at s = 30,000 while locked
-     - a superframe of payload delivered right afterwards
+   * - ``shift_pos1`` to ``shift_pos5``, ``shift_neg1`` to ``shift_neg5``
+     - the stream moved by +1 to +5 or −1 to −5 symbols at s = 30,000 while locked
+       (positive skips symbols), with no move in the side data
+     - lock kept, no payload erased in the superframe from the relock time
+       (1,024 + 5·LANES symbols) after the move on, and a superframe of payload
+       delivered right afterwards
+   * - ``shift_pos6``, ``shift_neg6``
+     - the stream moved by +6 or −6 symbols, beyond frame's search
+     - lock lost and found again, and a superframe of payload delivered afterwards
+   * - ``move_pos1``, ``move_neg1``, ``move_pos4``, ``move_neg4``, ``move_pos7``,
+       ``move_neg8``
+     - the stream moved as in ``shift`` (``+announce``), with the move in the side
+       data of the beat that holds its first moved symbol, as cdc sends a re-centre
+       (positive when symbols arrive again)
+     - the move applied, lock kept, at most 10 + \|n\| payload symbols erased per
+       polarization from one interval before the move to a superframe after it,
+       and a superframe of payload delivered afterwards
    * - ``header_miss``
      - the header of the superframe after lock sent as random symbols
      - lock kept and that superframe delivered
@@ -771,7 +794,8 @@ Carrier steps
 ~~~~~~~~~~~~~
 
 The laser step and sweep scenarios hold every carrier step to the step flag of
-pdsp_foe and the step erasure of pdsp_frame. We take L as the beats from the beat
+pdsp_foe and the step erasure of pdsp_frame, beside the check of every flag episode
+above. We take L as the beats from the beat
 that holds the first symbol after the step to the first flagged beat, and R as
 frame's reach of 52 beats. A flag episode is a run of flagged beats whose gaps are
 at most R beats, because the reach of the next rising mark covers such a gap. Every
@@ -785,7 +809,7 @@ keeps the outcome of every delivered payload position and checks, per step:
   table in the estimator's "Following a step".
 - The 2,048 payload symbols ahead of the reach leave unerased on both
   polarizations. The reach starts R beats and at most frame's largest alignment
-  delay (16 symbols) ahead of the first flagged beat.
+  delay (28 symbols) ahead of the first flagged beat.
 - No payload symbol from the step to the last flagged beat of the first episode
   leaves unerased. The reach covers the symbols ahead of the flag, since L is
   below R, and the hold decisions cover the flagged beats.
@@ -816,8 +840,29 @@ The model implements them as follows.
 - Delivery delay of pdsp_frame. The delay line holds 55 beats at every lane
   count from 4 to 80, as the frame section states. The index of the aligned beat
   formed in the step after the machine enters confirm is
-  ``(p0 + 4·LANES − T_L + 123) mod 65,536``, and every later aligned beat adds
+  ``(p0 + 4·LANES − T_L + 117) mod 65,536``, and every later aligned beat adds
   LANES. The output beat of step n carries aligned beat n − 55.
+
+The frame section leaves a few points of its response moves and alignment doubt
+open. The model takes them as follows, each the most literal reading we found.
+
+- The expected header ends move by a response move in the step that takes the
+  input beat of the move, before the lock machine takes the hits of that step.
+- A response move that is not applied acts as ``i_restart`` in the clock after the
+  later of the two switches would have been formed.
+- The ask for a move clears the doubt history after the asking reference has
+  entered it, so its own change is cleared too.
+- The erased window of a response move counts in neither ``erased`` status field.
+- When a garbled reference raises doubt, an interval from ``T + 1`` to ``m − 1``
+  that has begun to leave by the step of the decision (aligned beat ``b + 5 − K``
+  for a decision of aligned beat ``b``) keeps its record, and the others are erased
+  whole.
+- Clearing the doubt history clears the two older errors and the three change
+  flags. The error of the latest reference is the home error of the position
+  search, which is not cleared, so the next change is taken against it.
+- A reference matches ``A`` for the trusted reference, and differs from it in the
+  probation, by ``A`` as it was before the decision. The trusted reference needs
+  ``P = 0`` at the start of the decision, which then takes 1 from ``P``.
 
 Status of the chain tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -36,6 +36,7 @@ module tb_chain #(
   logic frame_restart;
   logic eq_valid;
   tag_t eq_tag;
+  move_t eq_move;
   eq_sample_t [LANES-1:0] eq_x;
   eq_sample_t [LANES-1:0] eq_y;
   logic tready;
@@ -68,7 +69,7 @@ module tb_chain #(
       .i_restart (foe_restart),
       .i_valid   (eq_valid),
       .i_tag     (eq_tag),
-      .i_move    ('0),
+      .i_move    (eq_move),
       .i_x       (eq_x),
       .i_y       (eq_y),
       .i_fb_valid(fb_valid),
@@ -221,6 +222,7 @@ module tb_chain #(
     check_field(unit, beat, -1, "tag", longint'(expected.tag), longint'(seen.tag));
     check_field(unit, beat, -1, "freq", longint'(expected.freq), longint'(seen.freq));
     check_field(unit, beat, -1, "step", longint'(expected.step), longint'(seen.step));
+    check_field(unit, beat, -1, "move", longint'(expected.move), longint'(seen.move));
   endfunction
 
   // UNIT COMPARISONS
@@ -229,7 +231,10 @@ module tb_chain #(
     if (model.foe.out_q.size() == 0) mismatch("foe", count_foe, -1, "valid", "no beat", "a beat");
     expected = model.foe.out_q.pop_front();
     check_side("foe", count_foe, expected.side, foe_side);
-    if (foe_side.step) foe_flagged++;
+    if (foe_side.step) begin
+      foe_flagged++;
+      flag_episode(count_foe);
+    end
     step_foe_beat(count_foe, foe_side.step);
     if (foe_side.freq > FREQ_LIMIT || foe_side.freq < -FREQ_LIMIT)
       mismatch("foe", count_foe, -1, "freq", "within the limit", $sformatf("%0d", foe_side.freq));
@@ -379,6 +384,9 @@ module tb_chain #(
   int unsigned unexplained[2];  // wrong and not erased where noise leaves the symbol clear
   int unsigned watched_erased[2];  // kept payload at or after watch_from
   int unsigned watched_clean[2];
+  longint window_from;  // transmit positions where erasures are counted on their own
+  longint window_to;
+  int unsigned window_erased[2];
 
   // CARRIER STEPS
   // The laser step and sweep scenarios hold every carrier step to the step flag of
@@ -387,7 +395,7 @@ module tb_chain #(
   // known. An episode is a run of flagged beats whose gaps are at most the reach, since
   // the reach of the next rising mark covers such a gap.
   localparam int REACH = FRAME_DELAY - 3;  // beats erased ahead of a rising step mark
-  localparam int DESKEW_MAX = 16;  // largest alignment delay of pdsp_frame, symbols
+  localparam int DESKEW_MAX = 28;  // largest alignment delay of pdsp_frame, symbols
   localparam int FOLLOW_LATENCY = 47;  // beats to the flag of a followed step, a-priori mode
   localparam int DETECT_LATENCY = LANES == 80 ? 6 : LANES == 16 ? 12 : -1;  // steps of 1 to 7 GHz
   localparam int DETECT_MHZ = 1000;
@@ -453,7 +461,7 @@ module tb_chain #(
   endfunction
 
   function automatic void record_outcome(int pol, longint position, bit erased);
-    if (!track_steps || position < 0) return;
+    if (position < 0) return;
     while (longint'(outcome[pol].size()) <= position) outcome[pol].push_back(OUTCOME_NONE);
     outcome[pol][position] = erased ? OUTCOME_ERASED : OUTCOME_KEPT;
   endfunction
@@ -604,6 +612,68 @@ module tb_chain #(
     end
   endfunction
 
+  // FLAG EPISODES
+  // Every symbol of a flagged input beat and of the gaps inside an episode leaves
+  // erased, and so do the raw positions that the reach must cover ahead of the first
+  // flagged beat of an episode. Raw positions are symbol counts, since frame takes
+  // every beat that the testbench sends, and a reset breaks that.
+  localparam int REACH_COVERED = (LANES > DESKEW_MAX ? REACH : REACH - 1) * LANES;
+  int flag_first[$];  // first flagged foe beat of each episode
+  int flag_last[$];
+
+  function automatic void flag_episode(int unsigned beat);
+    if (flag_last.size() != 0 && int'(beat) - flag_last[$] <= REACH + 1) flag_last[$] = int'(beat);
+    else begin
+      flag_first.push_back(int'(beat));
+      flag_last.push_back(int'(beat));
+    end
+  endfunction
+
+  // Kept payload symbols among raw positions first to last
+  function automatic int unsigned kept_raw(int pol, longint first, longint last);
+    int unsigned kept = 0;
+    for (longint count = first < 0 ? 0 : first; count <= last; count++)
+    if (outcome_at(pol, longint'(stim.position_at(count))) == OUTCOME_KEPT &&
+        is_payload(longint'(stim.position_at(count))))
+      kept++;
+    return kept;
+  endfunction
+
+  function automatic void check_flag_episodes();
+    int unsigned under[2], ahead[2], delivered;
+    if (reset_count != 0) return;
+    delivered = 0;
+    foreach (flag_first[i]) begin
+      for (int pol = 0; pol < 2; pol++) begin
+        under[pol] = kept_raw(pol, longint'(flag_first[i]) * LANES,
+                              longint'(flag_last[i] + 1) * LANES - 1);
+        ahead[pol] = kept_raw(pol, longint'(flag_first[i]) * LANES - REACH_COVERED,
+                              longint'(flag_first[i]) * LANES - 1);
+      end
+      if (outcome_at(0, longint'(stim.position_at(longint'(flag_first[i]) * LANES))) != OUTCOME_NONE)
+        delivered++;
+      if (under[0] + under[1] + ahead[0] + ahead[1] != 0 || i < 8)
+        $display("flag episode %0d: beats %0d to %0d, kept payload under it %0d/%0d, in the reach %0d/%0d",
+                 i, flag_first[i], flag_last[i], under[0], under[1], ahead[0], ahead[1]);
+      for (int pol = 0; pol < 2; pol++) begin
+        require(under[pol] == 0, $sformatf(
+                "no payload unerased on tx %0d in flag episode %0d (beats %0d to %0d)",
+                pol,
+                i,
+                flag_first[i],
+                flag_last[i]
+                ));
+        require(ahead[pol] == 0, $sformatf(
+                "no payload unerased on tx %0d in the %0d raw positions ahead of flag episode %0d",
+                pol,
+                REACH_COVERED,
+                i
+                ));
+      end
+    end
+    $display("flag episodes: %0d, %0d of them at delivered positions", flag_first.size(), delivered);
+  endfunction
+
   int unsigned corrupt_kept[2];  // kept payload of the superframe with the corrupted header
 
   function automatic void close_interval(int pol);
@@ -642,14 +712,17 @@ module tb_chain #(
     record_outcome(pol, position, seen.erase);
     if (seen.erase) begin
       if (position >= watch_from) watched_erased[pol]++;
+      if (position >= window_from && position < window_to) window_erased[pol]++;
       track_run(pol, position, 1'b1, 1'b0);
       sweep_symbol(pol, position, 1'b1, 1'b0);
+      pilot_slip_symbol(pol, position, 1'b1, 1'b0);
       return;
     end
     decided = {seen.llr1 < 0, seen.llr0 < 0};
     wrong   = position < 0 || !stim.held(position) || decided != stim.bits_at(pol, position);
     track_run(pol, position, 1'b0, wrong);
     sweep_symbol(pol, position, 1'b0, wrong);
+    pilot_slip_symbol(pol, position, 1'b0, wrong);
     if (wrong && position >= 0 && stim.held(position) && stim.clear_at(pol, position)) begin
       unexplained[pol]++;
       if (unexplained[pol] <= 8)
@@ -665,6 +738,46 @@ module tb_chain #(
     end else if (position >= watch_from) begin
       watched_clean[pol]++;
     end
+  endfunction
+
+  // SLIPS ON PILOTS
+  // A slip on a pilot is corrected at that pilot, so the payload of the interval that
+  // the pilot closes leaves with the old rotation and nothing ahead of the pilot is
+  // wrong. Each event keeps the payload of that interval and of the one after it.
+  localparam int PILOT_SLIPS = 24;
+  longint unsigned pilot_slip_at[$];  // symbol count of each slipped pilot
+  int unsigned pilot_ahead_wrong[PILOT_SLIPS][2];
+  int unsigned pilot_ahead_erased[PILOT_SLIPS][2];
+  int unsigned pilot_after_wrong[PILOT_SLIPS][2];
+  int unsigned pilot_after_erased[PILOT_SLIPS][2];
+
+  function automatic void pilot_slip_symbol(int pol, longint position, bit erased, bit wrong);
+    longint offset;
+    foreach (pilot_slip_at[i]) begin
+      offset = position - longint'(pilot_slip_at[i]);
+      if (offset >= -(PILOT_PERIOD - 1) && offset < 0) begin
+        if (erased) pilot_ahead_erased[i][pol]++;
+        if (wrong) pilot_ahead_wrong[i][pol]++;
+      end else if (offset > 0 && offset <= PILOT_PERIOD) begin
+        if (erased) pilot_after_erased[i][pol]++;
+        if (wrong) pilot_after_wrong[i][pol]++;
+      end
+    end
+  endfunction
+
+  function automatic void pilot_slip_report();
+    int unsigned wrong_ahead;
+    wrong_ahead = 0;
+    $display("slips on pilots: symbol, ahead of the pilot wrong X/Y erased X/Y, %s",
+             "after it wrong X/Y erased X/Y");
+    foreach (pilot_slip_at[i]) begin
+      $display("slips on pilots: %8d  %2d/%-2d %2d/%-2d  %2d/%-2d %2d/%-2d", pilot_slip_at[i],
+               pilot_ahead_wrong[i][0], pilot_ahead_wrong[i][1], pilot_ahead_erased[i][0],
+               pilot_ahead_erased[i][1], pilot_after_wrong[i][0], pilot_after_wrong[i][1],
+               pilot_after_erased[i][0], pilot_after_erased[i][1]);
+      wrong_ahead += pilot_ahead_wrong[i][0] + pilot_ahead_wrong[i][1];
+    end
+    require(wrong_ahead == 0, "no payload wrong and unerased ahead of a slipped pilot");
   endfunction
 
   // ROTATED RUNS
@@ -794,6 +907,9 @@ module tb_chain #(
 
   // SCENARIOS
   localparam int LEAD_IN = 3000;  // symbols before the first header
+  localparam int SHIFT_REACH = 5;  // moves that frame follows from the pilots
+  localparam int RELOCK_SYMBOLS = 1024 + 5 * LANES;  // relock time after a followed move
+  int moved_by;  // symbols by which the shift scenario moves the stream
 
   // Symbol count at index s of superframe n, the first full one being 1
   function automatic longint unsigned symbol_at(int n, int s);
@@ -810,6 +926,9 @@ module tb_chain #(
     longint unsigned first, reference;
     event_sf = EVENT_SF;
     watch_from = longint'(1) << 62;
+    window_from = longint'(1) << 62;
+    window_to = window_from;
+    moved_by = 0;
     stim = new(seed);
     stim.if_rs = 0.03;
     stim.linewidth_rs = 0.001;
@@ -855,6 +974,15 @@ module tb_chain #(
       "slip_pilot": begin
         stim.slip_at.push_back(symbol_at(event_sf, HDR_LEN + 30 * PILOT_PERIOD + PILOT_PERIOD - 1));
         stim.slip_quadrants.push_back(1);
+      end
+      // Slips of either sign on pilots 40 intervals apart, across most of a superframe
+      "slip_pilots": begin
+        for (int i = 0; i < PILOT_SLIPS; i++) begin
+          first = symbol_at(event_sf, HDR_LEN + (10 + 40 * i) * PILOT_PERIOD + PILOT_PERIOD - 1);
+          stim.slip_at.push_back(first);
+          stim.slip_quadrants.push_back(i % 2 == 0 ? 1 : -1);
+          pilot_slip_at.push_back(first);
+        end
       end
       "slip_end": begin
         stim.slip_at.push_back(symbol_at(event_sf, 65_480));
@@ -914,13 +1042,32 @@ module tb_chain #(
         add_step(stim.step_at, name == "freq_step_pos" ? 300 : -300);
         beats_to_send = int'(symbol_at(event_sf + 2, 1000) / LANES);
       end
-      // The stream moves in time by +shift=N symbols while frame is locked.
+      // The stream moves in time by +shift=N symbols while frame is locked, announced in
+      // the side data with +announce. Frame follows up to 5 from the pilots, and a
+      // larger move costs a relock.
       "shift": begin
         if (!$value$plusargs("shift=%d", moved)) moved = 1;
-        stim.shift_at.push_back(symbol_at(event_sf, 30_000));
+        first = symbol_at(event_sf, 30_000);
+        stim.shift_at.push_back(first);
         stim.shift_by.push_back(moved);
-        watch_from = longint'(symbol_at(event_sf, 30_000)) + moved;
+        moved_by = moved;
+        watch_from = longint'(first) + moved;
         beats_to_send = int'(symbol_at(event_sf + 6, 1000) / LANES);
+        // +again repeats the move 20,000 symbols later, beyond the delay room
+        if (again) begin
+          stim.shift_at.push_back(first + 20_000);
+          stim.shift_by.push_back(moved);
+          watch_from += longint'(20_000) + moved;
+          beats_to_send = int'(symbol_at(event_sf + 7, 1000) / LANES);
+        end else if (announce) begin
+          window_from = longint'(first) - PILOT_PERIOD;
+        end else if (moved >= -SHIFT_REACH && moved <= SHIFT_REACH) begin
+          watch_from += RELOCK_SYMBOLS;
+          window_from = watch_from;
+        end else begin
+          beats_to_send = int'(symbol_at(event_sf + 7, 1000) / LANES);
+        end
+        window_to = window_from + SF_LEN;
       end
       // The header of the superframe after the one that locks is sent as random symbols.
       "header_miss": begin
@@ -1138,6 +1285,7 @@ module tb_chain #(
     eq_seen[slot(cycle, 0)] = 1'b0;
     eq_valid <= 1'b0;
     eq_tag   <= '0;
+    eq_move  <= '0;
     eq_x     <= '0;
     eq_y     <= '0;
   endtask
@@ -1193,21 +1341,44 @@ module tb_chain #(
     if (frame_valid) compare_frame();
   endtask
 
+  // ANNOUNCED MOVES
+  // With +announce every move of the stream goes with the beat that holds its first
+  // moved symbol, as a re-centre of the CD response sends it. A stream that skips
+  // symbols has moved early, which is a negative move.
+  bit announce;
+  bit again;
+
+  function automatic move_t announced_move(longint unsigned first);
+    move_t move;
+    move = '0;
+    if (!announce) return move;
+    foreach (stim.shift_at[i])
+    if (stim.shift_at[i] >= first && stim.shift_at[i] < first + LANES) begin
+      move.valid = 1'b1;
+      move.symbols = 4'(-stim.shift_by[i]);
+      move.lane = 8'(stim.shift_at[i] - first);
+    end
+    return move;
+  endfunction
+
   task automatic drive_beat();
     eq_sample_t [LANES-1:0] x;
     eq_sample_t [LANES-1:0] y;
+    move_t move;
     if (stim.coin(stim.bubble_rate)) begin
       drive_idle();
       model.push_bubble();
       return;
     end
+    move = announced_move(stim.count);
     stim.next_beat(x, y);
     eq_seen[slot(cycle, 0)] = 1'b1;
     eq_valid <= 1'b1;
     eq_tag   <= tag_t'(sent);
+    eq_move  <= move;
     eq_x     <= x;
     eq_y     <= y;
-    model.push_beat(tag_t'(sent), x, y);
+    model.push_beat(tag_t'(sent), x, y, move);
     sent++;
   endtask
 
@@ -1345,11 +1516,18 @@ module tb_chain #(
     close_run(0);
     close_run(1);
     if (scenario == "sweep") sweep_report();
+    if (pilot_slip_at.size() != 0) pilot_slip_report();
     if (step_at.size() != 0) step_report();
     $display(
         "delivered payload: %0d/%0d wrong and not erased, in %0d/%0d intervals; from position %0d: %0d/%0d erased, %0d/%0d right",
         delivered_wrong[0], delivered_wrong[1], silent_intervals[0], silent_intervals[1],
         watch_from, watched_erased[0], watched_erased[1], watched_clean[0], watched_clean[1]);
+    if (window_from < window_to)
+      $display("payload erased from position %0d to %0d: %0d/%0d", window_from, window_to,
+               window_erased[0], window_erased[1]);
+    $display("frame model: response moves %0d applied, %0d refused; doubts raised %0d/%0d",
+             model.frame.response_moves, model.frame.refused_moves, model.frame.doubt_events[0],
+             model.frame.doubt_events[1]);
     $display(
         "frame status: largest count of one step %0d in the model, %0d clocks with a count of 2",
         model.frame.max_count, double_counts);
@@ -1385,6 +1563,9 @@ module tb_chain #(
       end
       "fast": require(model.foe.fast_updates >= 1, "a fast update");
       "step": require(model.foe.bound_restarts >= 1, "a bound restart");
+      "slip_pilots":
+      require(model.frame.slip_events[0] >= PILOT_SLIPS && model.frame.slip_events[1] >= PILOT_SLIPS,
+              "every slip on a pilot accepted on both polarizations");
       "slip_pilot", "slip_end", "slip_beat":
       require(model.frame.slip_events[0] + model.frame.slip_events[1] >= 1, "a corrected slip");
       "slip_back": require(model.frame.erased_events[0] >= 1, "an erased interval");
@@ -1411,9 +1592,37 @@ module tb_chain #(
         require(watched_clean[0] >= PAYLOAD_PER_SF / 2 && watched_clean[1] >= PAYLOAD_PER_SF / 2,
                 "half a superframe of payload delivered after the flag");
       end
-      "shift":
-      require(watched_clean[0] >= PAYLOAD_PER_SF && watched_clean[1] >= PAYLOAD_PER_SF,
-              "a superframe of payload delivered right after the stream moved");
+      "shift": begin
+        require(watched_clean[0] >= PAYLOAD_PER_SF && watched_clean[1] >= PAYLOAD_PER_SF,
+                "a superframe of payload delivered right after the stream moved");
+        if (again) begin
+          require(model.frame.response_moves == 1 && model.frame.refused_moves == 1,
+                  "the first move applied and the second refused");
+          require(model.frame.lock_lost_events >= 1 && model.frame.lock_found_events >= 2,
+                  "lock lost at the refused move and found again");
+        end else if (announce) begin
+          require(model.frame.lock_lost_events == 0, "frame lock held through the announced move");
+          require(model.frame.response_moves == 1, "the announced move applied");
+          for (int pol = 0; pol < 2; pol++)
+          require(window_erased[pol] <= 10 + abs_value(moved_by), $sformatf(
+                  "at most %0d payload symbols erased on tx %0d around the announced move (%0d)",
+                  10 + abs_value(moved_by),
+                  pol,
+                  window_erased[pol]
+                  ));
+        end else if (moved_by >= -SHIFT_REACH && moved_by <= SHIFT_REACH) begin
+          require(model.frame.lock_lost_events == 0, "frame lock held through the followed move");
+          for (int pol = 0; pol < 2; pol++)
+          require(window_erased[pol] == 0, $sformatf(
+                  "no payload erased on tx %0d in the superframe from the relock time on (%0d)",
+                  pol,
+                  window_erased[pol]
+                  ));
+        end else begin
+          require(model.frame.lock_lost_events >= 1 && model.frame.lock_found_events >= 2,
+                  "lock lost and found again after the move beyond the search");
+        end
+      end
       "header_miss": begin
         require(model.frame.lock_lost_events == 0, "frame lock held through the missed header");
         require(corrupt_kept[0] == PAYLOAD_PER_SF && corrupt_kept[1] == PAYLOAD_PER_SF,
@@ -1437,6 +1646,7 @@ module tb_chain #(
     end
     require(long_runs[0] + long_runs[1] == 0,
             "no rotated run left unerased over two pilot intervals");
+    check_flag_episodes();
     check_steps();
   endfunction
 
@@ -1553,6 +1763,8 @@ module tb_chain #(
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "basic";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     isolate = $test$plusargs("isolate");
+    announce = $test$plusargs("announce");
+    again = $test$plusargs("again");
     strict = !$test$plusargs("allow_silent");
     wrong_key = '{-1, -1};
     run_first = '{-1, -1};
