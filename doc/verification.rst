@@ -755,9 +755,14 @@ Beyond the comparison with the model, the testbench checks:
      - the stream moved as in ``shift`` (``+announce``), with the move in the side
        data of the beat that holds its first moved symbol, as cdc sends a re-centre
        (positive when symbols arrive again)
-     - the move applied, lock kept, at most 10 + \|n\| payload symbols erased per
-       polarization from one interval before the move to a superframe after it,
-       and a superframe of payload delivered afterwards
+     - the move applied, lock kept, every payload symbol of the frame section's
+       window of 10 + \|n\| positions erased, and a superframe of payload
+       delivered afterwards. The payload erased from one interval before the move
+       to a superframe after it is printed
+   * - ``move_twice_pos7``
+     - two announced moves of +7 symbols, 20,000 symbols apart, so the second takes
+       the alignment delay below 0
+     - the first move applied and the second refused, lock lost and found again
    * - ``header_miss``
      - the header of the superframe after lock sent as random symbols
      - lock kept and that superframe delivered
@@ -853,10 +858,10 @@ open. The model takes them as follows, each the most literal reading we found.
 - The ask for a move clears the doubt history after the asking reference has
   entered it, so its own change is cleared too.
 - The erased window of a response move counts in neither ``erased`` status field.
-- When a garbled reference raises doubt, an interval from ``T + 1`` to ``m − 1``
-  that has begun to leave by the step of the decision (aligned beat ``b + 5 − K``
-  for a decision of aligned beat ``b``) keeps its record, and the others are erased
-  whole.
+- When a garbled reference raises doubt, the intervals from ``T + 1`` to ``m − 1``
+  are erased from the first symbol that leaves after the step of the decision on,
+  so an interval that has begun to leave loses its remaining symbols. A decision of
+  aligned beat ``b`` is seen by the output from aligned beat ``b + 6 − K``.
 - Clearing the doubt history clears the two older errors and the three change
   flags. The error of the latest reference is the home error of the position
   search, which is not cleared, so the next change is taken against it.

@@ -461,21 +461,22 @@ class frame_model #(
     if (decision[pol].exists(earlier[pol].seq[i])) decision[pol][earlier[pol].seq[i]][2] = 1'b1;
   endfunction
 
-  // Whether an interval has begun to leave by the step that decides the references of
+  // First aligned symbol still to leave after the step that decides the references of
   // an aligned beat. The unit decides DECIDE_LAG steps after forming the beat, the
   // model COUNT_DELAY steps after it.
-  function automatic bit begun_to_leave(interval_t interval, longint number);
-    if (interval.seq.size() == 0) return 1'b1;
-    return interval.seq[0] < (number + DECIDE_LAG - K + 2) * LANES;
+  function automatic longint first_to_leave(longint number);
+    return (number + DECIDE_LAG - K + 2) * LANES;
   endfunction
 
-  // A garbled reference erases the decided intervals after the trusted reference.
+  // A garbled reference erases what is left of the decided intervals after the trusted
+  // reference.
   function void erase_trusted(int pol, longint number, longint last);
     foreach (decided[pol][i])
-    if (decided[pol][i].number > trusted[pol] && decided[pol][i].number < last &&
-        !begun_to_leave(decided[pol][i], number))
+    if (decided[pol][i].number > trusted[pol] && decided[pol][i].number < last)
       foreach (decided[pol][i].seq[j])
-      if (decision[pol].exists(decided[pol][i].seq[j])) decision[pol][decided[pol][i].seq[j]][2] = 1'b1;
+      if (decided[pol][i].seq[j] >= first_to_leave(number) &&
+          decision[pol].exists(decided[pol][i].seq[j]))
+        decision[pol][decided[pol][i].seq[j]][2] = 1'b1;
   endfunction
 
   // A hold decision erases its interval and settles once two references after the

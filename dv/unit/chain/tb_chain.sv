@@ -1341,6 +1341,19 @@ module tb_chain #(
     if (frame_valid) compare_frame();
   endtask
 
+  // Kept payload in the erased window of an announced move, by transmit position. The
+  // window runs from 5 positions before the first symbol of the new response to 4
+  // positions past the last one dropped or copied.
+  function automatic int unsigned move_window_kept(int pol);
+    longint first;
+    int unsigned kept;
+    first = longint'(stim.shift_at[0]) - (moved_by < 0 ? -moved_by : 0);
+    kept = 0;
+    for (longint position = first - 5; position <= first + 4 + abs_value(moved_by); position++)
+    if (is_payload(position) && outcome_at(pol, position) == OUTCOME_KEPT) kept++;
+    return kept;
+  endfunction
+
   // ANNOUNCED MOVES
   // With +announce every move of the stream goes with the beat that holds its first
   // moved symbol, as a re-centre of the CD response sends it. A stream that skips
@@ -1604,12 +1617,8 @@ module tb_chain #(
           require(model.frame.lock_lost_events == 0, "frame lock held through the announced move");
           require(model.frame.response_moves == 1, "the announced move applied");
           for (int pol = 0; pol < 2; pol++)
-          require(window_erased[pol] <= 10 + abs_value(moved_by), $sformatf(
-                  "at most %0d payload symbols erased on tx %0d around the announced move (%0d)",
-                  10 + abs_value(moved_by),
-                  pol,
-                  window_erased[pol]
-                  ));
+          require(move_window_kept(pol) == 0, $sformatf(
+                  "every payload symbol of the window of the announced move erased on tx %0d", pol));
         end else if (moved_by >= -SHIFT_REACH && moved_by <= SHIFT_REACH) begin
           require(model.frame.lock_lost_events == 0, "frame lock held through the followed move");
           for (int pol = 0; pol < 2; pol++)
