@@ -721,6 +721,12 @@ Beyond the comparison with the model, the testbench checks:
      - 24 slips of alternating sign, each on a pilot, 40 intervals apart
      - every slip accepted on both polarizations, and no payload of the interval
        that the slipped pilot closes delivered wrong and unerased
+   * - ``slip_near_pilots``
+     - no IF, no linewidth, Es/N0 30 dB, 20 carrier turns of ±47° alternating in
+       sign, each on a pilot, 2 or 4 symbols before it, or 1 or 3 symbols after it
+       (the receiver slips there with a weak jump)
+     - every slip accepted on both polarizations, and no payload of the interval
+       that the pilot closes delivered wrong and unerased
    * - ``slip_back``
      - a slip and its return 28 symbols later, inside one interval
      - an erased interval

@@ -745,6 +745,8 @@ module tb_chain #(
   // the pilot closes leaves with the old rotation and nothing ahead of the pilot is
   // wrong. Each event keeps the payload of that interval and of the one after it.
   localparam int PILOT_SLIPS = 24;
+  localparam int NEAR_SLIPS = 20;
+  localparam int NEAR_OFFSETS[5] = '{0, -2, -4, 1, 3};  // turn against its pilot
   longint unsigned pilot_slip_at[$];  // symbol count of each slipped pilot
   int unsigned pilot_ahead_wrong[PILOT_SLIPS][2];
   int unsigned pilot_ahead_erased[PILOT_SLIPS][2];
@@ -981,6 +983,19 @@ module tb_chain #(
           first = symbol_at(event_sf, HDR_LEN + (10 + 40 * i) * PILOT_PERIOD + PILOT_PERIOD - 1);
           stim.slip_at.push_back(first);
           stim.slip_quadrants.push_back(i % 2 == 0 ? 1 : -1);
+          pilot_slip_at.push_back(first);
+        end
+      end
+      // Carrier turns of 47 degrees, which make the receiver slip with a weak jump, on a
+      // pilot and up to four symbols either side of it, alternating in sign
+      "slip_near_pilots": begin
+        stim.if_rs = 0.0;
+        stim.linewidth_rs = 0.0;
+        stim.snr_db = 30.0;
+        for (int i = 0; i < NEAR_SLIPS; i++) begin
+          first = symbol_at(event_sf, HDR_LEN + (10 + 40 * i) * PILOT_PERIOD + PILOT_PERIOD - 1);
+          stim.turn_at.push_back(first + NEAR_OFFSETS[i%5]);
+          stim.turn_rad.push_back((i % 2 == 0 ? 47.0 : -47.0) * 3.14159265358979 / 180.0);
           pilot_slip_at.push_back(first);
         end
       end
@@ -1579,6 +1594,9 @@ module tb_chain #(
       "slip_pilots":
       require(model.frame.slip_events[0] >= PILOT_SLIPS && model.frame.slip_events[1] >= PILOT_SLIPS,
               "every slip on a pilot accepted on both polarizations");
+      "slip_near_pilots":
+      require(model.frame.slip_events[0] >= NEAR_SLIPS && model.frame.slip_events[1] >= NEAR_SLIPS,
+              "every slip near a pilot accepted on both polarizations");
       "slip_pilot", "slip_end", "slip_beat":
       require(model.frame.slip_events[0] + model.frame.slip_events[1] >= 1, "a corrected slip");
       "slip_back": require(model.frame.erased_events[0] >= 1, "an erased interval");
