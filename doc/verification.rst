@@ -724,9 +724,10 @@ Beyond the comparison with the model, the testbench checks:
    * - ``slip_near_pilots``
      - no IF, no linewidth, Es/N0 30 dB, 20 carrier turns of ±47° alternating in
        sign, each on a pilot, 2 or 4 symbols before it, or 1 or 3 symbols after it
-       (the receiver slips there with a weak jump)
-     - every slip accepted on both polarizations, and no payload of the interval
-       that the pilot closes delivered wrong and unerased
+       (the receiver slips there with a weak jump at about half of the turns, and
+       otherwise follows)
+     - five slips accepted and one localized on both polarizations, and no payload
+       of the interval that the pilot closes delivered wrong and unerased
    * - ``slip_back``
      - a slip and its return 28 symbols later, inside one interval
      - an erased interval
@@ -878,9 +879,17 @@ open. The model takes them as follows, each the most literal reading we found.
 Status of the chain tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every chain test at 16 lanes but ``chain_slip_back_iso`` passes against the model
-beat for beat, and the six 80-lane chain tests other than
-the sweep pass in the regression list. The model
+The chain tests follow the frame section with its five-symbol search, alignment
+doubt, response moves, quiet references and the reach to the end of the rising
+beat. With the pdsp_frame that implements those rules, every chain test at 16 lanes
+in the CI set passes against the model beat for beat, and so do ``chain_shift_pos1``
+to ``_pos6``, ``chain_shift_neg1`` to ``_neg6``, the seven ``chain_move`` tests and
+``chain_slip_pilots``. ``chain_slip_near_pilots`` agreed with the RTL beat for beat
+and delivered nothing wrong, but its first run asked for a slip at every turn, which
+noise does not give (11 and 12 slips of 20 turns), and it has not run with its
+present requirement. The pdsp_frame before those rules fails every chain test on
+the model at its first doubt. The 80-lane chain tests have not run with these rules.
+The model
 follows the step flag of pdsp_foe (settling from reset, from every restart and from
 every update above the step level, and the step detector on a window of
 ⌈128/LANES⌉ beats), erases the R beats ahead of a rising step mark at frame's
@@ -894,8 +903,16 @@ with no weak symbol inside one interval, which frame's limits list as left rotat
 and unflagged, so the erased interval it asks for cannot occur.
 ``chain_slip_back_weak`` covers the pattern that the ambiguity rule does catch.
 ``chain_shift_pos2`` once left 10 symbols of transmit Y wrong between the move and
-the first moved reference, one of frame's stated limits. On this tree it passes,
-with no interval delivered wrong and nothing wrong where noise left the symbol clear.
+the first moved reference, one of frame's stated limits. With the alignment doubt
+it passes, with no interval delivered wrong and nothing wrong where noise left the
+symbol clear. A followed move of 1 to 5 symbols erases 12 to 18 intervals per
+polarization, and a move of 6 keeps erasing until frame has relocked, with 34 to 40
+doubts raised on the way. Every slip of ``chain_slip_pilots`` carries no jump,
+because a quarter turn of the carrier leaves the fourth power unchanged, so frame
+erases the interval the pilot closes and the ones on either side of it whole (189
+payload symbols per polarization) and never localizes it. In ``chain_move_neg8``
+tx Y also accepted one slip with three erased intervals in the superframe after the
+move, which the test does not trace to the move.
 
 At 80 lanes the estimator's block spans five times the symbols, so every
 scenario's events and end move two superframes later, and a restart scenario runs
@@ -912,7 +929,8 @@ the 64 beats after the step delivered.
 
 ``chain_step_sweep`` passes. The steps of 1 GHz and more are flagged 1 to 10 beats
 after them (12 stated), the smaller ones 11 to 40 beats after them (47 stated), each
-step has one flag episode, and the longest run is one symbol.
+step has one flag episode, and the longest run is one symbol. With the reset m_fast
+of 1 a followed step of 300 to 750 MHz keeps its flag for 64 to 101 beats.
 ``chain_step_sweep_80`` agrees with the model and meets the latency, the erasure
 under the flag and the run limit at every step, with the steps of 1 GHz and more
 flagged 4 to 6 beats after them (6 stated). It stays known. Its last run counted
@@ -921,7 +939,7 @@ flagged beat, which every step met, and it failed the release at the −5 GHz st
 whose flag episode of 1,515 beats covered a header. It has not run with the
 present rules.
 ``chain_freq_step_pos`` and ``chain_freq_step_neg`` pass with their steps flagged
-34 beats after them and 432 and 400 beats flagged. Before the step detector and the
+34 beats after them and 64 and 80 beats flagged. Before the step detector and the
 reach, the step from −3.5 to +3.5 GHz was flagged 32 beats after it and left 126
 symbols of tx X wrong and not erased in a run of 487 positions, because an aliasing
 step shows only a few degrees per symbol to the beat condition of the step flag.
