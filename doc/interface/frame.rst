@@ -836,8 +836,11 @@ of ±1 to ±4 at lanes 0, 7, 9 and ``LANES − 1``, while the channel moves the 
 by the same amount at that symbol and garbles the nine symbols around it as the
 equalizer would. It fails on any wrong unflagged payload symbol, on a loss of lock,
 on a window with fewer than six erased payload symbols per polarization, and on any
-payload erased from three intervals after the move on. ``frame_cdc_moves_80`` runs six
-such moves at 80 lanes, at lanes 0, 40, 79 and ``LANES − 1``.
+payload erased from three intervals after the move on. A last case makes three moves
+of +4, 2,000 symbols apart, so that the third leaves the delay room. It checks that
+lock is lost exactly once, that no wrong symbol leaves unflagged, that superframe 3
+is not delivered and that superframe 4 is. ``frame_cdc_moves_80`` runs six single
+moves at 80 lanes, at lanes 0, 40, 79 and ``LANES − 1``, and the same last case.
 
 The test ``frame_pilot_slip`` (run by ``make test``) places a slip with a reliable
 jump (``rel`` 200) on a reference of tx X, with a weak symbol 26 symbols ahead of
