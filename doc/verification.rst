@@ -766,10 +766,12 @@ Beyond the comparison with the model, the testbench checks:
        window of 10 + \|n\| positions erased, and a superframe of payload
        delivered afterwards. The payload erased from one interval before the move
        to a superframe after it is printed
-   * - ``move_twice_pos7``
+   * - ``move_twice_pos7``, ``move_twice_skew``
      - two announced moves of +7 symbols, 20,000 symbols apart, so the second takes
        the alignment delay below 0
-     - the first move applied and the second refused, lock lost and found again
+     - the first move applied and the second refused, lock lost and found again.
+       ``move_twice_skew`` adds a skew of 8 symbols (``+skew=8``), so the two
+       polarizations have different delays and switch positions
    * - ``header_miss``
      - the header of the superframe after lock sent as random symbols
      - lock kept and that superframe delivered

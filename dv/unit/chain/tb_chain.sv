@@ -924,7 +924,7 @@ module tb_chain #(
   localparam int EVENT_SF = LANES > 16 ? 5 : 3;
 
   function automatic void setup(string name);
-    int permille, eighths, event_sf, moved;
+    int permille, eighths, event_sf, moved, skew_symbols;
     longint unsigned first, reference;
     event_sf = EVENT_SF;
     watch_from = longint'(1) << 62;
@@ -1124,6 +1124,8 @@ module tb_chain #(
       end
       default: $fatal(1, "unknown scenario %s", name);
     endcase
+    // +skew=N delays output Y by N symbols in any scenario
+    if ($value$plusargs("skew=%d", skew_symbols)) stim.skew = skew_symbols;
     if (name == "if_pos" || name == "if_neg" || name == "fast" || name == "aposteriori")
       if_target = stim.if_rs;
     // a restart at 80 lanes needs three more superframes before lock is found again
