@@ -828,8 +828,11 @@ keeps the outcome of every delivered payload position and checks, per step:
   leaves unerased. The reach covers the symbols ahead of the flag, since L is
   below R, and the hold decisions cover the flagged beats.
 - The payload of the interval that follows the one closed by the second reference
-  after the last flagged beat leaves unerased on both polarizations. That pair of
-  references settles the hold, and payload leaves again from the next interval.
+  after the last flagged beat leaves unerased on both polarizations, unless the
+  ordinary slip decision of that interval erases it, as the frame section allows.
+  The model marks the symbols that their own interval's decision erased, and the
+  testbench takes those from it. That pair of references settles the hold, and
+  payload leaves again from the next interval.
   When the header of that interval's superframe lies inside the erased span, it
   may be missed, and the frame section's "Delivery" then erases the superframe
   whole, so an erased interval there passes when the first payload interval of

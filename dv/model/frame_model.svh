@@ -198,6 +198,11 @@ class frame_model #(
   int unsigned max_count;  // largest count of one beat on one polarization
 
   beat_t out_q[$];
+  // Per output beat, the lanes whose erasure is the record of their own interval's
+  // ordinary decision, for the testbench's release rule of a flag episode
+  logic [1:0][LANES-1:0] own_q[$];
+  bit own[2][longint];  // aligned symbols erased by their own interval's decision
+  logic [1:0][LANES-1:0] own_beat;
   item_t next_q[$];
 
   function new(frame_cfg_t frame_cfg);
@@ -246,6 +251,7 @@ class frame_model #(
       clear_interval(previous[port]);
       clear_interval(earlier[port]);
       decision[port].delete();
+      own[port].delete();
       slip_events[port] = 0;
       localized_events[port] = 0;
       late_events[port] = 0;
@@ -306,6 +312,7 @@ class frame_model #(
     counts_wait.delete();
     max_count = 0;
     out_q.delete();
+    own_q.delete();
     next_q.delete();
   endfunction
 
@@ -551,6 +558,7 @@ class frame_model #(
       end
       if (whole) erase = 1'b1;
       decision[pol][interval.seq[i]] = {erase, 2'(rotation)};
+      if (erase) own[pol][interval.seq[i]] = 1'b1;
     end
 
     // A change that is not localized, or one localized before and now contradicted,
@@ -795,6 +803,13 @@ class frame_model #(
     int unsigned s;
     bit erase_all;
     out = '0;
+    own_beat = '0;
+    for (int pol = 0; pol < 2; pol++)
+    for (int lane = 0; lane < LANES; lane++)
+    if (own[pol].exists(beat.sym[pol][lane].seq)) begin
+      own_beat[pol][lane] = 1'b1;
+      own[pol].delete(beat.sym[pol][lane].seq);
+    end
     while (reach_q.size() != 0 && reach_q[0].beat < number) void'(reach_q.pop_front());
     for (int pol = 0; pol < 2; pol++)
     while (move_windows[pol].size() != 0 &&
@@ -953,6 +968,7 @@ class frame_model #(
     refused_clock(n);
     steps++;
     out_q.push_back(out);
+    own_q.push_back(n >= K - 1 ? own_beat : '0);
     next_q.push_back('{1'b1, out});
   endfunction
 

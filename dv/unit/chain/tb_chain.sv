@@ -347,11 +347,14 @@ module tb_chain #(
     check_field("frame", beat, lane, {pol, ".llr1"}, longint'(expected.llr1), longint'(seen.llr1));
   endfunction
 
+  logic [1:0][LANES-1:0] own_seen;  // lanes erased by their own interval's decision
+
   function automatic void compare_frame();
     model_t::frame_beat_t expected;
     if (model.frame.out_q.size() == 0)
       mismatch("frame", count_frame, -1, "valid", "no beat", "a beat");
     expected = model.frame.out_q.pop_front();
+    own_seen = model.frame.own_q.pop_front();
     // o_index has a meaning only on beats with a kept symbol
     for (int lane = 0; lane < LANES; lane++)
     if (expected.x[lane].keep || expected.y[lane].keep) begin
@@ -404,7 +407,8 @@ module tb_chain #(
   typedef enum byte unsigned {
     OUTCOME_NONE,
     OUTCOME_ERASED,
-    OUTCOME_KEPT
+    OUTCOME_KEPT,
+    OUTCOME_OWN  // erased by the ordinary decision of its own interval
   } outcome_e;
   outcome_e outcome[2][$];  // by transmit position, payload only
   bit track_steps;
@@ -460,10 +464,10 @@ module tb_chain #(
     end
   endfunction
 
-  function automatic void record_outcome(int pol, longint position, bit erased);
+  function automatic void record_outcome(int pol, longint position, bit erased, bit own);
     if (position < 0) return;
     while (longint'(outcome[pol].size()) <= position) outcome[pol].push_back(OUTCOME_NONE);
-    outcome[pol][position] = erased ? OUTCOME_ERASED : OUTCOME_KEPT;
+    outcome[pol][position] = !erased ? OUTCOME_KEPT : own ? OUTCOME_OWN : OUTCOME_ERASED;
   endfunction
 
   function automatic outcome_e outcome_at(int pol, longint position);
@@ -518,10 +522,12 @@ module tb_chain #(
     return position;
   endfunction
 
+  // The frame section lets the ordinary decision of that interval erase it.
   function automatic int unsigned lost_in_interval(int pol, longint first);
     int unsigned lost = 0;
     for (longint position = first; position < first + PILOT_PERIOD; position++)
-    if (is_payload(position) && outcome_at(pol, position) != OUTCOME_KEPT) lost++;
+    if (is_payload(position) && !(outcome_at(pol, position) inside {OUTCOME_KEPT, OUTCOME_OWN}))
+      lost++;
     return lost;
   endfunction
 
@@ -709,7 +715,7 @@ module tb_chain #(
     end
     if (stim.corrupt_sf >= 0 && (position + longint'(stim.sf_start)) / SF_LEN == stim.corrupt_sf)
       corrupt_kept[pol]++;
-    record_outcome(pol, position, seen.erase);
+    record_outcome(pol, position, seen.erase, own_seen[pol][lane]);
     if (seen.erase) begin
       if (position >= watch_from) watched_erased[pol]++;
       if (position >= window_from && position < window_to) window_erased[pol]++;
