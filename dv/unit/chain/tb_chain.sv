@@ -204,8 +204,18 @@ module tb_chain #(
   int unsigned foe_flagged;  // foe beats with the step flag
 
   // REPORTING
+  // +mismatches=N reports the first N mismatches before the test stops, for debugging.
+  int unsigned mismatches_seen;
+  int unsigned mismatch_limit;
+
   function automatic void mismatch(string unit, int unsigned beat, int lane, string field,
                                    string expected, string seen);
+    mismatches_seen++;
+    if (mismatches_seen < mismatch_limit) begin
+      $display("mismatch: %s beat %0d lane %0d %s: expected %s, seen %s (cycle %0d)", unit, beat,
+               lane, field, expected, seen, cycle);
+      return;
+    end
     $error("%s beat %0d lane %0d %s: expected %s, seen %s (cycle %0d)", unit, beat, lane, field,
            expected, seen, cycle);
     $fatal(1, "chain mismatch in %s", unit);
@@ -1572,6 +1582,7 @@ module tb_chain #(
     $display(
         "payload wrong and not erased where noise left the symbol %0.0f degrees clear: %0d/%0d",
         stim.clear_deg, unexplained[0], unexplained[1]);
+    if (mismatches_seen != 0) $fatal(1, "%0d chain mismatches", mismatches_seen);
     check_scenario();
   endfunction
 
@@ -1803,6 +1814,7 @@ module tb_chain #(
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     isolate = $test$plusargs("isolate");
     announce = $test$plusargs("announce");
+    if (!$value$plusargs("mismatches=%d", mismatch_limit)) mismatch_limit = 1;
     again = $test$plusargs("again");
     strict = !$test$plusargs("allow_silent");
     wrong_key = '{-1, -1};
