@@ -893,7 +893,19 @@ to ``_pos6``, ``chain_shift_neg1`` to ``_neg6``, the seven ``chain_move`` tests 
 and delivered nothing wrong, but its first run asked for a slip at every turn, which
 noise does not give (11 and 12 slips of 20 turns), and it has not run with its
 present requirement. The pdsp_frame before those rules fails every chain test on
-the model at its first doubt. The 80-lane chain tests have not run with these rules.
+the model at its first doubt. At 80 lanes ``chain_basic_80``,
+``chain_phase_quarter_80``, ``chain_slip_pilot_80_iso``, ``chain_slip_beat_80_iso``,
+``chain_reset_80_iso`` and ``chain_slip_two_80`` pass with these rules.
+
+``chain_move_twice_skew`` fails (known). Output Y is 8 symbols late, so the delays at
+lock are 18 on tx X and 10 on tx Y, and the first move of +7 takes them to 11 and 3.
+The second would take tx Y to −4, so by the frame section's "Response moves" it is
+applied on neither polarization, and every decision of tx X then erases its
+interval until frame has relocked. The RTL counts no erasure on tx X in those 248
+decisions (frame steps 11,514 to 12,503), as if tx X had taken the move, while
+tx Y, the restart and the relock agree with the model. No delivered symbol differs,
+because the superframe after the restart is delivered erased. Without the skew
+(``chain_move_twice_pos7``) both delays leave the range and the test passes.
 The model
 follows the step flag of pdsp_foe (settling from reset, from every restart and from
 every update above the step level, and the step detector on a window of
