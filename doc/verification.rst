@@ -887,12 +887,10 @@ Status of the chain tests
 The chain tests follow the frame section with its five-symbol search, alignment
 doubt, response moves, quiet references and the reach to the end of the rising
 beat. With the pdsp_frame that implements those rules, every chain test at 16 lanes
-in the CI set passes against the model beat for beat, and so do ``chain_shift_pos1``
-to ``_pos6``, ``chain_shift_neg1`` to ``_neg6``, the seven ``chain_move`` tests and
-``chain_slip_pilots``. ``chain_slip_near_pilots`` agreed with the RTL beat for beat
-and delivered nothing wrong, but its first run asked for a slip at every turn, which
-noise does not give (11 and 12 slips of 20 turns), and it has not run with its
-present requirement. The pdsp_frame before those rules fails every chain test on
+in the CI set passes against the model beat for beat, among them
+``chain_shift_pos1`` to ``_pos6``, ``chain_shift_neg1`` to ``_neg6``, the seven
+announced-move tests, ``chain_slip_pilots`` and ``chain_slip_near_pilots`` (11 and 12
+of its 20 turns slip, 8 and 12 of them localized). The pdsp_frame before those rules fails every chain test on
 the model at its first doubt. At 80 lanes ``chain_basic_80``,
 ``chain_phase_quarter_80``, ``chain_slip_pilot_80_iso``, ``chain_slip_beat_80_iso``,
 ``chain_reset_80_iso`` and ``chain_slip_two_80`` pass with these rules.
