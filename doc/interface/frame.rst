@@ -425,8 +425,8 @@ different positions.
 
 Doubt is a flag ``Q`` of the slip state, together with a trusted reference ``T`` and
 a probation count ``P`` (all reset to 0). A decision of interval ``m`` outside doubt
-and hold, with ``P = 0``, whose reference ``m + 1`` has a home run of at least 4 and
-matches ``A`` sets ``T = m − 3``, the first of five references in a row on ``A``. A
+and hold, with ``P = 0``, whose reference ``m + 1`` has a home run of at least 6 and
+matches ``A`` sets ``T = m − 5``, the first of seven references in a row on ``A``. A
 decision whose reference ``m + 1`` is garbled, or differs from ``A`` while ``P`` is
 not 0, raises ``Q`` when it would not be a hold decision
 without it (``H`` and ``Q`` clear, no mark in interval ``m`` and no move asked for at
@@ -439,8 +439,11 @@ While ``Q`` is set every decision is a hold decision (see "Step erasure"), and i
 settles only when the home run at reference ``m + 1`` has reached 3, so that four
 references in a row agree. The decision that settles a doubt sets ``P`` to 8, and
 every later decision outside hold takes 1 from it. A move that is asked for clears
-``Q``, and the hold of its mark takes over. When the lock machine does not take the move, the references
-stay garbled and raise ``Q`` again. The decision that raises ``Q`` counts one
+``Q``, and the hold of its mark takes over. The decision at which a move is asked for also erases every
+interval from ``T + 1`` to ``m``, as a raised doubt does, because a move found by the
+search can follow references that matched by chance and raised no doubt. When the
+lock machine does not take the move, the references stay garbled and raise ``Q``
+again. The decision that raises ``Q`` counts one
 erasure, as every decision that erases its interval whole does.
 
 So a move, followed or not, is erased from the last reference that is trusted
@@ -472,12 +475,12 @@ three references:
   ``s²·2/3 = 2.7·10⁻⁵``.
 
 That is about ``5·10⁻⁵`` per reference, or one false doubt per polarization in about
-20 superframes. A false doubt erases the intervals from ``T + 1``, about four before
-the event, to the home run of 3 after it, about 9 intervals (580 symbols), which is
-under 0.05% of the payload. On moved data a reference is garbled with probability 3/8
+20 superframes. A false doubt erases the intervals from ``T + 1``, about six before
+the event, to the home run of 3 after it, about 11 intervals (700 symbols), which is
+under 0.06% of the payload. On moved data a reference is garbled with probability 3/8
 by the first rule alone. The trusted reference lies in moved data only when the
-five references after the move all match ``A`` by chance, ``4⁻⁵`` (one move in
-1,000).
+seven references after the move all match ``A`` by chance, ``4⁻⁷`` (one move in
+16,000).
 
 A decision of aligned beat ``b`` is made in step ``b + 5``, while the output carries
 aligned beat ``b + 5 − K``, so the erasure reaches back about ``49·LANES`` symbols
@@ -759,8 +762,8 @@ left. Each one leaves payload wrongly corrected and unflagged.
 * A rotation that still changes between pilots after the step flag has dropped,
   or one that changes from symbol to symbol more than ``R`` beats before the flag
   is raised.
-* Moved data at a wrong position leaves unerased when the five references after
-  the move all match the accepted rotation by chance (about one move in 1,000), so
+* Moved data at a wrong position leaves unerased when the seven references after
+  the move all match the accepted rotation by chance (about one move in 16,000), so
   that the trusted reference lies after the move, when no reference is garbled
   before the intervals of moved data have begun to leave (12 intervals at 16 lanes,
   61 at 80 lanes), or when a doubt ends by chance and eight more references match
@@ -862,7 +865,8 @@ runner-up has ``rel`` 50. The first must be localized and the second erased with
 its whole interval.
 
 The test ``frame_reach`` (run by ``make test``) turns the data by 90° per symbol for
-3,000 symbols or ``R + 70`` beats, whichever is longer, as an aliasing step does,
+3,001 symbols or ``R + 70`` beats and one symbol, whichever is longer, as an
+aliasing step does, so that the data ends one quadrant on,
 and raises the flag exactly ``R`` beats after the beat that holds the first turned
 symbol. The turn starts where every reference carries rotation 0, so that no slip
 decision erases the turned data and only the reach covers it. With the flag one beat

@@ -31,7 +31,7 @@ class frame_model #(
   localparam int DELAY_MAX = 8 + 4 * FRAME_SHIFT_MAX;
   localparam int DELAY_ROOM = 2 * FRAME_SHIFT_MAX;  // delay of the output with the later header end
   localparam int REACH = K - 3;  // beats before a rising mark that are erased
-  localparam int TRUST_RUN = 4;  // home run of a reference that sets the trusted one
+  localparam int TRUST_RUN = 6;  // home run of a reference that sets the trusted one
   localparam int DOUBT_RUN = 3;  // home run that ends a doubt
   localparam int PROBATION = 8;  // decisions after a doubt on which a disagreement doubts again
   localparam int NEAR = 5;  // symbols either side of a reference where a jump stops localization
@@ -488,7 +488,7 @@ class frame_model #(
 
   // A hold decision erases its interval and settles once two references after the
   // last mark agree, and under doubt once the home run is back.
-  function void decide_hold(int pol, int e, bit late, bit raise, longint number);
+  function void decide_hold(int pol, int e, bit late, bit raise, bit asked, longint number);
     bit settle, changed, doubted;
     interval_t interval;
     interval = previous[pol];
@@ -498,10 +498,8 @@ class frame_model #(
     changed = settle && e_last[pol] != accepted[pol];
     foreach (interval.seq[i]) decision[pol][interval.seq[i]] = {1'b1, 2'(accepted[pol])};
     if (late) erase_earlier(pol);
-    if (raise) begin
-      erase_trusted(pol, number, interval.number);
-      doubt_events[pol]++;
-    end
+    if (raise || asked) erase_trusted(pol, number, interval.number);
+    if (raise) doubt_events[pol]++;
     if (settle) accepted[pol] = e_last[pol];
     if (settle && doubted) probation[pol] = PROBATION;
     hold[pol] = !settle;
@@ -530,11 +528,11 @@ class frame_model #(
     raise = (garbled || (probation[pol] != 0 && e != accepted[pol])) && !hold[pol] &&
         !doubt[pol] && !interval.marked && !asked;
     if (hold[pol] || doubt[pol] || interval.marked || asked || raise) begin
-      decide_hold(pol, e, late, raise, number);
+      decide_hold(pol, e, late, raise, asked, number);
       return;
     end
     if (probation[pol] == 0 && search_run[pol][SHIFT_MAX] >= TRUST_RUN && e == accepted[pol])
-      trusted[pol] = interval.number - 3;
+      trusted[pol] = interval.number - TRUST_RUN + 1;
     if (probation[pol] != 0) probation[pol]--;
     dis = e_last[pol] != accepted[pol];
     conf = dis && e == e_last[pol];
