@@ -946,13 +946,16 @@ the 64 beats after the step delivered.
 after them (12 stated), the smaller ones 11 to 40 beats after them (47 stated), each
 step has one flag episode, and the longest run is one symbol. With the reset m_fast
 of 1 a followed step of 300 to 750 MHz keeps its flag for 64 to 101 beats.
-``chain_step_sweep_80`` agrees with the model and meets the latency, the erasure
-under the flag and the run limit at every step, with the steps of 1 GHz and more
-flagged 4 to 6 beats after them (6 stated). It stays known. Its last run counted
-the payload ahead of the reach from the step's own beat rather than from the first
-flagged beat, which every step met, and it failed the release at the −5 GHz step,
-whose flag episode of 1,515 beats covered a header. It has not run with the
-present rules.
+``chain_step_sweep_80`` agrees with the model beat for beat with the present frame
+rules and meets the latency, the reach, the erasure under the flag, every flag
+episode and the run limit at every step, with the steps of 1 GHz and more flagged 4
+to 6 beats after them (6 stated) and the followed steps flagged for 64 to 119 beats.
+It stays known. It fails the release at its last step, −7 GHz from +3.5 GHz, whose
+flag episode lasts 539 beats: the interval where payload should leave again (or
+the first payload interval of the next superframe, when a header lay in the erased
+span) is erased whole on both polarizations, and not by its own decision. Which rule
+erases it has not been traced. The earlier cases of this test, the release at the
+−5 GHz step and the count ahead of the reach, are met.
 ``chain_freq_step_pos`` and ``chain_freq_step_neg`` pass with their steps flagged
 34 beats after them and 64 and 80 beats flagged. Before the step detector and the
 reach, the step from −3.5 to +3.5 GHz was flagged 32 beats after it and left 126
