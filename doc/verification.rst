@@ -868,7 +868,8 @@ open. The model takes them as follows, each the most literal reading we found.
 - A response move that is not applied acts as ``i_restart`` in the clock after the
   later of the two switches would have been formed.
 - The ask for a move clears the doubt history after the asking reference has
-  entered it, so its own change is cleared too.
+  entered it, so its own change is cleared too. The erasure back to ``T + 1`` at
+  that decision spares what has already left, as a raised doubt does.
 - The erased window of a response move counts in neither ``erased`` status field.
 - When a garbled reference raises doubt, the intervals from ``T + 1`` to ``m − 1``
   are erased from the first symbol that leaves after the step of the decision on,
