@@ -674,6 +674,11 @@ Beyond the comparison with the model, the testbench checks:
   correction can turn it. At 14 dB about 6% of the symbols are not clear by
   calculation, and a lone noise error among them is still allowed by the interval
   rule;
+- every payload symbol of a flagged input beat, of a gap of at most R beats between
+  two flagged beats and of the raw positions ahead of the first flagged beat that
+  frame's reach must cover leaves erased (the frame section's "Step erasure"). The
+  testbench keeps the outcome of every delivered payload position for this, and
+  skips the check after a reset, which drops the beats in flight;
 - no run of wrong payload symbols that are not erased is longer than two pilot
   intervals (128 transmit positions) on either polarization. A run spans from its
   first to its last wrong unerased symbol and ends only after more than 8 right
@@ -712,6 +717,17 @@ Beyond the comparison with the model, the testbench checks:
    * - ``slip_pilot``, ``slip_end``, ``slip_beat``
      - a quadrant slip on a pilot, near a superframe end, on lane 0 of a beat
      - a slip accepted by frame
+   * - ``slip_pilots``
+     - 24 slips of alternating sign, each on a pilot, 40 intervals apart
+     - every slip accepted on both polarizations, and no payload of the interval
+       that the slipped pilot closes delivered wrong and unerased
+   * - ``slip_near_pilots``
+     - no IF, no linewidth, Es/N0 30 dB, 20 carrier turns of ±47° alternating in
+       sign, each on a pilot, 2 or 4 symbols before it, or 1 or 3 symbols after it
+       (the receiver slips there with a weak jump at about half of the turns, and
+       otherwise follows)
+     - five slips accepted and one localized on both polarizations, and no payload
+       of the interval that the pilot closes delivered wrong and unerased
    * - ``slip_back``
      - a slip and its return 28 symbols later, inside one interval
      - an erased interval
@@ -732,9 +748,30 @@ Beyond the comparison with the model, the testbench checks:
      - laser step of ±300 MHz at s = 30,000
      - frame lock held, the step rules below, and half a superframe of payload
        unerased from the second pilot after the last flagged beat
-   * - ``shift_pos1``, ``shift_neg1``, ``shift_pos2``, ``shift_neg2``
-     - the stream moved by +1, −1, +2 or −2 symbols at s = 30,000 while locked
-     - a superframe of payload delivered right afterwards
+   * - ``shift_pos1`` to ``shift_pos5``, ``shift_neg1`` to ``shift_neg5``
+     - the stream moved by +1 to +5 or −1 to −5 symbols at s = 30,000 while locked
+       (positive skips symbols), with no move in the side data
+     - lock kept, no payload erased in the superframe from the relock time
+       (1,024 + 5·LANES symbols) after the move on, and a superframe of payload
+       delivered right afterwards
+   * - ``shift_pos6``, ``shift_neg6``
+     - the stream moved by +6 or −6 symbols, beyond frame's search
+     - lock lost and found again, and a superframe of payload delivered afterwards
+   * - ``move_pos1``, ``move_neg1``, ``move_pos4``, ``move_neg4``, ``move_pos7``,
+       ``move_neg8``
+     - the stream moved as in ``shift`` (``+announce``), with the move in the side
+       data of the beat that holds its first moved symbol, as cdc sends a re-centre
+       (positive when symbols arrive again)
+     - the move applied, lock kept, every payload symbol of the frame section's
+       window of 10 + \|n\| positions erased, and a superframe of payload
+       delivered afterwards. The payload erased from one interval before the move
+       to a superframe after it is printed
+   * - ``move_twice_pos7``, ``move_twice_skew``
+     - two announced moves of +7 symbols, 20,000 symbols apart, so the second takes
+       the alignment delay below 0
+     - the first move applied and the second refused, lock lost and found again.
+       ``move_twice_skew`` adds a skew of 8 symbols (``+skew=8``), so the two
+       polarizations have different delays and switch positions
    * - ``header_miss``
      - the header of the superframe after lock sent as random symbols
      - lock kept and that superframe delivered
@@ -771,7 +808,8 @@ Carrier steps
 ~~~~~~~~~~~~~
 
 The laser step and sweep scenarios hold every carrier step to the step flag of
-pdsp_foe and the step erasure of pdsp_frame. We take L as the beats from the beat
+pdsp_foe and the step erasure of pdsp_frame, beside the check of every flag episode
+above. We take L as the beats from the beat
 that holds the first symbol after the step to the first flagged beat, and R as
 frame's reach of 52 beats. A flag episode is a run of flagged beats whose gaps are
 at most R beats, because the reach of the next rising mark covers such a gap. Every
@@ -785,13 +823,16 @@ keeps the outcome of every delivered payload position and checks, per step:
   table in the estimator's "Following a step".
 - The 2,048 payload symbols ahead of the reach leave unerased on both
   polarizations. The reach starts R beats and at most frame's largest alignment
-  delay (16 symbols) ahead of the first flagged beat.
+  delay (28 symbols) ahead of the first flagged beat.
 - No payload symbol from the step to the last flagged beat of the first episode
   leaves unerased. The reach covers the symbols ahead of the flag, since L is
   below R, and the hold decisions cover the flagged beats.
 - The payload of the interval that follows the one closed by the second reference
-  after the last flagged beat leaves unerased on both polarizations. That pair of
-  references settles the hold, and payload leaves again from the next interval.
+  after the last flagged beat leaves unerased on both polarizations, unless the
+  ordinary slip decision of that interval erases it, as the frame section allows.
+  The model marks the symbols that their own interval's decision erased, and the
+  testbench takes those from it. That pair of references settles the hold, and
+  payload leaves again from the next interval.
   When the header of that interval's superframe lies inside the erased span, it
   may be missed, and the frame section's "Delivery" then erases the superframe
   whole, so an erased interval there passes when the first payload interval of
@@ -816,15 +857,55 @@ The model implements them as follows.
 - Delivery delay of pdsp_frame. The delay line holds 55 beats at every lane
   count from 4 to 80, as the frame section states. The index of the aligned beat
   formed in the step after the machine enters confirm is
-  ``(p0 + 4·LANES − T_L + 123) mod 65,536``, and every later aligned beat adds
+  ``(p0 + 4·LANES − T_L + 117) mod 65,536``, and every later aligned beat adds
   LANES. The output beat of step n carries aligned beat n − 55.
+
+The frame section leaves a few points of its response moves and alignment doubt
+open. The model takes them as follows, each the most literal reading we found.
+
+- The expected header ends move by a response move in the step that takes the
+  input beat of the move, before the lock machine takes the hits of that step.
+- A response move that is not applied acts as ``i_restart`` in the clock after the
+  later of the two switches would have been formed.
+- The ask for a move clears the doubt history after the asking reference has
+  entered it, so its own change is cleared too. The erasure back to ``T + 1`` at
+  that decision spares what has already left, as a raised doubt does.
+- The erased window of a response move counts in neither ``erased`` status field.
+- When a garbled reference raises doubt, the intervals from ``T + 1`` to ``m − 1``
+  are erased from the first symbol that leaves after the step of the decision on,
+  so an interval that has begun to leave loses its remaining symbols. A decision of
+  aligned beat ``b`` is seen by the output from aligned beat ``b + 6 − K``.
+- Clearing the doubt history clears the two older errors and the three change
+  flags. The error of the latest reference is the home error of the position
+  search, which is not cleared, so the next change is taken against it.
+- A reference matches ``A`` for the trusted reference, and differs from it in the
+  probation, by ``A`` as it was before the decision. The trusted reference needs
+  ``P = 0`` at the start of the decision, which then takes 1 from ``P``.
 
 Status of the chain tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every chain test at 16 lanes but ``chain_slip_back_iso`` passes against the model
-beat for beat, and the six 80-lane chain tests other than
-the sweep pass in the regression list. The model
+The chain tests follow the frame section with its five-symbol search, alignment
+doubt, response moves, quiet references and the reach to the end of the rising
+beat. With the pdsp_frame that implements those rules, every chain test at 16 lanes
+in the CI set passes against the model beat for beat, among them
+``chain_shift_pos1`` to ``_pos6``, ``chain_shift_neg1`` to ``_neg6``, the seven
+announced-move tests, ``chain_slip_pilots`` and ``chain_slip_near_pilots`` (11 and 12
+of its 20 turns slip, 8 and 12 of them localized). The pdsp_frame before those rules fails every chain test on
+the model at its first doubt. At 80 lanes ``chain_basic_80``,
+``chain_phase_quarter_80``, ``chain_slip_pilot_80_iso``, ``chain_slip_beat_80_iso``,
+``chain_reset_80_iso`` and ``chain_slip_two_80`` pass with these rules.
+
+``chain_move_twice_skew`` fails (known). Output Y is 8 symbols late, so the delays at
+lock are 18 on tx X and 10 on tx Y, and the first move of +7 takes them to 11 and 3.
+The second would take tx Y to −4, so by the frame section's "Response moves" it is
+applied on neither polarization, and every decision of tx X then erases its
+interval until frame has relocked. The RTL counts no erasure on tx X in those 248
+decisions (frame steps 11,514 to 12,503), as if tx X had taken the move, while
+tx Y, the restart and the relock agree with the model. No delivered symbol differs,
+because the superframe after the restart is delivered erased. Without the skew
+(``chain_move_twice_pos7``) both delays leave the range and the test passes.
+The model
 follows the step flag of pdsp_foe (settling from reset, from every restart and from
 every update above the step level, and the step detector on a window of
 ⌈128/LANES⌉ beats), erases the R beats ahead of a rising step mark at frame's
@@ -838,8 +919,16 @@ with no weak symbol inside one interval, which frame's limits list as left rotat
 and unflagged, so the erased interval it asks for cannot occur.
 ``chain_slip_back_weak`` covers the pattern that the ambiguity rule does catch.
 ``chain_shift_pos2`` once left 10 symbols of transmit Y wrong between the move and
-the first moved reference, one of frame's stated limits. On this tree it passes,
-with no interval delivered wrong and nothing wrong where noise left the symbol clear.
+the first moved reference, one of frame's stated limits. With the alignment doubt
+it passes, with no interval delivered wrong and nothing wrong where noise left the
+symbol clear. A followed move of 1 to 5 symbols erases 12 to 18 intervals per
+polarization, and a move of 6 keeps erasing until frame has relocked, with 34 to 40
+doubts raised on the way. Every slip of ``chain_slip_pilots`` carries no jump,
+because a quarter turn of the carrier leaves the fourth power unchanged, so frame
+erases the interval the pilot closes and the ones on either side of it whole (189
+payload symbols per polarization) and never localizes it. In ``chain_move_neg8``
+tx Y also accepted one slip with three erased intervals in the superframe after the
+move, which the test does not trace to the move.
 
 At 80 lanes the estimator's block spans five times the symbols, so every
 scenario's events and end move two superframes later, and a restart scenario runs
@@ -856,16 +945,20 @@ the 64 beats after the step delivered.
 
 ``chain_step_sweep`` passes. The steps of 1 GHz and more are flagged 1 to 10 beats
 after them (12 stated), the smaller ones 11 to 40 beats after them (47 stated), each
-step has one flag episode, and the longest run is one symbol.
-``chain_step_sweep_80`` agrees with the model and meets the latency, the erasure
-under the flag and the run limit at every step, with the steps of 1 GHz and more
-flagged 4 to 6 beats after them (6 stated). It stays known. Its last run counted
-the payload ahead of the reach from the step's own beat rather than from the first
-flagged beat, which every step met, and it failed the release at the −5 GHz step,
-whose flag episode of 1,515 beats covered a header. It has not run with the
-present rules.
+step has one flag episode, and the longest run is one symbol. With the reset m_fast
+of 1 a followed step of 300 to 750 MHz keeps its flag for 64 to 101 beats.
+``chain_step_sweep_80`` agrees with the model beat for beat with the present frame
+rules and meets the latency, the reach, the erasure under the flag, every flag
+episode and the run limit at every step, with the steps of 1 GHz and more flagged 4
+to 6 beats after them (6 stated) and the followed steps flagged for 64 to 119 beats.
+It stays known. It fails the release at its last step, −7 GHz from +3.5 GHz, whose
+flag episode lasts 539 beats: the interval where payload should leave again (or
+the first payload interval of the next superframe, when a header lay in the erased
+span) is erased whole on both polarizations, and not by its own decision. Which rule
+erases it has not been traced. The earlier cases of this test, the release at the
+−5 GHz step and the count ahead of the reach, are met.
 ``chain_freq_step_pos`` and ``chain_freq_step_neg`` pass with their steps flagged
-34 beats after them and 432 and 400 beats flagged. Before the step detector and the
+34 beats after them and 64 and 80 beats flagged. Before the step detector and the
 reach, the step from −3.5 to +3.5 GHz was flagged 32 beats after it and left 126
 symbols of tx X wrong and not erased in a run of 487 positions, because an aliasing
 step shows only a few degrees per symbol to the beat condition of the step flag.
