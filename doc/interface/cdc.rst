@@ -10,10 +10,13 @@ bin with a dispersion response, and comes back through an IFFT. The last
 coefficients, which the unit generates itself from the dispersion value.
 
 The response is centred on the carrier, not on 0 Hz. Before the CD scan the
-unit measures where the carrier lies in the band, as a bin number ``k0``,
-and holds that value until the next acquisition. The group delays of the
-response then spread evenly about the carrier, so a signal at an IF of
-±3.5 GHz keeps the same part of its band as one at 0 Hz.
+unit measures where the carrier lies in the band, as a bin number ``k0``.
+The group delays of the response then spread evenly about the carrier, so a
+signal at an IF of ±3.5 GHz keeps the same part of its band as one at 0 Hz.
+While tracking, the unit keeps measuring and re-centres the response when the
+carrier has drifted or stepped away from ``k0``. Each re-centre moves the
+output by a whole number of symbols, and the first output beat of the new
+response carries that move.
 
 Sizes
 -----
@@ -44,6 +47,8 @@ port                   dir   meaning
 =====================  ====  ===================================================
 ``i_cfg.disp``         in    programmed dispersion, signed ps/nm
 ``i_cfg.bypass``       in    forces a dispersion of zero (see Bypass)
+``i_cfg.recentre``     in    carrier distance that starts a re-centre, in bins
+                             of 60 MHz, 0 disables (see "Re-centring")
 ``i_use_scan``         in    take ``i_scan_disp`` in place of ``i_cfg.disp``
 ``i_scan_disp``        in    scan result from the sequencer, signed ps/nm
 ``i_scan_mask``        in    dispersion whose mask goes with ``i_scan_disp``
@@ -52,6 +57,8 @@ port                   dir   meaning
 ``i_x, i_y``           in    ``sample_t``, lane 0 oldest
 ``o_valid``            out   output beat
 ``o_x, o_y``           out   ``sample_t``, lane 0 oldest
+``o_move``             out   ``move_t``, the move of a re-centre on the first
+                             beat of the new response (see "Re-centring")
 ``o_status``           out   ``swap`` pulse, ``active_disp``, ``active_mask``
                              and ``active_carrier`` (see "Banks and retuning"),
                              ``carrier_done`` pulse and ``carrier_bin`` (see
@@ -117,7 +124,9 @@ With the dispersion matched, the compensated signal is delayed by
    d + \frac{2 K D\,\mathrm{POINTS}}{2\pi}\,(k_0 - k_c)\ \text{samples}
 
 relative to the input, that is ``d`` for a carrier on bin ``k0``, and
-0.59 samples per bin of ``k0 - k_c`` at 20,000 ps/nm and 1,024 points. The
+0.59 samples per bin of ``k0 - k_c`` at 20,000 ps/nm and 1,024 points. A
+re-centre adds a trim of less than half a symbol to this delay (see
+"Re-centring"). The
 constant phase ``-K D k0^2`` is removed by the carrier recovery like any
 other carrier phase. Two consequences follow:
 
@@ -127,12 +136,15 @@ other carrier phase. Two consequences follow:
   hitless for the timing loop.
 * A change of ``k0`` by one bin moves the signal by 0.59 samples at
   20,000 ps/nm, which the timing loop would see as a step. This is why
-  ``k0`` changes only at the start of an acquisition.
+  ``k0`` changes freely only at the start of an acquisition, and while
+  tracking only by a re-centre, whose linear term is trimmed so that the
+  move is a whole number of symbols.
 
 The float reference for tests is the linear convolution of the whole
 stream with ``h = IDFT(H)`` taken as a ``POINTS``-tap filter,
 ``y[m] = sum(h[i] x[m-i], i = 0 .. POINTS-1)``, with ``H`` built from the
-phase above and the mask below.
+phase above and the mask below. After a re-centre ``H`` also carries the
+linear phase ``-2 pi r k / 2^32`` of the trim ``r``.
 
 Mask and taper
 --------------
@@ -202,30 +214,30 @@ The measurement works on the input samples of the unit exactly as follows:
   ``Im R >>> s`` (arithmetic) go to the vectoring CORDIC of the pdsp_foe
   section "Angles and magnitudes", with 16-bit inputs.
 * With ``z`` the final 14-bit angle of that CORDIC read as signed
-  (``-8192 .. 8191``) and ``SH = 14 - log2(POINTS)``, the carrier bin is
-  ``k0 = (z + 2^(SH-1)) >>> SH``, clamped to ``-POINTS/16 .. POINTS/16``
+  (``-8192 .. 8191``) and ``SH = 14 - log2(POINTS)``, the measured bin is
+  ``k_m = (z + 2^(SH-1)) >>> SH``, clamped to ``-POINTS/16 .. POINTS/16``
   (±3.84 GHz at every size).
-* The result is stored, and ``o_status.carrier_done`` is high for one clock
-  at most 24 clocks after the last beat of the measurement. The stored value
-  is kept until the next measurement ends. A reset clears it to 0 and stops
-  a measurement.
+* The measurement ends at most 24 clocks after its last beat. When a pulse
+  on ``i_carrier_start`` started it, ``k0`` becomes ``k_m``, the trim ``r``
+  (see "Re-centring") becomes 0 and ``o_status.carrier_done`` is high for
+  one clock. A reset clears ``k0`` and ``r`` to 0 and stops a measurement.
 
-``k0`` is within one bin of ``round(arg(R) * POINTS / (2 pi))`` (clamped in
+``k_m`` is within one bin of ``round(arg(R) * POINTS / (2 pi))`` (clamped in
 the same way), the difference coming from the CORDIC's residual angle, its
 rounded angle table and the scaling. The bins are 60 MHz wide at 1,024
-points. There is no hysteresis, because the value is taken only once per
-acquisition.
+points. An acquisition takes ``k_m`` without hysteresis, because it takes it
+only once.
 
 At 16 products per polarization a measurement holds 131,072 products and
 lasts ``2^12`` valid beats (10.7 µs). At an Es/N0 of 10 dB, with the noise
 white over the sample rate, the rms error of ``arg(R)`` for a 30.5 GBaud
 QPSK signal is below one bin at 1,024 points, so a test may expect
-``|k0 - k_c| <= 3`` bins there. The mask tolerates far
+``|k_m - k_c| <= 3`` bins there. The mask tolerates far
 more. The carrier has to move by about 40 bins (2.4 GHz) against ``k0``
 before its band reaches the zero region of the mask at 20,000 ps/nm.
 
-Holding the carrier bin
-~~~~~~~~~~~~~~~~~~~~~~~
+Acquisition
+~~~~~~~~~~~
 
 The sequencer pulses ``i_carrier_start`` when it enters its scan stage and
 waits there for ``carrier_done`` before its first scan candidate. When the
@@ -234,8 +246,8 @@ settling time before it moves to timing. The scan stage is entered after
 reset, when the signal returns after LOS, and when a failed acquisition
 starts over from the scan (see the pdsp_acq section on the CD scan). The
 timing loop is held at its nominal ratio in that stage, so the step of a
-new ``k0`` lands before timing acquisition. A scan that starts over within the scan stage keeps
-``k0``. Software cannot set or read ``k0``.
+new ``k0`` lands before timing acquisition. A scan that starts over within
+the scan stage keeps ``k0``. Software cannot set or read ``k0``.
 
 The carrier bin that the unit works towards, ``k0`` in the formulas above,
 is the stored value, or 0 while ``i_cfg.bypass`` is set. It is shown in
@@ -243,15 +255,81 @@ is the stored value, or 0 while ``i_cfg.bypass`` is set. It is shown in
 bank in use. Without pdsp_cdc (``ENABLE_CDC`` 0) nothing is measured and
 the sequencer does not wait.
 
+Re-centring
+~~~~~~~~~~~
+
+From the end of the first acquisition measurement after reset, the unit
+measures again on its own, back to back. Each of these tracking
+measurements starts in the clock after the previous measurement ended and
+follows the rule above, but it neither pulses ``carrier_done`` nor sets
+``k0`` directly. A pulse on ``i_carrier_start`` during a tracking
+measurement starts an acquisition measurement in its place.
+
+At the end of every tracking measurement the unit re-centres the response
+when all of the following hold:
+
+* ``i_cfg.recentre`` (``R`` below) is not 0 and ``i_cfg.bypass`` is clear.
+* The bank in use has the target dispersion, ``D_m``, ``k0`` and ``r``, so
+  no fill is running or waiting, and no earlier re-centre waits for its swap.
+* ``|k_m - k0| * 1024 / POINTS > R``.
+
+A re-centre works on integers, with ``KD`` from the target dispersion as in
+"Mask and taper" and one symbol of linear phase
+``SYM = round(2^32 * (61.44 / 30.5) / POINTS)`` (8,449,116 at 1,024 points):
+
+* ``n`` is the largest integer from 0 to ``|k_m - k0|`` with
+  ``2 * |KD| * n <= 4 * SYM``, and ``Δ = n * sign(k_m - k0)``. Nothing
+  happens when ``n`` is 0.
+* ``t = 2 * KD * Δ - r``.
+* ``m`` is ``t / SYM`` rounded to the nearest integer, halves away from
+  zero, and clamped to ``-4 .. 4``.
+* ``k0`` becomes ``k0 + Δ`` and ``r`` becomes ``r + m * SYM - 2 * KD * Δ``.
+
+The new ``k0`` and ``r`` go into the idle bank like any retune (see "Banks
+and retuning"), so the response changes at a block boundary. ``r`` stays
+within ``±SYM/2``, that is half a symbol (1.007 samples), so the response
+still ends inside the overlap. The reset value of ``R`` is 13, so a carrier
+more than 0.78 GHz from ``k0`` is re-centred. At 20,000 ps/nm and 1,024
+points one re-centre moves ``k0`` by at most 13 bins, and a carrier further
+away is reached by several re-centres, one per measurement of ``2^12``
+beats.
+
+The move
+~~~~~~~~
+
+The linear term of the new bank exceeds that of the old one by exactly
+``m * SYM``, so the output moves by ``m * SYM * POINTS / 2^32`` samples,
+which is ``m`` symbols at 30.5 GBaud to within 3·10⁻⁸ samples. A
+transmitter 100 ppm off nominal sees ``m`` symbols to within 4·10⁻⁴ of a
+symbol. A positive ``m`` delays the output, so ``m`` symbols arrive again,
+and a negative ``m`` skips ``-m`` symbols. The timing loop and the
+equalizer see no fractional step.
+
+The first output block multiplied with the new bank carries the move. Its
+first beat has ``o_move.valid`` high, ``o_move.symbols`` equal to ``m`` and
+``o_move.lane`` 0, because lane 0 of that beat holds ``y[NEW*b]``, the first
+output sample of the new response. Every earlier output sample comes from
+the old bank and every later one from the new bank, so the move is exact at
+the output of the unit. ``o_move`` is 0 on every other beat, and a
+re-centre with ``m`` 0 marks nothing.
+
+pdsp_tr and pdsp_eq carry the mark to the symbol that pdsp_foe receives
+(see their sections). It is the first symbol whose centre tap holds an
+interpolated sample built on the first sample of the new response or a
+later one. The interpolator's four taps and the equalizer's fifteen taps
+spread the change of alignment. Symbols up to the sixth before the marked
+symbol are filtered from old samples only, and from the fourth after it on
+from new samples only. The nine symbols between mix both alignments.
+
 Coefficient generation
 ----------------------
 
 Coefficients come from a quadratic phase recursion on 32-bit accumulators
 (units of 2⁻³² turn, wrapping). With ``L = d * 2^32 / POINTS`` (3·2²⁸ for
-every size) and ``L' = (L + 2*KD*k0) mod 2^32`` the phase of bin ``k`` is
-``theta(k) = KD*k^2 - L'*k``, all modulo 2³². This is the phase of
-``H[k]`` above up to the rounding of ``KD``, and because ``KD`` and ``k0``
-are integers the recursion reproduces it exactly whatever the wraps. Eight
+every size) and ``L' = (L + 2*KD*k0 + r) mod 2^32`` the phase of bin ``k``
+is ``theta(k) = KD*k^2 - L'*k``, all modulo 2³². This is the phase of
+``H[k]`` above up to the rounding of ``KD``, and because ``KD``, ``k0`` and
+``r`` are integers the recursion reproduces it exactly whatever the wraps. Eight
 recursion lanes run side by side, 128 clocks at 1,024 points:
 
 ==========  ==============  =========================  ====================
@@ -303,8 +381,8 @@ Two coefficient banks are kept in flip-flops. One is in use and the other
 is idle. Bin ``k`` is stored in word ``bitrev(k mod T)``, lane
 ``(k mod POINTS) div T``, which is the order in which the FFT delivers it.
 
-* A bank is known by its dispersion, ``D_m`` and carrier bin, and
-  "differs" below means that any of the three differs. The text below calls
+* A bank is known by its dispersion, ``D_m``, carrier bin and trim ``r``,
+  and "differs" below means that any of the four differs. The text below calls
   them the pair, after the two that a scan changes.
 * Whenever the target pair differs from that of the idle bank (filled
   or being filled) and from that of the bank in use, the generator starts
@@ -392,7 +470,7 @@ The input is expected valid on every clock after reset. A clock with
 later ones come one clock later and the output shows one clock with
 ``o_valid`` low between two blocks. No sample is lost or repeated.
 
-Reset (``i_rst_n`` low for at least one clock) clears ``o_valid``,
+Reset (``i_rst_n`` low for at least one clock) clears ``o_valid``, ``o_move``,
 ``o_status.swap``, ``o_status.active_disp``, ``o_status.active_mask``,
 ``o_status.active_carrier``, ``o_status.carrier_bin`` and
 ``o_status.carrier_done`` (0), stops a carrier measurement, marks both banks
@@ -426,8 +504,10 @@ phase then acts as a linear phase, that is a delay. When the carrier in the base
    \Delta n = -\frac{f_s \lambda^2 D\,\Delta f}{c}\ \text{samples}
 
 which is -2.95 samples (earlier) for +300 MHz at 20,000 ps/nm. The
-sequencer and frame lock must tolerate this step in timing. cdc does
-nothing about it.
+sequencer and frame lock must tolerate this step in timing. cdc does not
+undo it. A step that takes the carrier more than ``R`` bins from ``k0``
+leads to a re-centre at the end of the next full measurement, which moves
+the mask onto the carrier by whole symbols.
 
 Stores and size
 ---------------

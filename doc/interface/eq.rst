@@ -49,10 +49,18 @@ Ports and parameters
      - in
      - 1, 2·L × ``sample_t``
      - input beat from tr
+   * - ``i_move``
+     - in
+     - ``move_t``
+     - re-centre mark of the input beat, from tr
    * - ``o_valid``, ``o_tag``, ``o_x``, ``o_y``
      - out
      - 1, ``tag_t``, L × ``eq_sample_t``
      - output beat and its tag
+   * - ``o_move``
+     - out
+     - ``move_t``
+     - re-centre mark of the output beat
    * - ``i_fb_valid``, ``i_fb_tag``, ``i_fb_x``, ``i_fb_y``
      - in
      - 1, ``tag_t``, L × ``fb_sym_t``
@@ -95,6 +103,15 @@ boundaries and bubbles, which carry no samples. ``o_valid`` follows ``i_valid``
 by 6 clocks, and ``o_x``, ``o_y`` have no meaning while it is low. ``o_tag``
 counts valid beats modulo 64 from 0 after reset and is never changed by a
 restart.
+
+A re-centre of pdsp_cdc arrives as ``i_move`` on lane ``p`` of an input beat,
+that is on input sample ``m = 2·L·b + p``. It leaves on symbol
+``k = ⌈(m + ⌊N/2⌋ − 1)/2⌉``, the first symbol whose centre input sample
+``2k+1−⌊N/2⌋`` is the marked sample or a later one. ``o_move.lane`` is
+``k mod L`` and ``o_move.symbols`` is ``i_move.symbols``, on the output beat
+of symbol ``k``, which is the beat of sample ``m`` or the next valid one. The
+mark does not depend on the taps, so it stays where it is when the taps
+shift. ``o_move`` is 0 on every other beat.
 
 Constellation and errors
 ~~~~~~~~~~~~~~~~~~~~~~~~

@@ -281,6 +281,12 @@ field of ``cfg_t``. Signed fields are two's complement.
      - 16
      - ``cdc.bypass``
      - 0
+   * -
+     -
+     - 24:17
+     - ``cdc.recentre``, carrier distance in 60 MHz bins that starts a
+       re-centre, 0 disables (pdsp_cdc, "Re-centring")
+     - 13
    * - 0x130
      - TR_LOOP
      - 4:0

@@ -21,8 +21,10 @@ port               dir  meaning
 ``i_hold``         in   level, holds the step at ``T_NOM``
 ``i_valid``        in   input word, ``N`` samples per polarization
 ``i_x``, ``i_y``   in   ``sample_t``, element 0 oldest
+``i_move``         in   ``move_t``, re-centre mark of pdsp_cdc on lane 0
 ``o_valid``        out  output word, low for a bubble
 ``o_x``, ``o_y``   out  ``N`` × ``sample_t``, element 0 oldest
+``o_move``         out  ``move_t``, the mark moved to its output lane
 ``o_status``       out  ``tr_status_t``: ``lock``, ``ratio_offset``, ``metric``,
                         ``metric_valid``
 =================  ===  ========================================================
@@ -98,6 +100,19 @@ bubble and ``o`` becomes ``o + K``. ``o`` resets to zero and never exceeds
 ``N`` samples, so every word starts on an even output sample and the symbol
 phase within a word is fixed. The word made of outputs from input word ``w``
 leaves ``LATENCY`` clocks after word ``w + 1`` arrived.
+
+Re-centre mark
+--------------
+
+pdsp_cdc marks element 0 of an input word with ``i_move.valid`` when its
+response has moved by whole symbols (see the pdsp_cdc section
+"Re-centring"). The mark goes to the first output of that word, which is the
+first interpolated sample whose base sample ``x(b)`` is the marked sample or
+a later one. If the gearbox held ``o`` outputs when that output entered, the
+mark leaves with the word that holds it, with ``o_move.lane`` equal to ``o``
+and ``o_move.symbols`` equal to ``i_move.symbols``. ``o_move`` is 0 on every
+other word and while ``o_valid`` is low. A mark on an element other than 0
+is not supported, because pdsp_cdc never makes one.
 
 Timing detector
 ---------------
