@@ -19,6 +19,7 @@ module pdsp_cdc
     output logic                      o_valid,
     output sample_t     [2*LANES-1:0] o_x,
     output sample_t     [2*LANES-1:0] o_y,
+    output move_t                     o_move,
     output cdc_status_t               o_status
 );
 
@@ -31,6 +32,7 @@ module pdsp_cdc
   localparam int SLOT_BITS = $clog2(SLOTS);
   localparam int LANE_W = $clog2(PAR);
   localparam int WRITERS = 2 * COEF_LANES;
+  localparam int BLOCK_W = 6;  // more than the blocks in flight from bin product to output
 
   // BLOCK ASSEMBLY
   logic [BEAT_W-1:0] beat_r;
@@ -64,7 +66,19 @@ module pdsp_cdc
   end
 
   // CARRIER BIN
+  logic measure_start;
+  logic measure_done;
+  carrier_t measured_bin;
   carrier_t carrier_bin;
+  logic signed [PHASE_W-1:0] trim;
+  logic steady;
+  logic swap;
+  carrier_t active_carrier;
+  logic signed [PHASE_W-1:0] active_trim;
+  logic arm;
+  logic signed [3:0] arm_symbols;
+  disp_t target;
+  disp_t mask;
 
   pdsp_cdc_carrier #(
       .LANES (LANES),
@@ -72,18 +86,40 @@ module pdsp_cdc
   ) u_carrier (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_start(i_carrier_start),
+      .i_start(measure_start),
       .i_valid(i_valid),
       .i_x    (i_x),
       .i_y    (i_y),
-      .o_done (o_status.carrier_done),
-      .o_bin  (carrier_bin)
+      .o_done (measure_done),
+      .o_bin  (measured_bin)
+  );
+
+  pdsp_cdc_recentre #(
+      .POINTS(POINTS)
+  ) u_recentre (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_acquire       (i_carrier_start),
+      .i_done          (measure_done),
+      .i_bin           (measured_bin),
+      .i_bypass        (i_cfg.bypass),
+      .i_distance      (i_cfg.recentre),
+      .i_disp          (target),
+      .i_steady        (steady),
+      .i_swap          (swap),
+      .i_active_carrier(active_carrier),
+      .i_active_trim   (active_trim),
+      .o_start         (measure_start),
+      .o_acquired      (o_status.carrier_done),
+      .o_carrier       (carrier_bin),
+      .o_trim          (trim),
+      .o_arm           (arm),
+      .o_symbols       (arm_symbols)
   );
 
   // COEFFICIENTS
-  disp_t target;
-  disp_t mask;
   carrier_t carrier;
+  logic signed [PHASE_W-1:0] bank_trim;
   logic boundary;
   logic [WRITERS-1:0] wr_valid;
   logic wr_bank;
@@ -97,7 +133,10 @@ module pdsp_cdc
   assign target = i_cfg.bypass ? '0 : i_use_scan ? i_scan_disp : i_cfg.disp;
   assign mask = i_cfg.bypass ? '0 : i_use_scan ? i_scan_mask : i_cfg.disp;
   assign carrier = i_cfg.bypass ? '0 : carrier_bin;
+  assign bank_trim = i_cfg.bypass ? '0 : trim;
   assign o_status.carrier_bin = carrier;
+  assign o_status.swap = swap;
+  assign o_status.active_carrier = active_carrier;
 
   pdsp_cdc_coef #(
       .PAR   (PAR),
@@ -108,6 +147,7 @@ module pdsp_cdc
       .i_target        (target),
       .i_mask          (mask),
       .i_carrier       (carrier),
+      .i_trim          (bank_trim),
       .i_boundary      (boundary),
       .o_wr_valid      (wr_valid),
       .o_wr_bank       (wr_bank),
@@ -116,10 +156,12 @@ module pdsp_cdc
       .o_wr_data       (wr_data),
       .o_bank          (bank),
       .o_bank_valid    (bank_valid),
-      .o_swap          (o_status.swap),
+      .o_swap          (swap),
       .o_active_disp   (o_status.active_disp),
       .o_active_mask   (o_status.active_mask),
-      .o_active_carrier(o_status.active_carrier)
+      .o_active_carrier(active_carrier),
+      .o_active_trim   (active_trim),
+      .o_target_active (steady)
   );
 
   // TRANSFORMS PER POLARIZATION
@@ -259,6 +301,55 @@ module pdsp_cdc
   assign o_valid = out_valid[0];
   assign o_x = pol_out[0];
   assign o_y = pol_out[1];
+
+  // MOVE MARK
+  // Blocks are numbered as they enter the bin product and again as they leave the output
+  // buffer, which sends every block as BEATS consecutive beats. The first block after a
+  // swap reads the new bank, and its number is kept for the mark.
+  logic [BLOCK_W-1:0] in_block_r;
+  logic [BLOCK_W-1:0] out_block_r;
+  logic [BLOCK_W-1:0] swap_block_r;
+  logic [BLOCK_W-1:0] mark_block_r;
+  logic [BEAT_W-1:0] out_beat_r;
+  logic mark_wait_r;
+  logic signed [3:0] mark_symbols_r;
+  logic block_in;
+  logic block_out;
+
+  assign block_in  = fft_valid[0] && fft_slot[0] == '0 && bank_valid;
+  assign block_out = o_valid && out_beat_r == '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_block_r   <= '0;
+      out_block_r  <= '0;
+      swap_block_r <= '0;
+      out_beat_r   <= '0;
+      mark_wait_r  <= 1'b0;
+    end else begin
+      if (block_in) in_block_r <= in_block_r + 1'b1;
+      if (swap) swap_block_r <= in_block_r;
+      if (o_valid) begin
+        out_beat_r <= (out_beat_r == BEAT_W'(BEATS - 1)) ? '0 : out_beat_r + 1'b1;
+      end
+      if (block_out) out_block_r <= out_block_r + 1'b1;
+      if (arm) begin
+        mark_wait_r <= 1'b1;
+        mark_block_r <= swap_block_r;
+        mark_symbols_r <= arm_symbols;
+      end else if (block_out && out_block_r == mark_block_r) begin
+        mark_wait_r <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    o_move = '0;
+    if (mark_wait_r && block_out && out_block_r == mark_block_r) begin
+      o_move.valid   = 1'b1;
+      o_move.symbols = mark_symbols_r;
+    end
+  end
 
   // ASSERTIONS
   initial assert (NEW % S == 0 && PAR * BEATS >= POINTS);

@@ -11,6 +11,7 @@ module pdsp_cdc_coef
     input disp_t i_target,
     input disp_t i_mask,  // dispersion whose group delay sets the taper
     input carrier_t i_carrier,  // bin on which the response is centred
+    input logic signed [PHASE_W-1:0] i_trim,  // added linear phase, 2^-32 turn per bin
     input logic i_boundary,  // last slot of a block at the bin product
     output logic [2*COEF_LANES-1:0] o_wr_valid,
     output logic o_wr_bank,
@@ -22,7 +23,9 @@ module pdsp_cdc_coef
     output logic o_swap,
     output disp_t o_active_disp,
     output disp_t o_active_mask,
-    output carrier_t o_active_carrier
+    output carrier_t o_active_carrier,
+    output logic signed [PHASE_W-1:0] o_active_trim,
+    output logic o_target_active  // the bank in use has the target values
 );
 
   localparam int SLOTS = POINTS / PAR;
@@ -59,9 +62,11 @@ module pdsp_cdc_coef
   disp_t fill_disp_r;
   disp_t fill_mask_r;
   carrier_t fill_carrier_r;
+  logic signed [PHASE_W-1:0] fill_trim_r;
   disp_t active_disp_r;
   disp_t active_mask_r;
   carrier_t active_carrier_r;
+  logic signed [PHASE_W-1:0] active_trim_r;
   logic is_active;
   logic is_filling;
   logic active_valid_r;
@@ -73,9 +78,9 @@ module pdsp_cdc_coef
   logic swap_now;
 
   assign is_active = active_valid_r && i_target == active_disp_r && i_mask == active_mask_r &&
-      i_carrier == active_carrier_r;
+      i_carrier == active_carrier_r && i_trim == active_trim_r;
   assign is_filling = i_target == fill_disp_r && i_mask == fill_mask_r &&
-      i_carrier == fill_carrier_r;
+      i_carrier == fill_carrier_r && i_trim == fill_trim_r;
 
   always_comb begin
     start_fill = 1'b0;
@@ -97,9 +102,11 @@ module pdsp_cdc_coef
       fill_disp_r <= '0;
       fill_mask_r <= '0;
       fill_carrier_r <= '0;
+      fill_trim_r <= '0;
       active_disp_r <= '0;
       active_mask_r <= '0;
       active_carrier_r <= '0;
+      active_trim_r <= '0;
       active_valid_r <= 1'b0;
       bank_r <= 1'b0;
       swap_r <= 1'b0;
@@ -111,6 +118,7 @@ module pdsp_cdc_coef
         fill_disp_r <= i_target;
         fill_mask_r <= i_mask;
         fill_carrier_r <= i_carrier;
+        fill_trim_r <= i_trim;
         step_r <= '0;
       end else if (drop_fill) begin
         idle_r <= IDLE_EMPTY;
@@ -120,6 +128,7 @@ module pdsp_cdc_coef
         active_disp_r <= fill_disp_r;
         active_mask_r <= fill_mask_r;
         active_carrier_r <= fill_carrier_r;
+        active_trim_r <= fill_trim_r;
         active_valid_r <= 1'b1;
       end else if (idle_r == IDLE_FILLING) begin
         step_r <= step_r + 1'b1;
@@ -162,7 +171,7 @@ module pdsp_cdc_coef
 
   always_ff @(posedge i_clk) begin
     kd_carrier_r <= kd_r * PHASE_W'(fill_carrier_r);
-    linear_r <= LINEAR + (kd_carrier_r << 1);
+    linear_r <= LINEAR + (kd_carrier_r << 1) + fill_trim_r;
     km_carrier_r <= $signed({1'b0, DELAY_W'(km_abs_r)}) * GROUP_W'(fill_carrier_r);
   end
 
@@ -288,6 +297,8 @@ module pdsp_cdc_coef
   assign o_active_disp    = active_disp_r;
   assign o_active_mask    = active_mask_r;
   assign o_active_carrier = active_carrier_r;
+  assign o_active_trim    = active_trim_r;
+  assign o_target_active  = is_active;
 
   // ASSERTIONS
   initial assert (SLOTS >= COEF_LANES && POINTS >= 64 && POINTS <= 1024);

@@ -199,6 +199,7 @@ module pdsp_csr
       value.acq.scan_max = disp_t'(20000);
       value.acq.coarse_step = 16'd1000;
       value.acq.fine_step = 16'd100;
+      value.cdc.recentre = 8'd13;
     end
     value.mon.accum_shift = 5'd10;
     return value;
@@ -284,7 +285,8 @@ module pdsp_csr
       ADDR_ING_LOS:        rd_word = {shadow_r.ingress.los_off, shadow_r.ingress.los_on};
       ADDR_CDC: begin
         rd_word[15:0] = shadow_r.cdc.disp;
-        rd_word[16]   = shadow_r.cdc.bypass;
+        rd_word[16] = shadow_r.cdc.bypass;
+        rd_word[24:17] = shadow_r.cdc.recentre;
       end
       ADDR_TR_LOOP: begin
         rd_word[4:0]   = shadow_r.tr.kp_shift;
@@ -448,8 +450,9 @@ module pdsp_csr
         end
         ADDR_CDC: begin
           if (ENABLE_CDC) begin
-            shadow_nxt.cdc.disp   = wr_word[15:0];
+            shadow_nxt.cdc.disp = wr_word[15:0];
             shadow_nxt.cdc.bypass = wr_word[16];
+            shadow_nxt.cdc.recentre = wr_word[24:17];
           end
         end
         ADDR_TR_LOOP: begin

@@ -20,10 +20,12 @@ module pdsp_eq
     input logic                  i_valid,
     input sample_t [2*LANES-1:0] i_x,
     input sample_t [2*LANES-1:0] i_y,
+    input move_t                 i_move,
 
     // symbols
     output logic                   o_valid,
     output tag_t                   o_tag,
+    output move_t                  o_move,
     output eq_sample_t [LANES-1:0] o_x,
     output eq_sample_t [LANES-1:0] o_y,
 
@@ -129,6 +131,47 @@ module pdsp_eq
   assign o_valid = valid_r[SLICE_DEPTH-1];
   assign o_tag   = tag_r[SLICE_DEPTH-1];
 
+  // RE-CENTRE MARK
+  // A mark on input sample p goes to the first symbol whose centre tap holds sample p or a
+  // later one. Near the end of a beat that symbol belongs to the next valid beat.
+  localparam int CENTRE = TAPS / 2;
+  localparam int REACH_W = 9;
+
+  logic [REACH_W-1:0] reach;
+  move_t deferred_r;
+  move_t in_move_r;
+  move_t [SLICE_DEPTH-1:0] move_r;
+
+  assign reach = (REACH_W'(i_move.lane) + REACH_W'(CENTRE)) >> 1;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      deferred_r <= '0;
+      in_move_r <= '0;
+      move_r <= '0;
+    end else begin
+      in_move_r <= '0;
+      if (i_valid) begin
+        if (deferred_r.valid) begin
+          in_move_r  <= deferred_r;
+          deferred_r <= '0;
+        end
+        if (i_move.valid && reach < REACH_W'(LANES)) begin
+          in_move_r.valid <= 1'b1;
+          in_move_r.symbols <= i_move.symbols;
+          in_move_r.lane <= 8'(reach);
+        end else if (i_move.valid) begin
+          deferred_r.valid <= 1'b1;
+          deferred_r.symbols <= i_move.symbols;
+          deferred_r.lane <= 8'(reach - REACH_W'(LANES));
+        end
+      end
+      move_r <= {move_r[SLICE_DEPTH-2:0], in_move_r};
+    end
+  end
+
+  assign o_move = move_r[SLICE_DEPTH-1];
+
   // ADAPTATION
   sample_t [EQ_UPDATE_LANES-1:0][1:0][TAPS-1:0] update_win;
   eq_sample_t [EQ_UPDATE_LANES-1:0][1:0] update_out;
@@ -205,6 +248,11 @@ module pdsp_eq
       o_valid && tag_seen_r |-> o_tag == last_tag_r + tag_t'(1));
   a_first_tag :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid && !tag_seen_r |-> o_tag == '0);
+  a_move_single :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && i_move.valid |-> !deferred_r.valid);
+  a_move_beat :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_move.valid |-> o_valid);
 `endif
 
 endmodule

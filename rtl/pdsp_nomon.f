@@ -18,6 +18,7 @@ rtl/pdsp_cdc_fft.sv
 rtl/pdsp_cdc_ifft.sv
 rtl/pdsp_cdc_coef.sv
 rtl/pdsp_cdc_carrier.sv
+rtl/pdsp_cdc_recentre.sv
 rtl/pdsp_cdc_bank_lane.sv
 rtl/pdsp_cdc_bank.sv
 rtl/pdsp_cdc_block_window.sv

@@ -150,8 +150,9 @@ package pdsp_pkg;
   } ingress_cfg_t;
 
   typedef struct packed {
-    disp_t disp;    // programmed dispersion
-    logic  bypass;
+    disp_t disp;  // programmed dispersion
+    logic bypass;
+    logic [7:0] recentre;  // carrier distance in 60 MHz bins that re-centres, 0 disables
   } cdc_cfg_t;
 
   typedef struct packed {

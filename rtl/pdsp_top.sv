@@ -112,6 +112,7 @@ module pdsp_top
   logic cdc_valid;
   sample_t [2*LANES-1:0] cdc_x;
   sample_t [2*LANES-1:0] cdc_y;
+  move_t cdc_move;
 
   if (ENABLE_CDC) begin : g_cdc
     pdsp_cdc #(
@@ -131,12 +132,14 @@ module pdsp_top
         .o_valid        (cdc_valid),
         .o_x            (cdc_x),
         .o_y            (cdc_y),
+        .o_move         (cdc_move),
         .o_status       (status.cdc)
     );
   end else begin : g_no_cdc
     assign cdc_valid = ingress_valid;
     assign cdc_x = ingress_x;
     assign cdc_y = ingress_y;
+    assign cdc_move = '0;
     assign status.cdc = '0;
   end
 
@@ -144,6 +147,7 @@ module pdsp_top
   logic tr_valid;
   sample_t [2*LANES-1:0] tr_x;
   sample_t [2*LANES-1:0] tr_y;
+  move_t tr_move;
 
   pdsp_tr #(
       .LANES(LANES)
@@ -156,9 +160,11 @@ module pdsp_top
       .i_valid  (cdc_valid),
       .i_x      (cdc_x),
       .i_y      (cdc_y),
+      .i_move   (cdc_move),
       .o_valid  (tr_valid),
       .o_x      (tr_x),
       .o_y      (tr_y),
+      .o_move   (tr_move),
       .o_status (status.tr)
   );
 
@@ -188,8 +194,10 @@ module pdsp_top
       .i_valid   (tr_valid),
       .i_x       (tr_x),
       .i_y       (tr_y),
+      .i_move    (tr_move),
       .o_valid   (eq_valid),
       .o_tag     (eq_tag),
+      .o_move    (eq_move),
       .o_x       (eq_x),
       .o_y       (eq_y),
       .i_fb_valid(fb_valid),
@@ -199,9 +207,6 @@ module pdsp_top
       .o_taps    (eq_taps),
       .o_status  (status.eq)
   );
-
-  // No re-centre moves the CD response, so no beat carries a move
-  assign eq_move = '0;
 
   // FREQUENCY ESTIMATION
   logic foe_valid;

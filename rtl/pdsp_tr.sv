@@ -12,9 +12,11 @@ module pdsp_tr
     input  logic                     i_valid,
     input  sample_t    [2*LANES-1:0] i_x,
     input  sample_t    [2*LANES-1:0] i_y,
+    input  move_t                    i_move,
     output logic                     o_valid,
     output sample_t    [2*LANES-1:0] o_x,
     output sample_t    [2*LANES-1:0] o_y,
+    output move_t                    o_move,
     output tr_status_t               o_status
 );
 
@@ -188,6 +190,63 @@ module pdsp_tr
     assign o_x[i] = word[i][1];
     assign o_y[i] = word[i][0];
   end
+
+  // RE-CENTRE MARK
+  // The mark of a word waits for the firing that interpolates that word, which comes with
+  // the next input word, and then rides with its count to the gearbox. The gearbox
+  // occupancy is mirrored here to give the output lane of the word's first sample.
+  localparam int OCC_W = $clog2(N);
+
+  logic word_mark_r;
+  logic signed [3:0] word_symbols_r;
+  logic [FARROW_DELAY+1:0] mark_pipe_r;
+  logic signed [FARROW_DELAY+1:0][3:0] symbols_pipe_r;
+  move_t held_move_r;
+  move_t out_move_r;
+  logic entering;
+  logic signed [3:0] entering_symbols;
+  logic [OCC_W-1:0] occupancy_r;
+  logic [COUNT_W:0] filled;
+  logic emit;
+
+  assign entering = mark_pipe_r[FARROW_DELAY+1];
+  assign entering_symbols = symbols_pipe_r[FARROW_DELAY+1];
+  assign filled = (COUNT_W + 1)'(occupancy_r) + (COUNT_W + 1)'(count_pipe_r[FARROW_DELAY-1]);
+  assign emit = filled >= (COUNT_W + 1)'(N);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      word_mark_r <= 1'b0;
+      mark_pipe_r <= '0;
+      held_move_r <= '0;
+      out_move_r  <= '0;
+      occupancy_r <= '0;
+    end else begin
+      if (i_valid) word_mark_r <= i_move.valid;
+      mark_pipe_r <= {mark_pipe_r[FARROW_DELAY:0], i_valid && word_mark_r};
+      occupancy_r <= emit ? OCC_W'(filled - (COUNT_W + 1)'(N)) : OCC_W'(filled);
+
+      out_move_r  <= '0;
+      if (entering) begin
+        if (emit) begin
+          out_move_r.valid   <= 1'b1;
+          out_move_r.symbols <= entering_symbols;
+          out_move_r.lane    <= 8'(occupancy_r);
+        end else begin
+          held_move_r.valid   <= 1'b1;
+          held_move_r.symbols <= entering_symbols;
+          held_move_r.lane    <= 8'(occupancy_r);
+        end
+      end else if (held_move_r.valid && emit) begin
+        out_move_r  <= held_move_r;
+        held_move_r <= '0;
+      end
+    end
+    if (i_valid) word_symbols_r <= i_move.symbols;
+    symbols_pipe_r <= {symbols_pipe_r[FARROW_DELAY:0], word_symbols_r};
+  end
+
+  assign o_move = out_move_r;
 
   // TIMING DETECTOR
   // The prefilter of the detector reaches HISTORY samples back from element 0, across
@@ -453,6 +512,12 @@ module pdsp_tr
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !fire |-> count == '0);
   a_frequency_term_off :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) frequency_done_r |-> frequency_term == '0);
+  a_move_lane :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_move.valid |-> i_valid && i_move.lane == '0);
+  a_move_single :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) entering |-> !held_move_r.valid);
+  a_move_word :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_move.valid |-> o_valid);
 `endif
 
 endmodule

@@ -58,7 +58,8 @@ REGS = [
     ("ING_SKEW_X", 0x108, None, [("XI", 0, 9, 0, "RW"), ("XQ", 16, 9, 0, "RW")]),
     ("ING_SKEW_Y", 0x10C, None, [("YI", 0, 9, 0, "RW"), ("YQ", 16, 9, 0, "RW")]),
     ("ING_LOS", 0x110, None, [("LOS_ON", 0, 16, 64, "RW"), ("LOS_OFF", 16, 16, 128, "RW")]),
-    ("CDC", 0x120, "cdc", [("DISP", 0, 16, 0, "RW"), ("BYPASS", 16, 1, 0, "RW")]),
+    ("CDC", 0x120, "cdc", [("DISP", 0, 16, 0, "RW"), ("BYPASS", 16, 1, 0, "RW"),
+                           ("RECENTRE", 17, 8, 13, "RW")]),
     ("TR_LOOP", 0x130, None, [
         ("KP_SHIFT", 0, 5, "lanes", "RW"),
         ("KI_SHIFT", 8, 5, 18, "RW"),

@@ -590,6 +590,17 @@ test                     what it checks
                          each change, bypass and -20,000 ps/nm between,
                          against references built on the measured bin
                          (16 lanes, and 2 lanes at 64 points)
+``cdc_unit_recentre_16`` re-centring with ``R`` 13 on the line spectrum,
+                         acquired at IF 0 and stepped to +2.0 GHz at
+                         +20,000 ps/nm, then acquired at -1.0 GHz and
+                         stepped to +1.0 GHz at -20,000 ps/nm. Every
+                         tracking measurement within one bin of
+                         ``arg(R)``, every block against the linear
+                         reference of the ``D``, ``k0`` and ``r`` that the
+                         rule gives, the mark on the first beat of the
+                         first block of each new bank, and the delay
+                         between the old and the new response measured
+                         from the output against ``m`` symbols
 ``cdc_unit_80``          the whole unit at 80 lanes, 0, 20,000 and
                          -5,000 ps/nm
 ``*_p64`` (five tests)   the reduced build (64 points at 4, 2 and 1 lanes)

@@ -517,6 +517,11 @@ in a row). Every case checks:
    * - ``lanes4``
      - 4 lanes, so the window history spans two beats, rotation at 100 krad/s
 
+The line ``eq_mark`` runs ``static`` and ``reset`` with ``+marks=5``. Every fifth
+valid beat after reset carries a re-centre mark with a random move on a random
+lane, and every output beat must carry exactly the mark that the rule under
+Filter gives, or none. It checked 1,393 marks in ``make test``.
+
 Results of ``make test`` and ``make regress`` (the lines ``eq_adapt``,
 ``eq_move``, ``eq_lanes80`` and ``eq_lanes4``). In ``move`` the first tap move
 came 49 and 50 clocks after the two jumps, and no block was high after it.

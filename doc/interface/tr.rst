@@ -298,7 +298,8 @@ metrics.
 Reset
 -----
 
-Reset clears ``p``, ``o``, ``I``, the detector sums, the lock and metric windows
-and all status, sets ``T`` to ``T_NOM`` and holds ``o_valid`` low. The sample
+Reset clears ``p``, ``o``, ``I``, the detector sums, the lock and metric windows,
+every mark in flight and all status, sets ``T`` to ``T_NOM`` and holds
+``o_valid`` and ``o_move`` low. The sample
 pipeline is not reset. Input sample -1 and the output samples that the detector
 prefilter reaches before the first word are zero after reset.

@@ -13,6 +13,7 @@ rtl/pdsp_sincos.sv
 rtl/pdsp_sincos_reg.sv
 rtl/pdsp_cdc_coef.sv
 rtl/pdsp_cdc_carrier.sv
+rtl/pdsp_cdc_recentre.sv
 rtl/pdsp_cordic_vec.sv
 rtl/pdsp_adder_tree.sv
 rtl/pdsp_cdc_bank_lane.sv

@@ -257,6 +257,8 @@ def gen_carrier(args):
 def gen_filter(args):
     if args.scenario == "carrier":
         return gen_carrier(args)
+    if args.scenario == "recentre":
+        return gen_recentre(args)
     z = sizes(args.lanes, args.points)
     rng = np.random.default_rng(args.seed)
     seg_len = segment_clocks(args.lanes, args.points)
@@ -344,6 +346,8 @@ def check_carrier(stim, pulses, found, points):
 
 
 def check_filter(args):
+    if args.scenario == "recentre":
+        return check_recentre(args)
     z = sizes(args.lanes, args.points)
     s, new, beats = z["s"], z["new"], z["beats"]
     lat = latency(args.lanes, args.points)
@@ -480,6 +484,296 @@ def check_filter(args):
     return 1 if failures or checked_blocks == 0 else 0
 
 
+# RE-CENTRE TEST
+# Parts of (beat, dispersion, IF in GHz). A part that sets a dispersion also starts an
+# acquisition measurement in the same beat. The IF steps inside a part are re-centred by
+# tracking measurements.
+RECENTRE_PARTS = [(0, 20000, 0.0), (6000, None, 2.0), (20000, -20000, -1.0), (26000, None, 1.0)]
+RECENTRE_BEATS = 40000
+SETTLE = 400  # beats after a change of the target within which no decision is modelled
+DECIDE = 20  # beats from the end of a measurement to the new target, at most
+
+
+def symbol_phase(points):
+    return int(round(2**32 * (61.44 / 30.5) / points))
+
+
+def nearest_move(t, sym):
+    m = 0
+    for i in range(4):
+        if 2 * t >= (2 * i + 1) * sym:
+            m += 1
+        if 2 * t <= -(2 * i + 1) * sym:
+            m -= 1
+    return m
+
+
+def recentre_step(k_m, k0, r, disp, points):
+    """The re-centre rule of the specification on integers: (k0, r, m), or None."""
+    kd = kd_int(disp, points)
+    sym = symbol_phase(points)
+    diff = k_m - k0
+    n = 0
+    while n < abs(diff) and 2 * abs(kd) * (n + 1) <= 4 * sym:
+        n += 1
+    if n == 0:
+        return None
+    delta = n if diff > 0 else -n
+    t = 2 * kd * delta - r
+    m = nearest_move(t, sym)
+    return k0 + delta, r + m * sym - 2 * kd * delta, m
+
+
+def response_trim(disp, points, carrier, trim):
+    ks = signed_bins(points).astype(float)
+    return response(disp, points, carrier=carrier) * np.exp(-2j * np.pi * trim * ks / 2**32)
+
+
+def linear_trim(x, disp, points, carrier, trim):
+    h = scipy.fft.ifft(response_trim(disp, points, carrier, trim))
+    return scipy.signal.oaconvolve(x, h)[:len(x)]
+
+
+def gen_recentre(args):
+    z = sizes(args.lanes, args.points)
+    rng = np.random.default_rng(args.seed)
+    scale = args.points / 1024
+    lines = []
+    data = np.zeros((RECENTRE_BEATS, 2, z["s"]), dtype=complex)
+    bounds = [p[0] for p in RECENTRE_PARTS] + [RECENTRE_BEATS]
+    for (beat, disp, if_ghz), stop in zip(RECENTRE_PARTS, bounds[1:]):
+        if disp is not None:
+            lines.append(f"{beat} {scale_disp(disp, args.points)} 0 0 0")
+            lines.append(f"{beat} carrier")
+        # The IF is scaled with the bins, so that a part moves by as many bins at every size.
+        for pol in range(2):
+            data[beat:stop, pol, :] = band_noise(rng, (stop - beat) * z["s"], if_ghz * 1e9 * scale,
+                                                 args.rms).reshape(-1, z["s"])
+    rows = np.clip(np.round(np.stack([data.real, data.imag], axis=-1)), -512, 511)
+    write_ints(args.out, rows.reshape(RECENTRE_BEATS, -1))
+    with open(args.sched, "w") as f:
+        f.write(f"beats {RECENTRE_BEATS}\n")
+        f.write("\n".join(lines) + "\n")
+    return 0
+
+
+def window_estimate(stim, first, points):
+    """Bin of round(arg(R)·POINTS/2π), clamped, over the window from beat first."""
+    return carrier_estimate(stim, first - 1, points)
+
+
+def check_recentre(args):
+    z = sizes(args.lanes, args.points)
+    s, new, beats = z["s"], z["new"], z["beats"]
+    lat = latency(args.lanes, args.points)
+    fill = args.points // 8 + 32
+    fft_delay = z["beats"] + z["slots"] + 1 + 3 * (args.points.bit_length() - 1)
+    sym = symbol_phase(args.points)
+    stim = np.loadtxt(args.stim, dtype=float, ndmin=2)
+    stim = stim[:, 0::2] + 1j * stim[:, 1::2]
+    stim = stim.reshape(len(stim), 2, s)
+    segs, resets, pulses = read_schedule(args.sched)
+    failures = []
+    out = {}
+    measures = []
+    acquired = []
+    marks = []
+    start = None
+    with open(args.got) as f:
+        for line in f:
+            p = line.split()
+            if p[0] == "E":
+                if start is not None:
+                    failures.append("more than one epoch")
+                start = int(p[2])
+            elif p[0] == "M":
+                measures.append((start + int(p[2]), int(p[3])))
+            elif p[0] == "K":
+                acquired.append((start + int(p[2]), int(p[3])))
+            elif p[0] == "V":
+                marks.append((int(p[2]), int(p[3]), int(p[4]), int(p[5])))
+            elif p[0] == "O":
+                v = np.array([int(t) for t in p[3:]], dtype=float)
+                out[int(p[2])] = (v[0::2] + 1j * v[1::2]).reshape(2, s)
+    if start is None or not out:
+        print("FAIL: no output")
+        return 1
+
+    # A measurement is an acquisition when a pulse came after the previous one ended.
+    # Its result must then show as carrier_done and carrier_bin in the next clock.
+    classified = []
+    previous = -1
+    for beat, k_m in measures:
+        acq = any(previous < pulse <= beat for pulse in pulses)
+        classified.append((beat, k_m, acq))
+        previous = beat
+        if acq and (beat + 1, k_m) not in acquired:
+            failures.append(f"acquisition at beat {beat}: bin {k_m} not shown by carrier_done "
+                            f"in the next clock")
+    if len(acquired) != sum(1 for c in classified if c[2]):
+        failures.append(f"{len(acquired)} carrier_done pulses for "
+                        f"{sum(1 for c in classified if c[2])} acquisitions")
+    measures = classified
+
+    # Model of the target (D, k0, r) over time, from the schedule and the measurements
+    k0, r = 0, 0
+    events = sorted([(seg[0], "D", effective(seg)) for seg in segs]
+                    + [(b, "M", (k, acq)) for b, k, acq in measures])
+    disp_now = effective(segs[0])
+    last_change = 0
+    timeline = [(0, disp_now, 0, 0)]
+    recentres = []
+    tracking = False
+    for beat, kind, value in events:
+        if kind == "D":
+            disp_now = value
+            last_change = beat
+            timeline.append((beat, disp_now, k0, r))
+            continue
+        k_m, acq = value
+        if acq:
+            k0, r = k_m, 0
+            tracking = True
+            last_change = beat
+            timeline.append((beat + 1, disp_now, k0, r))
+            continue
+        if not tracking:
+            failures.append(f"tracking measurement at beat {beat} before any acquisition")
+            continue
+        if beat in pulses:
+            continue
+        first = None
+        for b2, _, _ in measures:
+            if b2 < beat:
+                first = b2 + 2
+        if first is not None and first + CARRIER_BEATS <= len(stim):
+            expect = window_estimate(stim, first, args.points)
+            if abs(expect - k_m) > 1:
+                failures.append(f"tracking measurement at beat {beat}: bin {k_m}, float {expect}")
+        if args.recentre == 0 or abs(k_m - k0) * (1024 // args.points) <= args.recentre:
+            continue
+        if beat - last_change < SETTLE:
+            failures.append(f"measurement at beat {beat} too close to a change at {last_change}")
+            continue
+        step = recentre_step(k_m, k0, r, disp_now, args.points)
+        if step is None:
+            continue
+        old = (disp_now, k0, r)
+        k0, r, m = step
+        kd = kd_int(disp_now, args.points)
+        if 2 * kd * (k0 - old[1]) + r - old[2] != m * sym or abs(m) > 4 or 2 * abs(r) > sym:
+            failures.append(f"model re-centre at beat {beat} breaks the whole-symbol rule")
+        last_change = beat + DECIDE
+        timeline.append((beat + DECIDE, disp_now, k0, r))
+        recentres.append(dict(beat=beat, old=old, new=(disp_now, k0, r), m=m))
+        print(f"re-centre at beat {beat}: measured {k_m}, k0 {old[1]} -> {k0}, trim {old[2]} -> {r}, "
+              f"move {m} symbols")
+
+    timeline.sort(key=lambda entry: entry[0])
+
+    def target(beat):
+        value = timeline[0][1:]
+        for b, *v in timeline:
+            if b <= beat:
+                value = tuple(v)
+        d, k, t = value
+        return (d, k, t) if d else (0, 0, 0)
+
+    rels = sorted(out)
+    if rels != list(range(rels[0], rels[0] + len(rels))):
+        failures.append("o_valid not continuous once started")
+    first_m = s * (rels[0] - lat)
+    if first_m % new != 0 or first_m < new:
+        failures.append(f"first output sample y[{first_m}] is not a block start")
+        first_m = (first_m // new + 1) * new
+    y = np.zeros((s * len(rels), 2), dtype=complex)
+    for i, rel in enumerate(rels):
+        y[i * s:(i + 1) * s, :] = out[rel].T
+    x = np.concatenate([stim[start:, pol, :].reshape(-1, 1) for pol in range(2)], axis=1)
+    cands = sorted({target(b) for b, *_ in timeline})
+    refs = {c: np.stack([linear_trim(x[:, pol], c[0], args.points, c[1], c[2]) for pol in range(2)], 1)
+            for c in cands}
+    offset = first_m - s * (rels[0] - lat)
+    nblocks = (len(y) - offset) // new
+    used = []
+    errors = []
+    for b in range(nblocks):
+        m_ = first_m + b * new
+        got = y[offset + b * new: offset + (b + 1) * new]
+        ref_err = {c: db(got - refs[c][m_:m_ + new], refs[c][m_:m_ + new]) for c in cands}
+        best = min(ref_err, key=ref_err.get)
+        blk = m_ // new
+        t_mul = blk * beats + fft_delay
+        want = target(t_mul)
+        settled = all(target(t) == want for t in range(t_mul - fill - 2 * beats, t_mul + 1))
+        if settled and best != want:
+            failures.append(f"block {blk}: uses {best}, expected {want}")
+        if ref_err[best] > args.bound_linear:
+            failures.append(f"block {blk}: {ref_err[best]:.1f} dB against the linear reference of {best}")
+        errors.append(ref_err[best])
+        clock = blk * beats + lat
+        used.append((blk, best, clock))
+
+    # Every re-centre: the mark on the first beat of the first block of the new bank
+    seen = set()
+    for rc in recentres:
+        blocks = [(blk, clock) for blk, best, clock in used if best == rc["new"]]
+        if not blocks:
+            failures.append(f"re-centre at beat {rc['beat']}: no block with {rc['new']}")
+            continue
+        blk, clock = blocks[0]
+        prev = [best for b2, best, _ in used if b2 == blk - 1]
+        if prev and prev[0] != rc["old"]:
+            failures.append(f"re-centre at beat {rc['beat']}: block before the new bank uses {prev[0]}")
+        found = [mk for mk in marks if mk[0] == clock]
+        if rc["m"] == 0:
+            if found:
+                failures.append(f"re-centre at beat {rc['beat']}: move 0 marked")
+            continue
+        seen.add(clock)
+        if len(found) != 1 or found[0][1:] != (rc["m"], 0, 1):
+            failures.append(f"re-centre at beat {rc['beat']}: mark {found} at clock {clock}, "
+                            f"expected move {rc['m']} on lane 0")
+        # Delay of the new bank's output against the old bank's reference: the fractional
+        # shift of the reference that correlates best with the output, on a fine grid. The
+        # reference is shifted over a longer window, so its edges stay outside the span.
+        lo = offset + (blk - first_m // new) * new
+        span = min(16 * new, len(y) - lo)
+        m_lo = blk * new
+        margin = 256
+        expect = rc["m"] * 61.44 / 30.5
+        wide = [refs[rc["old"]][m_lo - margin:m_lo + span + margin, pol] for pol in range(2)]
+        spectra = [scipy.fft.fft(w) for w in wide]
+        freq = scipy.fft.fftfreq(len(wide[0]))
+
+        def score(tau):
+            total = 0.0
+            for pol in range(2):
+                shifted = scipy.fft.ifft(spectra[pol] * np.exp(-2j * np.pi * freq * tau))
+                total += np.real(np.vdot(shifted[margin:margin + span], y[lo:lo + span, pol]))
+            return total
+
+        coarse = expect + np.arange(-30, 31) * 0.05
+        centre = coarse[int(np.argmax([score(tau) for tau in coarse]))]
+        fine = centre + np.arange(-10, 11) * 0.005
+        delay = fine[int(np.argmax([score(tau) for tau in fine]))]
+        print(f"re-centre at beat {rc['beat']}: output moved by {delay:.3f} samples, "
+              f"{rc['m']} symbols are {expect:.3f}")
+        if abs(delay - expect) > 0.05:
+            failures.append(f"re-centre at beat {rc['beat']}: moved {delay:.3f} samples, expected {expect:.3f}")
+    for mk in marks:
+        if mk[0] not in seen:
+            failures.append(f"mark at clock {mk[0]} without a re-centre")
+    if not recentres:
+        failures.append("no re-centre took place")
+    if errors:
+        print(f"{len(errors)} blocks, worst error against the linear reference {max(errors):.1f} dB "
+              f"(bound {args.bound_linear})")
+    for f_ in failures[:20]:
+        print("FAIL:", f_)
+    return 1 if failures else 0
+
+
 # COEFFICIENT TEST
 def check_coef(args):
     z = sizes(args.lanes, args.points)
@@ -526,7 +820,9 @@ def main():
         p = sub.add_parser(name)
         p.add_argument("--lanes", type=int, required=True)
         p.add_argument("--points", type=int, required=True)
-        p.add_argument("--scenario", default="filter", choices=sorted(SCENARIOS) + ["carrier"])
+        p.add_argument("--scenario", default="filter",
+                       choices=sorted(SCENARIOS) + ["carrier", "recentre"])
+        p.add_argument("--recentre", type=int, default=0)
         p.add_argument("--seed", type=int, default=1)
         p.add_argument("--rms", type=float, default=100.0)
         p.add_argument("--bound-linear", type=float, default=-30.0)

@@ -23,6 +23,7 @@ module tb_cdc
   sample_t [S-1:0] out_x;
   sample_t [S-1:0] out_y;
   cdc_status_t status;
+  move_t move;
 
   always #1 i_clk = ~i_clk;
 
@@ -43,6 +44,7 @@ module tb_cdc
       .o_valid        (out_valid),
       .o_x            (out_x),
       .o_y            (out_y),
+      .o_move         (move),
       .o_status       (status)
   );
 
@@ -61,6 +63,7 @@ module tb_cdc
   event_t events[$];
   string scenario;
   string common;
+  int recentre;
   int fd_out;
   int cycle = 0;
   int epoch = -1;
@@ -110,7 +113,9 @@ module tb_cdc
     int reset_left;
     sample_t [1:0][S-1:0] beat_data;
     if (!$value$plusargs("SCENARIO=%s", scenario)) scenario = "filter";
-    common = $sformatf("--lanes %0d --points %0d --scenario %s", LANES, POINTS, scenario);
+    if (!$value$plusargs("RECENTRE=%d", recentre)) recentre = 0;
+    common = $sformatf("--lanes %0d --points %0d --scenario %s --recentre %0d", LANES, POINTS,
+                       scenario, recentre);
     run_python($sformatf("gen-filter %s --out stim.txt --sched sched.txt", common));
     read_schedule();
     fd_in  = $fopen("stim.txt", "r");
@@ -120,6 +125,7 @@ module tb_cdc
     i_rst_n = 1'b0;
     in_valid = 1'b0;
     cfg = '0;
+    cfg.recentre = 8'(recentre);
     use_scan = 1'b0;
     scan_disp = '0;
     carrier_start = 1'b0;
@@ -202,6 +208,15 @@ module tb_cdc
       end
       if (epoch >= 0 && status.carrier_done) begin
         $fwrite(fd_out, "K %0d %0d %0d\n", epoch, cycle - epoch_clock, int'(status.carrier_bin));
+      end
+      // Every measurement, tracking ones included, is read inside the unit.
+      if (epoch >= 0 && u_dut.measure_done) begin
+        $fwrite(fd_out, "M %0d %0d %0d %0d\n", epoch, cycle - epoch_clock,
+                int'(u_dut.measured_bin), int'(status.carrier_done));
+      end
+      if (epoch >= 0 && move.valid) begin
+        $fwrite(fd_out, "V %0d %0d %0d %0d %0d\n", epoch, cycle - epoch_clock, int'(move.symbols),
+                int'(move.lane), int'(out_valid));
       end
       if (epoch >= 0 && out_valid) begin
         $fwrite(fd_out, "O %0d %0d", epoch, cycle - epoch_clock);

@@ -45,6 +45,7 @@ module tb_cdc_coef
       .i_target        (target),
       .i_mask          (mask),
       .i_carrier       (carrier),
+      .i_trim          ('0),
       .i_boundary      (boundary),
       .o_wr_valid      (wr_valid),
       .o_wr_bank       (wr_bank),
@@ -56,7 +57,9 @@ module tb_cdc_coef
       .o_swap          (swap),
       .o_active_disp   (active_disp),
       .o_active_mask   (active_mask),
-      .o_active_carrier(active_carrier)
+      .o_active_carrier(active_carrier),
+      .o_active_trim   (),
+      .o_target_active ()
   );
 
   // BANK MODEL

@@ -252,6 +252,7 @@ module tb_csr
     w = active_of(12'h120);
     c.cdc.disp = w[15:0];
     c.cdc.bypass = w[16];
+    c.cdc.recentre = w[24:17];
     w = active_of(12'h130);
     c.tr.kp_shift = w[4:0];
     c.tr.ki_shift = w[12:8];

@@ -35,6 +35,8 @@ module tb_eq;
   fb_sym_t [LANES-1:0] fb_y;
   tap_t [3:0][TAPS-1:0] taps;
   eq_status_t status;
+  move_t in_move;
+  move_t out_move;
 
   always #1 clk = ~clk;
 
@@ -52,8 +54,10 @@ module tb_eq;
       .i_valid   (in_valid),
       .i_x       (in_x),
       .i_y       (in_y),
+      .i_move    (in_move),
       .o_valid   (out_valid),
       .o_tag     (out_tag),
+      .o_move    (out_move),
       .o_x       (out_x),
       .o_y       (out_y),
       .i_fb_valid(fb_valid),
@@ -301,7 +305,7 @@ module tb_eq;
       bit same = 1'b1;
       for (int f = 0; f < 4; f++) begin
         for (int n = 0; n < TAPS; n++) begin
-          int from = n - MOVE_STEPS[k];
+          int   from = n - MOVE_STEPS[k];
           tap_t want = (from >= 0 && from < TAPS) ? taps_last[f][from] : '0;
           if (taps[f][n] != want) same = 1'b0;
         end
@@ -379,7 +383,51 @@ module tb_eq;
     end
   endtask
 
+  // RE-CENTRE MARKS
+  // With +marks=K every K-th valid beat carries a mark on a random lane. Its symbol is the
+  // first whose centre input sample is the marked one or later, counted from reset.
+  typedef struct {
+    int beat;
+    int lane;
+    int symbols;
+  } mark_t;
+
+  int marks_every;
+  mark_t mark_q[$];
+  int out_count;
+  int marks_seen;
+
+  task automatic check_mark(int index);
+    mark_t want;
+    bit expected;
+    expected = mark_q.size() > 0 && mark_q[0].beat == index;
+    if (expected) want = mark_q.pop_front();
+    if (out_move.valid !== expected) begin
+      fail($sformatf(
+           "cycle %0d: output beat %0d mark %0b, expected %0b",
+           cycle,
+           index,
+           out_move.valid,
+           expected
+           ));
+    end else if (expected && (int'(out_move.lane) != want.lane ||
+                              int'(out_move.symbols) != want.symbols)) begin
+      fail($sformatf(
+           "cycle %0d: mark on lane %0d with %0d symbols, expected lane %0d with %0d",
+           cycle,
+           out_move.lane,
+           out_move.symbols,
+           want.lane,
+           want.symbols
+           ));
+    end else if (expected) begin
+      marks_seen++;
+    end
+  endtask
+
   task automatic clear_model();
+    mark_q.delete();
+    out_count = 0;
     pending_q.delete();
     expect_q.delete();
     fb_q.delete();
@@ -424,7 +472,7 @@ module tb_eq;
       tap_limit_cycle.delete();
       singular_pulses.delete();
       move_pulses.delete();
-      move_seen = 1'b0;
+      move_seen  = 1'b0;
       move_first = 1'b0;
       jump_cycles.delete();
       high_cycles.delete();
@@ -502,9 +550,13 @@ module tb_eq;
       expect_q.push_back(filter(pending_q.pop_front()));
     end
 
+    if (rst_n && !out_valid && out_move.valid)
+      fail($sformatf("cycle %0d: mark without a beat", cycle));
     if (rst_n && out_valid) begin
       expect_t   want;
       feedback_t item;
+      check_mark(out_count);
+      out_count++;
       if (expect_q.size() == 0) begin
         fail($sformatf("cycle %0d: unexpected output beat", cycle));
       end else begin
@@ -570,6 +622,7 @@ module tb_eq;
     // INPUT BEAT
     // Bubbles come at random, never two in a row and never in the first clock after reset.
     in_valid = 1'b0;
+    in_move  = '0;
     if (running && beat_index < beats) begin
       if (last_bubble || prev_rst || ($urandom % 8) != 0) begin
         in_valid = 1'b1;
@@ -594,6 +647,23 @@ module tb_eq;
     log_in_valid.push_back(in_valid && rst_n);
     if (in_valid && rst_n) begin
       pending_t beat;
+      automatic int since_reset = (seen_re[0].size() - (TAPS - 1)) / SAMPLES;
+      if (marks_every > 0 && since_reset % marks_every == marks_every - 1) begin
+        automatic mark_t mark;
+        automatic int symbol;
+        in_move.valid = 1'b1;
+        in_move.lane = 8'($urandom_range(SAMPLES - 1));
+        in_move.symbols = 4'($urandom_range(3) + 1);
+        if ($urandom_range(1)) in_move.symbols = -in_move.symbols;
+        // First symbol k whose centre input sample 2k+1-TAPS/2 is at or after the mark
+        symbol = (SAMPLES * since_reset + int'(in_move.lane)) / 2 - TAPS;
+        if (symbol < 0) symbol = 0;
+        while (2 * symbol + 1 - TAPS / 2 < SAMPLES * since_reset + int'(in_move.lane)) symbol++;
+        mark.beat = symbol / LANES;
+        mark.lane = symbol % LANES;
+        mark.symbols = int'(in_move.symbols);
+        mark_q.push_back(mark);
+      end
       beat.cycle = cycle;
       beat.base  = seen_re[0].size();
       beat.beat  = driven_beat;
@@ -753,7 +823,8 @@ module tb_eq;
           end
         end
         $display("divergence restarts: %0d on error power, %0d on tap energy", corrupt, limit);
-        foreach (diverged_pulses[i]) $display("divergence restart at clock %0d", diverged_pulses[i]);
+        foreach (diverged_pulses[i])
+        $display("divergence restart at clock %0d", diverged_pulses[i]);
         $display("feedback corrupt from clock %0d to %0d, tap limit from clock %0d to %0d",
                  fb_corrupt_on, fb_corrupt_off, tap_limit_cycle[0], tap_limit_cycle[1]);
         if (corrupt == 0) fail("no restart on error power");
@@ -781,16 +852,22 @@ module tb_eq;
               first_move = move_pulses[i];
           end
           foreach (high_cycles[i]) begin
-            if (high_cycles[i] >= jump_cycles[j] && high_cycles[i] < next_jump) last_high = high_cycles[i];
+            if (high_cycles[i] >= jump_cycles[j] && high_cycles[i] < next_jump)
+              last_high = high_cycles[i];
           end
-          $display("jump at clock %0d: first move %0d clocks after it, last high block %0d clocks after it",
-                   jump_cycles[j], first_move - jump_cycles[j], last_high - jump_cycles[j]);
+          $display(
+              "jump at clock %0d: first move %0d clocks after it, last high block %0d clocks after it",
+              jump_cycles[j], first_move - jump_cycles[j], last_high - jump_cycles[j]);
           if (first_move < 0 || first_move - jump_cycles[j] > MOVE_TIME)
-            fail($sformatf("no tap move within %0d clocks of the jump at clock %0d", MOVE_TIME,
-                           jump_cycles[j]));
+            fail($sformatf(
+                 "no tap move within %0d clocks of the jump at clock %0d", MOVE_TIME, jump_cycles[j]
+                 ));
           if (last_high - jump_cycles[j] > RECOVER_TIME)
-            fail($sformatf("block above the move level %0d clocks after the jump at clock %0d",
-                           last_high - jump_cycles[j], jump_cycles[j]));
+            fail($sformatf(
+                 "block above the move level %0d clocks after the jump at clock %0d",
+                 last_high - jump_cycles[j],
+                 jump_cycles[j]
+                 ));
         end
         $display("tap moves: %0d", move_pulses.size());
       end
@@ -807,6 +884,8 @@ module tb_eq;
     int start;
 
     if (!$value$plusargs("cases=%s", cases)) $fatal(1, "plusarg +cases= missing");
+    if (!$value$plusargs("marks=%d", marks_every)) marks_every = 0;
+    marks_seen = 0;
     verbose = $test$plusargs("verbose");
     model_cmd = "python3 \"${root:-.}/dv/unit/eq/eq_model.py\"";
     rst_n = 1'b0;
@@ -829,6 +908,10 @@ module tb_eq;
       end
     end
 
+    if (marks_every > 0) begin
+      $display("marks checked: %0d", marks_seen);
+      if (marks_seen == 0) fail("no mark checked");
+    end
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("TEST PASSED");
     $finish;

@@ -234,13 +234,17 @@ module tb_tr;
       .i_valid  (in_valid),
       .i_x      (in_x),
       .i_y      (in_y),
+      .i_move   (in_move),
       .o_valid  (out_valid),
       .o_x      (out_x),
       .o_y      (out_y),
+      .o_move   (out_move),
       .o_status (status)
   );
 
   // STIMULUS STORE AND MODEL STATE
+  move_t in_move;
+  move_t out_move;
   bit silent;  // converters deliver zeros
   channel chan;
   sample_t stored_x[$];  // every valid input sample since reset
@@ -266,7 +270,17 @@ module tb_tr;
   int phase_count;
   bit measure;
 
+  // RE-CENTRE MARKS
+  // With +marks=K every K-th valid word carries a mark on its sample 0. It is due on the
+  // first output whose model base sample is the marked sample or a later one.
+  int marks_every;
+  longint mark_sample_q[$];
+  int mark_symbols_q[$];
+  int marks_seen;
+
   function void model_reset();
+    mark_sample_q.delete();
+    mark_symbols_q.delete();
     stored_x.delete();
     stored_y.delete();
     position_q.delete();
@@ -330,6 +344,14 @@ module tb_tr;
   endfunction
 
   task automatic drive_word(bit valid);
+    in_move = '0;
+    if (valid && marks_every > 0 && input_words % marks_every == longint'(marks_every - 1)) begin
+      in_move.valid   = 1'b1;
+      in_move.symbols = 4'($urandom_range(3) + 1);
+      if ($urandom_range(1)) in_move.symbols = -in_move.symbols;
+      mark_sample_q.push_back(input_words * N);
+      mark_symbols_q.push_back(int'(in_move.symbols));
+    end
     if (valid) begin
       for (int i = 0; i < N; i++) begin
         real t;
@@ -354,6 +376,9 @@ module tb_tr;
 
   // Check one output word against the float interpolator at the model positions
   task automatic check_word();
+    int mark_lane;
+    int mark_symbols;
+    mark_lane = -1;
     for (int i = 0; i < N; i++) begin
       real position;
       real ref_v[4];
@@ -364,6 +389,15 @@ module tb_tr;
         return;
       end
       position = position_q.pop_front();
+      if (mark_sample_q.size() > 0 && longint'($floor(position)) >= mark_sample_q[0]) begin
+        void'(mark_sample_q.pop_front());
+        mark_symbols = mark_symbols_q.pop_front();
+        if (mark_lane >= 0) begin
+          $error("cycle %0d: two marks due in one word", cycle);
+          errors++;
+        end
+        mark_lane = i;
+      end
       ref_v[0] = interpolate(0, 0, position);
       ref_v[1] = interpolate(0, 1, position);
       ref_v[2] = interpolate(1, 0, position);
@@ -390,6 +424,17 @@ module tb_tr;
         phase_square += symbol_phase ** 2;
         phase_count++;
       end
+    end
+    if (out_move.valid !== (mark_lane >= 0)) begin
+      $error("cycle %0d: mark %0b, model expects %0b", cycle, out_move.valid, mark_lane >= 0);
+      errors++;
+    end else if (mark_lane >= 0 && (int'(out_move.lane) != mark_lane ||
+                                    int'(out_move.symbols) != mark_symbols)) begin
+      $error("cycle %0d: mark on lane %0d with %0d symbols, model expects lane %0d with %0d",
+             cycle, out_move.lane, out_move.symbols, mark_lane, mark_symbols);
+      errors++;
+    end else if (mark_lane >= 0) begin
+      marks_seen++;
     end
   endtask
 
@@ -653,6 +698,10 @@ module tb_tr;
         pending_valid = 0;
       end
       if (restart_edge) detector_reset();
+      if (out_move.valid && !out_valid) begin
+        $error("cycle %0d: mark without a word", cycle);
+        errors++;
+      end
       if (out_valid) begin
         check_word();
         pending_valid = 1;
@@ -695,6 +744,7 @@ module tb_tr;
       cycle++;
       in_valid = $urandom_range(1);
     end
+    in_move = '0;
     model_reset();
     detector_reset();
     for (int i = 0; i < HISTORY; i++) begin
@@ -889,6 +939,9 @@ module tb_tr;
     if (!$value$plusargs("ppm=%f", ppm)) ppm = 100.0;
     if (!$value$plusargs("clocks=%d", clocks)) clocks = 20000;
     if (!$value$plusargs("gap=%d", gap_percent)) gap_percent = 0;
+    if (!$value$plusargs("marks=%d", marks_every)) marks_every = 0;
+    marks_seen = 0;
+    in_move = '0;
     kp = N >= 128 ? 14 : 12;
     ki = 18;
     void'($value$plusargs("kp=%d", kp));
@@ -957,6 +1010,13 @@ module tb_tr;
     if (detector_errors != 0 || detector_checked == 0 || metric_checked == 0) begin
       $error("detector sums or angles differ from the model");
       errors++;
+    end
+    if (marks_every > 0) begin
+      $display("marks checked: %0d", marks_seen);
+      if (marks_seen == 0) begin
+        $error("no mark checked");
+        errors++;
+      end
     end
     if (errors != 0) begin
       $display("%0d errors", errors);
