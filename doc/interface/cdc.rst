@@ -218,9 +218,10 @@ The measurement works on the input samples of the unit exactly as follows:
   ``k_m = (z + 2^(SH-1)) >>> SH``, clamped to ``-POINTS/16 .. POINTS/16``
   (±3.84 GHz at every size).
 * The measurement ends at most 24 clocks after its last beat. When a pulse
-  on ``i_carrier_start`` started it, ``k0`` becomes ``k_m``, the trim ``r``
-  (see "Re-centring") becomes 0 and ``o_status.carrier_done`` is high for
-  one clock. A reset clears ``k0`` and ``r`` to 0 and stops a measurement.
+  on ``i_carrier_start`` started it, ``k0`` becomes ``k_m`` and the trim
+  ``r`` (see "Re-centring") becomes 0 in the clock after the end, and
+  ``o_status.carrier_done`` is high for that one clock. A reset clears
+  ``k0`` and ``r`` to 0 and stops a measurement.
 
 ``k_m`` is within one bin of ``round(arg(R) * POINTS / (2 pi))`` (clamped in
 the same way), the difference coming from the CORDIC's residual angle, its
@@ -311,7 +312,10 @@ first beat has ``o_move.valid`` high, ``o_move.symbols`` equal to ``m`` and
 output sample of the new response. Every earlier output sample comes from
 the old bank and every later one from the new bank, so the move is exact at
 the output of the unit. ``o_move`` is 0 on every other beat, and a
-re-centre with ``m`` 0 marks nothing.
+re-centre with ``m`` 0 marks nothing. An acquisition result or
+``i_cfg.bypass`` that comes before the new bank is swapped in drops the
+mark. A retune of ``D`` in that time goes into the same bank, and its mark
+then leaves the fractional move of the retune (see Filter) unmarked.
 
 pdsp_tr and pdsp_eq carry the mark to the symbol that pdsp_foe receives
 (see their sections). It is the first symbol whose centre tap holds an
@@ -506,8 +510,9 @@ phase then acts as a linear phase, that is a delay. When the carrier in the base
 which is -2.95 samples (earlier) for +300 MHz at 20,000 ps/nm. The
 sequencer and frame lock must tolerate this step in timing. cdc does not
 undo it. A step that takes the carrier more than ``R`` bins from ``k0``
-leads to a re-centre at the end of the next full measurement, which moves
-the mask onto the carrier by whole symbols.
+leads to a re-centre at the end of the first measurement that finds it
+there, at the latest the first one that starts after the step, and that
+re-centre moves the mask towards the carrier by whole symbols.
 
 Stores and size
 ---------------
@@ -628,7 +633,16 @@ zero dispersion, largest error     1 LSB       1 LSB       1
 coefficient error                  1.11 LSB    not run     4
 carrier bin against the rule       exact       not run     exact
 carrier bin from the carrier       1 bin       not run     3
+re-centred blocks against linear   -40.6 dB    not run     -30
+move of a re-centre, measured      8.058       not run     8.058
+                                   samples                 ± 0.05
 =================================  ==========  ==========  =====
+
+The last two rows come from ``cdc_unit_recentre_16``. Its four re-centres
+moved ``k0`` by 13 bins each and the output by 4 symbols each, twice each
+way (``m`` of +4 at +20,000 ps/nm and -4 at -20,000 ps/nm). Every block
+matched the reference of the bank that the rule gives, and every mark came
+on the first beat of the new bank.
 
 The float overlap-save itself is -39.2 dB from the linear convolution at
 20,000 ps/nm, so most of the error against the linear convolution comes
