@@ -537,7 +537,6 @@ def linear_trim(x, disp, points, carrier, trim):
 def gen_recentre(args):
     z = sizes(args.lanes, args.points)
     rng = np.random.default_rng(args.seed)
-    scale = args.points / 1024
     lines = []
     data = np.zeros((RECENTRE_BEATS, 2, z["s"]), dtype=complex)
     bounds = [p[0] for p in RECENTRE_PARTS] + [RECENTRE_BEATS]
@@ -545,9 +544,8 @@ def gen_recentre(args):
         if disp is not None:
             lines.append(f"{beat} {scale_disp(disp, args.points)} 0 0 0")
             lines.append(f"{beat} carrier")
-        # The IF is scaled with the bins, so that a part moves by as many bins at every size.
         for pol in range(2):
-            data[beat:stop, pol, :] = band_noise(rng, (stop - beat) * z["s"], if_ghz * 1e9 * scale,
+            data[beat:stop, pol, :] = band_noise(rng, (stop - beat) * z["s"], if_ghz * 1e9,
                                                  args.rms).reshape(-1, z["s"])
     rows = np.clip(np.round(np.stack([data.real, data.imag], axis=-1)), -512, 511)
     write_ints(args.out, rows.reshape(RECENTRE_BEATS, -1))
