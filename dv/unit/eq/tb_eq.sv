@@ -415,8 +415,8 @@ module tb_eq;
       fail($sformatf(
            "cycle %0d: mark on lane %0d with %0d symbols, expected lane %0d with %0d",
            cycle,
-           out_move.lane,
-           out_move.symbols,
+           int'(out_move.lane),
+           int'(out_move.symbols),
            want.lane,
            want.symbols
            ));
