@@ -570,52 +570,52 @@ stimulus, computes the references with ``scipy.fft`` and a linear
 convolution of the whole stream, and compares what the testbench recorded.
 The input is white Gaussian noise of 100 LSB rms per component.
 
-=======================  ==================================================
-test                     what it checks
-=======================  ==================================================
-``cdc_transform_16``     forward and inverse transform alone, 12 blocks
-                         with and without idle clocks between them
-``cdc_coef_16``          every coefficient of 20 fills against the float
-                         formula, five of them with a mask dispersion of
-                         their own and six with a carrier bin of its own
-                         (±58, ±64 and 17), bank order, one write per
-                         entry, swap, ``active_disp``, ``active_mask`` and
-                         ``active_carrier``, a restarted and a dropped fill
-``cdc_carrier_16``       the carrier measurement alone on QPSK at IF 0,
-                         ±1.7 and ±3.5 GHz, 20,000 ps/nm and 10 dB SNR:
-                         ``R`` exact against the rule, ``k0`` within one
-                         bin of ``arg(R)`` and within 3 bins of the carrier,
-                         the clamp, a restarted measurement and a reset
-``cdc_unit_16``          the whole unit at 0, ±5,000 and ±20,000 ps/nm, the
-                         scan value, bypass, retunes during traffic (every
-                         block old or new, each retune within the fill
-                         time), and three resets under traffic
-``cdc_unit_carrier_*``   the whole unit on noise with the line spectrum at
-                         IF +3.5, -3.5 and +4.5 GHz, a measurement after
-                         each change, bypass and -20,000 ps/nm between,
-                         against references built on the measured bin
-                         (16 lanes, and 2 lanes at 64 points)
-``cdc_unit_recentre_16`` re-centring with ``R`` 13 on the line spectrum,
-                         acquired at IF 0 and stepped to +2.0 GHz at
-                         +20,000 ps/nm, then acquired at -1.0 GHz and
-                         stepped to +1.0 GHz at -20,000 ps/nm. Every
-                         tracking measurement within one bin of
-                         ``arg(R)``, every block against the linear
-                         reference of the ``D``, ``k0`` and ``r`` that the
-                         rule gives, the mark on the first beat of the
-                         first block of each new bank, and the delay
-                         between the old and the new response measured
-                         from the output against ``m`` symbols
-``cdc_unit_80``          the whole unit at 80 lanes, 0, 20,000 and
-                         -5,000 ps/nm
-``*_p64`` (five tests)   the reduced build (64 points at 4, 2 and 1 lanes)
-                         with the same checks and the dispersion scaled by
-                         ``POINTS/1024``
-``sincos_*`` (two)       every angle of the shared pdsp_sincos at 10 and
-                         9 bits (``sincos_default``) and at 16 and 14 bits
-                         (``sincos_wide``), exact against the table rule and
-                         within 0.71 and 1.63 LSB of floating point
-=======================  ==================================================
+========================  ==================================================
+test                      what it checks
+========================  ==================================================
+``cdc_transform_16``      forward and inverse transform alone, 12 blocks
+                          with and without idle clocks between them
+``cdc_coef_16``           every coefficient of 20 fills against the float
+                          formula, five of them with a mask dispersion of
+                          their own and six with a carrier bin of its own
+                          (±58, ±64 and 17), bank order, one write per
+                          entry, swap, ``active_disp``, ``active_mask`` and
+                          ``active_carrier``, a restarted and a dropped fill
+``cdc_carrier_16``        the carrier measurement alone on QPSK at IF 0,
+                          ±1.7 and ±3.5 GHz, 20,000 ps/nm and 10 dB SNR:
+                          ``R`` exact against the rule, ``k0`` within one
+                          bin of ``arg(R)`` and within 3 bins of the carrier,
+                          the clamp, a restarted measurement and a reset
+``cdc_unit_16``           the whole unit at 0, ±5,000 and ±20,000 ps/nm, the
+                          scan value, bypass, retunes during traffic (every
+                          block old or new, each retune within the fill
+                          time), and three resets under traffic
+``cdc_unit_carrier_*``    the whole unit on noise with the line spectrum at
+                          IF +3.5, -3.5 and +4.5 GHz, a measurement after
+                          each change, bypass and -20,000 ps/nm between,
+                          against references built on the measured bin
+                          (16 lanes, and 2 lanes at 64 points)
+``cdc_unit_recentre_16``  re-centring with ``R`` 13 on the line spectrum,
+                          acquired at IF 0 and stepped to +2.0 GHz at
+                          +20,000 ps/nm, then acquired at -1.0 GHz and
+                          stepped to +1.0 GHz at -20,000 ps/nm. Every
+                          tracking measurement within one bin of
+                          ``arg(R)``, every block against the linear
+                          reference of the ``D``, ``k0`` and ``r`` that the
+                          rule gives, the mark on the first beat of the
+                          first block of each new bank, and the delay
+                          between the old and the new response measured
+                          from the output against ``m`` symbols
+``cdc_unit_80``           the whole unit at 80 lanes, 0, 20,000 and
+                          -5,000 ps/nm
+``*_p64`` (five tests)    the reduced build (64 points at 4, 2 and 1 lanes)
+                          with the same checks and the dispersion scaled by
+                          ``POINTS/1024``
+``sincos_*`` (two)        every angle of the shared pdsp_sincos at 10 and
+                          9 bits (``sincos_default``) and at 16 and 14 bits
+                          (``sincos_wide``), exact against the table rule and
+                          within 0.71 and 1.63 LSB of floating point
+========================  ==================================================
 
 Results at 1,024 points (worst dispersion value of each row, errors relative
 to the reference rms). The 16-lane column comes from ``make test`` and the
