@@ -1400,7 +1400,12 @@ as one of its two bits wrong, so the BER of a point is (bit errors + erased symb
 / (compared bits + 2·erased symbols), and erasing cannot make a curve look better.
 The erased fraction is printed beside every point. For target 1 the float model
 runs on the channel of each RTL run, generated again from the command that the
-testbench printed, and counts the superframes that it delivers itself. Target 3
+testbench printed. Both sides are then scored over the same superframes, from the
+later of their first delivered superframes to the earlier of their last ones,
+because each side locks in its own time and stops where its samples run out. A
+superframe inside that span that one side did not deliver counts on that side as
+delivered with every symbol erased, so a lost superframe always weighs against the
+side that lost it. Target 3
 compares the RTL at 100 krad/s and 50 ps DGD with target 1's RTL points on the
 same channels, and takes those points as they are when they have run in the same
 build folder.

@@ -22,7 +22,7 @@ def build(folder, lanes):
         return sim
     os.makedirs(folder, exist_ok=True)
     # the compiler options and object cache of the test runner, so unchanged files come from the cache
-    command = LAUNCH + ["verilator", "--binary", "--timing", "--assert", "-j", "4", "--output-groups", "0",
+    command = LAUNCH + ["verilator", "--binary", "--timing", "--assert", "-j", os.environ.get("BUILD_THREADS", "2"), "--output-groups", "0",
                "-MAKEFLAGS", "OPT_FAST=-O1", "-O2", "-Wno-fatal", "-Wno-lint",
                "-Wno-style", "--x-assign", "unique", "--x-initial", "unique", "-Irtl", "-f", "dv/top/tb.f",
                "--top-module", "tb_top", f"-GLANES={lanes}", "--Mdir", f"{folder}/obj", "-o", "sim"]
@@ -49,10 +49,8 @@ def simulate(sim, folder, plusargs, timeout):
     except subprocess.TimeoutExpired:
         code = -1
     text = open(f"{folder}/run.log").read()
-    result = {"ok": code == 0 and "TEST PASSED" in text, "log": f"{folder}/run.log", "events": []}
-    match = re.search(r"RESULT errors (\d+) bits (\d+) erased (\d+) symbols (\d+) superframes (\d+)", text)
-    if match:
-        result.update(zip(("errors", "bits", "erased", "symbols", "superframes"), map(int, match.groups())))
+    result = parse_log(text, f"{folder}/run.log")
+    result["ok"] = result["ok"] and code == 0
     for kind, symbol, outcome in re.findall(r"scoreboard: event (.+?) at symbol (\d+):\s+(\w[\w ]*)", text):
         result["events"].append((kind, int(symbol), outcome.strip()))
     result["garbled_only"] = re.findall(r"missed on a garbled interval alone, (\w+) without it", text)
@@ -81,6 +79,7 @@ def crossing(snrs, bers):
 CHANNELS = [(cd, if_mhz) for cd in (20000, -20000) for if_mhz in (-3500, 0, 3500)]
 ALL_CHANNELS = list(CHANNELS)
 MIN_ERRORS = 100
+SYMBOLS_PER_SUPERFRAME = 2 * 64386  # payload of both polarizations
 
 
 def counted(errors, bits, erased):
@@ -106,6 +105,7 @@ def float_run(args, log, folder):
             key, value = entry.split()
             if key.startswith("float_"):
                 result[key] = int(value)
+        float_superframes(folder, result)
     return result
 
 
@@ -125,32 +125,83 @@ def point(args, sim, folder, plusargs, float_model):
 
 
 def float_reread(folder):
-    return {key: int(value) for key, value in map(str.split, open(f"{folder}/meta.txt")) if key.startswith("float_")}
+    result = {key: int(value) for key, value in map(str.split, open(f"{folder}/meta.txt")) if key.startswith("float_")}
+    return float_superframes(folder, result)
+
+
+def float_superframes(folder, result):
+    """Adds the float model's figures per delivered superframe from float_sf.txt."""
+    path = f"{folder}/float_sf.txt"
+    if os.path.exists(path):
+        result["per_superframe"] = {int(v[0]): tuple(map(int, v[1:])) for v in map(str.split, open(path))}
+    return result
 
 
 def simulate_reread(folder):
-    text = open(f"{folder}/run.log").read()
-    result = {"ok": "TEST PASSED" in text, "log": f"{folder}/run.log", "events": []}
+    return parse_log(open(f"{folder}/run.log").read(), f"{folder}/run.log")
+
+
+SUPERFRAME_LINE = re.compile(r"scoreboard: superframe (\d+): (\d+) errors in (\d+) bits, (\d+) erased")
+
+
+def parse_log(text, log):
+    """Totals and per-superframe figures of a simulation log."""
+    result = {"ok": "TEST PASSED" in text, "log": log, "events": []}
     match = re.search(r"RESULT errors (\d+) bits (\d+) erased (\d+) symbols (\d+) superframes (\d+)", text)
     if match:
         result.update(zip(("errors", "bits", "erased", "symbols", "superframes"), map(int, match.groups())))
+    result["per_superframe"] = {int(m[0]): tuple(map(int, m[1:])) for m in SUPERFRAME_LINE.findall(text)}
     return result
 
 
 def rtl_figures(r):
-    """Counted errors, counted bits and erased fraction of the RTL run, or None."""
+    """Counted errors, counted bits, erased fraction and superframes of the RTL run, or None.
+
+    When the float model ran on the same channel, both sides are scored over the same
+    superframes (see common_span).
+    """
+    if r.get("float", {}).get("per_superframe") is not None:
+        return span_figures(r.get("per_superframe", {}), common_span(r))
     if not r.get("symbols"):
         return None
     errors, bits = counted(r["errors"], r["bits"], r["erased"])
-    return errors, bits, r["erased"] / r["symbols"], r["superframes"]
+    return errors, bits, r["erased"] / r["symbols"], r["superframes"], 0
 
 
 def float_figures(r):
     f = r.get("float", {})
-    if not f.get("float_bits"):
+    if f.get("per_superframe") is None:
         return None
-    errors, bits = counted(f["float_errors"], f["float_bits"], f["float_erased"])
-    return errors, bits, f["float_erased"] / (f["float_erased"] + f["float_bits"] // 2), f["float_superframes"]
+    return span_figures(f["per_superframe"], common_span(r))
+
+
+def common_span(r):
+    """Superframes from the later first to the earlier last superframe of the two sides.
+
+    The ends differ because each side locks in its own time and stops where its samples
+    run out. Inside the span a superframe that one side did not deliver counts as wholly
+    erased on that side, so a lost superframe is never left out of the figure.
+    """
+    rtl = r.get("per_superframe", {})
+    flt = r.get("float", {}).get("per_superframe", {})
+    if not rtl or not flt:
+        return None
+    return range(max(min(rtl), min(flt)), min(max(rtl), max(flt)) + 1)
+
+
+def span_figures(lines, span):
+    if not span:
+        return None
+    errors = bits = erased = missing = 0
+    for superframe in span:
+        if superframe in lines:
+            e, b, x = lines[superframe]
+        else:
+            e, b, x = 0, 0, SYMBOLS_PER_SUPERFRAME
+            missing += 1
+        errors, bits, erased = errors + e, bits + b, erased + x
+    counted_errors, counted_bits = counted(errors, bits, erased)
+    return counted_errors, counted_bits, erased / (len(span) * SYMBOLS_PER_SUPERFRAME), len(span), missing
 
 
 def curve_crossing(points):
@@ -232,8 +283,12 @@ def extend(snrs, figures):
 def describe(figures, r):
     if figures is None:
         return f"no figure ({r['log']})"
-    errors, bits, erased, superframes = figures
-    text = f"BER {errors / bits:.2e} ({errors} of {bits} bits, {superframes} superframes), {erased:.2%} erased"
+    errors, bits, erased, superframes, missing = figures
+    span = common_span(r)
+    scored = f"superframes {span.start} to {span.stop - 1}" if span else f"{superframes} superframes"
+    if missing:
+        scored += f", {missing} not delivered"
+    text = f"BER {errors / bits:.2e} ({errors} of {bits} bits, {scored}), {erased:.2%} erased"
     return text if r.get("ok", True) or figures is None else f"{text}, run failed ({r['log']})"
 
 
