@@ -181,11 +181,18 @@ def common_span(r):
     The ends differ because each side locks in its own time and stops where its samples
     run out. Inside the span a superframe that one side did not deliver counts as wholly
     erased on that side, so a lost superframe is never left out of the figure.
+    A side that finished without delivering anything counts as wholly erased over the
+    span of the other.
     """
-    rtl = r.get("per_superframe", {})
-    flt = r.get("float", {}).get("per_superframe", {})
-    if not rtl or not flt:
+    if "symbols" not in r or r.get("float", {}).get("per_superframe") is None:
         return None
+    rtl = r.get("per_superframe", {})
+    flt = r["float"]["per_superframe"]
+    if not rtl and not flt:
+        return None
+    if not rtl or not flt:
+        ends = list(rtl or flt)
+        return range(min(ends), max(ends) + 1)
     return range(max(min(rtl), min(flt)), min(max(rtl), max(flt)) + 1)
 
 
