@@ -156,6 +156,17 @@ These differences from the specification remain:
   8 symbols, judgement in the beat of ``T_L``) is left out, and the reach of a
   rising mark is taken from the first marked symbol with the offsets that the
   streams have when lock is found, not from the aligned beat.
+- The singularity check compares ``|det|`` of the DC gains with 0.1 of the
+  summed squared DC gains, where the eq section takes 0.05 (``sing_thresh``) of
+  the tap energy. Both fire on outputs that took one input polarization, and
+  they differ only near the threshold.
+- The model keeps the carrier bin of its first measurement. pdsp_cdc also
+  measures while tracking and re-centres its response, with a move of whole
+  symbols, when the carrier leaves ``k0`` by more than ``recentre`` bins (13 at
+  reset, 0.78 GHz). The carrier of targets 1 and 3 is fixed, so there the
+  tracking measurements stay within a few bins of ``k0`` and no re-centre can
+  occur. A scenario whose laser steps add up to more than 0.78 GHz is not
+  modelled.
 - Angles, windows and taps are not quantized.
 
 None of these is expected to move the BER at the targets' operating point by more
@@ -1405,10 +1416,11 @@ later of their first delivered superframes to the earlier of their last ones,
 because each side locks in its own time and stops where its samples run out. A
 superframe inside that span that one side did not deliver counts on that side as
 delivered with every symbol erased, so a lost superframe always weighs against the
-side that lost it. Target 3
+side that lost it, and a side that delivers nothing is taken as wholly erased over
+the superframes of the other. Target 3
 compares the RTL at 100 krad/s and 50 ps DGD with target 1's RTL points on the
-same channels, and takes those points as they are when they have run in the same
-build folder.
+same channels, each over the superframes that it delivers, and takes those points
+as they are when they have run in the same build folder.
 
 Targets 1 and 2 put the whole ratio of 0.001 (30.5 MHz) on the transmit laser, and
 the local oscillator's linewidth is zero. Target 3 runs at the operating point of
