@@ -1439,7 +1439,12 @@ model reaches BER 1e-3 with none, and prints both BERs side by side. ``--lo-shar
 shares.
 
 ``--channels`` (``CD:IF_MHZ`` pairs) runs part of the six channels, and a run on
-fewer than six gives no target figure. ``--rtl-only`` runs the RTL points of
+fewer than six gives no target figure. ``--seeds`` runs every point of targets 1
+and 3 on several seeds and sums its counts over them. The seed sets the noise, the
+payload, where the samples start and how the offset splits between the two lasers.
+At the targets' operating point most of the counted errors are erasures, which come
+a few intervals at a time, so a point on one seed rests on some tens of erasure
+events. ``--rtl-only`` runs the RTL points of
 target 1 without the float model, and a later run with ``--reuse`` adds the float
 model on the same channels.
 

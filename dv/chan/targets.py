@@ -154,7 +154,26 @@ def parse_log(text, log):
     return result
 
 
+def pooled(figures, r):
+    """Figures of a point summed over its seeds, or None when a seed has none."""
+    parts = [figures(part) for part in r.get("seeds", [r])]
+    if not parts or any(part is None for part in parts):
+        return None
+    superframes = sum(part[3] for part in parts)
+    erased = sum(part[2] * part[3] for part in parts) / superframes if superframes else 0.0
+    return (sum(part[0] for part in parts), sum(part[1] for part in parts), erased, superframes,
+            sum(part[4] for part in parts))
+
+
 def rtl_figures(r):
+    return pooled(rtl_seed_figures, r)
+
+
+def float_figures(r):
+    return pooled(float_seed_figures, r)
+
+
+def rtl_seed_figures(r):
     """Counted errors, counted bits, erased fraction and superframes of the RTL run, or None.
 
     When the float model ran on the same channel, both sides are scored over the same
@@ -168,7 +187,7 @@ def rtl_figures(r):
     return errors, bits, r["erased"] / r["symbols"], r["superframes"], 0
 
 
-def float_figures(r):
+def float_seed_figures(r):
     f = r.get("float", {})
     if f.get("per_superframe") is None:
         return None
@@ -235,8 +254,8 @@ def run_points(args, sim, jobs):
     return {key: future.result() for key, future in futures.items()}
 
 
-def channel_plusargs(args, cd, if_mhz, share, snr):
-    return [f"+seed={args.seed}", f"+lo_share={share}", f"+cd={cd}", f"+if_mhz={if_mhz}",
+def channel_plusargs(seed, args, cd, if_mhz, share, snr):
+    return [f"+seed={seed}", f"+lo_share={share}", f"+cd={cd}", f"+if_mhz={if_mhz}",
             f"+snr_centi={int(round(snr * 100))}", f"+superframes={args.superframes}"]
 
 
@@ -252,11 +271,19 @@ def curves(args, sim, name, extra, float_model, share=0):
                 key = (cd, if_mhz, snr)
                 if key in results:
                     continue
-                folder = f"{args.build}/{name}_{channel_name(cd, if_mhz)}_{int(round(snr * 100))}"
-                jobs.append((key, folder, channel_plusargs(args, cd, if_mhz, share, snr) + extra, float_model))
+                for seed in args.seeds:
+                    # the first seed keeps the folder name of a run on one seed, so --reuse finds it
+                    folder = f"{args.build}/{name}_{channel_name(cd, if_mhz)}_{int(round(snr * 100))}"
+                    folder += "" if seed == args.seeds[0] else f"_seed{seed}"
+                    jobs.append((key + (seed,), folder,
+                                 channel_plusargs(seed, args, cd, if_mhz, share, snr) + extra, float_model))
         if not jobs:
             break
-        results.update(run_points(args, sim, jobs))
+        runs = run_points(args, sim, jobs)
+        for key in {key[:3] for key in runs}:
+            parts = [runs[key + (seed,)] for seed in args.seeds]
+            results[key] = {"seeds": parts, "ok": all(part["ok"] for part in parts),
+                            "log": ", ".join(part["log"] for part in parts)}
         for channel in CHANNELS:
             sides = [rtl_figures] + ([float_figures] if float_model else [])
             run = [s for s in snrs[channel] if channel + (s,) in results]
@@ -293,6 +320,8 @@ def describe(figures, r):
     errors, bits, erased, superframes, missing = figures
     span = common_span(r)
     scored = f"superframes {span.start} to {span.stop - 1}" if span else f"{superframes} superframes"
+    if "seeds" in r:
+        scored += f" over {len(r['seeds'])} seeds"
     if missing:
         scored += f", {missing} not delivered"
     text = f"BER {errors / bits:.2e} ({errors} of {bits} bits, {scored}), {erased:.2%} erased"
@@ -349,7 +378,8 @@ def split(args, sim, results):
             continue
         snr = round(snr, 2)
         folder = f"{args.build}/split{args.split_share}_{channel_name(*channel)}"
-        jobs.append((channel + (snr,), folder, channel_plusargs(args, *channel, args.split_share, snr), True))
+        jobs.append((channel + (snr,), folder, channel_plusargs(args.seeds[0], args, *channel, args.split_share, snr),
+                     True))
     for (cd, if_mhz, snr), r in run_points(args, sim, jobs).items():
         print(f"information: {args.split_share}% of the linewidth in the LO, CD {cd:+d} ps/nm IF {if_mhz:+d} MHz "
               f"at {snr:.2f} dB: float {describe(float_figures(r), r)}, RTL {describe(rtl_figures(r), r)}")
@@ -510,6 +540,8 @@ def main():
     parser.add_argument("--build", default=os.path.join(ROOT, "build", "targets"))
     parser.add_argument("--lanes", type=int, default=16)
     parser.add_argument("--seed", type=int, default=7)
+    parser.add_argument("--seeds", type=lambda t: [int(v) for v in t.split(",")], default=None,
+                        help="seeds of targets 1 and 3, whose points are summed over them, --seed by default")
     parser.add_argument("--snrs", type=lambda t: [float(v) for v in t.split(",")], default=None,
                         help="SNR points, 11, 12 and 13 dB for targets 1 and 3 and 9 to 13 dB for target 2")
     parser.add_argument("--snr", type=float, default=None, help="operating point of target 2")
@@ -531,6 +563,7 @@ def main():
     if args.channels:
         CHANNELS[:] = args.channels
     args.build = os.path.abspath(args.build)
+    args.seeds = args.seeds or [args.seed]
     if args.snrs is None:
         args.snrs = [9.0, 10.0, 11.0, 12.0, 13.0] if args.target == 2 else [11.0, 12.0, 13.0]
     sim = build(f"{args.build}/lanes{args.lanes}", args.lanes)
