@@ -377,7 +377,7 @@ def split(args, sim, results):
             print(f"information: split share not run on CD {channel[0]:+d}, no float crossing")
             continue
         snr = round(snr, 2)
-        folder = f"{args.build}/split{args.split_share}_{channel_name(*channel)}"
+        folder = f"{args.build}/split{args.split_share}_{channel_name(*channel)}_{int(round(snr * 100))}"
         jobs.append((channel + (snr,), folder, channel_plusargs(args.seeds[0], args, *channel, args.split_share, snr),
                      True))
     for (cd, if_mhz, snr), r in run_points(args, sim, jobs).items():
