@@ -1633,8 +1633,9 @@ fail as known and one fails.
 - ``chain_slip_back_iso`` stays known for the reason given with the chain tests.
 
 The float model has since been changed to follow the unit sections (see "Float
-receiver model"), so every float figure below and in the Targets section was taken
-with an earlier model and is stale. On the tree with that model, the 16-lane
+receiver model"), so the float figures of the random tests below were taken with an
+earlier model, and only those of targets 1 and 3 further down come from the present
+one. On the tree with that model, the 16-lane
 top-level testbench with the float reference of the random tests builds.
 ``top_random_1`` to ``_3`` and ``top_random_far_5`` to ``_7`` pass under that
 reference and ``top_random_far_4`` fails on a missed slip. On commit 353804d with
@@ -1702,121 +1703,84 @@ The "before" column is the model with tr's loop and the stages but the old
 equalizer scaling. At this operating point the erasures of frame make up more than
 90% of the counted BER.
 
-``make target1`` and ``make target3`` ran with the model of that table (the float
-model of commit f014350) and the RTL of commit 353804d, with ``--superframes 8
---snrs 11,12`` and the sweep extended as the Targets section describes. At IF
-+3.5 GHz on +20,000 ps/nm the timing loop never locked (11 dB), as at −3.5 GHz in
-the run before, and the float model of the same section does not lock on those
-samples either. It locks once the cdc taper is taken out, because at 20,000 ps/nm
-the taper falls to zero from 19.2 GHz and removes the far roll-off band of a
-carrier 3.5 GHz off centre, and with it the clock tone. The four channels at
-±3.5 GHz were therefore left out, so neither target has a figure. On the two
-channels at IF 0:
+``make target1 BUILD=<folder> TARGET_ARGS="--jobs 2 --snrs 12,13 --seeds 7,8,9"``
+ran on commit 4c9e659 (RTL, testbench and float model as on commit f3638ea), with 12 superframes per
+simulation, both sides over the same superframes and every erased symbol counted
+as one wrong bit. Every point sums three seeds, 20 or 21 superframes per side. Both
+curves of every channel bracket BER 1e-3 between 12 and 13 dB, and every point
+holds at least 600 counted errors. The largest penalty is +0.07 dB
+(+20,000 ps/nm, IF +3.5 GHz), within the 0.3 dB of the target:
 
 .. list-table::
    :header-rows: 1
 
    * - channel
-     - 11 dB, RTL and float
      - 12 dB, RTL and float
      - 13 dB, RTL and float
      - BER 1e-3, RTL and float
-     - target 1 penalty
-   * - +20,000 ps/nm
-     - 6.88e-3 (1.24%), 6.18e-3 (1.11%)
-     - 2.40e-3 (0.45%), 1.32e-3 (0.23%)
-     - 4.77e-4 (0.09%), 2.31e-4 (0.04%)
-     - 12.54 dB, 12.16 dB
-     - +0.38 dB
-   * - −20,000 ps/nm
-     - 7.10e-3 (1.29%), 6.97e-3 (1.27%)
-     - 5.78e-4 (0.08%), 9.24e-4 (0.15%)
-     - not run
-     - 11.78 dB, 11.96 dB
-     - −0.18 dB
-
-The erased fraction is in parentheses. The RTL scored 4 superframes per point and
-the float model 5. Over the same four superframes (``dv/chan/compare.py``) the
-+20,000 ps/nm channel gives 2.40e-3 against 1.59e-3 at 12 dB and 4.77e-4 against
-2.77e-4 at 13 dB, and the −20,000 ps/nm channel 5.78e-4 against 6.02e-4 at 12 dB,
-so the RTL erases more than the model on positive dispersion in those superframes.
-Run again with ``--superframes 16 --snrs 12,13 --channels 20000:0`` (12 superframes
-scored by the RTL, 13 by the model), the +20,000 ps/nm channel gives 1.20e-3 and
-1.75e-4 for the RTL against 1.32e-3 and 1.42e-4 for the model, BER 1e-3 at
-12.09 dB against 12.12 dB, a penalty of −0.03 dB. The first superframes after lock
-weigh heavily in a run of 8, so the repeat is the better figure. With 100 krad/s
-and 50 ps DGD the RTL crossed BER 1e-3 at 12.39 dB (+20,000 ps/nm, 0.15 dB better
-than static) and 11.99 dB (−20,000 ps/nm, 0.21 dB worse), against a limit of
-0.5 dB. With half of the linewidth in the oscillator, at the float model's SNR of
-BER 1e-3, the float model gave 2.05e-1 (40% erased) and the RTL 1.79e-1 (35%) on
-+20,000 ps/nm, and 2.19e-1 (43%) and 1.87e-1 (37%) on −20,000 ps/nm.
-
-``make target1`` and ``make target3`` ran on commit 5abcbf7 with the sweep of 11,
-13, 15 and 17 dB and ended without a figure. At 11 dB the RTL BER is already below
-1e-3 (6.5e-4 for target 1 and the static half of target 3, 6.9e-4 at 100 krad/s
-and 50 ps DGD), so BER 1e-3 is not bracketed. At 10 dB and 9 dB the runs failed the
-2% erasure bound of the CI tests (4.3% and 27.6% erased) and were left out. The
-RTL BER was below the float model's at every SNR (6.5e-4 against 1.4e-3 at
-11 dB), which a fixed-point version of the same algorithms cannot give on equal
-terms. The RTL left its erased symbols out of the count and scored two superframes
-after lock, while the float model counted from its confirming header on with its
-own erasures. Read from the failing runs, the RTL crossed BER 1e-3 near 10.6 dB
-with the static channel and near 10.7 dB at 100 krad/s and 50 ps, and the float
-model at 11.3 dB. The sweep and the scoring described under Targets replace that
-method, and target 2 has not run on this commit.
-
-With the mask centred on the carrier bin (cdc section, "Carrier bin"), the float
-model locks the timing loop on all six channels of targets 1 and 3. We ran it alone
-(``dv/chan/run.py --float-model``, seed 7, 16 lanes, start symbol 20,000, whole
-linewidth on the transmit laser, 13 superframes at 12 dB, 8 or 9 of them scored),
-with erased symbols counted as one bit wrong:
-
-.. list-table::
-   :header-rows: 1
-
-   * - channel
-     - ``k0``
-     - timing lock, clock
-     - BER (erased)
-     - BER of unerased bits
+     - penalty
    * - +20,000 ps/nm, IF −3.5 GHz
-     - −58
-     - 5,013
-     - 1.71e-3 (0.30%)
-     - 1.82e-4
+     - 1.43e-3 (0.25%), 1.32e-3 (0.23%)
+     - 2.28e-4 (0.04%), 2.07e-4 (0.03%)
+     - 12.19 dB, 12.15 dB
+     - +0.05 dB
    * - +20,000 ps/nm, IF 0
-     - 0
-     - 5,013
-     - 1.08e-3 (0.18%)
-     - 1.65e-4
+     - 1.39e-3 (0.24%), 1.59e-3 (0.29%)
+     - 2.39e-4 (0.04%), 2.82e-4 (0.05%)
+     - 12.19 dB, 12.27 dB
+     - −0.08 dB
    * - +20,000 ps/nm, IF +3.5 GHz
-     - 59
-     - 6,044
-     - 1.28e-3 (0.22%)
-     - 1.65e-4
+     - 1.16e-3 (0.20%), 1.00e-3 (0.17%)
+     - 1.29e-4 (0.02%), 1.51e-4 (0.02%)
+     - 12.07 dB, 12.00 dB
+     - +0.07 dB
    * - −20,000 ps/nm, IF −3.5 GHz
-     - −58
-     - 5,013
-     - 1.67e-3 (0.30%)
-     - 1.57e-4
+     - 1.07e-3 (0.18%), 1.10e-3 (0.18%)
+     - 2.12e-4 (0.04%), 1.16e-4 (0.02%)
+     - 12.04 dB, 12.04 dB
+     - +0.00 dB
    * - −20,000 ps/nm, IF 0
-     - 1
-     - 8,107
-     - 1.33e-3 (0.23%)
-     - 1.57e-4
+     - 1.40e-3 (0.25%), 1.37e-3 (0.24%)
+     - 1.80e-4 (0.03%), 2.06e-4 (0.03%)
+     - 12.16 dB, 12.17 dB
+     - −0.00 dB
    * - −20,000 ps/nm, IF +3.5 GHz
-     - 59
-     - 7,076
-     - 1.46e-3 (0.25%)
-     - 1.89e-4
+     - 1.03e-3 (0.17%), 1.10e-3 (0.19%)
+     - 1.78e-4 (0.03%), 1.96e-4 (0.03%)
+     - 12.02 dB, 12.05 dB
+     - −0.03 dB
 
-These runs released the timing loop at ``carrier_done`` (clock 3,982), before the
-sequencer waited for the bank with ``k0``, and its lock is judged every 1,031
-clocks. The bank reached the loop about 230 clocks after its release. With the
-wait for the bank and ``settle``, the +20,000 ps/nm channel at 11 dB (8
-superframes) locked at clock 5,436 at IF 0 and at IF +3.5 GHz alike. The unerased BER is the same at every IF within ±10%, and the counted
-BER at ±3.5 GHz is 1.0 to 1.6 times that at IF 0 through frame's erasures. No target
-figure has been taken with this model.
+The erased fraction is in parentheses. Erasures make up about 85% of the counted
+errors at 12 dB and come a few intervals at a time. In the float model's run of
++20,000 ps/nm, IF 0 and 12 dB on seed 7, every erased stretch came from frame's
+slip decisions (8, 63, 126 or 189 symbols) and none from the reach of a step mark.
+On seed 7 alone (the first pass of the same run) the
+six penalties were −0.07, −0.27, +0.02, +0.03, −0.09 and +0.17 dB in the order of
+the table, so a single seed scatters by about ±0.2 dB, and three seeds by about
+±0.1 dB if the seeds are independent. Over the twelve points the RTL made 1.02 times the float model's
+unerased bit errors (6,580 against 6,433) and 1.00 times its erased symbols
+(39,468 against 39,605). The unerased errors, which carry the quantization loss,
+differ by 2%, about 0.01 dB at the slope of these curves, so the target figure
+shows that the penalty is within the 0.3 dB rather than how large it is.
+
+With half of the linewidth in the local oscillator (information), on seed 7 at the
+float model's SNR of BER 1e-3 of that seed's first pass (12.50 dB on
++20,000 ps/nm and 12.08 dB on −20,000 ps/nm), the float model gave 2.39e-1 (47.3%
+erased) and the RTL 2.38e-1 (47.1%) on +20,000 ps/nm, and the float model 2.49e-1
+(49.4%) and the RTL 2.51e-1 (49.6%) on −20,000 ps/nm. The float model left one
+superframe of the span undelivered on each. So both sides of the same algorithms
+share the floor of equalization-enhanced phase noise, and neither is usable at that
+split.
+
+Earlier trees had no target figure. With the cdc mask centred on 0 Hz the timing
+loop never locked at IF ±3.5 GHz on ±20,000 ps/nm, in the RTL and in the float
+model alike, because the taper removed the far roll-off band of the carrier and with
+it the clock tone. On the two channels at IF 0 the RTL before the foe, frame, tr
+and eq changes of the previous tree gave −0.03 and −0.18 dB against an earlier float
+model, with each side over the superframes that it delivered itself. The first of
+those runs, with 4 superframes scored, gave +0.38 dB, and one of 8 superframes on
+commit 5abcbf7 had the RTL leave its erased symbols out of the count, which made it
+look better than the float model.
 
 ``make coverage`` has not passed, so CI still runs ``make test``. On this tree the
 tests of the CI set ran with ``COVERAGE=1`` in several runs of ``dv/run_tests.sh``,
