@@ -1763,6 +1763,49 @@ unerased bit errors (6,580 against 6,433) and 1.00 times its erased symbols
 differ by 2%, about 0.01 dB at the slope of these curves, so the target figure
 shows that the penalty is within the 0.3 dB rather than how large it is.
 
+``make target3`` with the same ``TARGET_ARGS`` ran on the same commit after it,
+and took target 1's RTL points as its static curve, each side over the superframes
+that it delivered itself. The largest added penalty at 100 krad/s and 50 ps DGD is
++0.25 dB (−20,000 ps/nm, IF +3.5 GHz), within the 0.5 dB of the target:
+
+.. list-table::
+   :header-rows: 1
+
+   * - channel
+     - 12 dB, 13 dB at 100 krad/s and 50 ps
+     - BER 1e-3, static and moving
+     - added
+   * - +20,000 ps/nm, IF −3.5 GHz
+     - 1.36e-3 (0.24%), 2.26e-4 (0.04%)
+     - 12.25 dB, 12.17 dB
+     - −0.08 dB
+   * - +20,000 ps/nm, IF 0
+     - 1.47e-3 (0.26%), 2.16e-4 (0.04%)
+     - 12.24 dB, 12.20 dB
+     - −0.04 dB
+   * - +20,000 ps/nm, IF +3.5 GHz
+     - 1.53e-3 (0.27%), 2.42e-4 (0.04%)
+     - 12.06 dB, 12.23 dB
+     - +0.16 dB
+   * - −20,000 ps/nm, IF −3.5 GHz
+     - 1.32e-3 (0.23%), 2.15e-4 (0.04%)
+     - 12.04 dB, 12.15 dB
+     - +0.11 dB
+   * - −20,000 ps/nm, IF 0
+     - 1.36e-3 (0.24%), 1.85e-4 (0.03%)
+     - 12.16 dB, 12.15 dB
+     - −0.01 dB
+   * - −20,000 ps/nm, IF +3.5 GHz
+     - 1.49e-3 (0.26%), 3.39e-4 (0.06%)
+     - 12.02 dB, 12.27 dB
+     - +0.25 dB
+
+Every simulation of both targets passed its own checks. The static crossings
+differ a little from target 1's RTL column, because here each RTL run is taken over
+all of its own superframes (20 to 22 per point), where target 1 takes the span that
+it shares with the float model. The scatter of about ±0.1 dB that three
+seeds leave applies to each of the two curves.
+
 With half of the linewidth in the local oscillator (information), on seed 7 at the
 float model's SNR of BER 1e-3 of that seed's first pass (12.50 dB on
 +20,000 ps/nm and 12.08 dB on −20,000 ps/nm), the float model gave 2.39e-1 (47.3%
