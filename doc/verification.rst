@@ -1763,7 +1763,17 @@ unerased bit errors (6,580 against 6,433) and 1.00 times its erased symbols
 differ by 2%, about 0.01 dB at the slope of these curves, so the target figure
 shows that the penalty is within the 0.3 dB rather than how large it is.
 
-``make target3`` with the same ``TARGET_ARGS`` ran on the same commit after it,
+With half of the linewidth in the local oscillator (information), the same command
+run again on commit cd33ae2 took every point above as it was and ran seed 7 at the
+float model's SNR of BER 1e-3 from the three-seed curves (12.27 dB on
++20,000 ps/nm and 12.17 dB on −20,000 ps/nm). The float model gave 2.58e-1 (51.1%
+erased) and the RTL 2.60e-1 (51.5%) on +20,000 ps/nm, and the float model 2.39e-1
+(47.4%) and the RTL 2.44e-1 (48.3%) on −20,000 ps/nm, with one superframe of the
+span undelivered by the float model on each. Both sides of the same algorithms
+share the floor of equalization-enhanced phase noise, and neither is usable at
+that split.
+
+``make target3`` with the same ``TARGET_ARGS`` ran on commit 4c9e659 after target 1,
 and took target 1's RTL points as its static curve, each side over the superframes
 that it delivered itself. The largest added penalty at 100 krad/s and 50 ps DGD is
 +0.25 dB (−20,000 ps/nm, IF +3.5 GHz), within the 0.5 dB of the target:
@@ -1805,15 +1815,6 @@ differ a little from target 1's RTL column, because here each RTL run is taken o
 all of its own superframes (20 to 22 per point), where target 1 takes the span that
 it shares with the float model. The scatter of about ±0.1 dB that three
 seeds leave applies to each of the two curves.
-
-With half of the linewidth in the local oscillator (information), on seed 7 at the
-float model's SNR of BER 1e-3 of that seed's first pass (12.50 dB on
-+20,000 ps/nm and 12.08 dB on −20,000 ps/nm), the float model gave 2.39e-1 (47.3%
-erased) and the RTL 2.38e-1 (47.1%) on +20,000 ps/nm, and the float model 2.49e-1
-(49.4%) and the RTL 2.51e-1 (49.6%) on −20,000 ps/nm. The float model left one
-superframe of the span undelivered on each. So both sides of the same algorithms
-share the floor of equalization-enhanced phase noise, and neither is usable at that
-split.
 
 Earlier trees had no target figure. With the cdc mask centred on 0 Hz the timing
 loop never locked at IF ±3.5 GHz on ±20,000 ps/nm, in the RTL and in the float
