@@ -1704,9 +1704,9 @@ equalizer scaling. At this operating point the erasures of frame make up more th
 90% of the counted BER.
 
 ``make target1 BUILD=<folder> TARGET_ARGS="--jobs 2 --snrs 12,13 --seeds 7,8,9"``
-ran on commit 4c9e659 (RTL, testbench and float model as on commit f3638ea), with 12 superframes per
-simulation, both sides over the same superframes and every erased symbol counted
-as one wrong bit. Every point sums three seeds, 20 or 21 superframes per side. Both
+ran on commit 4c9e659 (RTL, testbench and float model as on commit f3638ea),
+with 12 superframes per simulation, both sides over the same superframes and every
+erased symbol counted as one wrong bit. Every point sums three seeds, 20 or 21 superframes per side. Both
 curves of every channel bracket BER 1e-3 between 12 and 13 dB, and every point
 holds at least 600 counted errors. The largest penalty is +0.07 dB
 (+20,000 ps/nm, IF +3.5 GHz), within the 0.3 dB of the target:
