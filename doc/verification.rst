@@ -611,6 +611,15 @@ that holds a stage starts its BER and erasure figures with the first superframe
 that begins in tracking, because frame can lock on its own and deliver while an
 earlier stage is held or the scan runs.
 
+``top_mon_figures_2`` stays known on the growth of the tap spread (2.20 against
+1.68 ± 30%, with a skew of 2 symbols between the outputs). The bound is the
+section's, and the section's own MMSE computation (``tap_growth.py`` with 16 dB,
+40 ps, 300 ps/nm and a skew of 2) gives 1.82 to 2.06 over its four DGD axes before
+any adaptation noise, up to 23% above the formula. So with a skew the ±30% is not
+backed by the section's own analysis, and it is the section's accuracy statement,
+not the test, that must change, for example with a bound that grows with the
+skew as the DGD bound does. The bound is not eased here.
+
 Run options
 -----------
 
