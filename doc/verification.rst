@@ -591,7 +591,8 @@ and the loss of lock.
        latency, and against the channel's own values: the EVM SNR (with the
        oscillator's term), the growth of the tap spread with the residual and the
        DGD figure lie within the monitor section's accuracy, FOE_FREQ lies within
-       4·fast_thresh of the channel's offset, MON_SLIPS and CNT_SLIP_X/Y equal
+       4·fast_thresh of the channel's offset or of its alias a quarter turn away
+       (16,384 steps), MON_SLIPS and CNT_SLIP_X/Y equal
        frame's slip decisions, and MON_ERASED equals the count of erased symbols
        with keep that had left frame at some clock of the APB read, from 8 clocks
        before it
@@ -611,14 +612,33 @@ that holds a stage starts its BER and erasure figures with the first superframe
 that begins in tracking, because frame can lock on its own and deliver while an
 earlier stage is held or the scan runs.
 
-``top_mon_figures_2`` stays known on the growth of the tap spread (2.20 against
-1.68 ± 30%, with a skew of 2 symbols between the outputs). The bound is the
-section's, and the section's own MMSE computation (``tap_growth.py`` with 16 dB,
-40 ps, 300 ps/nm and a skew of 2) gives 1.82 to 2.06 over its four DGD axes before
-any adaptation noise, up to 23% above the formula. So with a skew the ±30% is not
-backed by the section's own analysis, and it is the section's accuracy statement,
-not the test, that must change, for example with a bound that grows with the
-skew as the DGD bound does. The bound is not eased here.
+The monitor tests take every expected figure from the formulas of the monitor
+section's "Accuracy" and its bounds as written: the EVM SNR from 1.0 dB below to
+0.3 dB above the expected reading, the growth of ``cd_num / cd_den`` within ±30% of
+the formula for 300 ps/nm, the DGD figure within τ/T + 0.15 + \|skew\| symbols and
+FOE_FREQ within 4·``fast_thresh`` of the offset or its alias. The EVM model applies
+the amplitude update to the errors of beats that reach the monitor 5 clocks or more
+after it, as the section states.
+
+With the alias check, ``top_mon_figures`` and ``top_mon_figures_1`` pass on the
+RTL of commit f3638ea, and FOE_FREQ reads 430, −3,226 and 5,372 at the three points
+against 429.7, −3,223.1 and 5,371.8 for the offset itself. The tap spread grows by
+1.97, 1.91 and 1.96 against 1.68 (at most +18%), the EVM SNR reads 14.66, 11.74 and
+15.97 dB against 15.08, 11.54 and 15.91 dB, and the DGD figure reads −0.01, 0.04
+and −1.12 symbols against bounds of 0.15, 0.64 and 2.37 (skew 1 at the third
+point).
+
+``top_mon_figures_2`` stays known. In that run it failed on the scoreboard's BER
+bound alone, with 1 bit error in 1,543,752 bits (superframe 4, before the retune)
+against the bound of ideal QPSK at 14 dB (2.7e-7), which fails on any single error
+at that length. On an earlier tree it failed on the growth of the tap spread
+instead, 2.20 against 1.68 ± 30% with a skew of 2 symbols between the outputs.
+The section's own MMSE computation (``tap_growth.py`` with 16 dB, 40 ps, 300 ps/nm
+and a skew of 2) gives 1.82 to 2.06 over its four DGD axes before any adaptation
+noise, up to 23% above the formula. So with a skew of 2 the ±30% is not backed by
+the section's own analysis, and it is the section's accuracy statement, not the
+test, that must change, for example with a bound that grows with the skew as the
+DGD bound does. Neither bound is eased here.
 
 Run options
 -----------

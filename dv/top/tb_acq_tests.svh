@@ -1827,13 +1827,15 @@
       sb.fail($sformatf("EVM SNR %0.2f dB, %0.2f dB expected", snr_db, evm_expected));
 
     // Frequency offset in 65,536 steps per turn per symbol. In steady state the estimate
-    // stays within the fast-mode threshold of the offset, 4 steps per unit of fast_thresh.
+    // stays within the fast-mode threshold of the offset, 4 steps per unit of fast_thresh,
+    // or of its alias a quarter turn (16,384 steps) away.
     apb.read("PDSP_FOE_FREQ", value);
     expected_freq = real'(sc.if_mhz) * 65536.0 / 30500.0;
     apb.read("PDSP_FOE_THRESH", thresh);
     $display("mon: FOE_FREQ %0d, channel %0.1f", int'(value), expected_freq);
     if ((real'(int'(value)) - expected_freq) ** 2 > (4.0 * real'(thresh[9:0])) ** 2 &&
-        (real'(int'(value)) + expected_freq) ** 2 > (4.0 * real'(thresh[9:0])) ** 2)
+        (real'(int'(value)) - expected_freq - 16384.0) ** 2 > (4.0 * real'(thresh[9:0])) ** 2 &&
+        (real'(int'(value)) - expected_freq + 16384.0) ** 2 > (4.0 * real'(thresh[9:0])) ** 2)
       sb.fail($sformatf("FOE_FREQ %0d, channel offset %0.1f", int'(value), expected_freq));
 
     // slip and erasure counters against frame's output
