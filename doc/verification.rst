@@ -2096,43 +2096,31 @@ ingress have landed, and only the tests named below have run again.
   against a payload symbol error rate of about 2.3e-5, which two events cannot
   settle. ``top_acq_scan_pos_tx`` and ``top_acq_scan_neg_tx`` run the same scans
   with the linewidth on the transmit laser.
-- ``top_mon_figures_2`` fails on the tap spread only. Its channel grows the spread
-  of the 15-tap MMSE equalizer by 1.82 to 2.08 with a skew of 2 (computed), and the
-  adaptive equalizer reads 2.20, 31% above the expected 1.68. The DGD orientation is
-  drawn at random by the channel generator, so its DGD check is a bound only. In
-  all three ``top_mon_figures`` points the superframe that the 300 ps/nm retune
-  enters erased 2,835, 30,571 and 31,185 symbols while the equalizer adapted to the
-  new residual. Which unit raised those erasures was not traced, and the test
-  leaves that superframe and the next out of its BER and erasure figures.
+- ``top_mon_figures_2`` failed on commit c55985f (RTL of commit f3638ea) on the
+  scoreboard's BER bound alone: 1 bit error in 1,543,752 bits against the bound
+  of ideal QPSK at 14 dB (2.7e-7), which any single error at that length exceeds.
+  Its tap spread grew by 1.96 with a skew of 1, within 1.68 ± 30%. On an earlier
+  tree it failed on the tap spread, 2.20 with a skew of 2, where the 15-tap MMSE
+  equalizer of its channel grows by 1.82 to 2.08 (computed), so the monitor
+  section's ±30% is not backed with that skew (see "Sequencer and monitor tests").
+  The DGD orientation is drawn at random by the channel generator, so its DGD
+  check is a bound only. In that run the superframe that the 300 ps/nm retune
+  enters erased 3,412, 6,600 and 2,995 symbols at the three points while the
+  equalizer adapted to the new residual. Which unit raised those erasures was not
+  traced, and the test leaves that superframe and the next out of its BER and
+  erasure figures.
 
 Targets
 ~~~~~~~
 
-``make target2`` ran on commit 9afd5af, as "Status" gives in full. No target 1 or
-target 3 figure has been taken since the CD response was centred on the carrier.
-On a merge of the cdc change at commit c594310 (before the sequencer's wait for the
-new bank with the scan skipped) with the float model's carrier bin, ``make target1
-TARGET_ARGS="--channels 20000:3500,20000:-3500,-20000:3500,-20000:-3500 --snrs 12,13
---superframes 12 --split-share 0"`` gave these penalties, one seed with 7
-superframes scored per point:
-
-.. list-table::
-   :header-rows: 1
-
-   * - channel
-     - penalty
-   * - +20,000 ps/nm, IF +3.5 GHz
-     - −0.00 dB
-   * - +20,000 ps/nm, IF −3.5 GHz
-     - −0.15 dB
-   * - −20,000 ps/nm, IF +3.5 GHz
-     - +0.10 dB
-   * - −20,000 ps/nm, IF −3.5 GHz
-     - +0.21 dB
-
-With the two points at IF 0 from commit 353804d (−0.03 and −0.18 dB, "Status"),
-the largest of the six is +0.21 dB, within the 0.3 dB of target 1. The points come
-from earlier trees and none from the present one, so target 1 has no figure.
+``make target2`` ran on commit 9afd5af, as "Status" gives in full. ``make target1``
+and ``make target3`` ran on commit 4c9e659 (RTL of commit f3638ea) on all six
+channels with three seeds per point (``TARGET_ARGS="--jobs 2 --snrs 12,13 --seeds
+7,8,9"``), as "Status" gives in full. The largest fixed-point penalty is +0.07 dB
+against 0.3 dB, and the largest added penalty at 100 krad/s and 50 ps DGD is
++0.25 dB against 0.5 dB. The RTL made 1.02 times the float model's unerased bit
+errors and as many erased symbols, and one seed alone scatters the penalty by
+about ±0.2 dB.
 
 Frame and carrier steps
 ~~~~~~~~~~~~~~~~~~~~~~~
