@@ -22,8 +22,8 @@ def build(folder, lanes):
         return sim
     os.makedirs(folder, exist_ok=True)
     # the compiler options and object cache of the test runner, so unchanged files come from the cache
-    command = LAUNCH + ["verilator", "--binary", "--timing", "--assert", "-j", os.environ.get("BUILD_THREADS", "2"), "--output-groups", "0",
-               "-MAKEFLAGS", "OPT_FAST=-O1", "-O2", "-Wno-fatal", "-Wno-lint",
+    command = LAUNCH + ["verilator", "--binary", "--timing", "--assert", "-j", os.environ.get("BUILD_THREADS", "2"),
+               "--output-groups", "0", "-MAKEFLAGS", "OPT_FAST=-O1", "-O2", "-Wno-fatal", "-Wno-lint",
                "-Wno-style", "--x-assign", "unique", "--x-initial", "unique", "-Irtl", "-f", "dv/top/tb.f",
                "--top-module", "tb_top", f"-GLANES={lanes}", "--Mdir", f"{folder}/obj", "-o", "sim"]
     env = dict(os.environ)
