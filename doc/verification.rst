@@ -156,6 +156,17 @@ These differences from the specification remain:
   8 symbols, judgement in the beat of ``T_L``) is left out, and the reach of a
   rising mark is taken from the first marked symbol with the offsets that the
   streams have when lock is found, not from the aligned beat.
+- The singularity check compares ``|det|`` of the DC gains with 0.1 of the
+  summed squared DC gains, where the eq section takes 0.05 (``sing_thresh``) of
+  the tap energy. Both fire on outputs that took one input polarization, and
+  they differ only near the threshold.
+- The model keeps the carrier bin of its first measurement. pdsp_cdc also
+  measures while tracking and re-centres its response, with a move of whole
+  symbols, when the carrier leaves ``k0`` by more than ``recentre`` bins (13 at
+  reset, 0.78 GHz). The carrier of targets 1 and 3 is fixed, so there the
+  tracking measurements stay within a few bins of ``k0`` and no re-centre can
+  occur. A scenario whose laser steps add up to more than 0.78 GHz is not
+  modelled.
 - Angles, windows and taps are not quantized.
 
 None of these is expected to move the BER at the targets' operating point by more
@@ -580,7 +591,8 @@ and the loss of lock.
        latency, and against the channel's own values: the EVM SNR (with the
        oscillator's term), the growth of the tap spread with the residual and the
        DGD figure lie within the monitor section's accuracy, FOE_FREQ lies within
-       4·fast_thresh of the channel's offset, MON_SLIPS and CNT_SLIP_X/Y equal
+       4·fast_thresh of the channel's offset or of its alias a quarter turn away
+       (16,384 steps), MON_SLIPS and CNT_SLIP_X/Y equal
        frame's slip decisions, and MON_ERASED equals the count of erased symbols
        with keep that had left frame at some clock of the APB read, from 8 clocks
        before it
@@ -599,6 +611,34 @@ the whole range at their settings takes about 60 superframes at 16 lanes. A test
 that holds a stage starts its BER and erasure figures with the first superframe
 that begins in tracking, because frame can lock on its own and deliver while an
 earlier stage is held or the scan runs.
+
+The monitor tests take every expected figure from the formulas of the monitor
+section's "Accuracy" and its bounds as written: the EVM SNR from 1.0 dB below to
+0.3 dB above the expected reading, the growth of ``cd_num / cd_den`` within ±30% of
+the formula for 300 ps/nm, the DGD figure within τ/T + 0.15 + \|skew\| symbols and
+FOE_FREQ within 4·``fast_thresh`` of the offset or its alias. The EVM model applies
+the amplitude update to the errors of beats that reach the monitor 5 clocks or more
+after it, as the section states.
+
+With the alias check, ``top_mon_figures`` and ``top_mon_figures_1`` pass on the
+RTL of commit f3638ea, and FOE_FREQ reads 430, −3,226 and 5,372 at the three points
+against 429.7, −3,223.1 and 5,371.8 for the offset itself. The tap spread grows by
+1.97, 1.91 and 1.96 against 1.68 (at most +18%), the EVM SNR reads 14.66, 11.74 and
+15.97 dB against 15.08, 11.54 and 15.91 dB, and the DGD figure reads −0.01, 0.04
+and −1.12 symbols against bounds of 0.15, 0.64 and 2.37 (skew 1 at the third
+point).
+
+``top_mon_figures_2`` stays known. In that run it failed on the scoreboard's BER
+bound alone, with 1 bit error in 1,543,752 bits (superframe 4, before the retune)
+against the bound of ideal QPSK at 14 dB (2.7e-7), which fails on any single error
+at that length. On an earlier tree it failed on the growth of the tap spread
+instead, 2.20 against 1.68 ± 30% with a skew of 2 symbols between the outputs.
+The section's own MMSE computation (``tap_growth.py`` with 16 dB, 40 ps, 300 ps/nm
+and a skew of 2) gives 1.82 to 2.06 over its four DGD axes before any adaptation
+noise, up to 23% above the formula. So with a skew of 2 the ±30% is not backed by
+the section's own analysis, and it is the section's accuracy statement, not the
+test, that must change, for example with a bound that grows with the skew as the
+DGD bound does. Neither bound is eased here.
 
 Run options
 -----------
@@ -1493,10 +1533,16 @@ as one of its two bits wrong, so the BER of a point is (bit errors + erased symb
 / (compared bits + 2·erased symbols), and erasing cannot make a curve look better.
 The erased fraction is printed beside every point. For target 1 the float model
 runs on the channel of each RTL run, generated again from the command that the
-testbench printed, and counts the superframes that it delivers itself. Target 3
+testbench printed. Both sides are then scored over the same superframes, from the
+later of their first delivered superframes to the earlier of their last ones,
+because each side locks in its own time and stops where its samples run out. A
+superframe inside that span that one side did not deliver counts on that side as
+delivered with every symbol erased, so a lost superframe always weighs against the
+side that lost it, and a side that delivers nothing is taken as wholly erased over
+the superframes of the other. Target 3
 compares the RTL at 100 krad/s and 50 ps DGD with target 1's RTL points on the
-same channels, and takes those points as they are when they have run in the same
-build folder.
+same channels, each over the superframes that it delivers, and takes those points
+as they are when they have run in the same build folder.
 
 Targets 1 and 2 put the whole ratio of 0.001 (30.5 MHz) on the transmit laser, and
 the local oscillator's linewidth is zero. Target 3 runs at the operating point of
@@ -1515,7 +1561,12 @@ model reaches BER 1e-3 with none, and prints both BERs side by side. ``--lo-shar
 shares.
 
 ``--channels`` (``CD:IF_MHZ`` pairs) runs part of the six channels, and a run on
-fewer than six gives no target figure. ``--rtl-only`` runs the RTL points of
+fewer than six gives no target figure. ``--seeds`` runs every point of targets 1
+and 3 on several seeds and sums its counts over them. The seed sets the noise, the
+payload, where the samples start and how the offset splits between the two lasers.
+At the targets' operating point most of the counted errors are erasures, which come
+a few intervals at a time, so a point on one seed rests on some tens of erasure
+events. ``--rtl-only`` runs the RTL points of
 target 1 without the float model, and a later run with ``--reuse`` adds the float
 model on the same channels.
 
@@ -1704,8 +1755,9 @@ fail as known and one fails.
 - ``chain_slip_back_iso`` stays known for the reason given with the chain tests.
 
 The float model has since been changed to follow the unit sections (see "Float
-receiver model"), so every float figure below and in the Targets section was taken
-with an earlier model and is stale. On the tree with that model, the 16-lane
+receiver model"), so the float figures of the random tests below were taken with an
+earlier model, and only those of targets 1 and 3 further down come from the present
+one. On the tree with that model, the 16-lane
 top-level testbench with the float reference of the random tests builds.
 ``top_random_1`` to ``_3`` and ``top_random_far_5`` to ``_7`` pass under that
 reference and ``top_random_far_4`` fails on a missed slip. On commit 353804d with
@@ -1773,121 +1825,128 @@ The "before" column is the model with tr's loop and the stages but the old
 equalizer scaling. At this operating point the erasures of frame make up more than
 90% of the counted BER.
 
-``make target1`` and ``make target3`` ran with the model of that table (the float
-model of commit f014350) and the RTL of commit 353804d, with ``--superframes 8
---snrs 11,12`` and the sweep extended as the Targets section describes. At IF
-+3.5 GHz on +20,000 ps/nm the timing loop never locked (11 dB), as at −3.5 GHz in
-the run before, and the float model of the same section does not lock on those
-samples either. It locks once the cdc taper is taken out, because at 20,000 ps/nm
-the taper falls to zero from 19.2 GHz and removes the far roll-off band of a
-carrier 3.5 GHz off centre, and with it the clock tone. The four channels at
-±3.5 GHz were therefore left out, so neither target has a figure. On the two
-channels at IF 0:
+``make target1 BUILD=<folder> TARGET_ARGS="--jobs 2 --snrs 12,13 --seeds 7,8,9"``
+ran on commit 4c9e659 (RTL, testbench and float model as on commit f3638ea),
+with 12 superframes per simulation, both sides over the same superframes and every
+erased symbol counted as one wrong bit. Every point sums three seeds, 20 or 21 superframes per side. Both
+curves of every channel bracket BER 1e-3 between 12 and 13 dB, and every point
+holds at least 600 counted errors. The largest penalty is +0.07 dB
+(+20,000 ps/nm, IF +3.5 GHz), within the 0.3 dB of the target:
 
 .. list-table::
    :header-rows: 1
 
    * - channel
-     - 11 dB, RTL and float
      - 12 dB, RTL and float
      - 13 dB, RTL and float
      - BER 1e-3, RTL and float
-     - target 1 penalty
-   * - +20,000 ps/nm
-     - 6.88e-3 (1.24%), 6.18e-3 (1.11%)
-     - 2.40e-3 (0.45%), 1.32e-3 (0.23%)
-     - 4.77e-4 (0.09%), 2.31e-4 (0.04%)
-     - 12.54 dB, 12.16 dB
-     - +0.38 dB
-   * - −20,000 ps/nm
-     - 7.10e-3 (1.29%), 6.97e-3 (1.27%)
-     - 5.78e-4 (0.08%), 9.24e-4 (0.15%)
-     - not run
-     - 11.78 dB, 11.96 dB
-     - −0.18 dB
+     - penalty
+   * - +20,000 ps/nm, IF −3.5 GHz
+     - 1.43e-3 (0.25%), 1.32e-3 (0.23%)
+     - 2.28e-4 (0.04%), 2.07e-4 (0.03%)
+     - 12.19 dB, 12.15 dB
+     - +0.05 dB
+   * - +20,000 ps/nm, IF 0
+     - 1.39e-3 (0.24%), 1.59e-3 (0.29%)
+     - 2.39e-4 (0.04%), 2.82e-4 (0.05%)
+     - 12.19 dB, 12.27 dB
+     - −0.08 dB
+   * - +20,000 ps/nm, IF +3.5 GHz
+     - 1.16e-3 (0.20%), 1.00e-3 (0.17%)
+     - 1.29e-4 (0.02%), 1.51e-4 (0.02%)
+     - 12.07 dB, 12.00 dB
+     - +0.07 dB
+   * - −20,000 ps/nm, IF −3.5 GHz
+     - 1.07e-3 (0.18%), 1.10e-3 (0.18%)
+     - 2.12e-4 (0.04%), 1.16e-4 (0.02%)
+     - 12.04 dB, 12.04 dB
+     - +0.00 dB
+   * - −20,000 ps/nm, IF 0
+     - 1.40e-3 (0.25%), 1.37e-3 (0.24%)
+     - 1.80e-4 (0.03%), 2.06e-4 (0.03%)
+     - 12.16 dB, 12.17 dB
+     - −0.00 dB
+   * - −20,000 ps/nm, IF +3.5 GHz
+     - 1.03e-3 (0.17%), 1.10e-3 (0.19%)
+     - 1.78e-4 (0.03%), 1.96e-4 (0.03%)
+     - 12.02 dB, 12.05 dB
+     - −0.03 dB
 
-The erased fraction is in parentheses. The RTL scored 4 superframes per point and
-the float model 5. Over the same four superframes (``dv/chan/compare.py``) the
-+20,000 ps/nm channel gives 2.40e-3 against 1.59e-3 at 12 dB and 4.77e-4 against
-2.77e-4 at 13 dB, and the −20,000 ps/nm channel 5.78e-4 against 6.02e-4 at 12 dB,
-so the RTL erases more than the model on positive dispersion in those superframes.
-Run again with ``--superframes 16 --snrs 12,13 --channels 20000:0`` (12 superframes
-scored by the RTL, 13 by the model), the +20,000 ps/nm channel gives 1.20e-3 and
-1.75e-4 for the RTL against 1.32e-3 and 1.42e-4 for the model, BER 1e-3 at
-12.09 dB against 12.12 dB, a penalty of −0.03 dB. The first superframes after lock
-weigh heavily in a run of 8, so the repeat is the better figure. With 100 krad/s
-and 50 ps DGD the RTL crossed BER 1e-3 at 12.39 dB (+20,000 ps/nm, 0.15 dB better
-than static) and 11.99 dB (−20,000 ps/nm, 0.21 dB worse), against a limit of
-0.5 dB. With half of the linewidth in the oscillator, at the float model's SNR of
-BER 1e-3, the float model gave 2.05e-1 (40% erased) and the RTL 1.79e-1 (35%) on
-+20,000 ps/nm, and 2.19e-1 (43%) and 1.87e-1 (37%) on −20,000 ps/nm.
+The erased fraction is in parentheses. Erasures make up about 85% of the counted
+errors at 12 dB and come a few intervals at a time. In the float model's run of
++20,000 ps/nm, IF 0 and 12 dB on seed 7, every erased stretch came from frame's
+slip decisions (8, 63, 126 or 189 symbols) and none from the reach of a step mark.
+On seed 7 alone (the first pass of the same run) the
+six penalties were −0.07, −0.27, +0.02, +0.03, −0.09 and +0.17 dB in the order of
+the table, so a single seed scatters by about ±0.2 dB, and three seeds by about
+±0.1 dB if the seeds are independent. Over the twelve points the RTL made 1.02 times the float model's
+unerased bit errors (6,580 against 6,433) and 1.00 times its erased symbols
+(39,468 against 39,605). The unerased errors, which carry the quantization loss,
+differ by 2%, about 0.01 dB at the slope of these curves, so the target figure
+shows that the penalty is within the 0.3 dB rather than how large it is.
 
-``make target1`` and ``make target3`` ran on commit 5abcbf7 with the sweep of 11,
-13, 15 and 17 dB and ended without a figure. At 11 dB the RTL BER is already below
-1e-3 (6.5e-4 for target 1 and the static half of target 3, 6.9e-4 at 100 krad/s
-and 50 ps DGD), so BER 1e-3 is not bracketed. At 10 dB and 9 dB the runs failed the
-2% erasure bound of the CI tests (4.3% and 27.6% erased) and were left out. The
-RTL BER was below the float model's at every SNR (6.5e-4 against 1.4e-3 at
-11 dB), which a fixed-point version of the same algorithms cannot give on equal
-terms. The RTL left its erased symbols out of the count and scored two superframes
-after lock, while the float model counted from its confirming header on with its
-own erasures. Read from the failing runs, the RTL crossed BER 1e-3 near 10.6 dB
-with the static channel and near 10.7 dB at 100 krad/s and 50 ps, and the float
-model at 11.3 dB. The sweep and the scoring described under Targets replace that
-method, and target 2 has not run on this commit.
+With half of the linewidth in the local oscillator (information), the same command
+run again on commit cd33ae2 took every point above as it was and ran seed 7 at the
+float model's SNR of BER 1e-3 from the three-seed curves (12.27 dB on
++20,000 ps/nm and 12.17 dB on −20,000 ps/nm). The float model gave 2.58e-1 (51.1%
+erased) and the RTL 2.60e-1 (51.5%) on +20,000 ps/nm, and the float model 2.39e-1
+(47.4%) and the RTL 2.44e-1 (48.3%) on −20,000 ps/nm, with one superframe of the
+span undelivered by the float model on each. Both sides of the same algorithms
+share the floor of equalization-enhanced phase noise, and neither is usable at
+that split.
 
-With the mask centred on the carrier bin (cdc section, "Carrier bin"), the float
-model locks the timing loop on all six channels of targets 1 and 3. We ran it alone
-(``dv/chan/run.py --float-model``, seed 7, 16 lanes, start symbol 20,000, whole
-linewidth on the transmit laser, 13 superframes at 12 dB, 8 or 9 of them scored),
-with erased symbols counted as one bit wrong:
+``make target3`` with the same ``TARGET_ARGS`` ran on commit 4c9e659 after target 1,
+and took target 1's RTL points as its static curve, each side over the superframes
+that it delivered itself. The largest added penalty at 100 krad/s and 50 ps DGD is
++0.25 dB (−20,000 ps/nm, IF +3.5 GHz), within the 0.5 dB of the target:
 
 .. list-table::
    :header-rows: 1
 
    * - channel
-     - ``k0``
-     - timing lock, clock
-     - BER (erased)
-     - BER of unerased bits
+     - 12 dB, 13 dB at 100 krad/s and 50 ps
+     - BER 1e-3, static and moving
+     - added
    * - +20,000 ps/nm, IF −3.5 GHz
-     - −58
-     - 5,013
-     - 1.71e-3 (0.30%)
-     - 1.82e-4
+     - 1.36e-3 (0.24%), 2.26e-4 (0.04%)
+     - 12.25 dB, 12.17 dB
+     - −0.08 dB
    * - +20,000 ps/nm, IF 0
-     - 0
-     - 5,013
-     - 1.08e-3 (0.18%)
-     - 1.65e-4
+     - 1.47e-3 (0.26%), 2.16e-4 (0.04%)
+     - 12.24 dB, 12.20 dB
+     - −0.04 dB
    * - +20,000 ps/nm, IF +3.5 GHz
-     - 59
-     - 6,044
-     - 1.28e-3 (0.22%)
-     - 1.65e-4
+     - 1.53e-3 (0.27%), 2.42e-4 (0.04%)
+     - 12.06 dB, 12.23 dB
+     - +0.16 dB
    * - −20,000 ps/nm, IF −3.5 GHz
-     - −58
-     - 5,013
-     - 1.67e-3 (0.30%)
-     - 1.57e-4
+     - 1.32e-3 (0.23%), 2.15e-4 (0.04%)
+     - 12.04 dB, 12.15 dB
+     - +0.11 dB
    * - −20,000 ps/nm, IF 0
-     - 1
-     - 8,107
-     - 1.33e-3 (0.23%)
-     - 1.57e-4
+     - 1.36e-3 (0.24%), 1.85e-4 (0.03%)
+     - 12.16 dB, 12.15 dB
+     - −0.01 dB
    * - −20,000 ps/nm, IF +3.5 GHz
-     - 59
-     - 7,076
-     - 1.46e-3 (0.25%)
-     - 1.89e-4
+     - 1.49e-3 (0.26%), 3.39e-4 (0.06%)
+     - 12.02 dB, 12.27 dB
+     - +0.25 dB
 
-These runs released the timing loop at ``carrier_done`` (clock 3,982), before the
-sequencer waited for the bank with ``k0``, and its lock is judged every 1,031
-clocks. The bank reached the loop about 230 clocks after its release. With the
-wait for the bank and ``settle``, the +20,000 ps/nm channel at 11 dB (8
-superframes) locked at clock 5,436 at IF 0 and at IF +3.5 GHz alike. The unerased BER is the same at every IF within ±10%, and the counted
-BER at ±3.5 GHz is 1.0 to 1.6 times that at IF 0 through frame's erasures. No target
-figure has been taken with this model.
+Every simulation of both targets passed its own checks. The static crossings
+differ a little from target 1's RTL column, because here each RTL run is taken over
+all of its own superframes (20 to 22 per point), where target 1 takes the span that
+it shares with the float model. The scatter of about ±0.1 dB that three
+seeds leave applies to each of the two curves.
+
+Earlier trees had no target figure. With the cdc mask centred on 0 Hz the timing
+loop never locked at IF ±3.5 GHz on ±20,000 ps/nm, in the RTL and in the float
+model alike, because the taper removed the far roll-off band of the carrier and with
+it the clock tone. On the two channels at IF 0 the RTL before the foe, frame, tr
+and eq changes of the previous tree gave −0.03 and −0.18 dB against an earlier float
+model, with each side over the superframes that it delivered itself. The first of
+those runs, with 4 superframes scored, gave +0.38 dB, and one of 8 superframes on
+commit 5abcbf7 had the RTL leave its erased symbols out of the count, which made it
+look better than the float model.
 
 ``make coverage`` has not passed, so CI still runs ``make test``. On this tree the
 tests of the CI set ran with ``COVERAGE=1`` in several runs of ``dv/run_tests.sh``,
@@ -2130,43 +2189,31 @@ ingress have landed, and only the tests named below have run again.
   against a payload symbol error rate of about 2.3e-5, which two events cannot
   settle. ``top_acq_scan_pos_tx`` and ``top_acq_scan_neg_tx`` run the same scans
   with the linewidth on the transmit laser.
-- ``top_mon_figures_2`` fails on the tap spread only. Its channel grows the spread
-  of the 15-tap MMSE equalizer by 1.82 to 2.08 with a skew of 2 (computed), and the
-  adaptive equalizer reads 2.20, 31% above the expected 1.68. The DGD orientation is
-  drawn at random by the channel generator, so its DGD check is a bound only. In
-  all three ``top_mon_figures`` points the superframe that the 300 ps/nm retune
-  enters erased 2,835, 30,571 and 31,185 symbols while the equalizer adapted to the
-  new residual. Which unit raised those erasures was not traced, and the test
-  leaves that superframe and the next out of its BER and erasure figures.
+- ``top_mon_figures_2`` failed on commit c55985f (RTL of commit f3638ea) on the
+  scoreboard's BER bound alone: 1 bit error in 1,543,752 bits against the bound
+  of ideal QPSK at 14 dB (2.7e-7), which any single error at that length exceeds.
+  Its tap spread grew by 1.96 with a skew of 1, within 1.68 ± 30%. On an earlier
+  tree it failed on the tap spread, 2.20 with a skew of 2, where the 15-tap MMSE
+  equalizer of its channel grows by 1.82 to 2.08 (computed), so the monitor
+  section's ±30% is not backed with that skew (see "Sequencer and monitor tests").
+  The DGD orientation is drawn at random by the channel generator, so its DGD
+  check is a bound only. In that run the superframe that the 300 ps/nm retune
+  enters erased 3,412, 6,600 and 2,995 symbols at the three points while the
+  equalizer adapted to the new residual. Which unit raised those erasures was not
+  traced, and the test leaves that superframe and the next out of its BER and
+  erasure figures.
 
 Targets
 ~~~~~~~
 
-``make target2`` ran on commit 9afd5af, as "Status" gives in full. No target 1 or
-target 3 figure has been taken since the CD response was centred on the carrier.
-On a merge of the cdc change at commit c594310 (before the sequencer's wait for the
-new bank with the scan skipped) with the float model's carrier bin, ``make target1
-TARGET_ARGS="--channels 20000:3500,20000:-3500,-20000:3500,-20000:-3500 --snrs 12,13
---superframes 12 --split-share 0"`` gave these penalties, one seed with 7
-superframes scored per point:
-
-.. list-table::
-   :header-rows: 1
-
-   * - channel
-     - penalty
-   * - +20,000 ps/nm, IF +3.5 GHz
-     - −0.00 dB
-   * - +20,000 ps/nm, IF −3.5 GHz
-     - −0.15 dB
-   * - −20,000 ps/nm, IF +3.5 GHz
-     - +0.10 dB
-   * - −20,000 ps/nm, IF −3.5 GHz
-     - +0.21 dB
-
-With the two points at IF 0 from commit 353804d (−0.03 and −0.18 dB, "Status"),
-the largest of the six is +0.21 dB, within the 0.3 dB of target 1. The points come
-from earlier trees and none from the present one, so target 1 has no figure.
+``make target2`` ran on commit 9afd5af, as "Status" gives in full. ``make target1``
+and ``make target3`` ran on commit 4c9e659 (RTL of commit f3638ea) on all six
+channels with three seeds per point (``TARGET_ARGS="--jobs 2 --snrs 12,13 --seeds
+7,8,9"``), as "Status" gives in full. The largest fixed-point penalty is +0.07 dB
+against 0.3 dB, and the largest added penalty at 100 krad/s and 50 ps DGD is
++0.25 dB against 0.5 dB. The RTL made 1.02 times the float model's unerased bit
+errors and as many erased symbols, and one seed alone scatters the penalty by
+about ±0.2 dB.
 
 Frame and carrier steps
 ~~~~~~~~~~~~~~~~~~~~~~~

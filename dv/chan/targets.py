@@ -22,8 +22,8 @@ def build(folder, lanes):
         return sim
     os.makedirs(folder, exist_ok=True)
     # the compiler options and object cache of the test runner, so unchanged files come from the cache
-    command = LAUNCH + ["verilator", "--binary", "--timing", "--assert", "-j", "4", "--output-groups", "0",
-               "-MAKEFLAGS", "OPT_FAST=-O1", "-O2", "-Wno-fatal", "-Wno-lint",
+    command = LAUNCH + ["verilator", "--binary", "--timing", "--assert", "-j", os.environ.get("BUILD_THREADS", "2"),
+               "--output-groups", "0", "-MAKEFLAGS", "OPT_FAST=-O1", "-O2", "-Wno-fatal", "-Wno-lint",
                "-Wno-style", "--x-assign", "unique", "--x-initial", "unique", "-Irtl", "-f", "dv/top/tb.f",
                "--top-module", "tb_top", f"-GLANES={lanes}", "--Mdir", f"{folder}/obj", "-o", "sim"]
     env = dict(os.environ)
@@ -49,10 +49,8 @@ def simulate(sim, folder, plusargs, timeout):
     except subprocess.TimeoutExpired:
         code = -1
     text = open(f"{folder}/run.log").read()
-    result = {"ok": code == 0 and "TEST PASSED" in text, "log": f"{folder}/run.log", "events": []}
-    match = re.search(r"RESULT errors (\d+) bits (\d+) erased (\d+) symbols (\d+) superframes (\d+)", text)
-    if match:
-        result.update(zip(("errors", "bits", "erased", "symbols", "superframes"), map(int, match.groups())))
+    result = parse_log(text, f"{folder}/run.log")
+    result["ok"] = result["ok"] and code == 0
     for kind, symbol, outcome in re.findall(r"scoreboard: event (.+?) at symbol (\d+):\s+(\w[\w ]*)", text):
         result["events"].append((kind, int(symbol), outcome.strip()))
     result["garbled_only"] = re.findall(r"missed on a garbled interval alone, (\w+) without it", text)
@@ -81,6 +79,7 @@ def crossing(snrs, bers):
 CHANNELS = [(cd, if_mhz) for cd in (20000, -20000) for if_mhz in (-3500, 0, 3500)]
 ALL_CHANNELS = list(CHANNELS)
 MIN_ERRORS = 100
+SYMBOLS_PER_SUPERFRAME = 2 * 64386  # payload of both polarizations
 
 
 def counted(errors, bits, erased):
@@ -106,6 +105,7 @@ def float_run(args, log, folder):
             key, value = entry.split()
             if key.startswith("float_"):
                 result[key] = int(value)
+        float_superframes(folder, result)
     return result
 
 
@@ -125,32 +125,109 @@ def point(args, sim, folder, plusargs, float_model):
 
 
 def float_reread(folder):
-    return {key: int(value) for key, value in map(str.split, open(f"{folder}/meta.txt")) if key.startswith("float_")}
+    result = {key: int(value) for key, value in map(str.split, open(f"{folder}/meta.txt")) if key.startswith("float_")}
+    return float_superframes(folder, result)
 
 
-def simulate_reread(folder):
-    text = open(f"{folder}/run.log").read()
-    result = {"ok": "TEST PASSED" in text, "log": f"{folder}/run.log", "events": []}
-    match = re.search(r"RESULT errors (\d+) bits (\d+) erased (\d+) symbols (\d+) superframes (\d+)", text)
-    if match:
-        result.update(zip(("errors", "bits", "erased", "symbols", "superframes"), map(int, match.groups())))
+def float_superframes(folder, result):
+    """Adds the float model's figures per delivered superframe from float_sf.txt."""
+    path = f"{folder}/float_sf.txt"
+    if os.path.exists(path):
+        result["per_superframe"] = {int(v[0]): tuple(map(int, v[1:])) for v in map(str.split, open(path))}
     return result
 
 
-def rtl_figures(r):
-    """Counted errors, counted bits and erased fraction of the RTL run, or None."""
-    if not r.get("symbols"):
+def simulate_reread(folder):
+    return parse_log(open(f"{folder}/run.log").read(), f"{folder}/run.log")
+
+
+SUPERFRAME_LINE = re.compile(r"scoreboard: superframe (\d+): (\d+) errors in (\d+) bits, (\d+) erased")
+
+
+def parse_log(text, log):
+    """Totals and per-superframe figures of a simulation log."""
+    result = {"ok": "TEST PASSED" in text, "log": log, "events": []}
+    match = re.search(r"RESULT errors (\d+) bits (\d+) erased (\d+) symbols (\d+) superframes (\d+)", text)
+    if match:
+        result.update(zip(("errors", "bits", "erased", "symbols", "superframes"), map(int, match.groups())))
+    result["per_superframe"] = {int(m[0]): tuple(map(int, m[1:])) for m in SUPERFRAME_LINE.findall(text)}
+    return result
+
+
+def pooled(figures, r):
+    """Figures of a point summed over its seeds, or None when a seed has none."""
+    parts = [figures(part) for part in r.get("seeds", [r])]
+    if not parts or any(part is None for part in parts):
         return None
-    errors, bits = counted(r["errors"], r["bits"], r["erased"])
-    return errors, bits, r["erased"] / r["symbols"], r["superframes"]
+    superframes = sum(part[3] for part in parts)
+    erased = sum(part[2] * part[3] for part in parts) / superframes if superframes else 0.0
+    return (sum(part[0] for part in parts), sum(part[1] for part in parts), erased, superframes,
+            sum(part[4] for part in parts))
+
+
+def rtl_figures(r):
+    return pooled(rtl_seed_figures, r)
 
 
 def float_figures(r):
-    f = r.get("float", {})
-    if not f.get("float_bits"):
+    return pooled(float_seed_figures, r)
+
+
+def rtl_seed_figures(r):
+    """Counted errors, counted bits, erased fraction and superframes of the RTL run, or None.
+
+    When the float model ran on the same channel, both sides are scored over the same
+    superframes (see common_span).
+    """
+    if r.get("float", {}).get("per_superframe") is not None:
+        return span_figures(r.get("per_superframe", {}), common_span(r))
+    if not r.get("symbols"):
         return None
-    errors, bits = counted(f["float_errors"], f["float_bits"], f["float_erased"])
-    return errors, bits, f["float_erased"] / (f["float_erased"] + f["float_bits"] // 2), f["float_superframes"]
+    errors, bits = counted(r["errors"], r["bits"], r["erased"])
+    return errors, bits, r["erased"] / r["symbols"], r["superframes"], 0
+
+
+def float_seed_figures(r):
+    f = r.get("float", {})
+    if f.get("per_superframe") is None:
+        return None
+    return span_figures(f["per_superframe"], common_span(r))
+
+
+def common_span(r):
+    """Superframes from the later first to the earlier last superframe of the two sides.
+
+    The ends differ because each side locks in its own time and stops where its samples
+    run out. Inside the span a superframe that one side did not deliver counts as wholly
+    erased on that side, so a lost superframe is never left out of the figure.
+    A side that finished without delivering anything counts as wholly erased over the
+    span of the other.
+    """
+    if "symbols" not in r or r.get("float", {}).get("per_superframe") is None:
+        return None
+    rtl = r.get("per_superframe", {})
+    flt = r["float"]["per_superframe"]
+    if not rtl and not flt:
+        return None
+    if not rtl or not flt:
+        ends = list(rtl or flt)
+        return range(min(ends), max(ends) + 1)
+    return range(max(min(rtl), min(flt)), min(max(rtl), max(flt)) + 1)
+
+
+def span_figures(lines, span):
+    if not span:
+        return None
+    errors = bits = erased = missing = 0
+    for superframe in span:
+        if superframe in lines:
+            e, b, x = lines[superframe]
+        else:
+            e, b, x = 0, 0, SYMBOLS_PER_SUPERFRAME
+            missing += 1
+        errors, bits, erased = errors + e, bits + b, erased + x
+    counted_errors, counted_bits = counted(errors, bits, erased)
+    return counted_errors, counted_bits, erased / (len(span) * SYMBOLS_PER_SUPERFRAME), len(span), missing
 
 
 def curve_crossing(points):
@@ -177,8 +254,8 @@ def run_points(args, sim, jobs):
     return {key: future.result() for key, future in futures.items()}
 
 
-def channel_plusargs(args, cd, if_mhz, share, snr):
-    return [f"+seed={args.seed}", f"+lo_share={share}", f"+cd={cd}", f"+if_mhz={if_mhz}",
+def channel_plusargs(seed, args, cd, if_mhz, share, snr):
+    return [f"+seed={seed}", f"+lo_share={share}", f"+cd={cd}", f"+if_mhz={if_mhz}",
             f"+snr_centi={int(round(snr * 100))}", f"+superframes={args.superframes}"]
 
 
@@ -194,11 +271,19 @@ def curves(args, sim, name, extra, float_model, share=0):
                 key = (cd, if_mhz, snr)
                 if key in results:
                     continue
-                folder = f"{args.build}/{name}_{channel_name(cd, if_mhz)}_{int(round(snr * 100))}"
-                jobs.append((key, folder, channel_plusargs(args, cd, if_mhz, share, snr) + extra, float_model))
+                for seed in args.seeds:
+                    # the first seed keeps the folder name of a run on one seed, so --reuse finds it
+                    folder = f"{args.build}/{name}_{channel_name(cd, if_mhz)}_{int(round(snr * 100))}"
+                    folder += "" if seed == args.seeds[0] else f"_seed{seed}"
+                    jobs.append((key + (seed,), folder,
+                                 channel_plusargs(seed, args, cd, if_mhz, share, snr) + extra, float_model))
         if not jobs:
             break
-        results.update(run_points(args, sim, jobs))
+        runs = run_points(args, sim, jobs)
+        for key in {key[:3] for key in runs}:
+            parts = [runs[key + (seed,)] for seed in args.seeds]
+            results[key] = {"seeds": parts, "ok": all(part["ok"] for part in parts),
+                            "log": ", ".join(part["log"] for part in parts)}
         for channel in CHANNELS:
             sides = [rtl_figures] + ([float_figures] if float_model else [])
             run = [s for s in snrs[channel] if channel + (s,) in results]
@@ -232,8 +317,14 @@ def extend(snrs, figures):
 def describe(figures, r):
     if figures is None:
         return f"no figure ({r['log']})"
-    errors, bits, erased, superframes = figures
-    text = f"BER {errors / bits:.2e} ({errors} of {bits} bits, {superframes} superframes), {erased:.2%} erased"
+    errors, bits, erased, superframes, missing = figures
+    span = common_span(r)
+    scored = f"superframes {span.start} to {span.stop - 1}" if span else f"{superframes} superframes"
+    if "seeds" in r:
+        scored += f" over {len(r['seeds'])} seeds"
+    if missing:
+        scored += f", {missing} not delivered"
+    text = f"BER {errors / bits:.2e} ({errors} of {bits} bits, {scored}), {erased:.2%} erased"
     return text if r.get("ok", True) or figures is None else f"{text}, run failed ({r['log']})"
 
 
@@ -286,8 +377,9 @@ def split(args, sim, results):
             print(f"information: split share not run on CD {channel[0]:+d}, no float crossing")
             continue
         snr = round(snr, 2)
-        folder = f"{args.build}/split{args.split_share}_{channel_name(*channel)}"
-        jobs.append((channel + (snr,), folder, channel_plusargs(args, *channel, args.split_share, snr), True))
+        folder = f"{args.build}/split{args.split_share}_{channel_name(*channel)}_{int(round(snr * 100))}"
+        jobs.append((channel + (snr,), folder, channel_plusargs(args.seeds[0], args, *channel, args.split_share, snr),
+                     True))
     for (cd, if_mhz, snr), r in run_points(args, sim, jobs).items():
         print(f"information: {args.split_share}% of the linewidth in the LO, CD {cd:+d} ps/nm IF {if_mhz:+d} MHz "
               f"at {snr:.2f} dB: float {describe(float_figures(r), r)}, RTL {describe(rtl_figures(r), r)}")
@@ -448,6 +540,8 @@ def main():
     parser.add_argument("--build", default=os.path.join(ROOT, "build", "targets"))
     parser.add_argument("--lanes", type=int, default=16)
     parser.add_argument("--seed", type=int, default=7)
+    parser.add_argument("--seeds", type=lambda t: [int(v) for v in t.split(",")], default=None,
+                        help="seeds of targets 1 and 3, whose points are summed over them, --seed by default")
     parser.add_argument("--snrs", type=lambda t: [float(v) for v in t.split(",")], default=None,
                         help="SNR points, 11, 12 and 13 dB for targets 1 and 3 and 9 to 13 dB for target 2")
     parser.add_argument("--snr", type=float, default=None, help="operating point of target 2")
@@ -469,6 +563,7 @@ def main():
     if args.channels:
         CHANNELS[:] = args.channels
     args.build = os.path.abspath(args.build)
+    args.seeds = args.seeds or [args.seed]
     if args.snrs is None:
         args.snrs = [9.0, 10.0, 11.0, 12.0, 13.0] if args.target == 2 else [11.0, 12.0, 13.0]
     sim = build(f"{args.build}/lanes{args.lanes}", args.lanes)
