@@ -93,7 +93,12 @@ first candidate. When the scan is skipped, it then waits until cdc's
 ``active_carrier`` equals its ``carrier_bin`` and ``settle`` clocks more,
 so that the delay step of the new bank reaches tr before timing starts, and
 only then moves to timing. The watchdog runs while it waits, so the
-``watchdog`` field must exceed the measurement time. A ``carrier_done`` in
+``watchdog`` field must exceed the measurement time of ``2^12 + 26`` clocks.
+A shorter field expires in every measurement, each expiry starts the
+measurement again, and the scan stage is never left. With the scan skipped,
+timing is entered at most ``2^12 + 26 + T_r + settle + 4`` clocks after the
+scan stage, with ``T_r`` the retune time of pdsp_cdc (see "Scan duration").
+A ``carrier_done`` in
 the clock in which ``carrier_start`` is high belongs to an earlier
 measurement and is ignored. A candidate and the scan result count as active only when cdc's
 ``active_carrier`` equals its ``carrier_bin`` as well. A scan that starts

@@ -770,6 +770,42 @@ module tb_acq;
       end
     end
 
+    // A watchdog shorter than the carrier measurement expires in every wait, and each
+    // expiry starts the measurement again, so the scan stage is never left
+    if (ENABLE_CDC) begin
+      for (int skip = 1; skip >= 0; skip--) begin
+        int pulses_before, starts_before, done_seen;
+        cfg.skip_scan = 1'(skip);
+        cfg.watchdog  = 20'd30;
+        reset_dut();
+        pulses_before = watchdog_pulses_scan;
+        done_seen = 0;
+        repeat (400) begin
+          @(posedge clk);
+          if (status.cdc.carrier_done) done_seen++;
+        end
+        check(acq_status.stage == STAGE_SCAN && int'(dut.scan_r) == 0, $sformatf(
+              "scan stage kept with a watchdog below the measurement, scan state %0d",
+              int'(dut.scan_r)
+              ));
+        check(
+            watchdog_pulses_scan - pulses_before inside {[12 : 13]}, $sformatf(
+            "%0d expiries in 400 clocks with a watchdog of 30", watchdog_pulses_scan - pulses_before
+            ));
+        check(carrier_starts - (watchdog_pulses_scan - pulses_before) inside {[0 : 1]}, $sformatf(
+              "%0d carrier measurements started for %0d expiries",
+              carrier_starts,
+              watchdog_pulses_scan - pulses_before
+              ));
+        check(done_seen == 0, "no measurement ended with a watchdog below its time");
+        cfg.watchdog  = 20'(WATCHDOG_LIMIT);
+        starts_before = carrier_starts;
+        wait_stage(STAGE_TRACK, 200000);
+        check(carrier_starts - starts_before inside {[0 : 1]},
+              "one measurement once the watchdog exceeds it");
+      end
+    end
+
     // Divergence in the frame stage restarts CMA and what follows
     begin
       int tr_before, eq_before, foe_before, frame_before;
