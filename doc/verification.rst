@@ -502,12 +502,12 @@ and the loss of lock.
        estimate within 300 of +3,500 MHz, tracking again
    * - ``top_acq_frame_loss``
      - in tracking, ``hdr_thresh`` 255 and ``miss_limit`` 1, then a watchdog of
-       4,000 clocks in the frame stage, then both restored
+       5,000 clocks in the frame stage, then both restored
      - frame lock lost, the loss and the first watchdog expiry restart frame
        only, the second expiry also restarts foe, no stage below frame, tracking
        again
    * - ``top_acq_cma_watchdog``
-     - scan skipped, ``hold`` bit 3 and a watchdog of 4,000 clocks from reset,
+     - scan skipped, ``hold`` bit 3 and a watchdog of 5,000 clocks from reset,
        then released
      - the first CMA expiry restarts the equalizer and the second one in a row
        enters the scan stage, tracking once released. The BER and erasure
@@ -533,13 +533,13 @@ and the loss of lock.
        counter and interrupt, tracking once released
    * - ``top_acq_cma_escalation``
      - scan enabled over −1,000 to 0 ps/nm (coarse step 1,000, fine step 500,
-       window 2^9), ``hold`` bit 3, watchdog 4,000 clocks
+       window 2^9), ``hold`` bit 3, watchdog 5,000 clocks
      - the first CMA expiry restarts the equalizer alone, the second returns to
        the scan within 3 clocks with ``acq.restart``, the new scan moves the
        dispersion in use and ends within the fine step of 0, the next CMA expiry
        restarts the equalizer alone, tracking once released
    * - ``top_acq_scan_hold``
-     - scan as in the row above, ``hold`` bit 1, watchdog 4,000 clocks
+     - scan as in the row above, ``hold`` bit 1, watchdog 5,000 clocks
      - three expiries in the scan stage, each but the last followed by a return
        of the dispersion in use to ``scan_min`` before the next, timing never
        entered, no unit restarted, counter and interrupt, tracking and the scan
@@ -549,7 +549,8 @@ and the loss of lock.
        superframe 9 with a watchdog of 2,000 clocks
      - for each LOS: ``frame_restart`` in the clock after LOS rises,
        ``acq.restart`` as it rises and falls, every unit restarted and the scan
-       entered and left at once as it falls, timing held, the equalizer frozen
+       entered as it falls, the skipped scan left after a ``carrier_done`` and
+       within the bound of the sequencer section, timing held, the equalizer frozen
        and DD off while it is asserted, frame lock lost, tracking again. After
        the short LOS, CMA is entered only after ``tr.lock`` was seen low after
        the ``tr_restart``. No expiry during the long LOS

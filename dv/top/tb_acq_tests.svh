@@ -13,7 +13,11 @@
   // nearest coarse candidates.
   localparam int ACQ_SCAN_LOW = 11000;
   localparam int ACQ_SCAN_HIGH = 23000;
-  localparam int ACQ_SHORT_WATCHDOG = 4000;
+  // The watchdog runs through the carrier measurement at every entry into the scan
+  // stage, so a short watchdog must be longer than that measurement.
+  localparam int ACQ_CARRIER_CLOCKS = 4096 + 26;
+  localparam int ACQ_SHORT_WATCHDOG = 5000;
+  localparam int ACQ_RETUNE_CLOCKS = 1024 / 8 + 32 + 640 / (2 * LANES);  // fill, then a block
   localparam int ACQ_HOLD_WATCHDOG = 6000;
   localparam int ACQ_LOS_WATCHDOG = 2000;
   localparam int ACQ_COMMIT_CD = 10000;
@@ -73,6 +77,7 @@
   bit acq_tr_lock_edge_to[$];
   logic acq_tr_lock_last;
   longint acq_los_hold_bad;  // clocks of LOS without the loops held
+  longint acq_carrier_done_at[$];
 
   // The restart requests are read from the sequencer's control record at the top.
   always @(posedge clk) begin
@@ -119,6 +124,7 @@
         $display("acq: cdc uses %0d ps/nm from clock %0d", acq_disp_last, cycle);
       end
       if (dut.status.acq.restart) acq_restart_pulse_at.push_back(cycle);
+      if (dut.status.cdc.carrier_done) acq_carrier_done_at.push_back(cycle);
       if (dut.status.tr.lock !== acq_tr_lock_last) begin
         acq_tr_lock_edge_at.push_back(cycle);
         acq_tr_lock_edge_to.push_back(dut.status.tr.lock);
@@ -278,7 +284,7 @@
         sc.superframes = 11;
       end
       "acq_frame_loss": sc.superframes = 13;
-      "acq_cma_watchdog": sc.superframes = 10;
+      "acq_cma_watchdog": sc.superframes = 12;
       "mon_capture": sc.superframes = 24;
       "acq_timing_watchdog", "acq_freq_watchdog", "acq_dd_watchdog": sc.superframes = 14;
       "acq_frame_escalation": sc.superframes = 15;
@@ -1210,9 +1216,13 @@
   endtask
 
   // What every LOS must do: frame restarted as LOS rises, every unit restarted and the
-  // scan entered, and left at once, as it falls.
+  // scan entered as it falls, and the skipped scan left once the carrier is measured, its
+  // bank is in use and the settling time has passed.
   function automatic void acq_check_los_edges(string label, longint rise, longint fall);
     longint scan_at;
+    longint timing_at;
+    longint done_at;
+    longint bound;
     if (!acq_near(acq_frame_restart_at, rise + 1))
       sb.fail($sformatf("%s: no frame_restart in the clock after LOS rose", label));
     if (acq_count(acq_restart_pulse_at, rise, rise + 3) == 0 ||
@@ -1223,8 +1233,23 @@
       sb.fail($sformatf("%s: not every unit was restarted as LOS cleared", label));
     scan_at = acq_entry(STAGE_SCAN, fall - 1, fall + 3);
     if (scan_at < 0) sb.fail($sformatf("%s: the scan stage not entered as LOS cleared", label));
-    else if (acq_entry(STAGE_TIMING, scan_at, scan_at + 4) < 0)
-      sb.fail($sformatf("%s: the skipped scan was not left at once", label));
+    else begin
+      timing_at = acq_entry(STAGE_TIMING, scan_at, cycle);
+      done_at = -1;
+      foreach (acq_carrier_done_at[i])
+      if (done_at < 0 && acq_carrier_done_at[i] > scan_at + 1) done_at = acq_carrier_done_at[i];
+      bound = ACQ_CARRIER_CLOCKS + ACQ_RETUNE_CLOCKS + apb.addr("PDSP_ACQ_SETTLE_RESET") + 4;
+      if (timing_at < 0) sb.fail($sformatf("%s: the skipped scan was never left", label));
+      else if (done_at < 0 || done_at >= timing_at)
+        sb.fail($sformatf("%s: timing entered at clock %0d before the carrier measurement ended",
+                          label, timing_at));
+      else if (timing_at - scan_at > bound)
+        sb.fail($sformatf("%s: the skipped scan lasted %0d clocks, more than %0d", label,
+                          timing_at - scan_at, bound));
+      else
+        $display("acq: %s: skipped scan from clock %0d, carrier measured at %0d, timing from %0d",
+                 label, scan_at, done_at, timing_at);
+    end
     if (acq_count(acq_frame_lost_at, rise, cycle) == 0)
       sb.fail($sformatf("%s: frame lock not lost", label));
   endfunction
