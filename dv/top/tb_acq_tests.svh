@@ -299,7 +299,7 @@
       end
       "acq_commit": begin
         sc.cd_ps_nm = ACQ_COMMIT_CD;
-        sc.superframes = 22;
+        sc.superframes = 25;
       end
       "mon_figures": begin
         // three channel points inside the range of the monitor section's accuracy table
