@@ -285,8 +285,9 @@ within
 
   T = (64 + 47 + 16·(N + 1))·LANES + 128 symbols
 
-of the step. At the reset values S/F = 300/59.6, m_fast = 4 and N = 26, so
-T = 543·LANES + 128, which is 8,816 symbols at 16 lanes and 43,568 at 80 lanes.
+of the step. At the reset values S/F = 300/59.6, m_fast = 1 and N = 3, so
+T = 175·LANES + 128, which is 2,928 symbols at 16 lanes and 14,128 at 80 lanes.
+With m_fast = 4, N = 26 and T = 543·LANES + 128.
 With m_fast = 2, N = 6 and T = 223·LANES + 128. Note that the flag can then rise up to 111
 beats after the step, beyond frame's reach of 52 beats, so beats of the burst
 before the reach leave unerased unless the step detector or the beat's own mean

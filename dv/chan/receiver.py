@@ -24,7 +24,7 @@ TR_DELAY_WORDS = 33  # from a group's last word on o_x to the first word made wi
 # register defaults of the carrier path, angles in radians per symbol
 ANGLE = 2 * np.pi / 1024
 FOE_M = 8
-FOE_M_FAST = 4
+FOE_M_FAST = 1
 FOE_BLOCK = 16  # beats
 FOE_FAST = 64 * 2**10 * 2 * np.pi / 2**24  # fast_thresh
 FOE_STEP_BEAT = 64 * ANGLE  # step_thresh, mean difference of one beat
