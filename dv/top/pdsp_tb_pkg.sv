@@ -470,34 +470,33 @@ package pdsp_tb_pkg;
     string event_kind[$];  // slip, tx step or lo step
     string event_detail[$];  // turn, polarization and place, or size
     int event_outcome[$];  // 0 not seen, 1 corrected, 2 flagged, 3 missed
-    longint event_miss_at[$];  // first rotated symbol after the second pilot
-    int event_erased_after[$];  // erased or absent payload symbols in the interval after it
+    longint event_settled[$];  // laser step: symbol from which the estimate holds, -1 none
+    longint event_miss_at[$];  // first wrong symbol in the span
+    int event_erased_after[$];  // payload symbols erased past their own second pilot
     int event_miss_pol[$];
     string event_miss_cause[$];
-    bit event_garbled_only[$];  // missed on a garbled interval and on no rotated symbol
 
-    // rotated runs in the order found, and the receiver slips among them
+    // wrong runs in the order found
     longint run_first[$];
     longint run_last[$];
     int run_pol[$];
-    int run_q[$];
-    int run_rotated[$];
+    int run_q[$];  // most common turn
+    int run_turned[$];  // symbols with that turn
+    int run_wrong[$];
     int run_owner[$];  // event whose span holds the first symbol, -1 for a receiver slip
-    int receiver_slips;
-    int receiver_slips_flagged;
-    int receiver_slips_charged;  // unflagged rotation after an event's second pilot
+    int receiver_slips;  // wrong runs and garbled intervals outside every span
+    int receiver_erasures;  // erased stretches that start outside every span
 
     // garbled intervals, by the start of the interval
     longint garbled_at[$];
     int garbled_pol[$];
     int garbled_wrong[$];
     int garbled_live[$];
-    int garbled_charged;
 
     // quadrant error of every delivered payload symbol, by (superframe, polarization, index)
     byte unsigned symbol_error[];
     byte unsigned symbol_rx[];  // decided {b1, b0} of every unerased symbol
-    bit symbol_rotated[];
+    bit symbol_in_run[];
     int payload_p[SF_LEN];  // payload index of each s, -1 for header and pilots
     longint rotation_free_from;  // no rotated symbol allowed from here on, -1 for none
     bit fail_on_miss;
@@ -548,7 +547,7 @@ package pdsp_tb_pkg;
       tx = new[superframes * 2 * PAYLOAD_PER_SF];
       symbol_error = new[superframes * 2 * PAYLOAD_PER_SF];
       symbol_rx = new[superframes * 2 * PAYLOAD_PER_SF];
-      symbol_rotated = new[superframes * 2 * PAYLOAD_PER_SF];
+      symbol_in_run = new[superframes * 2 * PAYLOAD_PER_SF];
       foreach (symbol_error[i]) symbol_error[i] = ERROR_ABSENT;
     endfunction
 
@@ -573,11 +572,11 @@ package pdsp_tb_pkg;
       event_last.push_back(symbol + spread);
       event_kind.push_back(kind);
       event_outcome.push_back(0);
+      event_settled.push_back(-1);
       event_miss_at.push_back(-1);
       event_miss_pol.push_back(-1);
       event_miss_cause.push_back("");
       event_erased_after.push_back(0);
-      event_garbled_only.push_back(0);
     endfunction
 
     function void fail(string text);
@@ -898,12 +897,30 @@ package pdsp_tb_pkg;
       return (sf * 2 + pol) * PAYLOAD_PER_SF + p;
     endfunction
 
-    // Event whose allowed span, from its first symbol to the second pilot after its last
-    // one, holds s.
+    // SPANS
+    // An event owns every error that starts after the pilot before its first affected
+    // symbol and up to the end of its span. A laser step's span runs to two pilot
+    // intervals past the symbol from which the estimate stays within 30 MHz of the
+    // channel's offset, when that is later than its second pilot.
+    function longint span_first_of(int i);
+      return longint'(event_first[i] / PILOT_PERIOD) * PILOT_PERIOD - 1;
+    endfunction
+
+    function longint span_last_of(int i);
+      longint settled_end;
+      if (event_settled[i] < 0) return second_pilot_of(i);
+      settled_end = (event_settled[i] / PILOT_PERIOD) * PILOT_PERIOD + 3 * PILOT_PERIOD - 1;
+      return settled_end > second_pilot_of(i) ? settled_end : second_pilot_of(i);
+    endfunction
+
     function int event_span_of(longint position);
       for (int i = 0; i < event_symbol.size(); i++)
-      if (position >= event_first[i] && position <= second_pilot_of(i)) return i;
+      if (position > span_first_of(i) && position <= span_last_of(i)) return i;
       return -1;
+    endfunction
+
+    function void set_settled(int i, longint symbol);
+      event_settled[i] = symbol;
     endfunction
 
     function string event_name(int i);
@@ -914,27 +931,30 @@ package pdsp_tb_pkg;
       return (event_last[i] / PILOT_PERIOD) * PILOT_PERIOD + 2 * PILOT_PERIOD - 1;
     endfunction
 
-    function void report_run(int pol, int q, longint first, longint last, int rotated);
+    // WRONG RUNS
+    function void report_run(int pol, longint first, longint last, int turns[4]);
       longint length;
       int owner;
+      int q;
       length = last - first + 1;
-      owner  = event_span_of(first);
+      owner = event_span_of(first);
+      q = 1;
+      for (int t = 2; t < 4; t++) if (turns[t] > turns[q]) q = t;
       runs++;
       run_first.push_back(first);
       run_last.push_back(last);
       run_pol.push_back(pol);
       run_q.push_back(q);
-      run_rotated.push_back(rotated);
+      run_turned.push_back(turns[q]);
+      run_wrong.push_back(turns[1] + turns[2] + turns[3]);
       run_owner.push_back(owner);
-      $display(
-          "scoreboard: rotated run on %s by %0d: superframe %0d symbol %0d, %0d symbols long, %0d rotated, %s",
-          pol ? "Y" : "X", q, first / SF_LEN, first % SF_LEN, length, rotated,
-          owner < 0 ? "receiver slip" : $sformatf("after the %s at %0d", event_name(owner),
-                                                  event_symbol[owner]));
+      $display("scoreboard: wrong run on %s, %s", run_text(runs - 1),
+               owner < 0 ? "outside every span" : $sformatf(
+               "in the span of the %s at %0d", event_name(owner), event_symbol[owner]));
       if (length > RUN_LIMIT) begin
         long_runs++;
         fail($sformatf(
-             "superframe %0d symbol %0d on %s leaves rotated and unflagged for %0d symbols",
+             "superframe %0d symbol %0d on %s leaves wrong and unflagged for %0d symbols",
              first / SF_LEN,
              first % SF_LEN,
              pol ? "Y" : "X",
@@ -943,7 +963,7 @@ package pdsp_tb_pkg;
       end
       if (rotation_free_from >= 0 && last >= rotation_free_from)
         fail($sformatf(
-             "superframe %0d symbol %0d on %s rotated and unflagged after symbol %0d",
+             "superframe %0d symbol %0d on %s wrong and unflagged after symbol %0d",
              last / SF_LEN,
              last % SF_LEN,
              pol ? "Y" : "X",
@@ -951,43 +971,41 @@ package pdsp_tb_pkg;
              ));
     endfunction
 
-    // Marks the rotated symbols of one stretch of unerased symbols and reports its runs.
+    // Marks the wrong symbols of one stretch of unerased symbols that noise does not
+    // explain, and reports their runs.
     function void runs_in_segment(int pol, ref longint position[$], ref int index[$],
                                   ref byte unsigned error[$]);
       int n;
       int hits;
       int first;
       int last;
-      int rotated;
-      bit covered [];
+      int turns[4];
+      bit covered[];
       n = position.size();
       if (n >= RUN_WINDOW) begin
         covered = new[n];
-        for (int q = 1; q < 4; q++) begin
-          foreach (covered[i]) covered[i] = 0;
-          hits = 0;
-          for (int i = 0; i < n; i++) begin
-            hits += int'(error[i] == q);
-            if (i >= RUN_WINDOW) hits -= int'(error[i-RUN_WINDOW] == q);
-            if (i >= RUN_WINDOW - 1 && hits >= RUN_HITS)
-              for (int j = i - RUN_WINDOW + 1; j <= i; j++) covered[j] = 1;
-          end
-          first = -1;
-          for (int i = 0; i <= n; i++) begin
-            if (i < n && covered[i]) begin
-              if (error[i] == q) begin
-                if (first < 0) begin
-                  first   = i;
-                  rotated = 0;
-                end
-                last = i;
-                rotated++;
-                symbol_rotated[index[i]] = 1;
+        hits = 0;
+        for (int i = 0; i < n; i++) begin
+          hits += int'(error[i] != 0);
+          if (i >= RUN_WINDOW) hits -= int'(error[i-RUN_WINDOW] != 0);
+          if (i >= RUN_WINDOW - 1 && hits >= RUN_HITS)
+            for (int j = i - RUN_WINDOW + 1; j <= i; j++) covered[j] = 1;
+        end
+        first = -1;
+        for (int i = 0; i <= n; i++) begin
+          if (i < n && covered[i]) begin
+            if (error[i] != 0) begin
+              if (first < 0) begin
+                first = i;
+                turns = '{0, 0, 0, 0};
               end
-            end else if (first >= 0) begin
-              report_run(pol, q, position[first], position[last], rotated);
-              first = -1;
+              last = i;
+              turns[error[i]]++;
+              symbol_in_run[index[i]] = 1;
             end
+          end else if (first >= 0) begin
+            report_run(pol, position[first], position[last], turns);
+            first = -1;
           end
         end
       end
@@ -1030,7 +1048,8 @@ package pdsp_tb_pkg;
     endfunction
 
     // An interval of one polarization is garbled when most of its unerased payload is wrong
-    // and most of the wrong symbols lie in no run, as data that left at the wrong position.
+    // and most of the wrong symbols lie in no run. This catches wrong data spread too thinly
+    // to form a run.
     localparam int GARBLE_LIVE = 16;
     function void find_garbled();
       int live;
@@ -1053,7 +1072,7 @@ package pdsp_tb_pkg;
               live++;
               if (symbol_error[k] != 0) begin
                 wrong++;
-                in_run += int'(symbol_rotated[k]);
+                in_run += int'(symbol_in_run[k]);
               end
             end
             if (live >= GARBLE_LIVE && 2 * wrong > live && 2 * in_run < wrong) begin
@@ -1079,10 +1098,10 @@ package pdsp_tb_pkg;
       );
     endfunction
 
-    // Start of the first interval after a second pilot that holds payload.
-    function longint interval_after(longint second_pilot);
+    // Start of the first interval after a pilot that holds payload.
+    function longint interval_after(longint pilot);
       longint interval;
-      interval = second_pilot / PILOT_PERIOD + 1;
+      interval = pilot / PILOT_PERIOD + 1;
       while ((interval * PILOT_PERIOD) % SF_LEN < HDR_LEN) interval++;
       return interval * PILOT_PERIOD;
     endfunction
@@ -1090,38 +1109,45 @@ package pdsp_tb_pkg;
     // Payload symbols of one polarization in [from, to) that are erased or were not
     // delivered.
     function int lost_on(int pol, longint from, longint to);
-      int sf;
-      int p;
       int lost;
       lost = 0;
-      for (longint at = from; at < to; at++) begin
-        sf = int'(at / SF_LEN);
-        p  = payload_p[at%SF_LEN];
-        if (p < 0) continue;
-        if (sf >= tx_superframes) lost++;
-        else if (symbol_error[slot(sf, pol, p)] inside {ERROR_ABSENT, ERROR_ERASED}) lost++;
-      end
+      for (longint at = from; at < to; at++) lost += int'(lost_at(pol, at));
       return lost;
     endfunction
 
+    // A payload symbol that is erased or was not delivered.
+    function bit lost_at(int pol, longint at);
+      int sf;
+      int p;
+      sf = int'(at / SF_LEN);
+      p  = payload_p[at%SF_LEN];
+      if (p < 0) return 0;
+      if (sf >= tx_superframes) return 1;
+      return symbol_error[slot(sf, pol, p)] inside {ERROR_ABSENT, ERROR_ERASED};
+    endfunction
+
     function string run_text(int r);
+      string kind;
+      kind = $sformatf("rotated by %0d", run_q[r]);
+      if (2 * run_turned[r] <= run_wrong[r]) kind = "garbled";
       return $sformatf(
-          "%s by %0d from superframe %0d symbol %0d, %0d symbols long, %0d rotated%s",
+          "%s %s from superframe %0d symbol %0d, %0d symbols long, %0d wrong, %0d of them turned by %0d%s",
           run_pol[r] ? "Y" : "X",
-          run_q[r],
+          kind,
           run_first[r] / SF_LEN,
           run_first[r] % SF_LEN,
           run_last[r] - run_first[r] + 1,
-          run_rotated[r],
-          moved_text(run_pol[r], run_first[r] - MOVE_MARGIN, run_last[r] + MOVE_MARGIN)
+          run_wrong[r],
+          run_turned[r],
+          run_q[r],
+          moved_text(run_pol[r], run_first[r], run_last[r])
       );
     endfunction
 
-    // Data that left at the wrong position can form a run by chance, so the unerased
-    // payload around a run is matched against the symbols sent up to MOVE_REACH
-    // positions away, in every turn. A best match away from offset 0 names the move.
-    localparam int MOVE_REACH = 4;
-    localparam int MOVE_MARGIN = 32;
+    // Data that left at the wrong position is matched against the symbols sent up to
+    // MOVE_REACH positions away, in every turn, over the unerased payload around a run or
+    // interval.
+    localparam int MOVE_REACH = 8;
     function string moved_text(int pol, longint from, longint to);
       int hits[2*MOVE_REACH+1][4];
       int compared;
@@ -1159,7 +1185,9 @@ package pdsp_tb_pkg;
         best_d = d - MOVE_REACH;
         best_q = q;
       end
-      if (best_d == 0) return "";
+      // a move is named only where it explains most of the symbols, not where random data
+      // matches some offset by chance
+      if (best_d == 0 || 4 * hits[best_d+MOVE_REACH][best_q] < 3 * compared) return "";
       // a string variable, because a conditional of literals pads the shorter one
       side = "later";
       if (best_d < 0) side = "earlier";
@@ -1168,151 +1196,131 @@ package pdsp_tb_pkg;
                        compared);
     endfunction
 
-    // A receiver slip is flagged when a payload symbol of its polarization from its first
-    // rotated symbol to the end of the first payload interval after its second pilot is
-    // erased or was not delivered, the rule of an injected event's flag.
-    function bit slip_flagged(int r);
-      longint second_pilot;
-      second_pilot = (run_first[r] / PILOT_PERIOD) * PILOT_PERIOD + 2 * PILOT_PERIOD - 1;
-      return lost_on(run_pol[r], run_first[r], interval_after(second_pilot) + PILOT_PERIOD) != 0;
-    endfunction
-
-    // Run that holds a rotated symbol, or -1.
-    function int run_at(int pol, longint at);
-      foreach (run_first[r]) if (run_pol[r] == pol && run_first[r] <= at && run_last[r] >= at) return r;
-      return -1;
-    endfunction
-
-    // A miss is looked for up to the next event's first symbol, at most 65,536 symbols on.
-    function longint scope_end_of(int i);
-      longint scope_end;
-      scope_end = longint'(event_symbol[i]) + SF_LEN;
-      foreach (event_symbol[j])
-      if (event_symbol[j] > event_symbol[i] && event_first[j] < scope_end) scope_end = event_first[j];
-      return scope_end;
+    // Payload symbols lost past the second pilot of the stretch of lost symbols that holds
+    // them, over the stretches of either polarization that start in (first, last]. The
+    // first payload interval after last counts as well when it was not delivered.
+    function int erased_past_own_pilot(longint first, longint last);
+      int past;
+      longint start;
+      longint at;
+      longint after;
+      bit lost;
+      past = 0;
+      for (int pol = 0; pol < 2; pol++) begin
+        start = -1;
+        at = first + 1;
+        while (at <= last || (start >= 0 && at <= last + SF_LEN)) begin
+          lost = lost_at(pol, at);
+          if (payload_p[at%SF_LEN] < 0) begin
+            at++;
+            continue;
+          end
+          if (!lost) begin
+            start = -1;
+            if (at > last) break;
+          end else begin
+            if (start < 0) begin
+              if (at > last) break;
+              start = at;
+            end
+            past += int'(at > (start / PILOT_PERIOD) * PILOT_PERIOD + 2 * PILOT_PERIOD - 1);
+          end
+          at++;
+        end
+        after = interval_after(last);
+        if (after / SF_LEN >= tx_superframes ||
+            symbol_error[slot(int'(after / SF_LEN), pol, 0)] == ERROR_ABSENT)
+          past += lost_on(pol, after, after + PILOT_PERIOD);
+      end
+      return past;
     endfunction
 
     // Outcome of each injected event, as the test plan defines it for target 2.
     function void classify_events();
-      longint symbol;
-      longint second_pilot;
-      longint scope_end;
-      longint after;
+      longint first;
+      longint last;
       int sf;
-      int p;
-      int r;
-      int garbled;
-      bit rotated_miss;
       for (int i = 0; i < event_symbol.size(); i++) begin
-        symbol = event_symbol[i];
-        sf = int'(symbol / SF_LEN);
+        sf = int'(event_symbol[i] / SF_LEN);
         event_outcome[i] = 0;
         if (sf >= tx_superframes || symbol_error[slot(sf, 0, 0)] == ERROR_ABSENT) continue;
-        second_pilot = second_pilot_of(i);
-        scope_end = scope_end_of(i);
+        first = span_first_of(i);
+        last  = span_last_of(i);
 
-        // missed: a rotated symbol after the second pilot, before the next event
-        for (longint at = second_pilot + 1; at < scope_end && event_miss_at[i] < 0; at++) begin
-          sf = int'(at / SF_LEN);
-          p  = payload_p[at%SF_LEN];
-          if (sf >= tx_superframes || p < 0) continue;
-          for (int pol = 0; pol < 2; pol++) begin
-            if (symbol_rotated[slot(sf, pol, p)] && event_miss_at[i] < 0) begin
-              event_miss_at[i]  = at;
-              event_miss_pol[i] = pol;
-            end
-          end
+        // missed: a wrong run or a garbled interval that starts in the span
+        foreach (run_first[r])
+        if (run_owner[r] == i && (event_miss_at[i] < 0 || run_first[r] < event_miss_at[i])) begin
+          event_miss_at[i] = run_first[r];
+          event_miss_pol[i] = run_pol[r];
+          event_miss_cause[i] = {"wrong run on ", run_text(r)};
         end
-
-        // a garbled interval wholly after the second pilot misses the event as well
-        rotated_miss = event_miss_at[i] >= 0;
-        garbled = -1;
         foreach (garbled_at[g])
-        if (garbled < 0 && garbled_at[g] > second_pilot && garbled_at[g] < scope_end &&
-            (event_miss_at[i] < 0 || garbled_at[g] < event_miss_at[i]))
-          garbled = g;
-        if (garbled >= 0) begin
-          event_miss_at[i]  = garbled_at[garbled];
-          event_miss_pol[i] = garbled_pol[garbled];
+        if (garbled_at[g] > first && garbled_at[g] <= last &&
+            (event_miss_at[i] < 0 || garbled_at[g] < event_miss_at[i])) begin
+          event_miss_at[i] = garbled_at[g];
+          event_miss_pol[i] = garbled_pol[g];
+          event_miss_cause[i] = {"garbled interval on ", garbled_text(g)};
         end
 
-        // flagged: a payload symbol of the first interval after the second pilot that holds
-        // payload is erased, or was not delivered, on either polarization
-        after = interval_after(second_pilot);
-        event_erased_after[i] = lost_on(0, after, after + PILOT_PERIOD) +
-            lost_on(1, after, after + PILOT_PERIOD);
+        // flagged: an erasure that starts in the span goes on past its own second pilot
+        event_erased_after[i] = erased_past_own_pilot(first, last);
 
         if (event_miss_at[i] >= 0) event_outcome[i] = 3;
         else if (event_erased_after[i] != 0) event_outcome[i] = 2;
         else event_outcome[i] = 1;
-        event_garbled_only[i] = event_outcome[i] == 3 && !rotated_miss;
         if (event_outcome[i] == 3) begin
-          r = run_at(event_miss_pol[i], event_miss_at[i]);
-          if (garbled >= 0) event_miss_cause[i] = {"garbled interval on ", garbled_text(garbled)};
-          else if (r < 0) event_miss_cause[i] = "no run holds the rotated symbol";
-          else if (run_first[r] <= second_pilot)
-            event_miss_cause[i] = {"its own rotation runs past the second pilot, run on ", run_text(r)};
-          else begin
-            event_miss_cause[i] = {
-              "receiver slip on ", run_text(r), slip_flagged(r) ? ", flagged" : ", unflagged"
-            };
-          end
           $display(
-              "MISS %s at symbol %0d (superframe %0d symbol %0d): rotated symbol on %s at superframe %0d symbol %0d, after the second pilot at %0d, cause: %s",
+              "MISS %s at symbol %0d (superframe %0d symbol %0d): span to symbol %0d, first wrong symbol at superframe %0d symbol %0d, cause: %s",
               event_name(i), event_symbol[i], event_symbol[i] / SF_LEN, event_symbol[i] % SF_LEN,
-              event_miss_pol[i] ? "Y" : "X", event_miss_at[i] / SF_LEN, event_miss_at[i] % SF_LEN,
-              second_pilot % SF_LEN, event_miss_cause[i]);
+              last, event_miss_at[i] / SF_LEN, event_miss_at[i] % SF_LEN, event_miss_cause[i]);
           if (fail_on_miss)
             fail($sformatf("%s at symbol %0d missed", event_name(i), event_symbol[i]));
         end
       end
     endfunction
 
-    // Receiver slips are the runs that start outside every event's span. One that leaves
-    // rotated after an event's second pilot is also charged to that event as its miss.
+    // Errors outside every span are the receiver's own. A wrong run there is a missed
+    // receiver slip. An erased stretch there is counted as a flagged one, whatever erased
+    // it. Slips that the receiver corrected leave nothing in the stream to count.
     function void report_receiver_slips();
-      bit flagged;
-      string outcome;
-      int charged;
+      longint start;
       receiver_slips = 0;
-      receiver_slips_flagged = 0;
-      receiver_slips_charged = 0;
+      receiver_erasures = 0;
       foreach (run_first[r]) begin
         if (run_owner[r] >= 0) continue;
         receiver_slips++;
-        flagged = slip_flagged(r);
-        receiver_slips_flagged += int'(flagged);
-        charged = -1;
-        foreach (event_outcome[i])
-        if (event_outcome[i] == 3 && run_last[r] > second_pilot_of(i) &&
-            run_first[r] < scope_end_of(i))
-          charged = i;
-        receiver_slips_charged += int'(charged >= 0);
-        outcome = flagged ? "flagged" : "unflagged";
-        $display("scoreboard: receiver slip at symbol %0d on %s, %s%s", run_first[r], run_text(r),
-                 outcome, charged < 0 ? "" : $sformatf(
-                 ", a miss of the %s at %0d", event_name(charged), event_symbol[charged]));
+        $display("MISS receiver slip at symbol %0d (superframe %0d symbol %0d): %s", run_first[r],
+                 run_first[r] / SF_LEN, run_first[r] % SF_LEN, run_text(r));
       end
-      $display("scoreboard: %0d receiver slips, %0d flagged, %0d unflagged, %0d charged to events",
-               receiver_slips, receiver_slips_flagged, receiver_slips - receiver_slips_flagged,
-               receiver_slips_charged);
+      foreach (garbled_at[g]) begin
+        if (event_span_of(garbled_at[g]) >= 0) continue;
+        receiver_slips++;
+        $display("MISS receiver slip at symbol %0d (superframe %0d symbol %0d): garbled interval on %s",
+                 garbled_at[g], garbled_at[g] / SF_LEN, garbled_at[g] % SF_LEN, garbled_text(g));
+      end
+      for (int pol = 0; pol < 2; pol++) begin
+        start = -1;
+        for (int sf = 0; sf < tx_superframes; sf++) begin
+          if (symbol_error[slot(sf, pol, 0)] == ERROR_ABSENT) begin
+            start = -1;
+            continue;
+          end
+          for (int p = 0; p < PAYLOAD_PER_SF; p++) begin
+            if (symbol_error[slot(sf, pol, p)] != ERROR_ERASED) start = -1;
+            else if (start < 0) begin
+              start = longint'(sf) * SF_LEN + payload_s[p];
+              receiver_erasures += int'(event_span_of(start) < 0);
+            end
+          end
+        end
+      end
+      $display("scoreboard: receiver slips outside every span: %0d missed, %0d erased stretches",
+               receiver_slips, receiver_erasures);
     endfunction
 
-    // Every garbled interval, and whether it lies in the scope of a missed event.
     function void report_garbled();
-      int charged;
-      garbled_charged = 0;
-      foreach (garbled_at[g]) begin
-        charged = -1;
-        foreach (event_outcome[i])
-        if (event_outcome[i] == 3 && garbled_at[g] > second_pilot_of(i) && garbled_at[g] < scope_end_of(i))
-          charged = i;
-        garbled_charged += int'(charged >= 0);
-        $display("scoreboard: garbled interval on %s%s", garbled_text(g), charged < 0 ? "" :
-                 $sformatf(", a miss of the %s at %0d", event_name(charged), event_symbol[charged]));
-      end
-      $display("scoreboard: %0d garbled intervals, %0d charged to events", garbled_at.size(),
-               garbled_charged);
+      foreach (garbled_at[g]) $display("scoreboard: garbled interval on %s", garbled_text(g));
+      $display("scoreboard: %0d garbled intervals", garbled_at.size());
     endfunction
 
     function void finish();
@@ -1397,18 +1405,16 @@ package pdsp_tb_pkg;
           superframes, errors, bits, ber(), ber_limit, erased_fraction, erase_limit);
       for (int i = 0; i < event_symbol.size(); i++)
       $display(
-          "scoreboard: event %s at symbol %0d: %s, %0d of %0d payload symbols erased or absent in the interval after the second pilot%s",
+          "scoreboard: event %s at symbol %0d: %s, span %0d to %0d, %0d payload symbols erased past their own second pilot",
           event_name(i),
           event_symbol[i],
           event_outcome[i] == 1 ? "corrected" : event_outcome[i] == 2 ? "flagged" :
                  event_outcome[i] == 3 ? "missed" : "not delivered",
-          event_erased_after[i],
-          2 * (PILOT_PERIOD - 1),
-          !event_garbled_only[i] ? "" : event_erased_after[i] != 0 ?
-                 ", missed on a garbled interval alone, flagged without it" :
-                 ", missed on a garbled interval alone, corrected without it"
+          span_first_of(i) + 1,
+          span_last_of(i),
+          event_erased_after[i]
       );
-      $display("scoreboard: %0d rotated runs, %0d longer than %0d symbols", runs, long_runs,
+      $display("scoreboard: %0d wrong runs, %0d longer than %0d symbols", runs, long_runs,
                RUN_LIMIT);
       if (superframes < need_superframes)
         fail($sformatf("%0d superframes scored, %0d needed", superframes, need_superframes));

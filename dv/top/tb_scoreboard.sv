@@ -94,41 +94,46 @@ module tb_scoreboard;
     sb.now += clocks;
   endfunction
 
+  // Data of a stretch sent d positions later, a test bug on a copy of the stream.
+  function automatic void shift_span(int pol, longint first, longint last, int d);
+    for (longint at = first; at <= last; at++) moved[pol][at] = d;
+  endfunction
+
+  // Random data in place of the symbols sent.
+  function automatic void garble_span(int pol, longint first, longint last);
+    for (longint at = first; at <= last; at++) turn[pol][at] = byte'($urandom_range(0, 3));
+  endfunction
+
   // CHECKING
-  function automatic void expect_result(string name, int failures, int runs, int long_runs,
-                                        int outcome = -1);
-    bit ok;
-    sb.finish();
-    ok = sb.failures == failures && sb.runs == runs && sb.long_runs == long_runs;
-    if (outcome >= 0) ok = ok && sb.event_outcome.size() == 1 && sb.event_outcome[0] == outcome;
-    cases++;
-    $display(
-        "case %-24s %0d failures (%0d expected), %0d runs (%0d), %0d long (%0d), outcome %0d (%0d): %s",
-        name, sb.failures, failures, sb.runs, runs, sb.long_runs, long_runs,
-        sb.event_outcome.size() ? sb.event_outcome[0] : -1, outcome, ok ? "as expected" : "WRONG");
-    if (!ok) wrong++;
-  endfunction
-
-  // Receiver slips found by the last expect_result, and the cause given for a miss.
-  function automatic void expect_slips(string name, int slips, int flagged, int charged,
-                                       string cause = "");
-    bit ok;
-    string given;
-    given = sb.event_miss_cause.size() ? sb.event_miss_cause[0] : "";
-    ok = sb.receiver_slips == slips && sb.receiver_slips_flagged == flagged &&
-        sb.receiver_slips_charged == charged && given.substr(0, cause.len() - 1) == cause;
-    cases++;
-    $display(
-        "case %-24s %0d receiver slips (%0d expected), %0d flagged (%0d), %0d charged (%0d), cause \"%s\": %s",
-        name, sb.receiver_slips, slips, sb.receiver_slips_flagged, flagged,
-        sb.receiver_slips_charged, charged, given, ok ? "as expected" : "WRONG");
-    if (!ok) wrong++;
-  endfunction
-
   function automatic bit contains(string text, string part);
     for (int i = 0; i + part.len() <= text.len(); i++)
     if (text.substr(i, i + part.len() - 1) == part) return 1;
     return 0;
+  endfunction
+
+  // Failures, wrong runs, runs past the limit, the first event's outcome (-1 for none),
+  // misses outside every span, and a part of the first event's miss cause. A count of -1
+  // asks for at least one, because random data can split a run.
+  function automatic bit count_is(int got, int want);
+    return want < 0 ? got > 0 : got == want;
+  endfunction
+
+  function automatic void expect_result(string name, int failures, int runs, int long_runs,
+                                        int outcome = -1, int receiver = 0, string cause = "");
+    bit ok;
+    string given;
+    sb.finish();
+    given = sb.event_miss_cause.size() ? sb.event_miss_cause[0] : "";
+    ok = count_is(sb.failures, failures) && count_is(sb.runs, runs) && sb.long_runs == long_runs &&
+        count_is(sb.receiver_slips, receiver) && contains(given, cause);
+    if (outcome >= 0) ok = ok && sb.event_outcome.size() != 0 && sb.event_outcome[0] == outcome;
+    cases++;
+    $display(
+        "case %-28s %0d failures (%0d expected), %0d runs (%0d), %0d long (%0d), outcome %0d (%0d), %0d receiver misses (%0d), cause \"%s\": %s",
+        name, sb.failures, failures, sb.runs, runs, sb.long_runs, long_runs,
+        sb.event_outcome.size() ? sb.event_outcome[0] : -1, outcome, sb.receiver_slips, receiver,
+        given, ok ? "as expected" : "WRONG");
+    if (!ok) wrong++;
   endfunction
 
   // Transmit position of payload symbol p of superframe sf.
@@ -136,20 +141,34 @@ module tb_scoreboard;
     return longint'(sf) * SF_LEN + sb.payload_s[p];
   endfunction
 
+  function automatic void deliver_all(int count = 3);
+    for (int sf = 0; sf < count; sf++) deliver(sf);
+  endfunction
+
   // CASES
   initial begin
     longint event_at;
+    longint pilot1;
     longint pilot2;
     longint first;
-    bit named;
+    longint on_pilot;
+    static int shifts[3] = '{1, 2, 5};
     process::self().srandom(11);
+    event_at = 1 * SF_LEN + 64 * 300 + 17;
+    pilot1 = (event_at / 64) * 64 + 63;
+    pilot2 = pilot1 + 64;
+    sb = new();
+    first = position(2, 5000);
 
-    // clean stream with symbol errors at 1e-2 and an event it leaves alone
+    // clean copies of the stream, without and with symbol errors at 1e-2
+    start_case();
+    sb.add_event(int'(event_at), "slip");
+    deliver_all();
+    expect_result("clean copy", 0, 0, 0, 1);
     start_case();
     add_noise(10);
-    event_at = 1 * SF_LEN + 64 * 300 + 17;
     sb.add_event(int'(event_at), "slip");
-    for (int sf = 0; sf < 3; sf++) deliver(sf);
+    deliver_all();
     expect_result("noise", 0, 0, 0, 1);
     cases++;
     if (sb.garbled_at.size() != 0) begin
@@ -157,81 +176,107 @@ module tb_scoreboard;
       wrong++;
     end
 
-    // slip turned back at its first pilot, both polarizations
-    start_case();
-    event_at = 1 * SF_LEN + 64 * 300 + 17;
-    sb.add_event(int'(event_at), "slip");
-    rotate_span(0, event_at, (event_at / 64) * 64 + 63, 1);
-    rotate_span(1, event_at, (event_at / 64) * 64 + 63, 1);
-    for (int sf = 0; sf < 3; sf++) deliver(sf);
-    expect_result("corrected", 0, 2, 0, 1);
-
-    // rotated to the first pilot, the two intervals after it erased
+    // slip corrected with a localized erasure, and flagged by an erasure past its P2
     start_case();
     sb.add_event(int'(event_at), "slip");
-    rotate_span(0, event_at, (event_at / 64) * 64 + 63, 3);
-    erase_span(0, (event_at / 64) * 64 + 64, (event_at / 64) * 64 + 191);
-    for (int sf = 0; sf < 3; sf++) deliver(sf);
-    expect_result("flagged", 0, 1, 0, 2);
+    erase_span(0, event_at - 8, event_at + 8);
+    erase_span(1, event_at - 8, event_at + 8);
+    deliver_all();
+    expect_result("localized erasure", 0, 0, 0, 1);
+    start_case();
+    sb.add_event(int'(event_at), "slip");
+    erase_span(0, event_at, pilot2 + 64);
+    deliver_all();
+    expect_result("erased past P2", 0, 0, 0, 2);
 
-    // 60 rotated symbols after the second pilot: a miss, though the run is short
+    // a slip left rotated up to its first pilot is missed, though the pilot turns it back
+    start_case();
+    sb.add_event(int'(event_at), "slip");
+    rotate_span(0, event_at, pilot1, 1);
+    rotate_span(1, event_at, pilot1, 1);
+    deliver_all();
+    expect_result("rotated to the first pilot", 1, 2, 0, 3, 0, "X rotated by 1");
+
+    // a slip on a pilot corrected from 26 symbols ahead of it
+    start_case();
+    on_pilot = 1 * SF_LEN + 64 * 400 + 63;
+    sb.add_event(int'(on_pilot), "slip");
+    rotate_span(1, on_pilot - 26, on_pilot - 1, 3);
+    deliver_all();
+    expect_result("early on a pilot", 1, 1, 0, 3, 0, "Y rotated by 3");
+
+    // the data of 48 symbols after the first pilot sent 1, 2 and 5 positions later
+    foreach (shifts[i]) begin
+      start_case();
+      sb.add_event(int'(event_at), "tx step");
+      shift_span(0, pilot1 + 1, pilot1 + 48, shifts[i]);
+      deliver_all();
+      expect_result($sformatf("shifted by %0d", shifts[i]), 1, -1, 0, 3, 0, $sformatf(
+                    "sent %0d positions later", shifts[i]));
+    end
+
+    // random data for 40 symbols of the span
+    start_case();
+    sb.add_event(int'(event_at), "lo step", 20);
+    garble_span(1, event_at + 5, event_at + 44);
+    deliver_all();
+    expect_result("garbled", 1, -1, 0, 3, 0, "Y garbled");
+
+    // data moved by 2 for a whole interval after P2, outside the span: a miss of the
+    // receiver, which fails where the test allows no wrong run
+    start_case();
+    sb.add_event(int'(event_at), "slip");
+    shift_span(0, pilot2 + 1, pilot2 + 64, 2);
+    deliver_all();
+    expect_result("moved outside the span", 0, -1, 0, 1, -1);
+    start_case();
+    sb.add_event(int'(event_at), "slip");
+    sb.rotation_free_from = event_at;
+    shift_span(0, pilot2 + 1, pilot2 + 64, 2);
+    deliver_all();
+    expect_result("moved, wrong runs barred", -1, -1, 0, 1, -1);
+
+    // a laser step's span runs two intervals past the symbol where the estimate holds
     start_case();
     sb.add_event(int'(event_at), "tx step");
-    pilot2 = (event_at / 64) * 64 + 127;
-    rotate_span(1, pilot2 + 1, pilot2 + 60, 2);
-    for (int sf = 0; sf < 3; sf++) deliver(sf);
-    expect_result("missed", 1, 1, 0, 3);
-    expect_slips("missed by a receiver slip", 1, 0, 1, "receiver slip on Y by 2");
-
-    // data of the interval after the second pilot sent two positions later: garbled, a miss
+    sb.set_settled(0, event_at + 5000);
+    rotate_span(0, event_at + 3000, event_at + 3029, 2);
+    deliver_all();
+    expect_result("step not settled", 1, 1, 0, 3, 0, "X rotated by 2");
     start_case();
-    sb.add_event(int'(event_at), "lo step");
-    for (longint at = pilot2 + 1; at <= pilot2 + 64; at++) moved[0][at] = 2;
-    for (int sf = 0; sf < 3; sf++) deliver(sf);
-    sb.finish();
-    cases++;
-    if (sb.failures != 1 || sb.event_outcome[0] != 3 || sb.garbled_at.size() != 1 ||
-        !contains(sb.event_miss_cause[0], "garbled interval on X") ||
-        !contains(sb.event_miss_cause[0], "sent 2 positions later")) begin
-      $display("case garbled after: %0d failures, outcome %0d, %0d garbled, cause \"%s\": WRONG",
-               sb.failures, sb.event_outcome[0], sb.garbled_at.size(), sb.event_miss_cause[0]);
-      wrong++;
-    end else $display("case garbled after: cause \"%s\": as expected", sb.event_miss_cause[0]);
-
-    // the event's own rotation runs ten symbols past its second pilot
+    sb.add_event(int'(event_at), "tx step");
+    sb.set_settled(0, event_at + 1000);
+    rotate_span(0, event_at + 3000, event_at + 3029, 2);
+    deliver_all();
+    expect_result("step settled", 0, 1, 0, 1, 1);
     start_case();
-    event_at = 1 * SF_LEN + 64 * 300 + 50;
-    sb.add_event(int'(event_at), "slip");
-    rotate_span(0, event_at, pilot2 + 10, 1);
-    for (int sf = 0; sf < 3; sf++) deliver(sf);
-    expect_result("own rotation past", 1, 1, 0, 3);
-    expect_slips("own rotation past", 0, 0, 0, "its own rotation");
-    event_at = 1 * SF_LEN + 64 * 300 + 17;
-
-    // corrected at its first pilot, but ten symbols erased after the second pilot
-    start_case();
-    sb.add_event(int'(event_at), "slip");
-    rotate_span(0, event_at, (event_at / 64) * 64 + 63, 1);
-    erase_span(0, pilot2 + 20, pilot2 + 29);
-    for (int sf = 0; sf < 3; sf++) deliver(sf);
-    expect_result("partly erased after", 0, 1, 0, 2);
+    sb.add_event(int'(event_at), "tx step");
+    sb.set_settled(0, event_at + 5000);
+    erase_span(1, event_at + 4000, event_at + 4300);
+    deliver_all();
+    expect_result("step flagged late", 0, 0, 0, 2);
 
     // an event in the last interval of a superframe is judged on the first payload
-    // interval after the next header, which must have been delivered
+    // interval after the next header
     start_case();
     event_at = 2 * SF_LEN - 30;
     sb.add_event(int'(event_at), "slip");
-    for (int sf = 0; sf < 3; sf++) deliver(sf);
+    deliver_all();
     expect_result("last interval", 0, 0, 0, 1);
     start_case();
     sb.add_event(int'(event_at), "slip");
-    for (int sf = 0; sf < 2; sf++) deliver(sf);
+    deliver_all(2);
     expect_result("next superframe absent", 0, 0, 0, 2);
     start_case();
     sb.add_event(int'(event_at), "slip");
+    erase_span(1, event_at, 2 * SF_LEN + 130);
+    deliver_all();
+    expect_result("erased through the header", 0, 0, 0, 2);
+    start_case();
+    sb.add_event(int'(event_at), "slip");
     erase_span(1, 2 * SF_LEN + 130, 2 * SF_LEN + 130);
-    for (int sf = 0; sf < 3; sf++) deliver(sf);
-    expect_result("erased after the header", 0, 0, 0, 2);
+    deliver_all();
+    expect_result("erased after the header", 0, 0, 0, 1);
 
     // a rotation just ahead of a spread step belongs to the step, not to the slip before
     start_case();
@@ -239,10 +284,10 @@ module tb_scoreboard;
     sb.add_event(int'(event_at), "slip");
     sb.add_event(int'(event_at) + 2000, "lo step", 105);
     rotate_span(0, event_at + 2000 - 28, event_at + 2000 + 11, 1);
-    for (int sf = 0; sf < 3; sf++) deliver(sf);
+    deliver_all();
     sb.finish();
     cases++;
-    if (sb.failures != 0 || sb.runs != 1 || sb.event_outcome[0] != 1 || sb.event_outcome[1] != 1) begin
+    if (sb.failures != 1 || sb.runs != 1 || sb.event_outcome[0] != 1 || sb.event_outcome[1] != 3) begin
       $display("case spread step: %0d failures, %0d runs, outcomes %0d and %0d: WRONG",
                sb.failures, sb.runs, sb.event_outcome[0], sb.event_outcome[1]);
       wrong++;
@@ -250,73 +295,37 @@ module tb_scoreboard;
 
     // receiver slips without an event, exactly at and just past the limit of 128 symbols
     start_case();
-    first = position(2, 5000);
     rotate_span(0, first, first + 127, 1);
-    for (int sf = 0; sf < 3; sf++) deliver(sf);
-    expect_result("run of 128", 0, 1, 0);
+    deliver_all();
+    expect_result("run of 128", 0, 1, 0, -1, 1);
     start_case();
     rotate_span(0, first, first + 128, 1);
-    for (int sf = 0; sf < 3; sf++) deliver(sf);
-    expect_result("run of 129", 1, 1, 1);
+    deliver_all();
+    expect_result("run of 129", 1, 1, 1, -1, 1);
 
-    // receiver slips of 40 symbols with no event, one corrected and one with the rest of its
-    // interval and the next erased
-    start_case();
-    rotate_span(1, first, first + 39, 1);
-    for (int sf = 0; sf < 3; sf++) deliver(sf);
-    expect_result("receiver slip", 0, 1, 0);
-    expect_slips("receiver slip", 1, 0, 0);
-    start_case();
-    rotate_span(0, first, first + 39, 3);
-    erase_span(0, first + 40, first + 139);
-    for (int sf = 0; sf < 3; sf++) deliver(sf);
-    expect_result("flagged receiver slip", 0, 1, 0);
-    expect_slips("flagged receiver slip", 1, 1, 0);
-
-    // 6 of every 8 symbols rotated form a run, 5 of every 8 do not (40 symbols, no pilot)
+    // 6 of every 8 symbols wrong form a run, 5 of every 8 do not (40 symbols, no pilot)
     start_case();
     for (longint at = first; at < first + 40; at++) if ((at - first) % 8 < 6) turn[0][at] = 1;
-    for (int sf = 0; sf < 3; sf++) deliver(sf);
-    expect_result("six of eight", 0, 1, 0);
+    deliver_all();
+    expect_result("six of eight", 0, 1, 0, -1, 1);
     start_case();
     for (longint at = first; at < first + 40; at++) if ((at - first) % 8 < 5) turn[0][at] = 1;
-    for (int sf = 0; sf < 3; sf++) deliver(sf);
+    deliver_all();
     expect_result("five of eight", 0, 0, 0);
-
-    // data moved by three positions over three intervals, sent so that 40 of its symbols
-    // read as a turn of one quadrant, forms a run whose text names the move, as does any
-    // run that the moved data forms by chance
-    start_case();
-    for (longint at = first - 64; at < first + 128; at++) moved[1][at] = 3;
-    for (longint at = first; at < first + 40; at++) begin
-      if (sb.payload_p[at%SF_LEN] >= 0 && sb.payload_p[(at+3)%SF_LEN] >= 0)
-        sb.tx[sb.slot(2, 1, sb.payload_p[(at+3)%SF_LEN])] =
-            sb.rotate(sb.tx[sb.slot(2, 1, sb.payload_p[at%SF_LEN])], 1);
-    end
-    for (int sf = 0; sf < 3; sf++) deliver(sf);
-    sb.finish();
-    named = sb.runs != 0 && sb.run_first[0] >= first - 8 && sb.run_first[0] <= first + 8;
-    foreach (sb.run_first[r]) named = named && contains(sb.run_text(r), "sent 3 positions later");
-    cases++;
-    if (sb.failures != 0 || !named) begin
-      $display("case moved data: %0d failures, %0d runs, first \"%s\": WRONG", sb.failures, sb.runs,
-               sb.runs ? sb.run_text(0) : "");
-      wrong++;
-    end else $display("case moved data: %0d runs, first %s: as expected", sb.runs, sb.run_text(0));
 
     // a run across 30 erased symbols stays one run, 130 symbols long
     start_case();
     rotate_span(1, first, first + 49, 2);
     erase_span(1, first + 50, first + 79);
     rotate_span(1, first + 80, first + 129, 2);
-    for (int sf = 0; sf < 3; sf++) deliver(sf);
-    expect_result("across erasures", 1, 1, 1);
+    deliver_all();
+    expect_result("across erasures", 1, 1, 1, -1, 1);
 
     // a run through a header, 181 symbols long
     start_case();
     rotate_span(0, 2 * SF_LEN - 40, 2 * SF_LEN + 140, 1);
-    for (int sf = 0; sf < 3; sf++) deliver(sf);
-    expect_result("across a header", 1, 1, 1);
+    deliver_all();
+    expect_result("across a header", 1, 1, 1, -1, 1);
 
     // gap after a lock loss reported during the last superframe delivered
     start_case();
