@@ -28,8 +28,8 @@ clocks. A test also fails when the samples run out before its superframes were
 scored.
 
 The specification states a recovery time for a step of the local oscillator only
-(the equalizer section, "Recovery from an oscillator step"), which the oscillator
-step tests check. For the other laser steps the step tests check the relock they
+(the sequencer section, "Recovery from an oscillator step"), for steps that foe
+follows, and the oscillator step tests check it up to 300 MHz. For the other laser steps the step tests check the relock they
 can see: a superframe
 after the step's own is delivered with at most 2% erased, the last one scored is,
 and frame lock and tracking hold at the end. The step tests run until the link is
@@ -200,10 +200,10 @@ Scoreboard checks
        polarization are rotated counts as rotated. No more than two intervals in a
        row may be rotated. Rotated intervals outside the interval of an injected
        slip or step and the one after it are receiver slips and are printed
-   * - rotated runs
-     - every run of rotated, unflagged payload symbols is printed with its
-       superframe, symbol and length, and no run may be longer than 128 symbols
-       (see below)
+   * - wrong runs
+     - every run of wrong, unflagged payload symbols that noise does not explain
+       is printed with its superframe, symbol, length and turn or offset, and no
+       run may be longer than 128 symbols (see below)
    * - events
      - every injected slip and laser step is corrected, flagged or missed (see
        below), and a miss fails the test
@@ -211,78 +211,74 @@ Scoreboard checks
      - CNT_OVERFLOW, IRQ_STATUS.OVERFLOW and ``o_irq`` are zero within the stall
        contract and set beyond it, and clearing the enabled sources drops ``o_irq``
 
-Rotated runs and event outcomes
--------------------------------
+Wrong runs and event outcomes
+-----------------------------
 
-The scoreboard takes the quadrant error of every delivered payload symbol that is
-not erased against the transmitted one, as the frame section defines it. A symbol
-is rotated by q (1 to 3) when its error is q and it lies in a window of 8
-consecutive unerased payload symbols of its polarization of which at least 6 have
-the error q. A run is a stretch of such windows that overlap or touch, counted
-from its first to its last symbol with the error q. Its length is measured in
-symbol positions, so headers, pilots and erased symbols inside it count too.
+The scoreboard compares every unerased payload symbol that is delivered with the
+symbol sent at its own position. A symbol is wrong when its decided quadrant differs
+from the one sent, and its error q (1 to 3) is the difference of the two, as the
+frame section defines it. The noise rule is:
 
-- Runs are searched over the delivered superframes in transmit order, so a run can
-  cross a header. A superframe that was not delivered ends a run, and so do 63
-  erased payload symbols in a row (one interval's worth).
-- A run longer than 128 symbols (two pilot intervals) fails the test. This is at
-  least as strict as the interval rule above, which stays.
-- Noise does not form runs. At a symbol error ratio of 1e-2 a window holds six
-  equal errors with a probability below 1e-10.
+- A symbol is in a wrong run when it is wrong and lies in a window of 8 consecutive
+  unerased payload symbols of its polarization of which at least 6 are wrong, with
+  any errors. A run is a stretch of such windows that overlap or touch, counted
+  from its first to its last wrong symbol, in symbol positions, so headers, pilots
+  and erased symbols inside it count too.
+- At a symbol error ratio of 1e-2 a window holds 6 wrong symbols with a probability
+  below 3e-11, so noise does not form runs. A rotated stretch is wrong at every
+  symbol, and data from another position (a stream that is misaligned) is wrong
+  at about three symbols in four, so both form runs from about 8 symbols on. A
+  wrong stretch shorter than 6 symbols is not seen.
+- A run is printed as rotated by q when more than half of its wrong symbols have
+  the error q, and as garbled otherwise. The unerased symbols of a run are matched
+  against the symbols sent up to 8 positions away, in every turn, and a best match
+  away from offset 0 is printed with the run.
+- As a backstop for wrong data too thin to form a run, an interval of one
+  polarization is garbled when at least 16 of its payload symbols are unerased, more
+  than half of those are wrong and fewer than half of the wrong ones lie in a run.
+  Noise at a symbol error ratio of 1e-2 garbles an interval with a probability below
+  1e-13.
 
-Target 2 asks that slips and laser steps are corrected by the second following
-pilot. For an event whose first affected symbol is E, the first following pilot is
-the reference that closes the interval of E, at P1 = 64·⌊E/64⌋ + 63, and the
-second is P2 = P1 + 64. Symbols from E to P2 may leave rotated. The event is then:
+Runs are searched over the delivered superframes in transmit order, so a run can
+cross a header. A superframe that was not delivered ends a run, and so do 63 erased
+payload symbols in a row. Every wrong run and garbled interval is a miss, wherever it
+lies. A run longer than 128 symbols (two pilot intervals) fails every test, which is
+at least as strict as the requirements' invariant and the interval rule of the
+table above. The step tests fail on any wrong run from the step on.
 
-- missed when a rotated symbol of either polarization, or a garbled interval (see
-  below), lies after P2 and before the next injected event, looking at most 65,536
-  symbols past E;
-- flagged when it is not missed and any payload symbol of the first interval after
-  P2 that holds payload (header intervals are skipped) is erased or was not
-  delivered, on either polarization, so the receiver still covers the event by
-  erasure after the second pilot;
-- corrected when that interval is delivered whole and unerased on both
-  polarizations and nothing is missed, whatever was erased up to P2;
+Each injected event has its first affected symbol E and its second following pilot
+P2 = 64·⌊E/64⌋ + 127. Its span runs from the symbol after the pilot before E,
+64·⌊E/64⌋ − 1, to P2. The span of a laser step (transmit or oscillator) runs on to
+two pilot intervals after the symbol from which foe's estimate stays within 30 MHz
+of the channel's offset, when that is later. The testbench takes that symbol from
+the channel's own offset and foe's ``freq`` status each clock, and marks it by the
+symbol at the converters, so the span ends later than the symbol that foe was
+estimating on by the latency of the chain. The event owns every wrong run and
+garbled interval that starts in its span, and every stretch of erased or missing
+payload of either polarization that starts there. The event is then:
+
+- missed when it owns a wrong run or a garbled interval. The miss fails the test
+  and is printed with its position and cause (the run or interval, with its turn
+  or its best offset);
+- flagged when it is not missed and one of its erased stretches goes on past the
+  second pilot after the stretch's own first symbol, or the first payload interval
+  after the span was not delivered;
+- corrected when nothing of it leaves wrong and unflagged and every erasure that
+  began in its span ended by its own second pilot;
 - not delivered when the superframe of E was not delivered.
 
-Each event line prints how many of the 126 payload symbols of that interval were
-erased or absent.
-
 A local oscillator step enters after the dispersion, so the CD filter spreads it
-back over up to 96 symbols at 20,000 ps/nm. Its first affected symbol E is taken
-as the step symbol less ``ceil(96·|D|/20000) + 9`` symbols, the last nine for the
-equalizer and the phase window.
+back over up to 96 symbols at 20,000 ps/nm. Its E is taken as the step symbol less
+``ceil(96·|D|/20000) + 9`` symbols, the last nine for the equalizer and the phase
+window. A slip on a pilot has E on the pilot, so a correction that the receiver
+starts ahead of the pilot leaves a wrong run in the span and misses the slip.
 
-A rotated symbol after P2 counts against the event even when the receiver slipped
-on its own there, because the stream cannot tell the two apart. Every miss is
-printed with its cause, and any miss fails the test. The cause is the run that
-holds the first rotated symbol after P2: either the event's own rotation, when that
-run starts at or before P2, or a receiver slip.
-
-Data that leaves at the wrong position, for example after a move of the symbols
-that frame does not follow, is wrong at about three symbols in four with no common
-turn, so it seldom forms a run, and the rules above would let it pass as corrected
-or flagged. The scoreboard therefore marks an interval of one polarization as
-garbled when at least 16 of its payload symbols are unerased, more than half of
-those are wrong, and fewer than half of the wrong ones lie in a run. At a symbol
-error ratio of 1e-2, noise alone garbles an interval with a probability below
-1e-13. A garbled interval that starts after P2 and before the next event misses the
-event as a rotated symbol does, and it is then the cause. Every garbled interval is
-printed and counted. A run or garbled interval is printed with the offset (up to four
-positions either way) and turn at which its unerased symbols, and 32 on either
-side of a run, best match the symbols sent, when that offset is not zero.
-
-A receiver slip is a quadrant error that the receiver made itself. The scoreboard
-counts every run whose first symbol lies outside the span of every injected event
-(from its first affected symbol to its P2) as a receiver slip, and prints it with
-its polarization, turn, position, length and whether it was flagged. Like an event,
-a receiver slip is flagged when a payload symbol of its polarization from its first
-rotated symbol to the end of the first payload interval after its own P2 is erased
-or was not delivered. A receiver slip after an event's P2 and before the next event
-is also that event's miss, and the summary line counts these as charged to events.
-Receiver slips are reported and do not fail a test on their own, but the limit of
-128 symbols on every run still applies to them.
+Errors outside every span are the receiver's own. Each wrong run or garbled
+interval there is a missed receiver slip, printed with its position and cause, and
+each erased stretch that starts there is counted. Receiver slips that frame
+corrects leave nothing in the stream, so the scoreboard does not count them.
+Missed receiver slips do not fail a test on their own, except in the step tests and
+through the limit of 128 symbols.
 
 The CI tests bound the BER by that of ideal QPSK at the set SNR less 2 dB, and the
 erased fraction by 2% (50% in tests with LOS, laser steps, a late Y or a forced
@@ -298,8 +294,10 @@ and lists the errors, compared bits and erased symbols of every superframe it
 delivers. Over the superframes that both deliver, the RTL's BER (unerased bits
 only, as the scoreboard counts them) must not exceed twice the float model's, or
 5 bit errors over the RTL's compared bits where that is larger. The erased fraction
-keeps its own bound, and the exact counts, the rotated-run rule and the event
-outcomes stay as they are.
+is bounded the same way: over those superframes the RTL's erased payload symbols
+must not exceed twice the float model's share of erased symbols, or the fixed
+limit above (2%, or 50% with LOS) where that is larger. The exact counts, the
+wrong-run rule and the event outcomes stay as they are.
 
 Protocol assertions
 -------------------
@@ -337,21 +335,22 @@ and scores two superframes.
      - build or change
      - checks beyond the scoreboard
    * - ``top_scoreboard``
-     - the scoreboard alone, without RTL (``dv/top/tb_scoreboard.f``), fed 32
-       synthetic cases
-     - each case gives its known outcome: noise at a symbol error ratio of 1e-2
-       forms no run and garbles no interval, a slip corrected at its pilot, a
-       flagged event, an event missed through a receiver slip after its second
-       pilot, one missed through its own rotation running past it and one through
-       a garbled interval of moved data after it, each with the cause it prints,
-       a run of moved data named with its offset,
-       an unflagged and a flagged receiver slip with no event, an event partly
-       erased after its second pilot, an event in the last
-       interval of a superframe with the next superframe delivered, not
-       delivered, and with one symbol erased after the header, runs of 128 and
-       129 symbols, windows with 6 and 5 of 8, runs across 30 erased symbols and
-       across a header, gaps with and without a lock loss, a noise superframe, a
-       stray truncation flag and a short superframe
+     - the scoreboard alone, without RTL (``dv/top/tb_scoreboard.f``), fed
+       synthetic cases. The stream is a copy of the symbols sent, and each case
+       plants its test bugs in the copy
+     - each case gives its known outcome: a clean copy and one with symbol errors
+       at 1e-2 form no run, garble no interval and leave the event corrected. A
+       localized erasure corrects a slip and an erasure past P2 flags it. A slip
+       left rotated to its first pilot, a slip on a pilot corrected 26 symbols
+       early, 48 symbols sent 1, 2 and 5 positions later and 40 symbols of random
+       data in a span each miss the event, with the cause named. Data moved by 2
+       after the span is a missed receiver slip, which fails only where the test
+       bars wrong runs. A rotation inside a step's span by testbench truth misses
+       the step, and one past it is the receiver's. The cases also cover an event
+       in the last interval of a superframe, runs of 128 and 129 symbols, windows
+       with 6 and 5 of 8 wrong, runs across 30 erased symbols and across a header,
+       gaps with and without a lock loss, a noise superframe, a stray truncation
+       flag and a short superframe
    * - ``top_basic_nocdc``
      - ``ENABLE_CDC`` 0
      - first light of the whole chain
@@ -399,7 +398,7 @@ and scores two superframes.
    * - ``top_foe_restart``
      - IF 1,000 MHz, both foe lock thresholds committed as zero in tracking and
        restored after the first ``foe.lock_lost``
-     - no rotated run from the restart on, CNT_FOE_LOCK_LOST equal to the
+     - no wrong run from the restart on, CNT_FOE_LOCK_LOST equal to the
        ``foe.lock_lost`` pulses, IRQ_STATUS.FOE_LOCK_LOST and ``o_irq``, an
        ``acq.restart`` pulse, tracking and frame lock held, foe locked at the end
    * - ``top_foe_alias``
@@ -412,16 +411,29 @@ and scores two superframes.
      - CD ±20,000 ps/nm, linewidth 30.5 MHz all in the transmit laser, local
        oscillator step of ±300 MHz in superframe 4, which moves the compensated
        signal by 2.95 samples
-     - no rotated run after the second pilot that follows the step's first
-       affected symbol, the link back within the recovery time that the
-       equalizer section states for an oscillator step (1,024 + 69·LANES symbols
-       from the step symbol), and at most 2% of the payload from then on erased
-       or missing
+     - no wrong run from the step on, the link back within the recovery time that
+       the sequencer section states for an oscillator step (543·LANES + 128
+       symbols from the step symbol at 300 MHz), and at most 2% of the payload
+       from then on erased or missing
+   * - ``top_lo_step_<s><size>_cd<p|m>``
+     - as above with an oscillator step of ±100, ±300, ±500, ±1,000, ±2,000 and
+       ±3,500 MHz at +20,000 (``cdp``) and −20,000 ps/nm (``cdm``), from an
+       offset of half the step on one side to half of it on the other
+     - as above. The recovery time is stated up to 300 MHz, where T of the
+       sequencer section is taken at the step's own size. For larger steps the
+       outage is printed and not judged, and the link must be back before the
+       samples end
+   * - ``top_lo_step_80_p1000``, ``top_lo_step_80_m1000``
+     - as above at 80 lanes, ±1,000 MHz at +20,000 ps/nm
+     - as above
    * - ``top_tx_step_cd``
      - CD 20,000 ps/nm, linewidth 30.5 MHz all in the transmit laser, transmit
        laser step of +300 MHz in superframe 4
-     - no rotated run after the second pilot that follows the step's first
-       affected symbol, relock
+     - no wrong run from the step on, relock
+   * - ``top_tx_step_far_cd``
+     - as ``top_tx_step_cd`` with the carrier stepped from −3.5 to +3.5 GHz
+     - no wrong run from the step on, relock. The specification states no
+       recovery time for this step, so the outage is printed and not judged
    * - ``top_slip_pilot``
      - quadrant slips exactly on two pilots
      - slips corrected or flagged
@@ -1435,10 +1447,10 @@ model on the same channels.
    * - fixed-point penalty against the float model at BER 1e-3
      - at most 0.3 dB
      - ``python3 dv/chan/targets.py 1``
-   * - slips and laser steps corrected by the second following pilot, 312 events
-       in six simulations (see below)
-     - at least 99%, the rest flagged, misses printed
-     - ``make target2``
+   * - slips and transmit laser steps corrected by the second following pilot,
+       312 events in six simulations at 80 lanes and at 16 lanes (see below)
+     - at least 99%, the rest flagged, no miss, misses printed
+     - ``make target2``, ``make target2 TARGET_ARGS="--lanes 16"``
    * - added penalty at 100 krad/s with 50 ps DGD
      - at most 0.5 dB
      - ``python3 dv/chan/targets.py 3``
@@ -1446,36 +1458,48 @@ model on the same channels.
 Target 2 runs at the SNR where the generator's float model alone reaches BER 1e-3
 (8 superframes, seed 7, with the IF drawn from the seed), or at ``--snr``. It then
 runs six simulations (``--shards``), ``--jobs`` at a time (two by default), seeds 7
-to 12, each with its IF
-drawn from its own seed within ±3.5 GHz. Each simulation places 42 slips and ten
-laser steps (``--slips``, ``--steps``) one after another from superframe 7 on, so
-the target injects 252 slips and 60 steps:
+to 12, each with its IF drawn from its own seed within ±3.5 GHz, at 80 lanes or at
+the lane count of ``--lanes``. Each simulation places 42 slips, ten transmit laser
+steps and one oscillator step (``--slips``, ``--steps``, ``--lo-steps``) one after
+another from superframe 7 on, so the figure counts 252 slips and 60 steps:
 
 - Slips cycle through three places (the pilot symbol, the first symbol of a stream
   beat, a random symbol inside an interval), three polarizations (both, X alone, Y
   alone) and four turns (+1, −1, +2, −2 quadrants), so every combination comes
   once in 36 slips. A slip of one polarization turns that transmitted field alone.
-- Five transmit laser steps follow, then five local oscillator steps, each of 300
-  to 1,000 MHz in either direction, turned round where the offset would leave
-  ±3.5 GHz.
-- The next event starts 2,048 to 3,071 symbols after a slip, 24,576 to 25,599
-  after a transmit step and four superframes (262,144 to 270,335 symbols) after an
-  oscillator step, and never in a header or the interval after it. An oscillator
-  step of more than about 400 MHz at 20,000 ps/nm moves the symbols by more than
-  the two positions that frame's position search follows, so frame loses its lock
-  and delivers again from the second header after the loss.
+- The transmit laser steps and then the oscillator steps are 100 to 300 MHz in
+  either direction, turned round where the offset would leave ±3.5 GHz.
+- The next event starts 2,048 to 3,071 symbols after a slip,
+  3,500·LANES + 16,384 to 3,500·LANES + 17,407 symbols after a transmit step, and
+  four superframes (262,144 to 270,335 symbols) after an oscillator step. No event
+  starts in a header or the interval after it. A step's span lasts until foe's
+  estimate holds within 30 MHz, which at the reset gains (m_fast 4, m 8) takes about
+  3,400 beats after a 300 MHz step: the fast updates down to half the fast
+  threshold, then about 176 updates at normal gain down to 30 MHz. The oscillator
+  step tests measured 46,550 to 72,841 symbols at 16 lanes (``top_lo_step_*``,
+  ``make regress``).
 
-A simulation holds about 34 superframes. ``make target2`` prints each simulation's
-figures, every miss with its position and cause, the outcome per class of event,
-the receiver slips, the garbled intervals and the total. The fraction is taken over the delivered events,
-and events whose superframe was not delivered are printed apart. The environment
-variable ``PDSP_LAUNCH`` puts a command in front of every build, generator run and
-simulation of the targets, for a machine that queues its large jobs. The time-out of
-each run (``--timeout``, 3,600 s) then also counts the time that the run waits in
-that queue.
+Every event is scored by the rule of "Wrong runs and event outcomes". The figure is
+the corrected share of the delivered slips and transmit laser steps, and it needs
+at least 99% with no miss. The oscillator steps are a class of their own, printed
+beside the figure, and each of them must be corrected or flagged, never missed.
+``make target2`` prints each simulation's figures, every miss with its position and
+cause, the outcome per class of event, the receiver slips outside every span
+(missed and erased stretches, as the scoreboard counts them), the garbled intervals
+and the total. Events whose superframe was not delivered are printed apart.
+
+The environment variable ``PDSP_LAUNCH`` puts a command in front of every build,
+generator run and simulation of the targets, for a machine that queues its large
+jobs. The wall-clock limit of ``--timeout`` (none by default, since the testbench's
+cycle watchdog ends a run that hangs) sits behind that command, so the time that a
+run waits in the queue never counts.
 
 Status
 ------
+
+The run below was scored by the earlier rule, with transmit and oscillator steps of
+300 to 1,000 MHz in the figure, a miss looked for up to the next event, and a
+rotated or garbled interval only. It has not been repeated under the rule above.
 
 ``make target2 TARGET_ARGS="--jobs 2"`` ran on this tree, two simulations at a time,
 in 98 minutes after the build, much of it spent waiting in the machine's job queue.

@@ -78,6 +78,7 @@ module tb_top #(
 
   // CHANNEL
   function automatic void set_scenario();
+    int value;
     case (test_name)
       "basic":   ;
       "ppm_pos": sc.ppm = 100;
@@ -135,6 +136,29 @@ module tb_top #(
         sc.lo_step_symbol.push_back(STEP_SUPERFRAME * SF_LEN + 30000);
         sc.lo_step_mhz.push_back((test_name == "lo_step_pos") ? 300 : -300);
       end
+      // an oscillator step of any size at either dispersion, from an offset of half the step
+      // on one side to half of it on the other
+      "lo_step": begin
+        if (!$value$plusargs("step_mhz=%d", value)) $fatal(1, "lo_step needs +step_mhz");
+        if (!$value$plusargs("cd=%d", sc.cd_ps_nm)) $fatal(1, "lo_step needs +cd");
+        sc.linewidth_khz = 30500;
+        sc.lo_share_percent = 0;
+        sc.if_mhz = value / 2;
+        sc.superframes = 12;
+        sc.lo_step_symbol.push_back(STEP_SUPERFRAME * SF_LEN + 30000);
+        sc.lo_step_mhz.push_back(value);
+      end
+
+      // the transmit laser stepped from one end of the capture range to the other
+      "tx_step_far_cd": begin
+        sc.linewidth_khz = 30500;
+        sc.lo_share_percent = 0;
+        sc.cd_ps_nm = 20000;
+        sc.if_mhz = -3500;
+        sc.superframes = 12;
+        sc.tx_step_symbol.push_back(STEP_SUPERFRAME * SF_LEN + 30000);
+        sc.tx_step_mhz.push_back(7000);
+      end
       "tx_step_cd": begin
         sc.linewidth_khz = 30500;
         sc.lo_share_percent = 0;
@@ -171,6 +195,7 @@ module tb_top #(
     int value;
     int slips;
     int steps;
+    int lo_steps;
     sc.srandom(seed);
     sc.linewidth_khz = 30500;
     sc.cd_ps_nm = 20000;
@@ -188,17 +213,21 @@ module tb_top #(
     if ($value$plusargs("lo_share=%d", value)) sc.lo_share_percent = value;
     if (!$value$plusargs("slips=%d", slips)) slips = 0;
     if (!$value$plusargs("steps=%d", steps)) steps = 0;
-    if (slips + steps != 0) place_target_events(slips, steps);
+    if (!$value$plusargs("lo_steps=%d", lo_steps)) lo_steps = 0;
+    if (slips + steps + lo_steps != 0) place_target_events(slips, steps, lo_steps);
   endfunction
 
   // TARGET 2 EVENTS
   // Slips come first, then the transmit laser steps, then the oscillator steps, each
-  // event far enough past the one before that no two spans meet. An oscillator step
-  // that moves the symbols beyond frame's position search costs a frame relock, and
-  // frame delivers again from the second header after its lock loss, so such a step
-  // is given four superframes.
+  // event far enough past the one before that no two spans meet. A step's span lasts
+  // until foe's estimate holds within 30 MHz, and at the reset gains that takes about
+  // 3,400 beats after a 300 MHz step: the fast updates to half the fast threshold, then
+  // some 176 updates at normal gain from there to 30 MHz. An oscillator step that moves
+  // the symbols beyond frame's position search costs a frame relock, and frame delivers
+  // again from the second header after its lock loss, so such a step is given four
+  // superframes.
   localparam int SLIP_GAP = 2048;  // symbols, plus up to 1,023 at random
-  localparam int TX_STEP_GAP = 24576;
+  localparam int TX_STEP_GAP = 3500 * LANES + 16384;
   localparam int LO_STEP_GAP = 4 * SF_LEN;
   localparam int FIRST_EVENT_SUPERFRAME = 7;
 
@@ -235,12 +264,12 @@ module tb_top #(
     return symbol;
   endfunction
 
-  // A step of 300 to 1,000 MHz either way, turned round where it would take the offset
+  // A step of 100 to 300 MHz either way, turned round where it would take the offset
   // beyond ±3.5 GHz. A transmit step raises the offset and an oscillator step lowers it.
   function automatic int step_size(ref int offset, input bit local_oscillator);
     int size;
     int change;
-    size = $urandom_range(300, 1000) * ($urandom_range(0, 1) ? 1 : -1);
+    size = $urandom_range(100, 300) * ($urandom_range(0, 1) ? 1 : -1);
     change = local_oscillator ? -size : size;
     if (offset + change > 3500 || offset + change < -3500) begin
       size = -size;
@@ -250,7 +279,7 @@ module tb_top #(
     return size;
   endfunction
 
-  function automatic void place_target_events(int slips, int steps);
+  function automatic void place_target_events(int slips, int steps, int lo_steps);
     longint at;
     longint symbol;
     int offset;
@@ -262,23 +291,23 @@ module tb_top #(
     end
     for (int n = 0; n < steps; n++) begin
       at = clear_of_header(at);
-      if (n < (steps + 1) / 2) begin
-        sc.tx_step_symbol.push_back(int'(at));
-        sc.tx_step_mhz.push_back(step_size(offset, 0));
-        at += TX_STEP_GAP + $urandom_range(0, 1023);
-      end else begin
-        at += lo_step_lead();
-        sc.lo_step_symbol.push_back(int'(at));
-        sc.lo_step_mhz.push_back(step_size(offset, 1));
-        at += LO_STEP_GAP + $urandom_range(0, 8191);
-      end
+      sc.tx_step_symbol.push_back(int'(at));
+      sc.tx_step_mhz.push_back(step_size(offset, 0));
+      at += TX_STEP_GAP + $urandom_range(0, 1023);
+    end
+    for (int n = 0; n < lo_steps; n++) begin
+      at = clear_of_header(at) + lo_step_lead();
+      sc.lo_step_symbol.push_back(int'(at));
+      sc.lo_step_mhz.push_back(step_size(offset, 1));
+      at += LO_STEP_GAP + $urandom_range(0, 8191);
     end
 
     // the superframe after the last event's is delivered whole and the one after it is
     // the last that the samples hold completely
     sc.superframes = int'(at / SF_LEN) + 3;
-    $display("target events: %0d slips and %0d steps from superframe %0d to %0d, %0d superframes",
-             slips, steps, FIRST_EVENT_SUPERFRAME, at / SF_LEN, sc.superframes);
+    $display(
+        "target events: %0d slips, %0d transmit and %0d oscillator steps from superframe %0d to %0d, %0d superframes",
+        slips, steps, lo_steps, FIRST_EVENT_SUPERFRAME, at / SF_LEN, sc.superframes);
   endfunction
 
   // Turn, polarization and place of a slip in the scoreboard's lines.
@@ -359,6 +388,71 @@ module tb_top #(
   always @(posedge clk) begin
     if (bus.rst_n && dut.status.frame.lock_lost && sb != null) sb.note_lock_loss();
   end
+
+  // FOE AGAINST THE CHANNEL
+  // A laser step's span lasts until foe's estimate holds within 30 MHz of the channel's
+  // offset. The converter symbol of the last clock outside that band marks it, so the
+  // span ends later than the symbol foe was estimating on by the chain's latency.
+  localparam real SETTLE_MHZ = 30.0;
+  localparam real MHZ_PER_STEP = 30500.0 / 65536.0;  // foe freq unit at 30.5 GBaud
+  int step_event[$];  // scoreboard event of each laser step, in symbol order
+  longint step_at[$];
+  int step_offset[$];  // channel offset after the step, MHz
+  longint step_outside[$];  // converter symbol of the last clock outside the band, -1 none
+
+  function automatic void list_steps();
+    int order[$];
+    int offset;
+    int slips;
+    int tx_steps;
+    int i;
+    longint at;
+    slips = sc.slip_symbol.size();
+    tx_steps = sc.tx_step_symbol.size();
+    for (int k = 0; k < tx_steps + sc.lo_step_symbol.size(); k++) order.push_back(k);
+    order.sort() with (item < tx_steps ? sc.tx_step_symbol[item] : sc.lo_step_symbol[item-tx_steps]);
+    offset = sc.if_mhz;
+    foreach (order[k]) begin
+      i = order[k];
+      if (i < tx_steps) begin
+        at = sc.tx_step_symbol[i];
+        offset += sc.tx_step_mhz[i];
+      end else begin
+        at = sc.lo_step_symbol[i-tx_steps];
+        offset -= sc.lo_step_mhz[i-tx_steps];
+      end
+      step_event.push_back(slips + i);
+      step_at.push_back(at);
+      step_offset.push_back(offset);
+      step_outside.push_back(-1);
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    longint symbol;
+    real error;
+    int current;
+    if (bus.rst_n && adc != null && adc.running && step_at.size() != 0) begin
+      symbol  = input_symbol();
+      current = -1;
+      foreach (step_at[k]) if (step_at[k] <= symbol) current = k;
+      if (current >= 0) begin
+        error = real'(int'(dut.status.foe.freq)) * MHZ_PER_STEP - real'(step_offset[current]);
+        if (error > SETTLE_MHZ || error < -SETTLE_MHZ) step_outside[current] = symbol;
+      end
+    end
+  end
+
+  // Hands the scoreboard the symbol from which each step's estimate held.
+  function automatic void settle_steps();
+    longint settled;
+    foreach (step_at[k]) begin
+      settled = step_outside[k] < 0 ? step_at[k] : step_outside[k] + 1;
+      sb.set_settled(step_event[k], settled);
+      $display("step at symbol %0d to an offset of %0d MHz: estimate within %0.0f MHz from symbol %0d, %0d after the step",
+               step_at[k], step_offset[k], SETTLE_MHZ, settled, settled - step_at[k]);
+    end
+  endfunction
 
   // A local-oscillator step enters after the dispersion, so the compensating filter
   // spreads it over up to 96 symbols each side at 20,000 ps/nm (its 192-sample half
@@ -594,10 +688,11 @@ module tb_top #(
     $display("foe restart: lock lost after %0d clocks, thresholds restored", waited);
   endtask
 
-  // A laser step: from its symbol on nothing may leave rotated and unflagged.
+  // A laser step: from its first affected symbol on nothing may leave wrong and unflagged.
   task automatic arm_step();
     longint step_symbol;
-    step_symbol = (sc.tx_step_symbol.size() != 0) ? sc.tx_step_symbol[0] : sc.lo_step_symbol[0];
+    step_symbol = (sc.tx_step_symbol.size() != 0) ? sc.tx_step_symbol[0] :
+        sc.lo_step_symbol[0] - lo_step_lead();
     wait_superframes(1);
     wait_tracking();
     arm_foe_events();
@@ -656,6 +751,11 @@ module tb_top #(
     apb.write("PDSP_IRQ_ENABLE", enable);
   endtask
 
+  function automatic bit step_test();
+    return test_name inside {"foe_alias", "lo_step_pos", "lo_step_neg", "lo_step", "tx_step_cd",
+                             "tx_step_far_cd"};
+  endfunction
+
   // First affected symbol of the step of a step test, which holds no other event.
   function automatic longint step_event_symbol();
     if (sb.event_symbol.size() != 1) $fatal(1, "a step test needs exactly one event");
@@ -682,7 +782,10 @@ module tb_top #(
   // step") gives the time within which the whole chain is back, counted from the step
   // symbol, from the equalizer's move, foe's flag latency and fast updates at the reset
   // values and frame's two intervals after the flag. From then on the link must be back
-  // and at most 2% of the payload erased, as in a superframe delivered whole.
+  // and at most 2% of the payload erased, as in a superframe delivered whole. The time is
+  // stated for steps that foe follows with a move that frame follows, up to 300 MHz,
+  // and a larger step has its outage printed but not judged.
+  localparam int STATED_STEP_MHZ = 300;
   localparam int MOVE_ALLOWANCE = 64;  // clocks, at most as many beats
   localparam int FOLLOW_LATENCY = 47;  // beats from a followed step to its flag
   localparam real HALF_FAST_MHZ = 64.0 / 16384.0 * 30500.0 / 2.0;  // reset fast_thresh
@@ -705,6 +808,12 @@ module tb_top #(
     int payload;
     int lost;
     step = sc.lo_step_symbol[0];
+    if (sc.lo_step_mhz[0] > STATED_STEP_MHZ || sc.lo_step_mhz[0] < -STATED_STEP_MHZ) begin
+      $display(
+          "relock: no recovery time is stated for an oscillator step of %0d MHz, the outage of %0d symbols is not judged",
+          sc.lo_step_mhz[0], relock < 0 ? -1 : relock - step);
+      return;
+    end
     bound = step + relock_time();
     next_header_end = ((step - HDR_LEN + 1 + SF_LEN - 1) / SF_LEN) * SF_LEN + HDR_LEN - 1;
     if (next_header_end <= bound)
@@ -849,12 +958,14 @@ module tb_top #(
   // FLOAT MODEL REFERENCE
   // A random channel with local-oscillator linewidth at high dispersion carries
   // equalization-enhanced phase noise that the float model of the same algorithms cannot
-  // follow either, so its BER bound is the float model's on the same samples, over the
-  // superframes that both deliver, rather than ideal QPSK.
+  // follow either, so its BER and erased fraction are bounded by the float model's on
+  // the same samples, over the superframes that both deliver, rather than by ideal QPSK
+  // and the fixed erasure limit. The fixed limit stays as the floor of the erasure bound.
   localparam real FLOAT_FACTOR = 2.0;
   localparam int FLOAT_FLOOR = 5;  // bit errors
   localparam int FLOAT_CD_LOW = 2000;  // ps/nm
   bit float_bound;
+  real float_erase_floor;  // the test's fixed erasure limit
 
   function automatic bit float_bound_applies();
     return test_name inside {"random", "random_far"} && sc.linewidth_khz * sc.lo_share_percent > 0 &&
@@ -869,6 +980,12 @@ module tb_top #(
     int erased;
     longint float_errors[int];
     longint float_bits[int];
+    longint float_erased[int];
+    longint rtl_erased;
+    longint rtl_symbols;
+    longint common_erased;
+    longint common_symbols;
+    real erased_bound;
     longint rtl_errors;
     longint rtl_bits;
     longint common_errors;
@@ -884,6 +1001,7 @@ module tb_top #(
     ) == 4) begin
       float_errors[superframe] = errors;
       float_bits[superframe]   = bits;
+      float_erased[superframe] = erased;
     end
     $fclose(fd);
     foreach (sb.results[i]) begin
@@ -892,6 +1010,10 @@ module tb_top #(
       rtl_bits += sb.results[i].bits;
       common_errors += float_errors[sb.results[i].tx_index];
       common_bits += float_bits[sb.results[i].tx_index];
+      rtl_erased += sb.results[i].erased;
+      rtl_symbols += 2 * PAYLOAD_PER_SF;
+      common_erased += float_erased[sb.results[i].tx_index];
+      common_symbols += float_bits[sb.results[i].tx_index] / 2 + float_erased[sb.results[i].tx_index];
     end
     if (common_bits == 0 || rtl_bits == 0) begin
       sb.fail("no superframe delivered by both the RTL and the float model");
@@ -908,6 +1030,18 @@ module tb_top #(
               "BER %0.3e above the float reference bound %0.3e",
               real'(rtl_errors) / real'(rtl_bits),
               bound
+              ));
+    erased_bound = FLOAT_FACTOR * real'(common_erased) / real'(common_symbols);
+    if (erased_bound < float_erase_floor) erased_bound = float_erase_floor;
+    $display(
+        "float reference: RTL erased %0.4f (%0d of %0d symbols), float erased %0.4f (%0d of %0d), bound %0.4f",
+        real'(rtl_erased) / real'(rtl_symbols), rtl_erased, rtl_symbols,
+        real'(common_erased) / real'(common_symbols), common_erased, common_symbols, erased_bound);
+    if (real'(rtl_erased) / real'(rtl_symbols) > erased_bound)
+      sb.fail($sformatf(
+              "erased fraction %0.4f above the float reference bound %0.4f",
+              real'(rtl_erased) / real'(rtl_symbols),
+              erased_bound
               ));
   endfunction
 
@@ -947,6 +1081,7 @@ module tb_top #(
       $display("lo step at symbol %0d reaches symbols %0d to %0d", sc.lo_step_symbol[i],
                sc.lo_step_symbol[i] - lo_step_lead(), sc.lo_step_symbol[i] + lo_step_lead());
     end
+    list_steps();
     cov.sample_scenario(sc);
     ber_limit = (test_name == "target" || float_bound) ? 1.0 : sc.ber_bound;
     watchdog_limit = sc.clocks + 2000;
@@ -957,6 +1092,12 @@ module tb_top #(
     if (test_name inside {"y_onto_x", "foe_restart", "acq_diverge"}) sb.erase_limit = 0.5;
     // A target run is judged on its own figure, with the erased fraction printed beside it.
     if (test_name == "target") sb.erase_limit = 1.0;
+    // With the float reference the erasure limit becomes the floor of its bound, which is
+    // checked over the superframes that both deliver.
+    if (float_bound) begin
+      float_erase_floor = sb.erase_limit;
+      sb.erase_limit = 1.0;
+    end
     adc.open({sc.folder, "/samples.bin"});
 
     fork
@@ -992,7 +1133,7 @@ module tb_top #(
         mon.mode = READY_RANDOM;
         force_foe_restart();
       end
-      "foe_alias", "lo_step_pos", "lo_step_neg", "tx_step_cd": begin
+      "foe_alias", "lo_step_pos", "lo_step_neg", "lo_step", "tx_step_cd", "tx_step_far_cd": begin
         mon.mode = READY_RANDOM;
         arm_step();
       end
@@ -1020,7 +1161,7 @@ module tb_top #(
         break;
       end
     end
-    if (test_name inside {"foe_alias", "lo_step_pos", "lo_step_neg", "tx_step_cd"}) wait_relock();
+    if (step_test()) wait_relock();
 
     // A target run scores every superframe that ends before the samples do, as the float
     // model counts every superframe from its lock on.
@@ -1028,8 +1169,9 @@ module tb_top #(
     mon.mode = READY_ALWAYS;
     if (test_name == "foe_restart" || test_name == "foe_alias")
       check_foe_events(test_name == "foe_alias");
-    if (test_name inside {"foe_alias", "lo_step_pos", "lo_step_neg", "tx_step_cd"}) check_relock();
+    if (step_test()) check_relock();
     check_counters();
+    settle_steps();
     sb.finish();
     foreach (sb.event_outcome[i])
     cov.sample_event(sb.event_kind[i] == "slip" ? ((sb.event_symbol[i] % 64 == 63) ? 1 : 0) : 2,
