@@ -297,7 +297,9 @@ only, as the scoreboard counts them) must not exceed twice the float model's, or
 is bounded the same way: over those superframes the RTL's erased payload symbols
 must not exceed twice the float model's share of erased symbols, or the fixed
 limit above (2%, or 50% with LOS) where that is larger. The exact counts, the
-wrong-run rule and the event outcomes stay as they are.
+wrong-run rule and the event outcomes stay as they are. Where the float model
+erases more than half of the payload the erasure bound is above one and tests
+nothing, as in ``top_random_far_9`` (float 69.2%, RTL 54.7%, ``make regress``).
 
 Protocol assertions
 -------------------

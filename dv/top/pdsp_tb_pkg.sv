@@ -1395,6 +1395,16 @@ package pdsp_tb_pkg;
       return bits == 0 ? 1.0 : real'(errors) / real'(bits);
     endfunction
 
+    // A string variable, because a conditional of literals pads the shorter ones.
+    static function string outcome_text(int outcome);
+      string text;
+      text = "not delivered";
+      if (outcome == 1) text = "corrected";
+      if (outcome == 2) text = "flagged";
+      if (outcome == 3) text = "missed";
+      return text;
+    endfunction
+
     // Final figures against the test's limits.
     function void check(int need_superframes, real ber_limit);
       real erased_fraction;
@@ -1408,8 +1418,7 @@ package pdsp_tb_pkg;
           "scoreboard: event %s at symbol %0d: %s, span %0d to %0d, %0d payload symbols erased past their own second pilot",
           event_name(i),
           event_symbol[i],
-          event_outcome[i] == 1 ? "corrected" : event_outcome[i] == 2 ? "flagged" :
-                 event_outcome[i] == 3 ? "missed" : "not delivered",
+          outcome_text(event_outcome[i]),
           span_first_of(i) + 1,
           span_last_of(i),
           event_erased_after[i]
