@@ -22,7 +22,8 @@ def build(folder, lanes):
         return sim
     os.makedirs(folder, exist_ok=True)
     # the compiler options and object cache of the test runner, so unchanged files come from the cache
-    command = LAUNCH + ["verilator", "--binary", "--timing", "--assert", "-j", "4", "--output-groups", "0",
+    threads = os.environ.get("TOP_BUILD_THREADS", "4")
+    command = LAUNCH + ["verilator", "--binary", "--timing", "--assert", "-j", threads, "--output-groups", "0",
                "-MAKEFLAGS", "OPT_FAST=-O1", "-O2", "-Wno-fatal", "-Wno-lint",
                "-Wno-style", "--x-assign", "unique", "--x-initial", "unique", "-Irtl", "-f", "dv/top/tb.f",
                "--top-module", "tb_top", f"-GLANES={lanes}", "--Mdir", f"{folder}/obj", "-o", "sim"]
@@ -37,17 +38,25 @@ def build(folder, lanes):
     return sim
 
 
+def limited(command, timeout):
+    """The command behind PDSP_LAUNCH, with its wall-clock limit counted from its own start.
+
+    The limit sits inside the launcher, so that time spent waiting in its queue never counts.
+    """
+    return LAUNCH + (["timeout", str(timeout)] if timeout else []) + command
+
+
 def simulate(sim, folder, plusargs, timeout):
     os.makedirs(folder, exist_ok=True)
-    command = LAUNCH + [sim, "+verilator+rand+reset+2", "+verilator+seed+1", "+verilator+error+limit+10000", "+test=target"]
+    command = [sim, "+verilator+rand+reset+2", "+verilator+seed+1", "+verilator+error+limit+10000", "+test=target"]
     command += plusargs
     env = dict(os.environ, root=ROOT)
-    try:
-        with open(f"{folder}/run.log", "w") as log:
-            code = subprocess.run(command, cwd=folder, stdout=log, stderr=subprocess.STDOUT, env=env,
-                                  timeout=timeout).returncode
-    except subprocess.TimeoutExpired:
-        code = -1
+    with open(f"{folder}/run.log", "w") as log:
+        code = subprocess.run(limited(command, timeout), cwd=folder, stdout=log, stderr=subprocess.STDOUT,
+                              env=env).returncode
+    if code == 124 and timeout:
+        with open(f"{folder}/run.log", "a") as log:
+            log.write(f"targets: simulation ended by the time-out of {timeout} s\n")
     text = open(f"{folder}/run.log").read()
     result = {"ok": code == 0 and "TEST PASSED" in text, "log": f"{folder}/run.log", "events": []}
     match = re.search(r"RESULT errors (\d+) bits (\d+) erased (\d+) symbols (\d+) superframes (\d+)", text)
@@ -99,8 +108,8 @@ def float_run(args, log, folder):
     command += ["--float-model"]
     os.makedirs(folder, exist_ok=True)
     with open(f"{folder}.log", "w") as output:
-        code = subprocess.run(LAUNCH + command, stdout=output, stderr=subprocess.STDOUT,
-                              env=dict(os.environ, CHAN_CACHE=""), timeout=args.timeout).returncode
+        code = subprocess.run(limited(command, args.timeout), stdout=output, stderr=subprocess.STDOUT,
+                              env=dict(os.environ, CHAN_CACHE="")).returncode
     if code == 0 and os.path.exists(f"{folder}/meta.txt"):
         for entry in open(f"{folder}/meta.txt"):
             key, value = entry.split()
@@ -301,7 +310,7 @@ def float_only(args, folder, snr, if_mhz):
                "--lo-share", f"{args.lo_share / 100:.2f}", "--float-model"]
     os.makedirs(folder, exist_ok=True)
     with open(f"{folder}.log", "w") as log:
-        code = subprocess.run(LAUNCH + command, stdout=log, stderr=subprocess.STDOUT, timeout=args.timeout).returncode
+        code = subprocess.run(limited(command, args.timeout), stdout=log, stderr=subprocess.STDOUT).returncode
     values = {}
     if code == 0 and os.path.exists(f"{folder}/meta.txt"):
         for line in open(f"{folder}/meta.txt"):
@@ -317,21 +326,24 @@ def float_only(args, folder, snr, if_mhz):
 # The events are split over several simulations that run side by side, each with its own
 # seed and IF. Every simulation gets the same number of slips and steps.
 MISS_LINE = re.compile(r"MISS (.+?) at symbol (\d+) \(superframe (\d+) symbol (\d+)\): (.*)")
-SLIP_LINE = re.compile(r"scoreboard: (\d+) receiver slips, (\d+) flagged, (\d+) unflagged, (\d+) charged")
-GARBLED_LINE = re.compile(r"scoreboard: (\d+) garbled intervals, (\d+) charged")
+RECEIVER_LINE = re.compile(r"scoreboard: receiver slips outside every span: (\d+) missed, (\d+) erased stretches")
+GARBLED_LINE = re.compile(r"scoreboard: (\d+) garbled intervals")
 OUTCOMES = ("corrected", "flagged", "missed", "not delivered")
 
 
 def target2_shard(args, sim, shard, snr):
     seed = args.seed + shard
     if_mhz = random.Random(seed).randint(-3500, 3500)
-    folder = f"{args.build}/target2_{shard}"
+    folder = f"{args.build}/target2_lanes{args.lanes}_{shard}"
     r = simulate(sim, folder, [f"+seed={seed}", f"+lo_share={args.lo_share}", f"+snr_centi={int(round(snr * 100))}",
-                               f"+if_mhz={if_mhz}", f"+slips={args.slips}", f"+steps={args.steps}"], args.timeout)
+                               f"+if_mhz={if_mhz}", f"+slips={args.slips}", f"+steps={args.steps}",
+                               f"+lo_steps={args.lo_steps}"], args.timeout)
     text = open(r["log"]).read() if os.path.exists(r["log"]) else ""
+    receiver = RECEIVER_LINE.search(text)
+    garbled = GARBLED_LINE.search(text)
     r.update(shard=shard, seed=seed, if_mhz=if_mhz, misses=MISS_LINE.findall(text),
-             slips=[int(v) for v in SLIP_LINE.search(text).groups()] if SLIP_LINE.search(text) else None,
-             garbled=[int(v) for v in GARBLED_LINE.search(text).groups()] if GARBLED_LINE.search(text) else None)
+             receiver=[int(v) for v in receiver.groups()] if receiver else None,
+             garbled=int(garbled.group(1)) if garbled else None)
     return r
 
 
@@ -363,26 +375,26 @@ def target2(args, sim):
     with concurrent.futures.ThreadPoolExecutor(max_workers=min(args.jobs, args.shards)) as pool:
         shards = [job.result() for job in [pool.submit(target2_shard, args, sim, k, snr) for k in range(args.shards)]]
 
+    # Oscillator steps are a class of their own, printed beside the figure and kept out of it.
     counts = {outcome: 0 for outcome in OUTCOMES}
+    oscillator = {outcome: 0 for outcome in OUTCOMES}
     classes = {}
-    slips = [0, 0, 0, 0]
-    garbled = [0, 0]
-    garbled_only = []
+    receiver = [0, 0]
+    garbled = 0
     complete = True
     for r in shards:
         seen = {outcome: 0 for outcome in OUTCOMES}
         for kind, symbol, outcome in r["events"]:
             seen[outcome] += 1
-            counts[outcome] += 1
+            (oscillator if kind.startswith("lo step") else counts)[outcome] += 1
             classes.setdefault(event_class(kind), {o: 0 for o in OUTCOMES})[outcome] += 1
-        if r["slips"]:
-            slips = [a + b for a, b in zip(slips, r["slips"])]
-        if r["garbled"]:
-            garbled = [a + b for a, b in zip(garbled, r["garbled"])]
-        garbled_only += r["garbled_only"]
+        if r["receiver"]:
+            receiver = [a + b for a, b in zip(receiver, r["receiver"])]
+        garbled += r["garbled"] or 0
         # a miss fails the simulation, so only a run without a miss must pass
         finished = "RESULT errors" in open(r["log"]).read() if os.path.exists(r["log"]) else False
-        good = finished and r["events"] and r["slips"] and r["garbled"] and (r["ok"] or seen["missed"] != 0)
+        good = bool(finished and r["events"] and r["receiver"] is not None and r["garbled"] is not None
+                    and (r["ok"] or seen["missed"] != 0))
         complete = complete and good
         print(f"  seed {r['seed']}, IF {r['if_mhz']} MHz, {r.get('superframes', 0)} superframes scored: "
               f"{len(r['events'])} events, {seen['corrected']} corrected, {seen['flagged']} flagged, "
@@ -397,21 +409,22 @@ def target2(args, sim):
     for name in sorted(classes):
         c = classes[name]
         print(f"  {name}: " + ", ".join(f"{c[o]} {o}" for o in OUTCOMES))
-    print(f"  receiver slips: {slips[0]}, {slips[1]} flagged, {slips[2]} unflagged, {slips[3]} charged to events")
-    print(f"  garbled intervals: {garbled[0]}, {garbled[1]} charged to events, {len(garbled_only)} events missed "
-          f"on them alone ({garbled_only.count('corrected')} corrected and {garbled_only.count('flagged')} flagged "
-          f"without them)")
+    print(f"  receiver slips outside every span: {receiver[0]} missed, {receiver[1]} erased stretches; "
+          f"slips the receiver corrected leave nothing in the stream and are not counted")
+    print(f"  garbled intervals: {garbled}")
 
     delivered = counts["corrected"] + counts["flagged"] + counts["missed"]
+    print(f"  oscillator steps, outside the figure: {oscillator['corrected']} corrected, {oscillator['flagged']} "
+          f"flagged, {oscillator['missed']} missed, {oscillator['not delivered']} not delivered")
     if not delivered:
         print("target 2: no injected event was delivered: FAIL")
         return False
     fraction = counts["corrected"] / delivered
-    ok = fraction >= LIMITS[2] and not counts["missed"] and complete
-    print(f"target 2: {counts['corrected']} of {delivered} delivered slips and steps corrected by the second pilot "
-          f"({100 * fraction:.1f}%), {counts['flagged']} flagged, {counts['missed']} missed, "
-          f"{counts['not delivered']} not delivered, in {args.shards} simulations at {snr:.2f} dB"
-          f"{'' if complete else ', a simulation failed'}, target at least 99% and no miss: "
+    ok = fraction >= LIMITS[2] and not counts["missed"] and not oscillator["missed"] and complete
+    print(f"target 2: {counts['corrected']} of {delivered} delivered slips and transmit laser steps corrected by the "
+          f"second pilot ({100 * fraction:.1f}%), {counts['flagged']} flagged, {counts['missed']} missed, "
+          f"{counts['not delivered']} not delivered, in {args.shards} simulations at {args.lanes} lanes and "
+          f"{snr:.2f} dB{'' if complete else ', a simulation failed'}, target at least 99% and no miss: "
           f"{'PASS' if ok else 'FAIL'}")
     return ok
 
@@ -446,13 +459,15 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("target", type=int, choices=(1, 2, 3))
     parser.add_argument("--build", default=os.path.join(ROOT, "build", "targets"))
-    parser.add_argument("--lanes", type=int, default=16)
+    parser.add_argument("--lanes", type=int, default=None, help="80 for target 2 and 16 for the others by default")
     parser.add_argument("--seed", type=int, default=7)
     parser.add_argument("--snrs", type=lambda t: [float(v) for v in t.split(",")], default=None,
                         help="SNR points, 11, 12 and 13 dB for targets 1 and 3 and 9 to 13 dB for target 2")
     parser.add_argument("--snr", type=float, default=None, help="operating point of target 2")
     parser.add_argument("--slips", type=int, default=42, help="slips of each target 2 simulation")
-    parser.add_argument("--steps", type=int, default=10, help="laser steps of each target 2 simulation")
+    parser.add_argument("--steps", type=int, default=10, help="transmit laser steps of each target 2 simulation")
+    parser.add_argument("--lo-steps", type=int, default=1,
+                        help="oscillator steps of each target 2 simulation, a class outside the figure")
     parser.add_argument("--shards", type=int, default=6, help="target 2 simulations")
     parser.add_argument("--lo-share", type=int, default=0, help="percent of the linewidth in the LO")
     parser.add_argument("--split-share", type=int, default=50,
@@ -460,7 +475,9 @@ def main():
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--superframes", type=int, default=12, help="superframes per run of targets 1 and 3")
     parser.add_argument("--reuse", action="store_true", help="take the RTL and float results of a point that has already run")
-    parser.add_argument("--timeout", type=int, default=3600)
+    parser.add_argument("--timeout", type=int, default=0,
+                        help="wall-clock seconds of each simulation from its own start, 0 for none, as the "
+                             "testbench's cycle watchdog ends a run that hangs")
     parser.add_argument("--channels", type=lambda t: [tuple(int(v) for v in c.split(":")) for c in t.split(",")],
                         default=None, help="channels as CD:IF_MHZ,..., all six of targets 1 and 3 by default")
     parser.add_argument("--rtl-only", action="store_true",
@@ -469,6 +486,8 @@ def main():
     if args.channels:
         CHANNELS[:] = args.channels
     args.build = os.path.abspath(args.build)
+    if args.lanes is None:
+        args.lanes = 80 if args.target == 2 else 16
     if args.snrs is None:
         args.snrs = [9.0, 10.0, 11.0, 12.0, 13.0] if args.target == 2 else [11.0, 12.0, 13.0]
     sim = build(f"{args.build}/lanes{args.lanes}", args.lanes)
