@@ -1499,9 +1499,58 @@ run waits in the queue never counts.
 Status
 ------
 
+``make target2 TARGET_ARGS="--lanes 16 --jobs 2"`` ran on this tree under the rule
+above, with the figure not met. The script found its operating point at 10.71 dB,
+where the float model of seed 7 (IF −848 MHz) crosses BER 1e-3 between 10 dB
+(2.99e-3) and 11 dB (6.33e-4). All six simulations finished, with 20 to 22 superframes
+each.
+
+.. list-table::
+   :header-rows: 1
+
+   * - class
+     - corrected
+     - flagged
+     - missed
+   * - slip on a pilot
+     - 82
+     - 2
+     - 0
+   * - slip on a beat boundary
+     - 79
+     - 4
+     - 1
+   * - slip inside an interval
+     - 79
+     - 4
+     - 1
+   * - transmit laser step, 100 to 300 MHz
+     - 0
+     - 60
+     - 0
+   * - figure (slips and transmit steps)
+     - 240 of 312 (76.9%)
+     - 70
+     - 2
+   * - oscillator step, 100 to 300 MHz, outside the figure
+     - 0
+     - 4
+     - 2
+
+- Both missed slips (seeds 8 and 10, turn −1) left a run rotated by +1 ahead of
+  the slip, 10 and 34 symbols long, which is frame's correction placed too early.
+- Every transmit step is flagged, because foe flags a followed step until its
+  estimate has settled and frame's erasure then runs past the second pilot.
+- The oscillator step of 132 MHz (seed 8) left a run of 35 symbols rotated by 1 on
+  Y about 8,300 symbols after the step, and the one of 286 MHz (seed 10) left 54
+  symbols of data sent one position earlier on X about 2,860 symbols after it, both
+  unflagged and inside their spans.
+- Outside every span the scoreboard found 3 missed receiver slips (rotated runs of
+  17 to 35 symbols) and 2,499 erased stretches.
+
 The run below was scored by the earlier rule, with transmit and oscillator steps of
 300 to 1,000 MHz in the figure, a miss looked for up to the next event, and a
-rotated or garbled interval only. It has not been repeated under the rule above.
+rotated or garbled interval only.
 
 ``make target2 TARGET_ARGS="--jobs 2"`` ran on this tree, two simulations at a time,
 in 98 minutes after the build, much of it spent waiting in the machine's job queue.
