@@ -232,7 +232,8 @@ frame section defines it. The noise rule is:
 - A run is printed as rotated by q when more than half of its wrong symbols have
   the error q, and as garbled otherwise. The unerased symbols of a run are matched
   against the symbols sent up to 8 positions away, in every turn, and a best match
-  away from offset 0 is printed with the run.
+  away from offset 0 that explains at least three in four of them is printed with
+  the run.
 - As a backstop for wrong data too thin to form a run, an interval of one
   polarization is garbled when at least 16 of its payload symbols are unerased, more
   than half of those are wrong and fewer than half of the wrong ones lie in a run.
@@ -246,8 +247,9 @@ lies. A run longer than 128 symbols (two pilot intervals) fails every test, whic
 at least as strict as the requirements' invariant and the interval rule of the
 table above. The step tests fail on any wrong run from the step on.
 
-Each injected event has its first affected symbol E and its second following pilot
-P2 = 64·⌊E/64⌋ + 127. Its span runs from the symbol after the pilot before E,
+Each injected event has its first and last affected symbols E and L (the same
+symbol for a slip or a transmit step) and its second following pilot
+P2 = 64·⌊L/64⌋ + 127. Its span runs from the symbol after the pilot before E,
 64·⌊E/64⌋ − 1, to P2. The span of a laser step (transmit or oscillator) runs on to
 two pilot intervals after the symbol from which foe's estimate stays within 30 MHz
 of the channel's offset, when that is later. The testbench takes that symbol from
@@ -268,9 +270,9 @@ payload of either polarization that starts there. The event is then:
 - not delivered when the superframe of E was not delivered.
 
 A local oscillator step enters after the dispersion, so the CD filter spreads it
-back over up to 96 symbols at 20,000 ps/nm. Its E is taken as the step symbol less
-``ceil(96·|D|/20000) + 9`` symbols, the last nine for the equalizer and the phase
-window. A slip on a pilot has E on the pilot, so a correction that the receiver
+back over up to 96 symbols at 20,000 ps/nm. Its E and L are taken as the step
+symbol less and plus ``ceil(96·|D|/20000) + 9`` symbols, the last nine for the
+equalizer and the phase window. A slip on a pilot has E on the pilot, so a correction that the receiver
 starts ahead of the pilot leaves a wrong run in the span and misses the slip.
 
 Errors outside every span are the receiver's own. Each wrong run or garbled
