@@ -215,6 +215,10 @@ pnr-%:
 SYNTH_UNITS := ingress cdc tr eq foe cpe unwrap frame egress acq mon csr
 SYNTH_SIZE_eq := LANES 2 TAPS 3
 SYNTH_SIZE_cdc := LANES 2 POINTS 64
+# A lane of pdsp_unwrap holds eight products, about 11,500 gates before mapping besides
+# its two pdsp_sincos, and at 80 lanes ABC was still mapping the flat top module after
+# 40 minutes. The prefix runs alone at 80 lanes (synth-unwrap_prefix).
+SYNTH_SIZE_unwrap := LANES 8
 SYNTH_PARTS := eq_slice cdc_spatial_stage
 SYNTH_SIZE_eq_slice := TAPS 15
 SYNTH_SIZE_cdc_spatial_stage := $(PARAMS_cdc_spatial_stage)
