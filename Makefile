@@ -147,6 +147,7 @@ MODULE_eq_slice_sum := adder_tree
 MODULE_eq_err_sum := adder_tree
 MODULE_eq_check_energy := adder_tree
 MODULE_eq_check_dc := adder_tree
+MODULE_unwrap_dev_sum := adder_tree
 MODULE_cdc_spatial_lane_45 := cdc_spatial_lane
 $(foreach s,fft0 fft1 ifft0 ifft1,$(eval MODULE_cdc_sdf_$(s) := cdc_sdf))
 $(foreach s,fft0 fft1 ifft0 ifft1,$(eval MODULE_cdc_sdf_lane_$(s) := cdc_sdf_lane))
@@ -159,6 +160,7 @@ PARAMS_eq_slice_sum := N 60 IN_W 26 OUT_W 32 GROUP 4 STAGES 3
 PARAMS_eq_check_energy := N 120 IN_W 32 OUT_W 40 GROUP 4 STAGES 4
 PARAMS_eq_check_dc := N 15 IN_W 16 OUT_W 20 GROUP 4 STAGES 2
 PARAMS_eq_err_sum := N 16 IN_W 27 OUT_W 31 GROUP 4 STAGES 2
+PARAMS_unwrap_dev_sum := N 320 IN_W 18 OUT_W 27 GROUP 11 STAGES 3
 PARAMS_cdc_cmul_coef := B_W 12 SHIFT 11
 PARAMS_cdc_sincos := ANGLE_W 16 OUT_W 14
 PARAMS_cdc_cos_table := VALUE_W 13
@@ -215,6 +217,10 @@ pnr-%:
 SYNTH_UNITS := ingress cdc tr eq foe cpe unwrap frame egress acq mon csr
 SYNTH_SIZE_eq := LANES 2 TAPS 3
 SYNTH_SIZE_cdc := LANES 2 POINTS 64
+# A lane of pdsp_unwrap holds eight products, about 11,500 gates before mapping besides
+# its two pdsp_sincos, and at 80 lanes ABC was still mapping the flat top module after
+# 40 minutes. The prefix runs alone at 80 lanes (synth-unwrap_prefix).
+SYNTH_SIZE_unwrap := LANES 8
 SYNTH_PARTS := eq_slice cdc_spatial_stage
 SYNTH_SIZE_eq_slice := TAPS 15
 SYNTH_SIZE_cdc_spatial_stage := $(PARAMS_cdc_spatial_stage)
