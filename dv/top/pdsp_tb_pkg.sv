@@ -21,6 +21,7 @@ package pdsp_tb_pkg;
     int lanes;
     int seed;
     int superframes;
+    int acq_extra;  // superframes that the carrier measurement adds to acquisition
     int rot_angle_milli;  // Stokes angle at start in mrad, negative means random
     int y_off_until;
     int rms;
@@ -63,7 +64,12 @@ package pdsp_tb_pkg;
     function new(int lanes, int seed);
       this.lanes = lanes;
       this.seed = seed;
-      superframes = 11;
+      // The scan stage measures the carrier for 2^12 + 26 clocks (the sequencer section),
+      // up to two superframes at 16 lanes and six at 80, so events and the end of the run
+      // move by the superframes beyond the first two.
+      acq_extra = (4122 * lanes + SF_LEN - 1) / SF_LEN - 2;
+      if (acq_extra < 0) acq_extra = 0;
+      superframes = 11 + acq_extra;
       rot_angle_milli = -1;
       y_off_until = 0;
       rms = 24;
@@ -91,7 +97,7 @@ package pdsp_tb_pkg;
       rot_angle_milli = 0;
     endfunction
 
-    // Events are placed from superframe 7 on, after acquisition.
+    // Events are placed from superframe 7 + acq_extra on, after acquisition.
     function void post_randomize();
       int symbol;
       slip_symbol.delete();
@@ -100,13 +106,13 @@ package pdsp_tb_pkg;
       los_symbol.delete();
       los_length.delete();
       for (int i = 0; i < slips; i++) begin
-        symbol = (7 + i % 2) * SF_LEN + HDR_LEN + 64 * ($urandom_range(2, 900)) +
+        symbol = (7 + acq_extra + i % 2) * SF_LEN + HDR_LEN + 64 * ($urandom_range(2, 900)) +
             $urandom_range(0, 63);
         slip_symbol.push_back(symbol);
         slip_quadrants.push_back($urandom_range(0, 1) ? 1 : -1);
       end
       if (los_event) begin
-        los_symbol.push_back(7 * SF_LEN + $urandom_range(1000, 40000));
+        los_symbol.push_back((7 + acq_extra) * SF_LEN + $urandom_range(1000, 40000));
         los_length.push_back($urandom_range(2000, 8000));
         // The specification states no acquisition time, and reacquisition after LOS
         // took close to six superframes in one draw, so the run goes on eight more.
@@ -515,6 +521,7 @@ package pdsp_tb_pkg;
     longint erased;
     longint symbols;
     int superframes;
+    int acq_extra;  // superframes that the carrier measurement adds to acquisition
     int failures;
     bit collect;  // failures are expected, print them without $error
     string failure_text[$];

@@ -120,22 +120,22 @@ violation and no negative setup or hold slack at the slow (WC) or fast (BC) corn
 | `make pnr-cdc_cmul_coef` | pdsp_cdc_cmul, 12-bit coefficient, shift 11 (bin product) | 5,726 | 691 | setup +567.2 ps WC and +1,217.6 ps BC, hold +51.6 ps WC and +9.2 ps BC | passed |
 | `make pnr-cdc_cmul` | pdsp_cdc_cmul, 16-bit twiddle, shift 14 | 7,844 | 947 | setup +374.0 ps WC and +1,131.7 ps BC, hold +54.4 ps WC and +23.5 ps BC | passed |
 | `make pnr-cdc_cos_table` | pdsp_cos_table, 13-bit values | 619 | 63 | setup +383.3 ps WC and +713.5 ps BC, hold +295.9 ps WC and +250.1 ps BC | passed |
-| `make pnr-cdc_sincos` | pdsp_sincos_reg, 16-bit angle, 14-bit output | 5,721 | 640 | WC setup +420 ps after synthesis | not started |
-| `make pnr-eq_slice_product` | pdsp_eq_slice_product, one tap of one filter | 4,267 | 520 | WC setup +732 ps after synthesis | not started |
-| `make pnr-eq_check_square` | pdsp_eq_check_square, one tap | 3,674 | 430 | WC setup +664 ps after synthesis | not started |
+| `make pnr-cdc_sincos` | pdsp_sincos_reg, 16-bit angle, 14-bit output | 5,721 | 640 | setup +118.2 ps WC and +1,408.1 ps BC, hold +30.8 ps WC and +24.5 ps BC | passed |
+| `make pnr-eq_slice_product` | pdsp_eq_slice_product, one tap of one filter | 4,267 | 520 | setup +614.0 ps WC and +1,248.8 ps BC, hold +54.6 ps WC and +62.4 ps BC | passed |
+| `make pnr-eq_check_square` | pdsp_eq_check_square, one tap | 3,674 | 430 | setup +537.3 ps WC and +1,215.6 ps BC, hold +51.1 ps WC and +56.9 ps BC | passed |
 | `make pnr-eq_check_energy` | pdsp_adder_tree, tap energy of pdsp_eq_check (120 terms, 32 to 40 bits) | 21,657 | 3,054 | WC setup +414 ps after synthesis | not started |
 | `make pnr-eq_check_dc` | pdsp_adder_tree, a DC gain of pdsp_eq_check (15 terms, 16 to 20 bits) | 1,416 | 196 | setup +1,033.9 ps WC and +1,434.2 ps BC, hold +41.5 ps WC and +19.5 ps BC | passed |
-| `make pnr-eq_slice_sum` | pdsp_adder_tree, an output sum of pdsp_eq_slice (60 terms, 26 to 32 bits) | not synthesized | | | not started |
+| `make pnr-eq_slice_sum` | pdsp_adder_tree, an output sum of pdsp_eq_slice (60 terms, 26 to 32 bits) | 8,536 | 1,215 | setup +696.9 ps WC and +1,286.3 ps BC, hold +44.9 ps WC and +19.5 ps BC | passed |
 | `make pnr-cdc_sdf_lane_fft0` | pdsp_cdc_sdf_lane, delay 2, DIF, forward | 1,010 | 146 | setup +1,233.9 ps WC and +1,529.1 ps BC, hold +28.2 ps WC and +17.8 ps BC | passed |
 | `make pnr-cdc_sdf_lane_fft1` | pdsp_cdc_sdf_lane, delay 1, DIF, forward, scaled | 1,100 | 147 | setup +1,199.1 ps WC and +1,511.7 ps BC, hold +26.1 ps WC and +16.6 ps BC | passed |
 | `make pnr-cdc_sdf_lane_ifft0` | pdsp_cdc_sdf_lane, delay 1, DIT, inverse | 912 | 129 | setup +1,184.5 ps WC and +1,509.0 ps BC, hold +26.2 ps WC and +16.8 ps BC | passed |
 | `make pnr-cdc_sdf_lane_ifft1` | pdsp_cdc_sdf_lane, delay 2, DIT, inverse, scaled | 1,153 | 163 | setup +1,168.3 ps WC and +1,499.2 ps BC, hold +32.5 ps WC and +17.2 ps BC | passed |
-| `make pnr-cdc_spatial_lane_45` | pdsp_cdc_spatial_lane, difference lane, twiddle at 45° | 4,439 | 545 | WC setup +946 ps after synthesis | not started |
-| `make pnr-cdc_block_window` | pdsp_cdc_block_window, 6 samples | 387 | 68 | WC setup +1,648 ps after synthesis | failed in clock tree synthesis at the cap of hold buffers, since raised, not repeated |
+| `make pnr-cdc_spatial_lane_45` | pdsp_cdc_spatial_lane, difference lane, twiddle at 45° | 4,439 | 545 | setup +985.4 ps WC and +1,418.6 ps BC, hold +34.4 ps WC and +20.3 ps BC | passed |
+| `make pnr-cdc_block_window` | pdsp_cdc_block_window, 6 samples | 387 | 68 | setup +1,480.6 ps WC and +1,633.3 ps BC, hold +38.3 ps WC and +21.9 ps BC | passed at the second attempt, with the cap of hold buffers raised (240 inserted at clock tree synthesis) |
 | `make pnr-cdc_block_feed` | pdsp_cdc_block_feed, 4 slots | 411 | 58 | setup +1,458.3 ps WC and +1,640.3 ps BC, hold +38.9 ps WC and +22.9 ps BC | passed |
 | `make pnr-cdc_outbuf_round` | pdsp_cdc_outbuf_round | 121 | 13 | setup +697.1 ps WC and +851.4 ps BC, hold +300.8 ps WC and +254.1 ps BC | passed |
 | `make pnr-cdc_outbuf_lane` | pdsp_cdc_outbuf_lane, 4 beats | 810 | 125 | setup +1,386.2 ps WC and +1,604.4 ps BC, hold +32.6 ps WC and +17.9 ps BC | passed |
-| `make pnr-cdc_bank_lane` | pdsp_cdc_bank_lane, 4 slots, 8 writers | not synthesized | | | not started |
+| `make pnr-cdc_bank_lane` | pdsp_cdc_bank_lane, 4 slots, 8 writers | 3,812 | 446 | setup +1,001.9 ps WC and +1,413.5 ps BC, hold +28.3 ps WC and +18.7 ps BC | passed |
 | `make pnr-cdc_coef` | pdsp_cdc_coef, 256 points per clock | not synthesized | | | not started |
 | `make pnr-cdc_carrier` | pdsp_cdc_carrier, 80 lanes, 1,024 points | not synthesized | | | not started |
 
@@ -188,12 +188,21 @@ its size. A row that names an earlier tree or change ran on an earlier version o
 | pdsp_unwrap_prefix | LANES 80 | 2,201 | 291 | +338 ps | `make synth-unwrap_prefix SYNTH_PARAMS="LANES 80"` |
 | pdsp_frame_slip | LANES 80 | 85,414 | 8,602 | −725 ps | `make synth-frame_slip SYNTH_PARAMS="LANES 80"` (before its pipeline) |
 | pdsp_frame_slip | LANES 80 | 91,037 | 9,449 | −153 ps | `make synth-frame_slip SYNTH_PARAMS="LANES 80"` (pipelined, before the lookup change) |
-| pdsp_frame_slip | LANES 80 | 45,490 | 5,059 | −184 ps | `make synth-frame_slip SYNTH_PARAMS="LANES 80"` |
+| pdsp_frame_slip | LANES 80 | 45,490 | 5,059 | −184 ps | `make synth-frame_slip SYNTH_PARAMS="LANES 80"` (16 records) |
+| pdsp_frame_slip | LANES 80, RECORDS 128 | 72,222 | 8,293 | −409 ps | `make synth-frame_slip SYNTH_PARAMS="LANES 80 RECORDS 128"` (before the five-symbol search) |
+| pdsp_adder_tree (output sum of pdsp_eq_slice) | 60 terms | 8,536 | 1,215 | +662 ps | `make synth-eq_slice_sum` (first step of `make pnr-eq_slice_sum`) |
+| pdsp_cdc_bank_lane | 4 slots, 8 writers | 3,812 | 446 | +1,249 ps | `make synth-cdc_bank_lane` (first step of `make pnr-cdc_bank_lane`) |
+| pdsp_unwrap | LANES 8 | 88,088 | 10,979 | +396 ps | `make synth-unwrap` |
+| pdsp_adder_tree (deviation sum of pdsp_unwrap) | LANES 80, 320 terms | 29,243 | 3,955 | +672 ps | `make synth-unwrap_dev_sum` |
+| pdsp_cpe | LANES 2 | 65,144 | 7,931 | +899 ps | `make synth-cpe SYNTH_PARAMS="LANES 2"` |
+| pdsp_mon | LANES 2 | 47,114 | 13,894 | +180 ps | `make synth-mon SYNTH_PARAMS="LANES 2"` |
 | pdsp_tr_gearbox | LANES 80 | 169,864 | 19,896 | +1,211 ps | `make synth-tr_gearbox SYNTH_PARAMS="LANES 80"` |
 | pdsp_egress_compact | LANES 80 | 33,147 | 3,261 | −373 ps | `make synth-egress_compact SYNTH_PARAMS="LANES 80"` |
 | pdsp_egress | LANES 80, DEPTH 80 | 139,194 | 28,653 | +413 ps | `make synth-egress SYNTH_PARAMS="LANES 80"` |
 
-- The pdsp_frame_slip runs take 16 records, and pdsp_frame now gives it 128 per polarization at 80 lanes, which has not been synthesized.
+- pdsp_frame gives pdsp_frame_slip 128 records per polarization at 80 lanes. At that size its worst path runs port to port from the output index through the record lookup to the rotation output, about 900 ps of it a chain of fanout buffers on the index bits.
+- pdsp_unwrap, pdsp_cpe, pdsp_mon and pdsp_foe do not fit this machine at 80 lanes (about 0.9, 1.9, 1.3 and 1.0 million generic gates by the slope of smaller runs, mostly the multiplies of each lane), so they ran at reduced lane counts with their LANES-deep sums alone at 80 lanes where such a run exists.
+- The area of pdsp_mon includes its capture RAM macros.
 - pdsp_egress_compact is combinational and carries both port budgets alone, while inside pdsp_egress it sits between registers that meet timing.
 - The area of pdsp_egress includes the RAM macros of the elastic buffer.
 
