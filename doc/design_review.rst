@@ -312,3 +312,91 @@ Findings
        saturates.
      - ``acq_sequence`` (limit lowered in CMA expires in the next clock)
      - passes
+
+Steps, moves and target 2
+-------------------------
+
+The later change to step handling, symbol moves, the carrier centring of the CD
+response and the scoring of target 2 was reviewed the same way, by one reviewer who
+worked concrete cases through it. Every finding was checked and the specification
+changed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 27 25 10
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+     - status
+   * - A +300 MHz oscillator step at 20,000 ps/nm moves the compensated symbols by
+       1.47 symbols. The equalizer sits half a symbol off until it moves its taps
+       and cdc smears the step over about ±78 symbols, so nothing can be clean by
+       the second pilot, and following it without erasing hands the FEC garbage.
+     - high
+     - Oscillator steps are a class of their own, erased and never missed, with
+       the outage stated in the sequencer section ("Recovery from an oscillator
+       step"). Frame erases from its last trusted reference while its alignment is
+       in doubt (the frame section, "Alignment doubt").
+     - ``top_lo_step_pos``, ``top_lo_step_neg`` and the ``top_lo_step_*_cdp`` and
+       ``*_cdm`` tests (0.1 to 3.5 GHz both ways at ±20,000 ps/nm, 16 lanes),
+       ``top_lo_step_80_p1000``, ``_m1000``, ``frame_doubt``, ``frame_doubt_80``,
+       the oscillator class of ``make target2``
+     - on the merged tree ``top_lo_step_neg``, the 0.5 and 1 GHz steps both ways
+       at +20,000 ps/nm and +0.5 and +3.5 GHz at −20,000 ps/nm pass.
+       ``top_lo_step_pos``, ``_p300_cdp`` and ``_m300_cdp`` leave nothing wrong
+       and unflagged but miss the stated recovery time (known). The other step
+       tests and the 80-lane pair have not run on this tree
+   * - Three +300 MHz transmit steps leave the carrier 0.9 GHz off centre and a
+       fourth 1.2 GHz (20 bins). A re-centre by 20 bins moves the symbols by 5.86,
+       beyond frame's search and with a remainder of 0.86 symbols.
+     - high
+     - Each re-centre moves the response by at most 4 symbols of group delay, its
+       linear term is trimmed to a whole number of symbols, and the move and its
+       lane go with the beat to frame, which applies them exactly (the cdc section,
+       "Re-centring", and the frame section, "Response moves").
+     - ``cdc_unit_recentre_16`` (four re-centres of 4 symbols at ±20,000 ps/nm
+       against the reference), ``tr_move``, ``tr_move_reset``, ``eq_mark``,
+       ``frame_cdc_moves``, ``frame_cdc_moves_80``, the ``chain_move_*`` tests,
+       ``top_tx_step_far_cd``
+     - the unit and chain tests pass. ``top_tx_step_far_cd`` fails (known): every
+       symbol after the step is erased, but the link does not come back
+   * - A slip on a pilot that frame localizes 26 symbols early leaves a run that a
+       per-error rule counts as neither corrected, flagged nor missed, so a silent
+       error made while correcting an injected event counts nowhere.
+     - high
+     - Missed is any unflagged wrong run anywhere. An event owns every quadrant
+       error that starts between the pilot before its first symbol and its second
+       pilot. A slip whose jump lies near its reference is taken at the reference
+       and never localized ahead of it.
+     - ``frame_pilot_slip``, ``frame_pilot_slip_80``, ``chain_slip_pilots``,
+       ``chain_slip_near_pilots``, ``make target2``
+     - the unit and chain tests pass. ``make target2`` at 16 lanes, before this
+       rule was built in frame, found two such runs (10 and 34 symbols) and has not
+       run again
+   * - After an oscillator step frame realigns by 1 while the data moved by 2.
+       Every symbol then leaves one position off, wrong and unflagged, but none is a
+       rotated copy of itself, so a rotation-only scoreboard calls the step
+       corrected.
+     - high
+     - The top-level scoreboard compares every unflagged payload symbol with the
+       symbol sent at its position, and a step's span ends on testbench truth
+       (within 30 MHz of the channel's offset).
+     - ``top_scoreboard`` (shifts of 1, 2 and 5 positions, random data and an early
+       correction planted on a copy of the stream, and a clean copy that must stay
+       silent)
+     - passes
+   * - At the reset m_fast of 4 a 300 MHz step takes 17 updates to fall to
+       100 MHz. At 80 lanes even two updates are 2,560 symbols per polarization, in
+       which the lag's slip rate gives about 3.6 slips per step, and a 16-lane run
+       sees a fifth of that exposure.
+     - medium
+     - The reset value of m_fast is 1. Target 2 is measured at 80 lanes as well as
+       at 16, and foe's flag on the lag of a followed step is kept or dropped on the
+       80-lane figure.
+     - ``carrier_step_small``, ``carrier_step_cost``, ``carrier_slip_probe``,
+       ``make target2`` at 80 and 16 lanes
+     - the reset value is 1 and the carrier tests pass. Target 2 ran at 16 lanes
+       only, before the reset value changed, and the 80-lane measurement that
+       decides the flag has not been made
