@@ -91,9 +91,11 @@ plan's "Results and run notes" says how.
 | elastic buffer depth under the FEC stall contract, worst case | 70 beats at 80 lanes and 75 at 16 lanes, against the default of 80 | `dv/unit/egress/egress_depth.py` | f3638ea |
 | SymbiYosys proofs of unwrap equivalence (4 lanes), egress buffer bounds and symbol order, gearbox order, csr commit, frame lock progress and acq watchdogs | 7 of 7 proved, egress order to a depth of 16 clocks, the others unbounded | `make formal` | f3638ea |
 | pdsp_csr and pdsp_egress netlists at 4 lanes, reset from unknown state | every control output known after reset, identity read returns the block ID | `make gatesim` | f3638ea |
-| target 1, fixed-point penalty (at most 0.3 dB) | no figure | `make target1` | |
-| target 2, slips and steps corrected by the second pilot (at least 99%) | 76.3% of 253 delivered events in five of six simulations, 51 flagged, 9 missed | `make target2 TARGET_ARGS="--jobs 2"` | 9afd5af |
-| target 3, added penalty at 100 krad/s and 50 ps DGD (at most 0.5 dB) | no figure | `make target3` | |
+| target 1, fixed-point penalty at BER 1e-3 (at most 0.3 dB) | +0.07 dB, the largest over the six channels (±20,000 ps/nm, IF −3.5, 0 and +3.5 GHz), each point over three seeds | `make target1 TARGET_ARGS="--jobs 2 --snrs 12,13 --seeds 7,8,9"` | 4c9e659 |
+| target 2, slips and laser steps corrected by the second pilot (at least 99%), 16 lanes | 76.9% (240 of 312), 70 flagged, 2 missed, oscillator class 4 flagged and 2 missed | `make target2 TARGET_ARGS="--lanes 16 --jobs 2"` | 8318f14 |
+| target 3, added penalty at 100 krad/s and 50 ps DGD (at most 0.5 dB) | +0.25 dB, the largest over the same six channels | `make target3 TARGET_ARGS="--jobs 2 --snrs 12,13 --seeds 7,8,9"` | 4c9e659 |
+| every test of the list | 188 pass, 6 known failures, 8 failures (the test plan's results table) | `make regress` | 877acbf |
+| oscillator steps at 16 lanes, nothing wrong left unflagged | ±0.5 and ±1 GHz at +20,000 ps/nm and −0.3, +0.5 and +3.5 GHz at −20,000 ps/nm pass, ±0.3 GHz at +20,000 ps/nm back after 4,432 symbols against 2,928 stated | `make regress` (`top_lo_step_*`) | 29a6fe8 |
 
 ## Synthesis and layout
 
@@ -213,40 +215,48 @@ check not built, or a weakness, with its reason. Tests marked `known` in
 `dv/tests.list` run in `make regress` and are reported without failing it. The test
 plan's "Results and run notes" gives the runs behind these lines.
 
-- Target 1 and target 3 have no figure, because their six channels have not run on one tree since the CD response was centred on the carrier.
-- Target 2 is not met (76.3% on commit 9afd5af), because foe flags every followed laser step of 300 MHz or more, so no step counts as corrected, and steps are a fifth of the events.
-- Target 2 has been measured at 16 lanes only, and the run at 80 lanes, the shipped size, has not been made.
-- Oscillator steps of about 495 MHz and more at 20,000 ps/nm are missed, because they move the symbols by 3 to 5 positions and frame's position search follows only ±2.
-- After such a move frame can deliver intervals of moved data unflagged (about 5,000 symbols per superframe at a BER near one half in target 2, charged to no event), because their references agree with the accepted rotation by chance.
-- Frame leaves the slip patterns of its "Limits" wrongly corrected and unflagged (a slip and a return inside one interval with no weak jump, among others), so `chain_slip_back_iso` is known.
-- A slip on a pilot can be corrected up to 31 symbols ahead of the pilot, because frame localizes it at the only weak symbol of the interval.
-- A followed laser step of 300 to 700 MHz costs 7,000 to 12,000 erased symbols per polarization at 16 lanes with the reset m_fast of 4 and five times that at 80, because foe's flag covers the lag in which the receiver slips seven times as often.
+- Targets 1 and 3 were measured on the RTL before this tree's changes to frame, foe's reset m_fast and cdc's re-centring, and have not run on this tree.
+- Target 2 is not met (76.9% at 16 lanes, on the RTL before those changes), because foe flags every followed laser step until its estimate settles, so no laser step counts as corrected, and two slips were corrected ahead of their pilot.
+- Target 2 has not run at 80 lanes, the shipped size, so whether foe's flag on the lag of a followed step should be kept is not decided.
+- `top_lo_step_pos`, `top_lo_step_p300_cdp` and `top_lo_step_m300_cdp` (known) miss the recovery time of 175·LANES + 128 symbols stated for the reset m_fast of 1 (back after 4,432 symbols at +300 MHz), because frame's alignment doubt and its probation hold the erasure past foe's flag, which the sequencer section's sum leaves out.
+- The other oscillator-step tests at 16 lanes (2 GHz both ways, ±0.1 GHz, −3.5 GHz at +20,000 ps/nm and most at −20,000 ps/nm) and the 80-lane pair have not run on this tree, and those still marked known failed on the RTL before the merge with data left unflagged from 3 to 5 positions away.
+- The specification states a recovery time only for an oscillator step of 300 MHz, so the larger steps and `top_tx_step_far_cd` print their outage without a bound.
+- `top_tx_step_far_cd` (known) erases every symbol after a carrier step from −3.5 to +3.5 GHz at +20,000 ps/nm and never gets the link back, and the cause is not traced.
+- Frame erases the data of a move of up to ±5 symbols from its last trusted reference until its search has followed the move, rather than delivering it realigned from the move.
+- Frame's alignment doubt misses a move whose seven references after the trusted one agree by chance (4^−7 per move), and at 16 lanes it reaches back about 12 intervals only.
+- Frame and cdc share about ±10 symbols of delay room, so a carrier that drifts more than about 2 GHz at 20,000 ps/nm from where frame locked costs a relock.
+- `chain_move_twice_skew` (known): with a skew of 8 a response move that the delay room cannot take is still applied to tx X, against the frame section.
+- An injected 90° slip on a pilot leaves no unwrap jump, so it is never localized and three intervals are erased, and an injected slip with a weak symbol in its interval can still be corrected ahead of the pilot.
+- Frame leaves the slip patterns of its "Limits" wrongly corrected and unflagged (a slip and a return inside one interval with no weak jump), so `chain_slip_back_iso` is known.
+- A slip is no longer localized when another jump lies near its reference, which is nearly every interval above about 1 GHz of offset, and the cost of erasing those intervals whole is not measured.
+- `frame_slips` erases 9.77% of its random superframes against its 10% criterion, a thin margin.
+- `chain_step_sweep_80` (known) passed on commit 877acbf but with the new frame rules fails only the release after its last step (−7 GHz), where the interval that should leave again is erased whole on both polarizations by a rule not yet traced.
+- `carrier_step_cost_80` (known) finds 1 to 6 beats off their rotation and unflagged later than the detector's stated latency after steps of ±500 and ±700 MHz, all inside frame's reach, so its check is stricter than the foe section.
 - In a-posteriori mode foe's step flag comes up to 79 beats after a followed step, beyond frame's reach of 52 beats.
-- `chain_step_sweep_80` (known) has not run since its release rule was changed for a flag episode that covers a header, the case it last failed on.
-- `top_lo_step_neg` (known) misses its recovery time (link back after 9,168 symbols against 8,816, 692 symbols erased after it), because the equalizer moved its taps about 80 clocks after the step against its allowance of 64.
 - `top_random_2` (known) erases 58.3% of its payload against its bound of 50%, because foe restarts under equalization-enhanced phase noise (the float model erases 65.4%).
-- `top_random_far_4` and `top_random_far_9` (known) fail on short receiver slips under 17 and 27 MHz of oscillator linewidth, one in each after the second pilot of an injected slip, and erase 14% and 46% against 2%.
-- `top_random_far_80` (known) has not run since commit 5abcbf7, where it exceeded its BER bound with 22% of its symbols erased.
-- `top_acq_scan_pos` (known) erases 126 symbols around lone disagreeing pilots, because half of its linewidth is in the oscillator, which leaves an error floor at 20,000 ps/nm.
+- `top_random_far_5` (known) fails because the RTL and the float model deliver no superframe in common after its LOS, and its log shows nine unflagged receiver slips under 16 MHz of oscillator linewidth at 17,981 ps/nm.
+- The random tests under strong oscillator linewidth leave 7 to 24 short receiver slips (rotated runs of 6 to 46 symbols) that turn back inside one interval, which the invariant of two intervals allows but target 2 would count as missed.
+- `top_random_80_10` and `top_random_far_80_11` ran out of samples on commit 877acbf and have not run since their runs were lengthened by the carrier measurement's superframes, and `top_random_far_80` (known) passed there on its one seed but keeps its mark until it passes again.
+- `top_acq_scan_pos` (known) erases 126 symbols around lone disagreeing pilots, because half of its linewidth is in the oscillator, which leaves an error floor at 20,000 ps/nm. It passed in the regression of 877acbf.
+- `top_mon_figures_2` (known) fails on the scoreboard's BER bound alone (1 bit error in 1,543,752), while every monitor figure is within its bound there.
+- The monitor section's tap-spread tolerance of ±30% is not backed with a skew: its own MMSE computation gives up to 23% above the formula before any adaptation noise.
 - `top_mon_figures` leaves the superframe of its 300 ps/nm retune and the next out of its figures, because up to 31,185 symbols are erased there while the equalizer adapts, and the unit that erases them was not traced.
-- `top_mon_figures_2` (known) reads a tap spread of 2.20 against its bound of 1.68 ± 30%, because the adaptive taps spread wider than the 15-tap MMSE solution of its channel (1.82 to 2.08).
-- With half of the linewidth in the local oscillator, equalization-enhanced phase noise at 20,000 ps/nm leaves even the float model near BER 0.2, a limit of the architecture, so the targets put the whole linewidth on the transmit laser.
-- The float model still differs from the RTL (the test plan's "Float receiver model"), and where it fails, as in `top_random_1` and `_3` (BER 0.33 and 0.19), the random tests' float bound tests nothing.
-- cdc does not re-centre its response while tracking (no beat carries a move), so a carrier that drifts more than about 2.4 GHz from its acquisition bin reaches the mask's zero region.
-- The carrier measurement adds about 4,100 clocks to every acquisition, and the error from an ingress response that is not flat, which pulls it towards 0 Hz, is not measured.
+- With half of the linewidth in the local oscillator, equalization-enhanced phase noise at 20,000 ps/nm leaves the float model at BER 0.24 to 0.26 with half of the symbols erased, a limit of the architecture, so the targets put the whole linewidth on the transmit laser.
+- The float model does not re-centre the CD response and differs from the RTL as the test plan's "Float receiver model" lists, and where it fails, as in `top_random_1` and `_3`, the random tests' float bound tests nothing.
+- cdc can re-centre in any sequencer stage, the scan included, and a retune of the dispersion that shares the bank of a waiting re-centre leaves its small fractional move unmarked.
+- The carrier measurement adds 2^12 + 26 clocks to every acquisition (five superframes at 80 lanes), and the error from an ingress response that is not flat, which pulls it towards 0 Hz, is not measured.
 - The timing loop at roll-off 0.05 and 12 dB can take over 12,000 clocks to lock at 16 lanes, because noise in its frequency pull-in can leave it tens of ppm off until the term runs again.
 - That LOS erases the dark stretch in every build is worked out from the unit latencies, not measured at the top level.
 - `ingress_frozen_clean` passes with a thin margin (−25.4 dB against −25 dB) on one seed.
 - pdsp_egress supports at most 80 lanes, and `ENABLE_CDC` of 0 forces zero dispersion rather than a bit-exact delay.
-- No complete `make regress` has run on this tree, so the test plan's results table is that of commit 5abcbf7.
-- `make coverage` fails and is not in CI, because the CI set hits 19 of 77 top-level bins (at most 20 are in its reach), although lines (97.6%) and branches (96.4%) pass.
+- `make coverage` fails and is not in CI, because the CI set hits 19 of 77 top-level bins (at most 20 are in its reach), although lines (97.6%) and branches (96.4%) pass on an earlier tree.
 - The saturation arms of the cdc functions and of tr's loop clamp still end in `return`, which Verilator never counts, so their coverage is unknown.
-- `.ci/run` took 40 minutes with a mostly warm cache against the aim of 30, and no cold-cache run was made.
+- `.ci/run` does not meet its aim of 30 minutes from a cold cache with coverage, which it does not run, and no cold-cache run was made.
 - `make elab` reads the whole builds at 4 lanes and 64 points only, pdsp_cpe (5.7 GB) is left out of `ELAB_UNITS`, and pdsp_eq and pdsp_cdc are not read alone at full size, all for memory.
 - The egress order proof is bounded, the per-superframe count is checked in simulation only, the frame lock proof leaves moves out, and the acq proof holds its limits below 16.
 - Mutant rows 24 and 31 are waived, because their extra loop iteration writes past a per-lane array and the elaborated netlists are identical.
 - `make gatesim` checks only the pdsp_csr and pdsp_egress netlists, outside CI, because the top does not synthesize here at its smallest size.
-- `make pnr` does not pass, because `eq_tap` was killed for memory, `cdc_block_window` failed clock tree synthesis, nine runs have not started, and the parents' own logic has no run.
+- `make pnr` does not pass, because `eq_tap` was killed for memory in detailed routing, `eq_check_energy`, `cdc_coef`, `cdc_carrier` and the new pdsp_cdc_recentre have no run, and the parents' own logic has no run.
 - The full-size design has no synthesis figure, because pdsp_eq and pdsp_cdc at full size do not finish synthesis in 23 GB.
-- pdsp_frame_slip misses by 184 ps at 80 lanes on its record lookup, which needs a register in frame's output path.
-- pdsp_foe and pdsp_unwrap at 80 lanes and pdsp_tr_ted at 128 elements did not finish synthesis, and pdsp_ingress, pdsp_tr, pdsp_frame, pdsp_cpe and pdsp_mon at 80 lanes have not run on this tree.
+- pdsp_frame_slip misses by 409 ps at 80 lanes with its 128 records (best −153 ps at 16 records), because the lookup from the output index needs a register in frame's output path, which is not built.
+- pdsp_foe, pdsp_unwrap, pdsp_cpe and pdsp_mon do not fit this machine at 80 lanes, pdsp_tr_ted at 128 elements did not finish, and pdsp_ingress, pdsp_tr and pdsp_frame at 80 lanes have not run on this tree.
