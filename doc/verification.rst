@@ -1264,7 +1264,7 @@ csr_regs                         pass           877acbf
 csr_regs_nocdc                   pass           877acbf
 csr_regs_nomon                   pass           877acbf
 top_basic_nocdc                  pass           877acbf
-top_basic                        pass           877acbf
+top_basic                        pass           b00a75e
 top_ppm_pos                      pass           877acbf
 top_ppm_neg                      pass           877acbf
 top_random_1                     pass           877acbf
@@ -1277,7 +1277,7 @@ top_if_pos                       pass           877acbf
 top_if_neg                       pass           877acbf
 top_if_pos_cd                    pass           877acbf
 top_if_neg_cd                    pass           877acbf
-top_freq_step                    pass           877acbf
+top_freq_step                    pass           b00a75e
 top_slip_pilot                   pass           877acbf
 top_y_onto_x                     pass           877acbf
 top_stall_wrap                   pass           877acbf
@@ -1455,9 +1455,17 @@ top_random_80_10                 fail           877acbf
 top_random_far_80_11             fail           877acbf
 top_foe_restart                  pass           877acbf
 top_foe_alias                    pass           877acbf
-top_lo_step_pos                  pass           877acbf
-top_lo_step_neg                  known failure  877acbf
+top_lo_step_pos                  fail           b00a75e
+top_lo_step_neg                  pass           b00a75e
 top_tx_step_cd                   pass           877acbf
+top_lo_step_p300_cdp             fail           b00a75e
+top_lo_step_m300_cdp             known failure  b00a75e
+top_lo_step_m500_cdp             pass           b00a75e
+top_lo_step_p1000_cdp            pass           b00a75e
+top_lo_step_m1000_cdp            pass           b00a75e
+top_lo_step_p500_cdm             pass           b00a75e
+top_lo_step_p3500_cdm            pass           b00a75e
+top_tx_step_far_cd               known failure  b00a75e
 ===============================  =============  ========
 
 .. results table end

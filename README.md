@@ -95,7 +95,7 @@ plan's "Results and run notes" says how.
 | target 2, slips and laser steps corrected by the second pilot (at least 99%), 16 lanes | 76.9% (240 of 312), 70 flagged, 2 missed, oscillator class 4 flagged and 2 missed | `make target2 TARGET_ARGS="--lanes 16 --jobs 2"` | 8318f14 |
 | target 3, added penalty at 100 krad/s and 50 ps DGD (at most 0.5 dB) | +0.25 dB, the largest over the same six channels | `make target3 TARGET_ARGS="--jobs 2 --snrs 12,13 --seeds 7,8,9"` | 4c9e659 |
 | every test of the list | 188 pass, 6 known failures, 8 failures (the test plan's results table) | `make regress` | 877acbf |
-| oscillator steps at 16 lanes, nothing wrong left unflagged | ±0.5 and ±1 GHz at +20,000 ps/nm and −0.3, +0.5 and +3.5 GHz at −20,000 ps/nm pass, ±0.3 GHz at +20,000 ps/nm back after 4,432 symbols against 2,928 stated | `make regress` (`top_lo_step_*`) | 29a6fe8 |
+| oscillator steps at 16 lanes, nothing wrong left unflagged | ±0.5 and ±1 GHz at +20,000 ps/nm and −0.3, +0.5 and +3.5 GHz at −20,000 ps/nm pass, ±0.3 GHz at +20,000 ps/nm back after 4,432 symbols against 2,928 stated | `make regress` (`top_lo_step_*`) | b00a75e |
 
 ## Synthesis and layout
 
