@@ -95,7 +95,7 @@ plan's "Results and run notes" says how.
 | target 2, slips and laser steps corrected by the second pilot (at least 99%), 16 lanes | 76.9% (240 of 312), 70 flagged, 2 missed, oscillator class 4 flagged and 2 missed | `make target2 TARGET_ARGS="--lanes 16 --jobs 2"` | 8318f14 |
 | target 3, added penalty at 100 krad/s and 50 ps DGD (at most 0.5 dB) | +0.25 dB, the largest over the same six channels | `make target3 TARGET_ARGS="--jobs 2 --snrs 12,13 --seeds 7,8,9"` | 4c9e659 |
 | every test of the list | 188 pass, 6 known failures, 8 failures (the test plan's results table) | `make regress` | 877acbf |
-| oscillator steps at 16 lanes, nothing wrong left unflagged | ±0.5 and ±1 GHz at +20,000 ps/nm and −0.3, +0.5 and +3.5 GHz at −20,000 ps/nm pass, ±0.3 GHz at +20,000 ps/nm back after 4,432 symbols against 2,928 stated | `make regress` (`top_lo_step_*`) | b00a75e |
+| oscillator steps at 16 lanes, nothing wrong left unflagged | 17 of the 26 pass, and none of the 20 that reached their scoring left a wrong run, but ±0.3 GHz at +20,000 ps/nm and +0.3 GHz at −20,000 ps/nm miss the stated recovery time, ±2 and −3.5 GHz relock late or never (no time stated) | `make regress` (`top_lo_step_*`) | b00a75e |
 
 ## Synthesis and layout
 
@@ -218,8 +218,9 @@ plan's "Results and run notes" gives the runs behind these lines.
 - Targets 1 and 3 were measured on the RTL before this tree's changes to frame, foe's reset m_fast and cdc's re-centring, and have not run on this tree.
 - Target 2 is not met (76.9% at 16 lanes, on the RTL before those changes), because foe flags every followed laser step until its estimate settles, so no laser step counts as corrected, and two slips were corrected ahead of their pilot.
 - Target 2 has not run at 80 lanes, the shipped size, so whether foe's flag on the lag of a followed step should be kept is not decided.
-- `top_lo_step_pos`, `top_lo_step_p300_cdp` and `top_lo_step_m300_cdp` (known) miss the recovery time of 175·LANES + 128 symbols stated for the reset m_fast of 1 (back after 4,432 symbols at +300 MHz), because frame's alignment doubt and its probation hold the erasure past foe's flag, which the sequencer section's sum leaves out.
-- The other oscillator-step tests at 16 lanes (2 GHz both ways, ±0.1 GHz, −3.5 GHz at +20,000 ps/nm and most at −20,000 ps/nm) and the 80-lane pair have not run on this tree, and those still marked known failed on the RTL before the merge with data left unflagged from 3 to 5 positions away.
+- `top_lo_step_pos`, `top_lo_step_p300_cdp`, `_m300_cdp` and `_p300_cdm` (known) miss the recovery time of 175·LANES + 128 symbols stated for the reset m_fast of 1 (back after 3,536 to 4,432 symbols), because frame's alignment doubt and its probation hold the erasure past foe's flag, which the sequencer section's sum leaves out.
+- `top_lo_step_p2000_cdp`, `_p2000_cdm` and `_m2000_cdm` (known) leave nothing wrong but relock only after about 298,000 symbols and so erase more than half of their payload, and `top_lo_step_m3500_cdp` and `_m3500_cdm` (known) never relock, while the other directions of the same steps pass; the cause is not traced.
+- The 80-lane oscillator-step pair (`top_lo_step_80_p1000`, `_m1000`) has not run.
 - The specification states a recovery time only for an oscillator step of 300 MHz, so the larger steps and `top_tx_step_far_cd` print their outage without a bound.
 - `top_tx_step_far_cd` (known) erases every symbol after a carrier step from −3.5 to +3.5 GHz at +20,000 ps/nm and never gets the link back, and the cause is not traced.
 - Frame erases the data of a move of up to ±5 symbols from its last trusted reference until its search has followed the move, rather than delivering it realigned from the move.
