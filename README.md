@@ -80,14 +80,13 @@ plan's "Results and run notes" says how.
 
 | result | figure | measured by | commit |
 | --- | --- | --- | --- |
-| unit, chain and top-level tests of the CI set | 105 of 105 pass | `make test` | f5b55d9 |
-| end to end, 16 lanes, CD 0, 14 dB, IF 200 MHz, 3.05 MHz linewidth | 1 bit error in 515,088 with cdc and 1 without, no erasure | `make test` (`top_basic`, `top_basic_nocdc`) | f5b55d9 |
-| end to end, 80 lanes, every register at reset | 4 bit errors in 515,088, no erasure | `make test` (`top_lanes80`) | f5b55d9 |
-| end to end at ±100 ppm, 16 lanes | 0 and 1 bit errors in 515,088, no erasure | `make test` (`top_ppm_pos`, `top_ppm_neg`) | f5b55d9 |
-| end to end at IF ±3.507 GHz (±0.115 of the symbol rate), 16 lanes | 1 and 1 bit errors in 515,088, no erasure | `make test` (`top_if_pos`, `top_if_neg`) | f5b55d9 |
-| end to end at IF ±3.507 GHz and 20,000 ps/nm, 16 lanes | 15 and 11 bit errors in 515,088 (limit 17.7), no erasure | `make regress` (`top_if_pos_cd`, `top_if_neg_cd`) | ef6f13f |
-| oscillator step of +300 MHz at 20,000 ps/nm, 16 lanes | link back 5,264 symbols after the step (8,816 stated) | `make regress` (`top_lo_step_pos`) | ef6f13f |
-| mutant table | 28 of 30 rows killed or proved equivalent, rows 24 and 31 waived | `make mutants` | f5b55d9 |
+| unit, chain and top-level tests of the CI set | 134 of 134 pass | `make test` | 29a6fe8 |
+| end to end, 16 lanes, CD 0, 14 dB, IF 200 MHz, 3.05 MHz linewidth | 1 bit error in 515,088 with cdc and 1 without, no erasure | `make test` (`top_basic`, `top_basic_nocdc`) | 29a6fe8 |
+| end to end, 80 lanes, every register at reset | 4 bit errors in 515,088, no erasure | `make test` (`top_lanes80`) | 29a6fe8 |
+| end to end at ±100 ppm, 16 lanes | 1 and 1 bit errors in 515,088, no erasure | `make test` (`top_ppm_pos`, `top_ppm_neg`) | 29a6fe8 |
+| end to end at IF ±3.507 GHz (±0.115 of the symbol rate), 16 lanes | 1 and 1 bit errors in 515,088, no erasure | `make test` (`top_if_pos`, `top_if_neg`) | 29a6fe8 |
+| end to end at IF ±3.507 GHz and 20,000 ps/nm, 16 lanes | 15 and 11 bit errors in 515,088 (limit 17.7), no erasure | `make regress` (`top_if_pos_cd`, `top_if_neg_cd`) | 877acbf |
+| mutant table | 28 of 30 rows killed or proved equivalent, rows 24 and 31 waived | `make mutants` | 29a6fe8 |
 | elastic buffer depth under the FEC stall contract, worst case | 70 beats at 80 lanes and 75 at 16 lanes, against the default of 80 | `dv/unit/egress/egress_depth.py` | f3638ea |
 | SymbiYosys proofs of unwrap equivalence (4 lanes), egress buffer bounds and symbol order, gearbox order, csr commit, frame lock progress and acq watchdogs | 7 of 7 proved, egress order to a depth of 16 clocks, the others unbounded | `make formal` | f3638ea |
 | pdsp_csr and pdsp_egress netlists at 4 lanes, reset from unknown state | every control output known after reset, identity read returns the block ID | `make gatesim` | f3638ea |
@@ -252,7 +251,7 @@ plan's "Results and run notes" gives the runs behind these lines.
 - pdsp_egress supports at most 80 lanes, and `ENABLE_CDC` of 0 forces zero dispersion rather than a bit-exact delay.
 - `make coverage` fails and is not in CI, because the CI set hits 19 of 77 top-level bins (at most 20 are in its reach), although lines (97.6%) and branches (96.4%) pass on an earlier tree.
 - The saturation arms of the cdc functions and of tr's loop clamp still end in `return`, which Verilator never counts, so their coverage is unknown.
-- `.ci/run` does not meet its aim of 30 minutes from a cold cache with coverage, which it does not run, and no cold-cache run was made.
+- `.ci/run` took 20 minutes on eight cores from a compiler cache that it had just installed, but that figure leaves out `make coverage`, which does not pass.
 - `make elab` reads the whole builds at 4 lanes and 64 points only, pdsp_cpe (5.7 GB) is left out of `ELAB_UNITS`, and pdsp_eq and pdsp_cdc are not read alone at full size, all for memory.
 - The egress order proof is bounded, the per-superframe count is checked in simulation only, the frame lock proof leaves moves out, and the acq proof holds its limits below 16.
 - Mutant rows 24 and 31 are waived, because their extra loop iteration writes past a per-lane array and the elaborated netlists are identical.
