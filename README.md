@@ -27,7 +27,8 @@ are in `doc/`. Software uses the register header `sw/pdsp_regs.h`, which
   ±8 samples with a 9-tap fractional stage, and LOS with hysteresis.
 - Overlap-save CD compensation to ±20,000 ps/nm (1,024 points, 384 overlap), with
   coefficients generated in hardware from a signed dispersion, double-buffered for
-  hitless retuning and centred on the measured carrier bin.
+  hitless retuning, centred on the measured carrier bin and re-centred while
+  tracking by whole-symbol moves that frame applies exactly.
 - Timing recovery with a Gardner-type detector taken from the 2x2 clock-tone matrix,
   a PI loop over ±100 ppm, a cubic Farrow interpolator and a gearbox into full words.
 - 2x2 butterfly equalizer, 15 T/2-spaced taps per filter, CMA then decision-directed
@@ -36,7 +37,8 @@ are in `doc/`. Software uses the register header `sw/pdsp_regs.h`, which
   With Unlocked DFB Lasers" (angle-difference frequency estimator, weighted 11-symbol
   window with per-tap frequency compensation, biased parallel unwrap), with a step flag.
 - Superframe lock over four rotations and a polarization swap, pilot slip correction
-  and erasure, and a stream with an elastic buffer and exact per-superframe counts.
+  and erasure, a position search of ±5 symbols and erasure while the alignment is in
+  doubt, and a stream with an elastic buffer and exact per-superframe counts.
 - Recovery sequencer with a CD scan and per-stage watchdogs, and a link monitor with
   EVM, tap moments, counters and a 4,096-symbol capture RAM.
 
@@ -88,7 +90,7 @@ plan's "Results and run notes" says how.
 | end to end at IF ±3.507 GHz and 20,000 ps/nm, 16 lanes | 15 and 11 bit errors in 515,088 (limit 17.7), no erasure | `make regress` (`top_if_pos_cd`, `top_if_neg_cd`) | 877acbf |
 | mutant table | 28 of 30 rows killed or proved equivalent, rows 24 and 31 waived | `make mutants` | 29a6fe8 |
 | elastic buffer depth under the FEC stall contract, worst case | 70 beats at 80 lanes and 75 at 16 lanes, against the default of 80 | `dv/unit/egress/egress_depth.py` | f3638ea |
-| SymbiYosys proofs of unwrap equivalence (4 lanes), egress buffer bounds and symbol order, gearbox order, csr commit, frame lock progress and acq watchdogs | 7 of 7 proved, egress order to a depth of 16 clocks, the others unbounded | `make formal` | f3638ea |
+| SymbiYosys proofs of unwrap equivalence (4 lanes), egress buffer bounds and symbol order, gearbox order, csr commit, frame lock progress and acq watchdogs | 7 of 7 proved, egress order to a depth of 16 clocks, the others unbounded | `make formal` | 29a6fe8 |
 | pdsp_csr and pdsp_egress netlists at 4 lanes, reset from unknown state | every control output known after reset, identity read returns the block ID | `make gatesim` | f3638ea |
 | target 1, fixed-point penalty at BER 1e-3 (at most 0.3 dB) | +0.07 dB, the largest over the six channels (±20,000 ps/nm, IF −3.5, 0 and +3.5 GHz), each point over three seeds | `make target1 TARGET_ARGS="--jobs 2 --snrs 12,13 --seeds 7,8,9"` | 4c9e659 |
 | target 2, slips and laser steps corrected by the second pilot (at least 99%), 16 lanes | 76.9% (240 of 312), 70 flagged, 2 missed, oscillator class 4 flagged and 2 missed | `make target2 TARGET_ARGS="--lanes 16 --jobs 2"` | 8318f14 |
