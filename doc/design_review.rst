@@ -347,7 +347,8 @@ changed.
        that reached their scoring left a wrong run. The 300 MHz steps at
        +20,000 ps/nm and +300 MHz at −20,000 ps/nm miss the stated recovery time,
        three 2 GHz steps relock late and both −3.5 GHz steps never (known). The
-       80-lane pair has not run
+       80-lane pair leaves no wrong run, but the sequencer reacquires and the test
+       fails its BER bound (known)
    * - Three +300 MHz transmit steps leave the carrier 0.9 GHz off centre and a
        fourth 1.2 GHz (20 bins). A re-centre by 20 bins moves the symbols by 5.86,
        beyond frame's search and with a remainder of 0.86 symbols.

@@ -1451,8 +1451,8 @@ top_random_far_7                 pass           877acbf
 top_random_far_80                pass           877acbf
 top_random_4                     pass           877acbf
 top_random_far_9                 known failure  877acbf
-top_random_80_10                 fail           877acbf
-top_random_far_80_11             fail           877acbf
+top_random_80_10                 pass           b64e187
+top_random_far_80_11             pass           b64e187
 top_foe_restart                  pass           877acbf
 top_foe_alias                    pass           877acbf
 top_lo_step_pos                  fail           b00a75e
@@ -1482,6 +1482,8 @@ top_lo_step_p2000_cdm            known failure  b00a75e
 top_lo_step_m2000_cdm            known failure  b00a75e
 top_lo_step_p3500_cdm            pass           b00a75e
 top_lo_step_m3500_cdm            known failure  b00a75e
+top_lo_step_80_p1000             fail           b64e187
+top_lo_step_80_m1000             fail           b64e187
 top_tx_step_far_cd               known failure  b00a75e
 ===============================  =============  ========
 

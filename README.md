@@ -221,7 +221,7 @@ plan's "Results and run notes" gives the runs behind these lines.
 - Target 2 has not run at 80 lanes, the shipped size, so whether foe's flag on the lag of a followed step should be kept is not decided.
 - `top_lo_step_pos`, `top_lo_step_p300_cdp`, `_m300_cdp` and `_p300_cdm` (known) miss the recovery time of 175·LANES + 128 symbols stated for the reset m_fast of 1 (back after 3,536 to 4,432 symbols), because frame's alignment doubt and its probation hold the erasure past foe's flag, which the sequencer section's sum leaves out.
 - `top_lo_step_p2000_cdp`, `_p2000_cdm` and `_m2000_cdm` (known) leave nothing wrong but relock only after about 298,000 symbols and so erase more than half of their payload, and `top_lo_step_m3500_cdp` and `_m3500_cdm` (known) never relock, while the other directions of the same steps pass; the cause is not traced.
-- The 80-lane oscillator-step pair (`top_lo_step_80_p1000`, `_m1000`) has not run.
+- `top_lo_step_80_p1000` and `_m1000` (known) leave no wrong run but the sequencer reacquires after the step (232,272 symbols of outage, no time stated), and the partly delivered superframes around it carry 58 and 135 bit errors, above the BER bound of the test.
 - The specification states a recovery time only for an oscillator step of 300 MHz, so the larger steps and `top_tx_step_far_cd` print their outage without a bound.
 - `top_tx_step_far_cd` (known) erases every symbol after a carrier step from −3.5 to +3.5 GHz at +20,000 ps/nm and never gets the link back, and the cause is not traced.
 - Frame erases the data of a move of up to ±5 symbols from its last trusted reference until its search has followed the move, rather than delivering it realigned from the move.
@@ -238,7 +238,7 @@ plan's "Results and run notes" gives the runs behind these lines.
 - `top_random_2` (known) erases 58.3% of its payload against its bound of 50%, because foe restarts under equalization-enhanced phase noise (the float model erases 65.4%).
 - `top_random_far_5` (known) fails because the RTL and the float model deliver no superframe in common after its LOS, and its log shows nine unflagged receiver slips under 16 MHz of oscillator linewidth at 17,981 ps/nm.
 - The random tests under strong oscillator linewidth leave 7 to 24 short receiver slips (rotated runs of 6 to 46 symbols) that turn back inside one interval, which the invariant of two intervals allows but target 2 would count as missed.
-- `top_random_80_10` and `top_random_far_80_11` ran out of samples on commit 877acbf and have not run since their runs were lengthened by the carrier measurement's superframes, and `top_random_far_80` (known) passed there on its one seed but keeps its mark until it passes again.
+- `top_random_far_80` (known) passed on commit 877acbf on its one seed but keeps its mark until it passes again. `top_random_80_10` and `top_random_far_80_11`, which ran out of samples there, pass since their runs grew by the superframes of the carrier measurement.
 - `top_acq_scan_pos` (known) erases 126 symbols around lone disagreeing pilots, because half of its linewidth is in the oscillator, which leaves an error floor at 20,000 ps/nm. It passed in the regression of 877acbf.
 - `top_mon_figures_2` (known) fails on the scoreboard's BER bound alone (1 bit error in 1,543,752), while every monitor figure is within its bound there.
 - The monitor section's tap-spread tolerance of ±30% is not backed with a skew: its own MMSE computation gives up to 23% above the formula before any adaptation noise.
