@@ -126,9 +126,13 @@ def main():
             entry[index] += 1
         else:
             missed.append(f"{file}:{line} {kind}{' ' + leg if kind == 'branch' else ''}")
+    # A bin is matched by its file and name alone, because its line moves with every edit
+    # of the testbench above its covergroup.
+    excluded_bins = {(key[0], key[2]): key for key in exclusions if key[2].startswith("bin ")}
     for key, count in list(bins.items()):
-        if bin_lines[key] in exclusions:
-            used.add(bin_lines[key])
+        file, _, kind = bin_lines[key]
+        if (file, kind) in excluded_bins:
+            used.add(excluded_bins[(file, kind)])
             del bins[key]
             continue
         totals[key[0]][5] += 1

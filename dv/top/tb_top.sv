@@ -183,6 +183,7 @@ module tb_top #(
       "overflow", "nocdc", "nomon": ;
       "rst", "rst_stall", "dprst", "dprst_stall": sc.superframes = 13;
       "target": set_target_scenario();
+      "cover": set_cover_scenario();
       default:
       if (acq_owns(test_name)) set_acq_scenario();
       else $fatal(1, "unknown test %s", test_name);
@@ -328,6 +329,41 @@ module tb_top #(
     return $sformatf("%s%0d %s %s", sign, sc.slip_quadrants[i] > 0 ? sc.slip_quadrants[i] :
                      -sc.slip_quadrants[i], polarization, place);
   endfunction
+
+  // COVERAGE SCENARIOS
+  // Short channels of the CI set for the bins that the directed tests leave empty. Each
+  // figure that is given by plusarg replaces the quiet channel's own. Slips and transmit
+  // steps are placed as in the target runs, or +tx_step places one transmit step of that
+  // size alone.
+  function automatic void set_cover_scenario();
+    int value;
+    int slips;
+    int steps;
+    if ($value$plusargs("if_mhz=%d", value)) sc.if_mhz = value;
+    if ($value$plusargs("cd=%d", value)) sc.cd_ps_nm = value;
+    if ($value$plusargs("dgd=%d", value)) sc.dgd_ps = value;
+    if ($value$plusargs("rot=%d", value)) sc.rot_krad = value;
+    if ($value$plusargs("snr_centi=%d", value)) sc.snr_centi_db = value;
+    if ($value$plusargs("ppm=%d", value)) sc.ppm = value;
+    if ($value$plusargs("linewidth=%d", value)) sc.linewidth_khz = value;
+    if ($value$plusargs("lo_share=%d", value)) sc.lo_share_percent = value;
+    if ($value$plusargs("rot_angle=%d", value)) sc.rot_angle_milli = value;
+    if (!$value$plusargs("slips=%d", slips)) slips = 0;
+    if (!$value$plusargs("steps=%d", steps)) steps = 0;
+    if (slips + steps != 0) place_target_events(slips, steps, 0);
+    if ($value$plusargs("tx_step=%d", value)) begin
+      if (slips + steps != 0) $fatal(1, "+tx_step comes without other events");
+      sc.tx_step_symbol.push_back(FIRST_EVENT_SUPERFRAME * SF_LEN + 30000);
+      sc.tx_step_mhz.push_back(value);
+      sc.superframes = FIRST_EVENT_SUPERFRAME + 3;
+    end
+  endfunction
+
+  // The FEC takes every beat with +no_stall, and stalls at random within its contract
+  // otherwise.
+  task automatic cover_run();
+    mon.mode = $test$plusargs("no_stall") ? READY_ALWAYS : READY_RANDOM;
+  endtask
 
   // Progress line every 4,096 clocks.
   always @(posedge clk) begin
@@ -1129,6 +1165,7 @@ module tb_top #(
         mid_traffic_datapath_reset(1);
       end
       "stall_wrap": mon.mode = READY_LIMIT;
+      "cover": cover_run();
       "foe_restart": begin
         mon.mode = READY_RANDOM;
         force_foe_restart();
