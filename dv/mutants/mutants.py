@@ -227,7 +227,8 @@ def run_one(row, build):
     target.write_text("".join(lines))
     env = {"BUILD": str(work / "build"), "JOBS": "1", "BUILD_THREADS": "1", "KEEP_BUILDS": "1",
            "TEST_CPU_LIMIT": os.environ.get("MUTANT_TIMEOUT", "600"), "PATH": os.environ["PATH"],
-           "HOME": "/tmp", "TMPDIR": "/tmp", "COVERAGE": os.environ.get("COVERAGE", "")}
+           "HOME": "/tmp", "TMPDIR": "/tmp", "COVERAGE": os.environ.get("COVERAGE", ""),
+           "CCACHE_DIR": os.environ.get("CCACHE_DIR", "/tmp/pdsp-ccache")}
     outcomes = []
     for test in row["test"].split(","):
         subprocess.run(["bash", "dv/run_tests.sh"], cwd=work, env={**env, "TESTS": test},
