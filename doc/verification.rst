@@ -1101,9 +1101,50 @@ the same data files, because ``get_coverage()`` returns 0. The step fails when:
 - a test of the run left no data (it failed, or was built without coverage),
 - a module of ``rtl/`` has no point in any run.
 
+Top-level scenarios
+^^^^^^^^^^^^^^^^^^^
+
+The top-level bins need channels and events that the directed tests of the CI set
+do not have, so the CI set holds short scenarios of the test ``cover`` for them
+(``top_cover_*``, 16 lanes, about 11 superframes each). A scenario starts from the
+quiet channel and takes its IF, CD, DGD, rotation, SNR, ppm and linewidth by
+plusarg. ``+slips`` and ``+steps`` place slips and transmit laser steps as the
+target runs do, ``+tx_step`` places one transmit step of the given size alone, and
+with ``+no_stall`` the FEC takes every beat. Each is scored like every other CI test:
+the BER bound, the erasure limit and the event outcomes, where a missed event fails
+the test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bins
+     - tests of the CI set
+   * - IF × CD
+     - one ``top_cover_<IF>_<CD>`` per pair, ``top_basic``, ``top_if_pos``,
+       ``top_if_neg``, ``top_if_pos_cd`` and ``top_if_neg_cd``
+   * - rotation × DGD
+     - the eight ``top_cover_midneg_*`` and ``top_cover_midpos_*`` scenarios and every
+       test without either
+   * - SNR, ppm, lanes
+     - ``top_cover_midneg_zero`` (11.5 dB), ``top_cover_midpos_zero`` and
+       ``top_cover_edgeneg_poslow`` (16 dB), ``top_ppm_pos``, ``top_ppm_neg``,
+       ``top_lanes80``
+   * - slip and slip on a pilot, corrected
+     - ``top_cover_low_neg``, ``top_cover_low_poslow``, ``top_cover_edgepos_neg``
+   * - laser step, corrected and flagged
+     - ``top_cover_step_small`` (120 MHz), ``top_cover_low_poshigh`` (two steps of
+       100 to 300 MHz), ``top_cover_edgeneg_neg`` (1 GHz)
+   * - FEC modes
+     - ``top_cover_edgeneg_poslow`` and ``top_cover_edgepos_poslow`` (no stall), every
+       other test (random stalls), ``top_stall_wrap`` (at the limit),
+       ``top_overflow`` (past it)
+   * - resets and resets under stall
+     - ``top_rst_stall``, ``top_dprst_stall``
+
 Exclusions are kept in ``dv/cover/exclusions.tsv``, one line each with the file,
 the line, the kind of point and the reason. The kind of an excluded bin is
-``bin`` followed by its coverpoint and bin name, and a module that only
+``bin`` followed by its coverpoint and bin name. A bin is matched by its file and
+name alone, because its line moves with every edit above its covergroup. A module that only
 instantiates others (pdsp_top, pdsp_cdc_block) is listed with the kind ``module``,
 because it has no point to measure. A point is excluded only when it
 cannot be reached by design. Every other point that no test reaches needs a test.
@@ -2115,15 +2156,14 @@ those runs, with 4 superframes scored, gave +0.38 dB, and one of 8 superframes o
 commit 5abcbf7 had the RTL leave its erased symbols out of the count, which made it
 look better than the float model.
 
-``make coverage`` has not passed, so CI still runs ``make test``. On this tree the
-tests of the CI set ran with ``COVERAGE=1`` in several runs of ``dv/run_tests.sh``,
-because the shared machine had no room for the whole of ``make coverage`` at once,
-and ``dv/cover/report.py`` read their folders together, as ``make coverage-report``
-reads one. Every unit test of the CI set passed in those runs, with the tests added
-to it here, apart from ``ingress_limits``, which then failed on the DC rounding
-fault fixed since (it passes now, without coverage). The seven 16-lane top-level
-tests passed too. The build of ``top_lanes80`` was stopped unfinished, to leave
-memory for the others, so it has no data.
+``make coverage`` does not pass yet, so CI still runs ``make test``. On the RTL of
+commit 9029495, with the testbench and test list of this tree, the tests of the CI set ran with ``COVERAGE=1`` in three runs of
+``dv/run_tests.sh``, because the shared machine had no room for the whole of ``make
+coverage`` at once: the unit and chain tests, ``top_lanes80``, and the other top-level
+tests. ``dv/cover/report.py`` read the three folders together, as ``make
+coverage-report`` reads one. Every test passed apart from ``carrier_step_cost``,
+which failed its stated flag latency (21 beats against 12 at −700 MHz) and so left
+no data. It was not run without coverage on this tree.
 
 .. list-table::
    :header-rows: 1
@@ -2133,12 +2173,12 @@ memory for the others, so it has no data.
      - branch points
      - bins
    * - acq
-     - 38 of 38 (100.0%)
-     - 56 of 56 (100.0%)
+     - 41 of 41 (100.0%)
+     - 68 of 68 (100.0%)
      - 20 of 20 (100.0%)
    * - cdc
-     - 56 of 56 (100.0%)
-     - 79 of 84 (94.0%)
+     - 89 of 92 (96.7%)
+     - 151 of 160 (94.4%)
      -
    * - cpe
      - 21 of 21 (100.0%)
@@ -2153,19 +2193,19 @@ memory for the others, so it has no data.
      - 78 of 78 (100.0%)
      - 84 of 84 (100.0%)
    * - eq
-     - 346 of 352 (98.3%)
-     - 145 of 150 (96.7%)
+     - 348 of 354 (98.3%)
+     - 153 of 158 (96.8%)
      -
    * - foe
-     - 51 of 51 (100.0%)
-     - 125 of 126 (99.2%)
+     - 56 of 56 (100.0%)
+     - 127 of 128 (99.2%)
      -
    * - frame
-     - 137 of 137 (100.0%)
-     - 177 of 182 (97.3%)
+     - 149 of 149 (100.0%)
+     - 222 of 228 (97.4%)
      - 7 of 7 (100.0%)
    * - ingress
-     - 89 of 95 (93.7%)
+     - 95 of 95 (100.0%)
      - 20 of 20 (100.0%)
      -
    * - mon
@@ -2179,31 +2219,31 @@ memory for the others, so it has no data.
    * - top
      -
      -
-     - 19 of 77 (24.7%)
+     - 76 of 77 (98.7%)
    * - tr
-     - 119 of 121 (98.3%)
-     - 98 of 106 (92.5%)
+     - 121 of 123 (98.4%)
+     - 110 of 118 (93.2%)
      -
    * - unwrap
      - 42 of 42 (100.0%)
      - 69 of 70 (98.6%)
      - 50 of 50 (100.0%)
    * - total
-     - 1,076 of 1,103 (97.6%)
-     - 974 of 1,010 (96.4%)
-     - 193 of 251 (76.9%)
+     - 1,139 of 1,163 (97.9%)
+     - 1,125 of 1,166 (96.5%)
+     - 250 of 251 (99.6%)
 
 The top-level row counts the bins of ``cg_channel``, ``cg_event`` and ``cg_stream``,
-and one more bin is excluded (no reset under stall, the empty case of the stream
-cross). Worked out from their scenarios, the top-level tests of the CI set reach at
-most 20 of the 77, the last being the 80-lane bin of ``top_lanes80``. They inject
-no slip or step, so every point of ``cg_event`` stays empty, and they run CD at zero, no DGD or rotation, the default SNR and random FEC
-stalls without a reset, so the IF × CD and rotation × DGD crosses and the stream's
-modes and resets stay empty as well. The tests meant for those bins
-(``top_random_*``, ``top_freq_step``, ``top_slip_pilot``, ``top_rst*``,
-``top_dprst*``, ``top_stall_wrap``, ``top_overflow``) run in ``make regress`` only
-and were not run with coverage. No test samples the stream group without stalls, so
-``cp_mode.no_stall`` needs a new one.
+less the excluded one (no reset under stall, the empty case of the stream cross).
+The scenarios of "Top-level scenarios" and ``top_random_3`` (a slip flagged after its
+LOS) reach every other bin but one: a slip on a pilot that is flagged. It can be
+reached, because 4 of the 84 slips on a pilot in the 16-lane target 2 runs were
+flagged at 10.7 dB and 30.5 MHz of linewidth. No short scenario has been found that
+flags one and stays within the 2% erasure limit of the CI tests. Three seeds of 18
+slips at 11 dB with the targets' linewidth flagged a slip inside an interval and a
+slip on a beat boundary, none on a pilot, and erased 2.3% to 2.9%. A slip on a pilot
+followed inside its span by an LOS would be flagged by the scoreboard's rule, as the
+slip of ``top_random_3`` is, but the ``cover`` test cannot place an LOS yet.
 
 Every unit bin is hit apart from frame's two corrections in one step, which is
 excluded: a correction sets the accepted rotation to the last reference, so the
@@ -2213,25 +2253,23 @@ and a step closes at most two intervals. Two erasures in one step are hit by
 ``carrier_snr_shift0`` and ``carrier_snr_shift15`` for unwrap's scale step and
 ``ingress_skew_limit`` for the skew register past its range.
 
-Of the points not hit, these can be reached by a test and have none yet:
+Of the 65 points not hit, these can be reached by a test and have none yet:
 
-- the clamps of ingress's DC, gain and correlation loops, reached by
-  ``ingress_limits``, which failed at the positive DC limit in that run and so left
-  no data (the DC rounding has been widened since, and the test passes, but not in a
-  coverage build),
-- mon's saturating report and narrowing arms and several of its capture and
-  counter branches,
-- the saturation arms of tr's band-edge filter and loop clamp, and unwrap's
-  statistics limit,
+- 13 line and 6 branch points of mon: its saturating report and narrowing arms and
+  several of its capture and counter branches,
+- the saturation arms of tr's band-edge filter and loop clamp, four points of tr's
+  detector and unwrap's statistics limit,
 - the saturation arms of eq's tap update, of its check's gain and of the CMA error
   scale,
+- six points of pdsp_cdc_recentre's move limits and one of the carrier search,
 - the saturation arms of the cdc functions that still end in ``return``
-  (``pdsp_cdc_coef``, ``pdsp_cdc_outbuf_round``, ``pdsp_cdc_pkg``, ``pdsp_cdc_sdf``)
-  and of tr's ``clamp``, which Verilator cannot count until those functions assign
-  their result per arm.
+  (``pdsp_cdc_coef``, ``pdsp_cdc_outbuf_round``, ``pdsp_cdc_sdf``) and of tr's
+  ``clamp``, which Verilator cannot count until those functions assign their result
+  per arm.
 
-The remaining branches of csr, foe, frame, the sine table and tr's detector were not
-examined one by one. The list of every point not hit is written to ``build/coverage.missed``.
+The remaining branches of csr, foe, frame, the sine table and unwrap were not
+examined one by one. The list of every point not hit is written to
+``build/coverage.missed``.
 
 The functions of the other units now assign their result per arm. This took eq from
 57 of 319 line points in the earlier run to 346 of 352. The top-level tests added one
