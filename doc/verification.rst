@@ -1131,6 +1131,10 @@ the test.
        ``top_lanes80``
    * - slip and slip on a pilot, corrected
      - ``top_cover_low_neg``, ``top_cover_low_poslow``, ``top_cover_edgepos_neg``
+   * - slip, flagged
+     - ``top_random_3``, whose slip lands in the reacquisition after its LOS
+   * - slip on a pilot, flagged
+     - none yet (see "Results and run notes")
    * - laser step, corrected and flagged
      - ``top_cover_step_small`` (120 MHz), ``top_cover_low_poshigh`` (two steps of
        100 to 300 MHz), ``top_cover_edgeneg_neg`` (1 GHz)
@@ -1656,6 +1660,25 @@ In the coverage run of the unit tests the costliest builds were the four csr
 testbenches (468 to 569 CPU seconds each, 40 to 46 MB of C++ at 16 and 80 lanes
 alike), the cdc and chain testbenches (556 and twice about 430) and frame (213).
 No test has been shortened yet.
+
+The coverage runs of "Results and run notes" give the figures for CI with ``make
+coverage`` in place of ``make test``. Verilator generated 1,819 MB of C++ for the
+testbenches of the CI set with coverage, 776 MB of it for the 80-lane top-level
+testbench, whose conversion alone took 650 CPU seconds and whose build peaked at
+6.8 GB (``/usr/bin/time``), against 2.8 GB without it. At the cold rate above
+the builds take about 11,100 CPU seconds, and the tests took 1,503 (760 for the unit
+and chain tests, 698 for the 30 top-level tests at 16 lanes, 45 for ``top_lanes80``),
+measured on the shared machine. With lint, elab, formal and the mutants that is about
+14,300 CPU seconds, so a cold ``.ci/run`` with coverage needs about 30 minutes of all
+eight cores, whatever the order. Its longest chain is the 80-lane build, about
+1,670 s (the conversion on one thread, then 4,080 CPU seconds over four compilers),
+and ``top_lanes80`` after it. We estimate 30 to 35 minutes on an idle eight-core
+machine from a cold cache, over the aim, and about 15 minutes from a warm one. No
+whole ``.ci/run`` with coverage has been run. Building ``top_lanes80`` with
+covergroups alone (``--coverage-user``) would shorten that chain. It has not been
+tried, and whether the 16-lane tests reach every point that it reaches is not known.
+The job count of ``.ci/run`` allows 3 GB per job, which the 80-lane build with
+coverage exceeds by about 4 GB.
 
 Targets
 -------
@@ -2242,8 +2265,8 @@ flagged at 10.7 dB and 30.5 MHz of linewidth. No short scenario has been found t
 flags one and stays within the 2% erasure limit of the CI tests. Three seeds of 18
 slips at 11 dB with the targets' linewidth flagged a slip inside an interval and a
 slip on a beat boundary, none on a pilot, and erased 2.3% to 2.9%. A slip on a pilot
-followed inside its span by an LOS would be flagged by the scoreboard's rule, as the
-slip of ``top_random_3`` is, but the ``cover`` test cannot place an LOS yet.
+placed in the reacquisition after an LOS would be flagged by the scoreboard's rule,
+as the slip of ``top_random_3`` is, but the ``cover`` test cannot place an LOS yet.
 
 Every unit bin is hit apart from frame's two corrections in one step, which is
 excluded: a correction sets the accepted rotation to the last reference, so the
