@@ -1101,9 +1101,6 @@ the same data files, because ``get_coverage()`` returns 0. The step fails when:
 - a test of the run left no data (it failed, or was built without coverage),
 - a module of ``rtl/`` has no point in any run.
 
-Top-level scenarios
-^^^^^^^^^^^^^^^^^^^
-
 The top-level bins need channels and events that the directed tests of the CI set
 do not have, so the CI set holds short scenarios of the test ``cover`` for them
 (``top_cover_*``, 16 lanes, about 11 superframes each). A scenario starts from the
@@ -2258,7 +2255,7 @@ no data. It was not run without coverage on this tree.
 
 The top-level row counts the bins of ``cg_channel``, ``cg_event`` and ``cg_stream``,
 less the excluded one (no reset under stall, the empty case of the stream cross).
-The scenarios of "Top-level scenarios" and ``top_random_3`` (a slip flagged after its
+The ``cover`` scenarios of the Coverage section and ``top_random_3`` (a slip flagged after its
 LOS) reach every other bin but one: a slip on a pilot that is flagged. It can be
 reached, because 4 of the 84 slips on a pilot in the 16-lane target 2 runs were
 flagged at 10.7 dB and 30.5 MHz of linewidth. No short scenario has been found that
