@@ -2183,7 +2183,9 @@ coverage`` at once: the unit and chain tests, ``top_lanes80``, and the other top
 tests. ``dv/cover/report.py`` read the three folders together, as ``make
 coverage-report`` reads one. Every test passed apart from ``carrier_step_cost``,
 which failed its stated flag latency (21 beats against 12 at −700 MHz) and so left
-no data. It was not run without coverage on this tree.
+no data. Without coverage it passes on the same tree, with 11 beats at ±700 MHz, so
+its outcome depends on the build, through the random initial state or the stimulus,
+and that has not been traced.
 
 .. list-table::
    :header-rows: 1

@@ -254,7 +254,7 @@ plan's "Results and run notes" gives the runs behind these lines.
 - `make coverage` is not in CI, because no test of the CI set flags a slip on a pilot (one of 251 bins), although lines (97.9%) and branches (96.5%) pass over the CI set, read from three runs rather than one `make coverage`.
 - Built for coverage, the 80-lane top-level testbench takes 6.8 GB in Verilator, beyond the 3 GB per job that `.ci/run` allows, and a cold `.ci/run` with coverage is estimated at 30 to 35 minutes on eight cores, over the aim.
 - `top_cover_low_poslow_snr_low` (known) erases 16% of its payload against 2% at 11.5 dB with six slips, because the first superframe that frame delivers is 93% erased, and the cause is not traced.
-- `carrier_step_cost` failed in a coverage build (foe's step flag 21 beats after a −700 MHz step, against the stated 12), and it was not run without coverage on this tree.
+- `carrier_step_cost` passes without coverage (foe's step flag 11 beats after a ±700 MHz step, against the stated 12) and fails when built with coverage (21 beats after −700 MHz), so its outcome depends on the build's random initial state or stimulus and its margin is one beat. `make coverage` fails on it until that is traced.
 - The saturation arms of the cdc functions and of tr's loop clamp still end in `return`, which Verilator never counts, so their coverage is unknown.
 - `.ci/run` took 20 minutes on eight cores from a compiler cache that it had just installed, but that figure leaves out `make coverage`, which does not pass.
 - `make elab` reads the whole builds at 4 lanes and 64 points only, pdsp_cpe (5.7 GB) is left out of `ELAB_UNITS`, and pdsp_eq and pdsp_cdc are not read alone at full size, all for memory.
