@@ -601,7 +601,8 @@ and the loss of lock.
        oscillator, slips on two pilots in superframes 7 and 8, the programmed
        dispersion moved by 300 ps/nm towards zero in tracking. The superframe that
        the retune enters and the next one are left out of the BER and erasure
-       figures, because the equalizer adapts anew there
+       figures, because foe flags the beats that follow the new bank and frame
+       erases them (see the run notes)
      - err_power and sig_power equal the testbench's own arithmetic of the
        monitor section, with the 5-clock delay of the amplitude update, in every
        window, cd_num, cd_den and dgd_num equal its tap moments at one fixed
@@ -631,31 +632,49 @@ earlier stage is held or the scan runs.
 
 The monitor tests take every expected figure from the formulas of the monitor
 section's "Accuracy" and its bounds as written: the EVM SNR from 1.0 dB below to
-0.3 dB above the expected reading, the growth of ``cd_num / cd_den`` within ±30% of
-the formula for 300 ps/nm, the DGD figure within τ/T + 0.15 + \|skew\| symbols and
-FOE_FREQ within 4·``fast_thresh`` of the offset or its alias. The EVM model applies
-the amplitude update to the errors of beats that reach the monitor 5 clocks or more
-after it, as the section states.
+0.3 dB above the expected reading, the growth of ``cd_num / cd_den`` within −30% and
++30% of the formula for 300 ps/nm (+50% with a skew of ±1 or ±2, and a failure with a
+larger skew, for which the section gives no figure), the DGD figure within
+τ/T + 0.15 + \|skew\| symbols and FOE_FREQ within 4·``fast_thresh`` of the offset or
+its alias. The EVM model applies the amplitude update to the errors of beats that
+reach the monitor 5 clocks or more after it, as the section states.
 
-With the alias check, ``top_mon_figures`` and ``top_mon_figures_1`` pass on the
-RTL of commit f3638ea, and FOE_FREQ reads 430, −3,226 and 5,372 at the three points
-against 429.7, −3,223.1 and 5,371.8 for the offset itself. The tap spread grows by
-1.97, 1.91 and 1.96 against 1.68 (at most +18%), the EVM SNR reads 14.66, 11.74 and
-15.97 dB against 15.08, 11.54 and 15.91 dB, and the DGD figure reads −0.01, 0.04
-and −1.12 symbols against bounds of 0.15, 0.64 and 2.37 (skew 1 at the third
-point).
+The monitor tests judge the BER bound of the CI tests (ideal QPSK 2 dB below the
+channel's Es/N0) by the count of bit errors. Read as a ratio, a bound fails a
+receiver that meets it whenever the run expects less than about one error at the
+bound. At the third point the bound is 2.7e-7 and the 1.54 million bits scored
+expect 0.42 errors at it, so a receiver exactly at the bound shows an error, and
+fails the ratio, in 34% of runs. The test therefore fails when the count exceeds the
+largest count that a receiver exactly at the bound exceeds with a probability of at
+most 10⁻³ (Poisson, with the bound times the scored bits as its mean). The test
+sets the allowance before the last superframes are scored and counts them whole,
+which can only lower it. That allows
+3 errors in the 1.54 million bits of the third point, and where the bound expects
+thousands of errors the allowance lies a few percent above it (a limit of 2.52e-3
+against the bound of 2.41e-3 at the second point). The bound itself applies
+at all three points. By the monitor section's formula the oscillator's term through
+the dispersion and the phase walk cost about 1 dB of the 2 dB at the third point
+(0.0059 and 0.0003 beside a noise of 0.0251) and 0.6 dB at the second (0.0117 and
+0.0003 beside 0.079). The other CI tests still read the bound as a ratio, with the
+same weakness where a run expects less than one error.
 
-``top_mon_figures_2`` stays known. In that run it failed on the scoreboard's BER
-bound alone, with 1 bit error in 1,543,752 bits (superframe 4, before the retune)
-against the bound of ideal QPSK at 14 dB (2.7e-7), which fails on any single error
-at that length. On an earlier tree it failed on the growth of the tap spread
-instead, 2.20 against 1.68 ± 30% with a skew of 2 symbols between the outputs.
-The section's own MMSE computation (``tap_growth.py`` with 16 dB, 40 ps, 300 ps/nm
-and a skew of 2) gives 1.82 to 2.06 over its four DGD axes before any adaptation
-noise, up to 23% above the formula. So with a skew of 2 the ±30% is not backed by
-the section's own analysis, and it is the section's accuracy statement, not the
-test, that must change, for example with a bound that grows with the skew as the
-DGD bound does. Neither bound is eased here.
+On commit 9029495 ``top_mon_figures`` and ``top_mon_figures_1`` pass and
+``top_mon_figures_2`` fails on the BER ratio alone, with 1 bit error in 1,543,752
+bits (superframe 4, before the retune), as it did on commit f3638ea. FOE_FREQ reads
+430, −3,214 and 5,372 at the three points against 429.7, −3,223.1 and 5,371.8 for
+the offset itself, the EVM SNR reads 14.66, 11.74 and 15.97 dB against 15.08, 11.54
+and 15.91 dB, and the DGD figure reads −0.01, 0.03 and −1.12 symbols against bounds
+of 0.15, 0.64 and 2.37 (skew 1 at the third point). The tap spread grows by 1.97,
+2.15 and 1.96 against 1.68, that is +18%, +28% and +17%, where the section's
+computation gives +3% to +5%, −3% to −1% and +10% to +28% for skews of 0, 0 and 1.
+At the first two points the growth lies 13% and 29% above the computed range, and at
+the second point the taps before the retune are narrower than the Wiener solution
+(``cd_num / cd_den`` of 0.92 against 1.56). Neither is traced. The second point
+passes its +30% with 1% to spare, and on commit f3638ea it grew by 1.91. On an
+earlier tree the third point grew by 2.20 (+31%) with a skew of 2, which failed the
+±30% of that time and lies inside the +50% that the section now gives with a skew.
+The DGD orientation is drawn at random by the channel generator, so the DGD check is
+a bound only.
 
 Run options
 -----------
@@ -1406,21 +1425,21 @@ chain_header_miss                pass           877acbf
 chain_slip_two_80                pass           877acbf
 chain_step_sweep                 pass           877acbf
 chain_step_sweep_80              pass           877acbf
-top_acq_scan_pos                 pass           877acbf
-top_acq_scan_pos_tx              pass           877acbf
+top_acq_scan_pos                 pass           9029495
+top_acq_scan_pos_tx              pass           9029495
 top_acq_los                      pass           877acbf
 top_acq_diverge                  pass           877acbf
 top_acq_frame_loss               pass           877acbf
 top_acq_cma_watchdog             fail           877acbf
 top_acq_alias                    pass           877acbf
 top_mon_capture                  pass           877acbf
-top_acq_scan_neg                 pass           877acbf
-top_acq_scan_neg_tx              pass           877acbf
-top_acq_scan_sweep_m20000        pass           877acbf
-top_acq_scan_sweep_m12000        pass           877acbf
-top_acq_scan_sweep_0             pass           877acbf
-top_acq_scan_sweep_p7000         pass           877acbf
-top_acq_scan_sweep_p20000        pass           877acbf
+top_acq_scan_neg                 pass           9029495
+top_acq_scan_neg_tx              pass           9029495
+top_acq_scan_sweep_m20000        pass           9029495
+top_acq_scan_sweep_m12000        pass           9029495
+top_acq_scan_sweep_0             pass           9029495
+top_acq_scan_sweep_p7000         pass           9029495
+top_acq_scan_sweep_p20000        pass           9029495
 top_acq_timing_watchdog          pass           877acbf
 top_acq_freq_watchdog            pass           877acbf
 top_acq_dd_watchdog              pass           877acbf
@@ -2347,28 +2366,41 @@ ingress have landed, and only the tests named below have run again.
   0.19, so their float bound tests nothing. ``top_random_far_80`` has not run
   since commit 5abcbf7, and ``top_random_80_10`` and ``top_random_far_80_11`` have
   no recorded result.
-- ``top_acq_scan_pos`` keeps its channel with half of the 3.05 MHz linewidth in the
-  oscillator, whose noise through the dispersion compensation leaves an error floor
-  at ±20,000 ps/nm. Its scan ends at +20,000 ps/nm exactly. The 126 erased symbols
-  that fail it were traced to lone disagreeing references on transmit Y, each of
-  which erases the two intervals beside it, with no step mark, move, missed header,
-  cdc swap or stage change near them. Transmit Y had 2 reference errors in 3,072
-  against a payload symbol error rate of about 2.3e-5, which two events cannot
-  settle. ``top_acq_scan_pos_tx`` and ``top_acq_scan_neg_tx`` run the same scans
-  with the linewidth on the transmit laser.
-- ``top_mon_figures_2`` failed on commit c55985f (RTL of commit f3638ea) on the
-  scoreboard's BER bound alone: 1 bit error in 1,543,752 bits against the bound
-  of ideal QPSK at 14 dB (2.7e-7), which any single error at that length exceeds.
-  Its tap spread grew by 1.96 with a skew of 1, within 1.68 ± 30%. On an earlier
-  tree it failed on the tap spread, 2.20 with a skew of 2, where the 15-tap MMSE
-  equalizer of its channel grows by 1.82 to 2.08 (computed), so the monitor
-  section's ±30% is not backed with that skew (see "Sequencer and monitor tests").
-  The DGD orientation is drawn at random by the channel generator, so its DGD
-  check is a bound only. In that run the superframe that the 300 ps/nm retune
-  enters erased 3,412, 6,600 and 2,995 symbols at the three points while the
-  equalizer adapted to the new residual. Which unit raised those erasures was not
-  traced, and the test leaves that superframe and the next out of its BER and
-  erasure figures.
+- The nine scan tests pass on commit 9029495. Every scan ends on the channel's
+  dispersion exactly (±20,000 for the four range scans, −20,000, −12,000, 0,
+  +7,000 and +20,000 ps/nm for the sweep), cdc uses the result, and no scored
+  superframe carries a wrong run. After the commit of MON_CTRL the two scored
+  superframes carry no erasure in all four range scans. With half of the 3.05 MHz
+  linewidth in the oscillator, ``top_acq_scan_pos`` and ``top_acq_scan_neg`` deliver
+  at a BER of 1.5e-5 and 1.9e-5 against a bound of 3.4e-5, and with the linewidth on
+  the transmit laser the ``_tx`` runs make 1 and 2 bit errors in 1,287,720 bits.
+- ``top_acq_scan_pos`` keeps its known mark although it passes here. Its channel
+  puts half of the linewidth in the oscillator, whose noise through the dispersion
+  compensation leaves an error floor at ±20,000 ps/nm, and the two superframes after
+  the commit must carry no erasure. That criterion is stricter than the sequencer
+  section, which asks that a commit never writes the scan result, so that the
+  dispersion in use, the stage and frame lock stay as they were. A lone disagreeing reference erases the two
+  intervals beside it whatever the commit does, and at the symbol error rate of
+  this run (about 3e-5) the 4,088 references of two superframes hold one in about
+  one run in nine. The run that failed on an earlier tree erased 126 symbols in this
+  way, with no step mark, move, missed header, cdc swap or stage change near them.
+  The ``_tx`` variants run the same scans on the channel of the targets, where the
+  criterion tests the commit alone.
+- The erasure that the 300 ps/nm retune of ``top_mon_figures`` causes was traced on
+  commit 9029495 with ``+trace``, which prints the equalizer's whole-position tap
+  moves, frame's slip and erasing decisions and every erased run of 64 symbols or
+  more at frame's output from the retune on. At all three points cdc takes the new
+  bank 148 to 153 clocks after the commit, and about 120 clocks later foe's step flag is
+  set on the beats entering frame for 8 to 44 clocks. Frame then erases every
+  interval on both transmit polarizations for 85 to 108 clocks, a run of 1,356 to
+  2,343 symbols per output (2,060 and 1,356 at the first point, 2,023 and 2,343 at
+  the second, 1,880 and 1,624 at the third). No tap move of the equalizer, lock loss
+  or restart comes with it. The erasure is frame's step erasure, the reach of
+  ``R·LANES`` symbols before the rising mark and the hold decisions after it. The
+  errors table of the specification says that the equalizer and the carrier path
+  ride through a small retune during traffic, and a retune moves no carrier, so
+  none of foe's flag conditions should hold. Which of them fires was not traced,
+  because foe's internals are outside the testbench's view.
 
 Targets
 ~~~~~~~

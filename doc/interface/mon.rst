@@ -126,22 +126,51 @@ centroid of the taps in place and raises cd_num / cd_den by its group-delay spre
 
 with λ = 1,550 nm, T the symbol period and f_rms the RMS frequency of the raised-cosine
 power spectrum of the channel's roll-off (8.83 GHz for 0.1 at 30.5 GBaud). A residual of
-300 ps/nm raises it by 1.68. The growth against the same channel at zero residual
-holds within ±30%, for the equalizer's response differs from the matched filter in
-the roll-off band and its tails are cut at ±7 taps. A residual above about 600 ps/nm
-overflows the 15 taps and reads low.
+300 ps/nm raises it by 1.68. Against the same channel at zero residual the growth lies
+within −30% and +30% of the formula when frame reports no skew between the outputs,
+and within −30% and +50% with a skew of ±1 or ±2 symbols. A larger skew, or a residual
+above about 600 ps/nm, takes the taps past their ends, and the figure is then not
+specified.
 
-We computed the 15-tap MMSE equalizer of the channel, the Wiener solution for the
-root-raised-cosine response with its DGD and residual (``tap_growth.py`` in the
-monitor's testbench folder, arguments SNR, DGD, residual and skew). With both
-outputs centred, 300 ps/nm raises cd_num / cd_den by 1.70 at 14 dB without DGD, 1.63
-at 11 dB with 16 ps and 1.82 at 16 dB with 40 ps, within 8% of the formula. A skew
-puts the filters of each output off the centre, so the DGD paths come nearer the
-ends of the taps and the cut tails raise the growth. At 16 dB and 40 ps it is 1.82
-to 1.97 with a skew of ±1 and 1.82 to 2.08 with ±2, up to 24% above the formula,
-depending on the DGD axis. The adaptive equalizer adds its own error to that of the
-MMSE solution, so the ±30% leaves less room with a skew. These figures were
-computed, not measured.
+The bounds come from the 15-tap Wiener equalizer of the channel (``tap_growth.py`` in
+the monitor's testbench folder, arguments SNR, DGD, residual and update count). It
+models the root-raised-cosine response with its DGD on four axes, the cubic
+interpolator of pdsp_tr averaged over its fraction, both tap phases that the timing
+ambiguity leaves (symbol centres on the centre tap or one tap later) and the skew
+split between the two outputs. The equalizer's tails are cut at ±7 taps, and a skew
+or a DGD path off the centre cuts one side more, which raises the growth. The computed
+growth lies against the formula as follows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - channel
+     - no skew
+     - skew ±1
+     - skew ±2
+   * - 14 dB, no DGD
+     - +3% to +5%
+     - +4% to +10%
+     - +6% to +10%
+   * - 11 dB, 16 ps
+     - −3% to −1%
+     - −2% to +1%
+     - −3% to +2%
+   * - 16 dB, 40 ps
+     - +9% to +11%
+     - +10% to +28%
+     - +7% to +27%
+
+The figures include the LMS noise of the equalizer at its reset step (``mu_dd_shift``
+of 9, with the input at the ingress gain target of 4,096 per component), which puts
+μ·J_min/2 on every one of the 60 taps. That raises both readings alike, and the
+growth falls by less than 1%. The slowest mode of the tap update has a time constant
+of 1,900 to 5,400 update terms at these points, so the growth read 20,000 terms after
+the retune (40,000 symbols at 16 lanes and 200,000 at 80 lanes, with 8 update lanes)
+is within 0.5% of its settled value. The bounds leave about 20% above the worst
+computed case for what the computation leaves out, such as quantization, the phase
+window's share in the DD error and cdc's mask and taper. These figures were computed,
+not measured.
 
 *DGD.* dgd_num / dgd_den reads n·τ/T, with τ the DGD and n (−1 to 1) the projection
 of the principal state on the axis of the two outputs, which the channel sets. Its

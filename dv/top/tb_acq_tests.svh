@@ -48,7 +48,9 @@
   localparam real MON_WALK = 0.424;  // phase-walk variance of the window per unit
   localparam real MON_EVM_LOW = 1.0;  // dB the EVM SNR may read below the table
   localparam real MON_EVM_HIGH = 0.3;  // dB it may read above
-  localparam real MON_CD_TOLERANCE = 0.3;  // relative, on the growth of cd_num / cd_den
+  localparam real MON_CD_LOW = 0.3;  // relative, below the growth of cd_num / cd_den
+  localparam real MON_CD_HIGH = 0.3;  // relative, above it, with no skew
+  localparam real MON_CD_HIGH_SKEW = 0.5;  // with a skew of 1 or 2 symbols
   localparam real MON_DGD_TOLERANCE = 0.15;  // symbols
 
   // EVENT LOG
@@ -1619,6 +1621,77 @@
     end
   end
 
+  // RETUNE TRACE
+  // With +trace, from the retune on: whole-position tap moves of the equalizer, its DD
+  // mode, frame's slip and erasure decisions, and every run of erased symbols that leaves
+  // frame.
+  bit mon_trace_on;
+  logic signed [15:0] mon_tap_last[4][MON_TAPS][2];
+  int mon_run_length[2];
+  longint mon_run_from[2];
+  logic mon_dd_last;
+
+  function automatic bit mon_taps_moved(int shift);
+    bit any;
+    int source;
+    any = 0;
+    for (int f = 0; f < 4; f++) begin
+      for (int n = 0; n < MON_TAPS; n++) begin
+        source = n - shift;
+        if (source < 0 || source >= MON_TAPS) begin
+          if (dut.eq_taps[f][n].re != 0 || dut.eq_taps[f][n].im != 0) return 0;
+        end else begin
+          if (dut.eq_taps[f][n].re != mon_tap_last[f][source][0] ||
+              dut.eq_taps[f][n].im != mon_tap_last[f][source][1])
+            return 0;
+          if (mon_tap_last[f][source][0] != 0 || mon_tap_last[f][source][1] != 0) any = 1;
+        end
+      end
+    end
+    return any;
+  endfunction
+
+  function automatic void mon_trace_erased(int pol, bit erased, bit kept);
+    if (!kept) return;
+    if (erased) begin
+      if (mon_run_length[pol] == 0) mon_run_from[pol] = cycle;
+      mon_run_length[pol]++;
+    end else if (mon_run_length[pol] != 0) begin
+      if (mon_run_length[pol] >= 64)
+        $display("mon trace %0d: %0d symbols erased on output %0d from clock %0d", cycle,
+                 mon_run_length[pol], pol, mon_run_from[pol]);
+      mon_run_length[pol] = 0;
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (ENABLE_MON && test_name == "mon_figures" && mon_trace_on && dut.unit_rst_n) begin
+      for (int shift = -3; shift <= 3; shift++)
+      if (shift != 0 && mon_taps_moved(shift))
+        $display("mon trace %0d: equalizer taps moved by %0d positions", cycle, shift);
+      if (dut.status.eq.dd !== mon_dd_last)
+        $display("mon trace %0d: equalizer DD %0d", cycle, dut.status.eq.dd);
+      mon_dd_last = dut.status.eq.dd;
+      for (int pol = 0; pol < 2; pol++) begin
+        if (dut.status.frame.slip[pol] != 0 || dut.status.frame.erased[pol] != 0)
+          $display("mon trace %0d: frame tx %0d slip decisions %0d, erasing decisions %0d", cycle,
+                   pol, dut.status.frame.slip[pol], dut.status.frame.erased[pol]);
+      end
+      if (dut.frame_valid) begin
+        for (int i = 0; i < LANES; i++) begin
+          mon_trace_erased(0, dut.frame_x[i].erase, dut.frame_x[i].keep);
+          mon_trace_erased(1, dut.frame_y[i].erase, dut.frame_y[i].keep);
+        end
+      end
+      for (int f = 0; f < 4; f++) begin
+        for (int n = 0; n < MON_TAPS; n++) begin
+          mon_tap_last[f][n][0] = dut.eq_taps[f][n].re;
+          mon_tap_last[f][n][1] = dut.eq_taps[f][n].im;
+        end
+      end
+    end
+  end
+
   // Mean of cd_num / cd_den and dgd_num / dgd_den over reports read by APB.
   task automatic mon_read_taps(int reports, output real cd_spread, output real dgd);
     bit [31:0] num;
@@ -1760,6 +1833,27 @@
     end
   endfunction
 
+  // Largest count of bit errors that a receiver exactly at the BER bound exceeds with a
+  // probability of at most MON_BER_RISK (Poisson), summed in logs so that a long run does
+  // not underflow.
+  localparam real MON_BER_RISK = 1.0e-3;
+
+  function automatic longint mon_error_allowance(real expected);
+    real log_term;
+    real below;
+    longint count;
+    if (expected <= 0.0) return 0;
+    log_term = -expected;
+    below = $exp(log_term);
+    count = 0;
+    while (1.0 - below > MON_BER_RISK) begin
+      count++;
+      log_term += $ln(expected / real'(count));
+      below += $exp(log_term);
+    end
+    return count;
+  endfunction
+
   task automatic mon_figures_test();
     bit [31:0] value;
     bit [31:0] slips;
@@ -1775,6 +1869,7 @@
     real snr_db;
     real evm_expected;
     real cd_growth;
+    real cd_high;
     real dgd_bound;
     int skew;
     longint err_power;
@@ -1784,6 +1879,8 @@
     longint erased_from;
     longint erased_to;
     bit erased_seen;
+    longint allowance;
+    longint final_bits;
 
     // Every check below runs, and the failures are counted at the end of the test.
     sb.collect = 1;
@@ -1798,6 +1895,9 @@
                                                                       MON_RETUNE)))));
     acq_commit();
     retune_superframe = int'(input_symbol() / SF_LEN);
+    mon_trace_on = trace;
+    if (trace)
+      $display("mon trace %0d: retune committed in superframe %0d", cycle, retune_superframe);
     acq_wait_scored(sb.superframes + 1);
     mon_read_taps(8, cd_after, dgd_after);
     mon_filter_report("after");
@@ -1811,9 +1911,14 @@
       sb.fail($sformatf("DGD figure %0.3f and %0.3f symbols beyond %0.3f", dgd, dgd_after,
                         dgd_bound));
     cd_growth = mon_cd_expected(MON_RETUNE);
-    $display("mon: tap spread grew by %0.3f, %0.3f expected for %0d ps/nm", cd_after - cd_before,
-             cd_growth, MON_RETUNE);
-    if ((cd_after - cd_before - cd_growth) ** 2 > (MON_CD_TOLERANCE * cd_growth) ** 2)
+    cd_high = (skew == 0) ? MON_CD_HIGH : MON_CD_HIGH_SKEW;
+    $display("mon: tap spread grew by %0.3f, %0.3f expected for %0d ps/nm, %0.3f to %0.3f allowed",
+             cd_after - cd_before, cd_growth, MON_RETUNE, (1.0 - MON_CD_LOW) * cd_growth,
+             (1.0 + cd_high) * cd_growth);
+    if (skew > 2 || skew < -2)
+      sb.fail($sformatf("skew of %0d symbols, beyond the monitor section's accuracy", skew));
+    if (cd_after - cd_before < (1.0 - MON_CD_LOW) * cd_growth ||
+        cd_after - cd_before > (1.0 + cd_high) * cd_growth)
       sb.fail($sformatf("tap spread grew by %0.3f with %0d ps/nm of residual, %0.3f expected",
                         cd_after - cd_before, MON_RETUNE, cd_growth));
 
@@ -1888,4 +1993,15 @@
     if (!erased_seen) sb.fail("MON_ERASED differs from frame's output");
     mon_leave_out(retune_superframe);
     if (mon_erased_count == 0) sb.fail("no erased symbol left frame");
+
+    // BER bound as a count
+    // The final check still scores need_superframes more, and maybe one that ends in the
+    // same clock. They are counted whole here, so the allowance can only come out lower
+    // than that of the bits finally scored.
+    final_bits = sb.bits + longint'(need_superframes + 1) * 4 * PAYLOAD_PER_SF;
+    allowance = mon_error_allowance(sc.ber_bound * real'(final_bits));
+    $display("mon: BER bound %0.3e, %0.2f errors expected at it in at most %0d bits, %0d allowed",
+             sc.ber_bound, sc.ber_bound * real'(final_bits), final_bits, allowance);
+    if (real'(allowance) / real'(final_bits) > ber_limit)
+      ber_limit = real'(allowance) / real'(final_bits);
   endtask
