@@ -676,6 +676,11 @@ earlier tree the third point grew by 2.20 (+31%) with a skew of 2, which failed 
 The DGD orientation is drawn at random by the channel generator, so the DGD check is
 a bound only.
 
+With the count rule and the bounds of the section as they now stand, the three tests
+pass on commit 70af79a with the same figures. The third point allows 3 errors in its
+1,543,752 bits and makes 1, and its tap spread grows by 1.96 against a limit of 2.52
+with its skew of 1.
+
 Run options
 -----------
 
@@ -1448,9 +1453,9 @@ top_acq_frame_escalation         pass           877acbf
 top_acq_scan_hold                fail           877acbf
 top_acq_los_skip                 fail           877acbf
 top_acq_commit                   fail           877acbf
-top_mon_figures                  pass           877acbf
-top_mon_figures_1                pass           877acbf
-top_mon_figures_2                known failure  877acbf
+top_mon_figures                  pass           70af79a
+top_mon_figures_1                pass           70af79a
+top_mon_figures_2                pass           70af79a
 tr_det_exact                     pass           877acbf
 tr_det_average                   pass           877acbf
 csr_regs_16                      pass           877acbf
