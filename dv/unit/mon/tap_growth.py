@@ -14,8 +14,8 @@ which is the half-symbol ambiguity that the timing recovery leaves to the equali
 Beside the Wiener taps it prints the expected tap moments of the adaptive equalizer
 with the reset step of the equalizer section: the LMS tap noise mu*Jmin/2 on every tap,
 and the taps after a given number of update terms from the solution without the
-residual. The noise is taken white at the taps, and the interpolator is left out at
-the fraction 0 option.
+residual. The noise is taken white at the taps, and --no-interpolator leaves the
+interpolator out.
 
 Usage: tap_growth.py [snr_db dgd_ps residual_ps_nm updates [--no-interpolator]]
 """
