@@ -2393,8 +2393,8 @@ ingress have landed, and only the tests named below have run again.
   criterion tests the commit alone.
 - The erasure that the 300 ps/nm retune of ``top_mon_figures`` causes was traced on
   commit 9029495 with ``+trace``, which prints the equalizer's whole-position tap
-  moves, frame's slip and erasing decisions and every erased run of 64 symbols or
-  more at frame's output from the retune on. At all three points cdc takes the new
+  moves, foe's estimate, frame's slip and erasing decisions and every erased run of
+  64 symbols or more at frame's output from the retune on. At all three points cdc takes the new
   bank 148 to 153 clocks after the commit, and about 120 clocks later foe's step flag is
   set on the beats entering frame for 8 to 44 clocks. Frame then erases every
   interval on both transmit polarizations for 85 to 108 clocks, a run of 1,356 to
@@ -2404,8 +2404,14 @@ ingress have landed, and only the tests named below have run again.
   ``R·LANES`` symbols before the rising mark and the hold decisions after it. The
   errors table of the specification says that the equalizer and the carrier path
   ride through a small retune during traffic, and a retune moves no carrier, so
-  none of foe's flag conditions should hold. Which of them fires was not traced,
-  because foe's internals are outside the testbench's view.
+  none of foe's flag conditions should hold. foe's estimate moves by at most 2 steps
+  in the 2,000 clocks after the commit at the first point (422 to 424, the channel at
+  429.7), so no update took an innovation above the step level, and the estimate
+  never reached the range limit. The flag therefore comes from the beat's own mean
+  difference or from the step detector, both taken on the coarse angles of single
+  beats or short windows, which the new residual disturbs until the equalizer has
+  adapted. Which of the two fires was not traced, because foe's internals are
+  outside the testbench's view.
 
 Targets
 ~~~~~~~

@@ -1623,13 +1623,16 @@
 
   // RETUNE TRACE
   // With +trace, from the retune on: whole-position tap moves of the equalizer, its DD
-  // mode, frame's slip and erasure decisions, and every run of erased symbols that leaves
-  // frame.
+  // mode, foe's estimate for the first MON_TRACE_FREQ clocks, frame's slip and erasure
+  // decisions, and every run of erased symbols that leaves frame.
+  localparam int MON_TRACE_FREQ = 2000;
   bit mon_trace_on;
   logic signed [15:0] mon_tap_last[4][MON_TAPS][2];
   int mon_run_length[2];
   longint mon_run_from[2];
   logic mon_dd_last;
+  int mon_freq_last;
+  longint mon_trace_from;
 
   function automatic bit mon_taps_moved(int shift);
     bit any;
@@ -1672,6 +1675,9 @@
       if (dut.status.eq.dd !== mon_dd_last)
         $display("mon trace %0d: equalizer DD %0d", cycle, dut.status.eq.dd);
       mon_dd_last = dut.status.eq.dd;
+      if (int'(dut.status.foe.freq) != mon_freq_last && cycle < mon_trace_from + MON_TRACE_FREQ)
+        $display("mon trace %0d: FOE freq %0d", cycle, int'(dut.status.foe.freq));
+      mon_freq_last = int'(dut.status.foe.freq);
       for (int pol = 0; pol < 2; pol++) begin
         if (dut.status.frame.slip[pol] != 0 || dut.status.frame.erased[pol] != 0)
           $display("mon trace %0d: frame tx %0d slip decisions %0d, erasing decisions %0d", cycle,
@@ -1896,6 +1902,7 @@
     acq_commit();
     retune_superframe = int'(input_symbol() / SF_LEN);
     mon_trace_on = trace;
+    mon_trace_from = cycle;
     if (trace)
       $display("mon trace %0d: retune committed in superframe %0d", cycle, retune_superframe);
     acq_wait_scored(sb.superframes + 1);
