@@ -2404,8 +2404,8 @@ ingress have landed, and only the tests named below have run again.
   ``R·LANES`` symbols before the rising mark and the hold decisions after it. The
   errors table of the specification says that the equalizer and the carrier path
   ride through a small retune during traffic, and a retune moves no carrier, so
-  none of foe's flag conditions should hold. foe's estimate moves by at most 2 steps
-  in the 2,000 clocks after the commit at the first point (422 to 424, the channel at
+  none of foe's flag conditions should hold. foe's estimate moves by at most 4 steps
+  in the 2,000 clocks after the commit at the first point (422 to 426, the channel at
   429.7), so no update took an innovation above the step level, and the estimate
   never reached the range limit. The flag therefore comes from the beat's own mean
   difference or from the step detector, both taken on the coarse angles of single
