@@ -62,6 +62,7 @@ module pdsp_csr
   localparam logic [PADDR_W-1:0] ADDR_FOE_GAIN = 12'h150;
   localparam logic [PADDR_W-1:0] ADDR_FOE_THRESH = 12'h154;
   localparam logic [PADDR_W-1:0] ADDR_FOE_LOCK = 12'h158;
+  localparam logic [PADDR_W-1:0] ADDR_FOE_FOLLOW = 12'h15C;
   localparam logic [PADDR_W-1:0] ADDR_UNWRAP = 12'h160;
   localparam logic [PADDR_W-1:0] ADDR_FRAME = 12'h170;
   localparam logic [PADDR_W-1:0] ADDR_FRAME_LOC = 12'h174;
@@ -184,6 +185,7 @@ module pdsp_csr
     value.foe.lock_on = ANGLE_W'(40);
     value.foe.lock_off = ANGLE_W'(56);
     value.foe.step_thresh = ANGLE_W'(64);
+    value.foe.follow_level = '0;
     value.unwrap.snr_shift = 4'd8;
     value.unwrap.llr_target = LLR_W'(64);
     value.frame.hdr_thresh = 8'd96;
@@ -323,6 +325,7 @@ module pdsp_csr
         rd_word[ANGLE_W-1:0] = shadow_r.foe.lock_on;
         rd_word[16+:ANGLE_W] = shadow_r.foe.lock_off;
       end
+      ADDR_FOE_FOLLOW: rd_word[ANGLE_W-1:0] = shadow_r.foe.follow_level;
       ADDR_UNWRAP: begin
         rd_word[3:0]  = shadow_r.unwrap.snr_shift;
         rd_word[15:8] = shadow_r.unwrap.llr_target;
@@ -493,6 +496,7 @@ module pdsp_csr
           shadow_nxt.foe.lock_on  = wr_word[ANGLE_W-1:0];
           shadow_nxt.foe.lock_off = wr_word[16+:ANGLE_W];
         end
+        ADDR_FOE_FOLLOW: shadow_nxt.foe.follow_level = wr_word[ANGLE_W-1:0];
         ADDR_UNWRAP: begin
           shadow_nxt.unwrap.snr_shift  = wr_word[3:0];
           shadow_nxt.unwrap.llr_target = wr_word[15:8];

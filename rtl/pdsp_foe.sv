@@ -73,9 +73,12 @@ module pdsp_foe
   logic cand_restart_r;
   logic cand_settled_r;
   logic cand_step_r;
+  logic cand_far_r;  // the measurement lies beyond follow_level from the episode's base
   logic cand_valid_r;
   logic fifo_push_to_empty;
+  logic signed [EST_W:0] follow_limit;
 
+  assign follow_limit = (EST_W + 1)'(i_cfg.follow_level) <<< 10;
   assign fifo_push_to_empty = fifo_push && fifo_count_r == 0;
 
   // ACCEPT AND COMMIT
@@ -147,6 +150,30 @@ module pdsp_foe
     end
   end
 
+  // QUIET FOLLOWING
+  // With follow_level set, a settling episode flags its beats only once a measurement lies
+  // beyond that level from the estimate held before the episode. Reset and restarts always
+  // flag, because the estimate then starts from zero.
+  logic signed [EST_W-1:0] base_r;  // estimate before the episode
+  logic loud_r;
+  logic loud_beat;
+  logic settle_flag;
+
+  assign loud_beat   = bound_restart || (commit ? (settling_r && loud_r) || cand_far_r : loud_r);
+  assign settle_flag = settling_beat && (i_cfg.follow_level == '0 || loud_beat);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      loud_r <= 1'b1;
+      base_r <= '0;
+    end else if (i_restart) begin
+      loud_r <= 1'b1;
+    end else begin
+      loud_r <= loud_beat;
+      if (commit && !settling_r) base_r <= est_r;
+    end
+  end
+
   // CORDIC BANK
   logic [SYMBOLS-1:0][Z_W-1:0] coarse_angle;
   logic [SYMBOLS-1:0][Z_W-1:0] fine_angle;
@@ -194,7 +221,7 @@ module pdsp_foe
     tag_pipe <= {tag_pipe[PIPE-2:0], i_tag};
     move_pipe <= {move_pipe[PIPE-2:0], i_move};
     freq_pipe <= {freq_pipe[PIPE-2:0], freq_in};
-    settling_pipe <= {settling_pipe[PIPE-2:0], settling_beat};
+    settling_pipe <= {settling_pipe[PIPE-2:0], settle_flag};
   end
 
   // COARSE DIFFERENCES FOR THE STEP FLAG
@@ -512,6 +539,7 @@ module pdsp_foe
   // a register. Commits are at least 16 beats apart, which leaves the candidate time to settle.
   always_ff @(posedge i_clk) begin
     logic signed [EST_W-1:0] innovation;
+    logic signed [EST_W:0] lag;  // from the estimate before the episode
     logic signed [EST_W-1:0] magnitude;
     logic signed [EST_W-1:0] next;
     logic [3:0] shift;
@@ -519,6 +547,7 @@ module pdsp_foe
     logic stepped;
     logic bound;
     innovation = fifo_r[fifo_rd_r] - est_r;
+    lag = (EST_W + 1)'($signed(fifo_r[fifo_rd_r])) - (EST_W + 1)'(settling_r ? base_r : est_r);
     magnitude = innovation[EST_W-1] ? -innovation : innovation;
     // A settling estimate keeps the fast gain down to half the threshold, so that the flag
     // falls closer to the carrier and noise about the threshold cannot end it early.
@@ -535,6 +564,7 @@ module pdsp_foe
     cand_restart_r <= bound && i_cfg.bound_updates != 0 && bound_count_r + 9'd1 >= 9'(i_cfg.bound_updates);
     cand_settled_r <= !fast && !bound;
     cand_step_r <= stepped;
+    cand_far_r <= lag > follow_limit || lag < -follow_limit;
     if (!i_rst_n) cand_valid_r <= 1'b0;
     else cand_valid_r <= fifo_count_r != 0 && !commit && !any_restart && !fifo_push_to_empty;
   end

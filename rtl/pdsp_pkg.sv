@@ -184,6 +184,7 @@ package pdsp_pkg;
     logic [ANGLE_W-1:0] lock_off;  // mean |delta| above this unlocks
     logic [ANGLE_W-1:0] step_thresh;  // beat mean delta above this flags a step
     logic aposteriori;
+    logic [ANGLE_W-1:0] follow_level;  // followed steps up to this leave the flag low, 0 off
   } foe_cfg_t;
 
   typedef struct packed {

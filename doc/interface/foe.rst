@@ -65,6 +65,9 @@ The configuration fields are used as follows. Angles are in units of 2π/1024.
      - step level of the step flag, for one beat's mean δ and for the innovation
    * - aposteriori
      - take the measurement from the fed-back θ̂ instead of ψ
+   * - follow_level
+     - lag up to which a followed step leaves the settling flag low, in the units of
+       fast_thresh, 0 flags every settling beat
 
 Angles and magnitudes
 ~~~~~~~~~~~~~~~~~~~~~
@@ -211,6 +214,25 @@ from the update that sees it until the bound restart and the new capture have
 settled, so no beat with an aliased estimate after that update leaves unflagged.
 fast_thresh must stay below 1.5·step_thresh, so that the step level lies above the
 fast threshold.
+
+With follow_level at 0 (reset) every settling beat is flagged as above. With a
+nonzero follow_level a settling beat is flagged only while its episode is loud, so a
+small followed step can be left to cpe, unwrap and the pilots, and target 2 can be
+measured with and without the flag on the lag.
+
+* An episode starts at the update that makes a settled estimate settling, and its
+  base is the estimate held before that update.
+* The episode is loud from the beat of an update whose measurement lies more than
+  follow_level·2^10 from the base, that is ``|M_j − base| > follow_level·2^10``,
+  until the estimate has settled.
+* Reset, i_restart and a bound restart start a loud episode, because the estimate
+  then starts from zero.
+
+The gain, the end of settling, the beat's own mean, the bound and the step detector
+are the same as at 0. The first update that holds a whole block of a step measures
+the whole step against the base, so a step beyond the level is flagged within the
+47 beats below. At 192 (357 MHz) a followed step of ±300 MHz is left unflagged and
+one of ±500 MHz is flagged (``carrier_step_quiet``).
 
 The update that sees a step takes effect two to three blocks after it, which is up
 to 47 beats. The beat condition alone does not cover that time, because the wrap of

@@ -397,6 +397,11 @@ field of ``cfg_t``. Signed fields are two's complement.
      - 25:16
      - ``foe.lock_off``
      - 56
+   * - 0x15C
+     - FOE_FOLLOW
+     - 9:0
+     - ``foe.follow_level``
+     - 0
    * - 0x160
      - UNWRAP
      - 3:0

@@ -118,6 +118,8 @@ package carrier_model_pkg;
     bit lock, mode;
     bit settling;
     bit calm;  // the last update was taken at normal gain
+    bit loud;  // the settling episode flags its beats
+    longint base;  // estimate before the settling episode
     longint fifo[$];
     int psi_prev[2], coarse_prev[2];
     bit has_prev;
@@ -164,6 +166,8 @@ package carrier_model_pkg;
       mode = foe_cfg.aposteriori;
       settling = 1;
       calm = 0;
+      loud = 1;
+      base = 0;
       fifo.delete();
       psi_prev = '{0, 0};
       coarse_prev = '{0, 0};
@@ -207,6 +211,7 @@ package carrier_model_pkg;
       mode = foe_cfg.aposteriori;
       settling = 1;
       calm = 0;
+      loud = 1;
       fifo.delete();
       fb_index = 0;
       epoch++;
@@ -224,9 +229,14 @@ package carrier_model_pkg;
       if (beat_index == 0 && block_index >= commit_blocks) begin
         longint innovation, magnitude, next, limit;
         int shift;
-        bit fast, bound, restart_now, stepped;
+        longint lag, prior;
+        bit fast, bound, restart_now, stepped, far;
         limit = longint'(FREQ_LIMIT) * 256;
+        prior = est;
         innovation = fifo[0] - est;
+        lag = fifo[0] - (settling ? base : est);
+        far = lag > (longint'(foe_cfg.follow_level) << 10)
+            || -lag > (longint'(foe_cfg.follow_level) << 10);
         void'(fifo.pop_front());
         magnitude = innovation < 0 ? -innovation : innovation;
         fast = magnitude > (longint'(foe_cfg.fast_thresh) << 10)
@@ -245,6 +255,8 @@ package carrier_model_pkg;
           est = next;
           bound_count = bound ? (bound_count == 255 ? 255 : bound_count + 1) : 0;
           stepped = magnitude > 3 * (longint'(foe_cfg.step_thresh) << 9);
+          loud = settling ? loud || far : far;
+          if (!settling) base = prior;
           if (!fast && !bound && calm) settling = 0;
           calm = !fast && !bound && !stepped;
           if (stepped) settling = 1;
@@ -298,7 +310,8 @@ package carrier_model_pkg;
       has_prev = 1;
       detected = step_detector(freq, beat_cos, beat_sin);
       b.step = 4 * (coarse_sum < 0 ? -coarse_sum : coarse_sum) > foe_cfg.step_thresh * 2 * lanes
-          || freq == FREQ_LIMIT || freq == -FREQ_LIMIT || settling || detected;
+          || freq == FREQ_LIMIT || freq == -FREQ_LIMIT
+          || settling && (foe_cfg.follow_level == 0 || loud) || detected;
 
       if (beat_index == 0) begin
         block_sum  = 0;

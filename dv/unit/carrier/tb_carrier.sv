@@ -387,7 +387,7 @@ module tb_carrier;
           end
         end
         if (scenario == "step_sweep" || scenario == "slip_probe" || scenario == "step_small"
-            || scenario == "step_cost")
+            || scenario == "step_cost" || scenario == "step_quiet")
           watch_rotation(index, quads, unwrap_side.step);
         checked_unwrap++;
       end
@@ -492,7 +492,8 @@ module tb_carrier;
 
     // Capture of a small step, against the true offset after it
     if (flag) flag_last = index;
-    if ((scenario == "step_small" || scenario == "step_burst") && index >= step_beat) begin
+    if ((scenario == "step_small" || scenario == "step_burst" || scenario == "step_quiet")
+        && index >= step_beat) begin
       int error_units;
       error_units = freq - $rtoi(freq_b * 65536.0);
       if (error_units < 0) error_units = -error_units;
@@ -658,7 +659,7 @@ module tb_carrier;
         settle_beats = 1000000;
         expected_rotation = -1;
       end
-      "step_small", "step_burst": begin
+      "step_small", "step_burst", "step_quiet": begin
         // value is the step in cycles per symbol, every foe field at its reset value
         freq_b = value;
         step_beat = 800;
@@ -671,6 +672,8 @@ module tb_carrier;
         expected_rotation = -1;
         // Unusable input from the step on for as long as the equalizer may take to move
         // its taps after an oscillator step at full dispersion.
+        // quiet following up to 357 MHz
+        if (name == "step_quiet") foe_cfg.follow_level = 10'd192;
         if (name == "step_burst") begin
           burst_start = step_beat;
           burst_end = step_beat + 64;
@@ -991,6 +994,29 @@ module tb_carrier;
         if (lock_lost_pulses != 0) fail("lock lost on a followed step");
         if (foe_status.lock != 1'b1) fail("foe unlocked at the end");
       end
+      // With follow_level set, a step below it is followed without a flag, and one above
+      // it is flagged as at the reset configuration.
+      "step_quiet": begin
+        bit quiet;
+        quiet = $rtoi((value < 0.0 ? -value : value) * 16384.0) <= int'(foe_cfg.follow_level);
+        check_cover();
+        $display("estimate within the fast threshold of the new offset from beat %0d on, last flagged beat %0d, %0d rotation changes in the 400 beats after the step",
+                 off_last + 1, flag_last, rotation_changes[1]);
+        if (off_last + 1 - step_beat > 384)
+          fail($sformatf("step followed %0d beats after it, more than 24 blocks",
+                         off_last + 1 - step_beat));
+        if (settled_beat < 0 || settled_beat > flag_settle)
+          fail("estimate not settled before the step");
+        if (flags_after_settle != 0) fail("step flag raised before the step");
+        if (quiet && step_flag_beat >= 0)
+          fail($sformatf("step below follow_level flagged at beat %0d", step_flag_beat));
+        if (!quiet && (step_flag_beat < step_beat || step_flag_beat > step_beat + FOLLOW_LATENCY))
+          fail("step above follow_level not flagged within the stated latency");
+        if (!quiet && uncovered != 0) fail("rotation changes left outside the erasure");
+        if (bound_pulses != 0) fail("bound restart on a step inside the range");
+        if (lock_lost_pulses != 0) fail("lock lost on a followed step");
+        if (foe_status.lock != 1'b1) fail("foe unlocked at the end");
+      end
       "step_burst": begin
         $display("estimate within the fast threshold of the new offset from beat %0d on, lock_lost %0d, burst above lock_off in %0d blocks",
                  off_last + 1, lock_lost_pulses, model.high_blocks);
@@ -1147,6 +1173,10 @@ module tb_carrier;
       "step_small": begin
         names  = '{"step_small", "step_small"};
         values = '{300.0 / 30500.0, -300.0 / 30500.0};
+      end
+      "step_quiet": begin
+        names  = '{"step_quiet", "step_quiet", "step_quiet", "step_quiet"};
+        values = '{300.0 / 30500.0, -300.0 / 30500.0, 500.0 / 30500.0, -500.0 / 30500.0};
       end
       "step_burst": begin
         names  = '{"step_burst", "step_burst"};

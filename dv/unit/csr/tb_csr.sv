@@ -283,6 +283,8 @@ module tb_csr
     w = active_of(12'h158);
     c.foe.lock_on = w[9:0];
     c.foe.lock_off = w[25:16];
+    w = active_of(12'h15C);
+    c.foe.follow_level = w[9:0];
     w = active_of(12'h160);
     c.unwrap.snr_shift = w[3:0];
     c.unwrap.llr_target = w[15:8];
