@@ -325,7 +325,7 @@ module pdsp_csr
         rd_word[ANGLE_W-1:0] = shadow_r.foe.lock_on;
         rd_word[16+:ANGLE_W] = shadow_r.foe.lock_off;
       end
-      ADDR_FOE_FOLLOW: rd_word[ANGLE_W-1:0] = shadow_r.foe.follow_level;
+      ADDR_FOE_FOLLOW:     rd_word[ANGLE_W-1:0] = shadow_r.foe.follow_level;
       ADDR_UNWRAP: begin
         rd_word[3:0]  = shadow_r.unwrap.snr_shift;
         rd_word[15:8] = shadow_r.unwrap.llr_target;
