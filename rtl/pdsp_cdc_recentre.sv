@@ -108,13 +108,21 @@ module pdsp_cdc_recentre
   logic signed [3:0] symbols_r;
   logic signed [PHASE_W-1:0] trim_new_r;
   logic pending_r;
+  carrier_t bin_r;  // latest tracking result
+  logic again_r;  // a re-centre was applied, so look again once its bank is in use
+  carrier_t source;
+  logic look;
   logic signed [DIFF_W-1:0] diff;
   logic [DIFF_W+RATIO_LOG-1:0] scaled;
   logic far;
   logic step;
   logic cancel;
 
-  assign diff = DIFF_W'(i_bin) - DIFF_W'(carrier_r);
+  // A carrier beyond one re-centre is reached by re-centres back to back from the same
+  // measurement, one per bank swap, so that the moves of a large step come together.
+  assign source = tracked ? i_bin : bin_r;
+  assign look = tracked || again_r;
+  assign diff = DIFF_W'(source) - DIFF_W'(carrier_r);
   assign scaled = (DIFF_W + RATIO_LOG)'(diff[DIFF_W-1] ? -diff : diff) << RATIO_LOG;
   assign far = i_distance != '0 && scaled > (DIFF_W + RATIO_LOG)'(i_distance);
   assign step = (COUNT_W + 1)'(count_r) < (COUNT_W + 1)'(distance_r) && raw_next_r <= CAP;
@@ -140,16 +148,20 @@ module pdsp_cdc_recentre
       trim_r <= '0;
       pending_r <= 1'b0;
       symbols_r <= '0;
+      bin_r <= '0;
+      again_r <= 1'b0;
     end else begin
       if (i_done && acquiring_r) begin
         carrier_r <= i_bin;
         trim_r <= '0;
       end
       if (i_swap || cancel) pending_r <= 1'b0;
+      if (tracked) bin_r <= i_bin;
+      if (cancel || state_r == WAIT && look && i_steady && !pending_r) again_r <= 1'b0;
 
       unique case (state_r)
         WAIT: begin
-          if (tracked && far && i_steady && !cancel && !pending_r) state_r <= SEARCH;
+          if (look && far && i_steady && !cancel && !pending_r) state_r <= SEARCH;
         end
         SEARCH: begin
           if (cancel) state_r <= WAIT;
@@ -169,6 +181,7 @@ module pdsp_cdc_recentre
                                     DIFF_W'(carrier_r) + DIFF_W'(count_r));
             trim_r <= trim_new_r;
             pending_r <= symbols_r != '0;
+            again_r <= 1'b1;
           end
         end
         default: state_r <= WAIT;
@@ -217,5 +230,6 @@ module pdsp_cdc_recentre
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       symbols_r <= 4'sd4 && symbols_r >= -4'sd4);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == SEARCH |-> raw_r <= CAP);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) again_r |-> tracking_r);
 
 endmodule

@@ -291,9 +291,24 @@ and retuning"), so the response changes at a block boundary. ``r`` stays
 within ``±SYM/2``, that is half a symbol (1.007 samples), so the response
 still ends inside the overlap. The reset value of ``R`` is 13, so a carrier
 more than 0.78 GHz from ``k0`` is re-centred. At 20,000 ps/nm and 1,024
-points one re-centre moves ``k0`` by at most 13 bins, and a carrier further
-away is reached by several re-centres, one per measurement of ``2^12``
-beats.
+points one re-centre moves ``k0`` by at most 13 bins.
+
+A carrier further away is reached by a chain of re-centres from the same
+measurement. The unit keeps ``k_m`` of the latest tracking measurement, and
+after a re-centre it looks again once its bank is in use: when the rule above
+holds for that ``k_m`` against the new ``k0`` and ``r``, it re-centres again.
+So a chain takes one fill and one block boundary per re-centre, and the next
+tracking measurement replaces ``k_m`` for the rest of the chain. An
+acquisition measurement, ``i_cfg.bypass`` or a cleared ``R`` ends a chain.
+
+A carrier step is therefore followed by the chains at the ends of the first
+two tracking measurements that end after it, since the first of them can hold
+part of the step. At 16 lanes that is within about two superframes of the
+step, and at 80 lanes within about ten. A step from −3.5 to +3.5 GHz at
+20,000 ps/nm (117 bins) takes up to nine re-centres and moves the output by
+up to 36 symbols in all. Until the chain has brought ``k0`` within about 40
+bins of the carrier, the mask cuts the upper or lower edge of its band, and
+with it the clock tone of the timing recovery.
 
 The move
 ~~~~~~~~

@@ -257,7 +257,7 @@ def gen_carrier(args):
 def gen_filter(args):
     if args.scenario == "carrier":
         return gen_carrier(args)
-    if args.scenario == "recentre":
+    if args.scenario in RECENTRES:
         return gen_recentre(args)
     z = sizes(args.lanes, args.points)
     rng = np.random.default_rng(args.seed)
@@ -346,7 +346,7 @@ def check_carrier(stim, pulses, found, points):
 
 
 def check_filter(args):
-    if args.scenario == "recentre":
+    if args.scenario in RECENTRES:
         return check_recentre(args)
     z = sizes(args.lanes, args.points)
     s, new, beats = z["s"], z["new"], z["beats"]
@@ -488,8 +488,14 @@ def check_filter(args):
 # Parts of (beat, dispersion, IF in GHz). A part that sets a dispersion also starts an
 # acquisition measurement in the same beat. The IF steps inside a part are re-centred by
 # tracking measurements.
-RECENTRE_PARTS = [(0, 20000, 0.0), (6000, None, 2.0), (20000, -20000, -1.0), (26000, None, 1.0)]
-RECENTRE_BEATS = 40000
+# Re-centre scenarios: parts of (first beat, dispersion or None to keep it, IF in GHz), and
+# the run length. recentre_far steps the carrier across the whole range, which takes a chain
+# of re-centres from one measurement.
+RECENTRES = {
+    "recentre": ([(0, 20000, 0.0), (6000, None, 2.0), (20000, -20000, -1.0), (26000, None, 1.0)],
+                 40000),
+    "recentre_far": ([(0, 20000, -3.5), (6000, None, 3.5)], 20000),
+}
 SETTLE = 400  # beats after a change of the target within which no decision is modelled
 DECIDE = 20  # beats from the end of a measurement to the new target, at most
 
@@ -538,9 +544,10 @@ def gen_recentre(args):
     z = sizes(args.lanes, args.points)
     rng = np.random.default_rng(args.seed)
     lines = []
-    data = np.zeros((RECENTRE_BEATS, 2, z["s"]), dtype=complex)
-    bounds = [p[0] for p in RECENTRE_PARTS] + [RECENTRE_BEATS]
-    for (beat, disp, if_ghz), stop in zip(RECENTRE_PARTS, bounds[1:]):
+    parts, total = RECENTRES[args.scenario]
+    data = np.zeros((total, 2, z["s"]), dtype=complex)
+    bounds = [p[0] for p in parts] + [total]
+    for (beat, disp, if_ghz), stop in zip(parts, bounds[1:]):
         if disp is not None:
             lines.append(f"{beat} {scale_disp(disp, args.points)} 0 0 0")
             lines.append(f"{beat} carrier")
@@ -548,9 +555,9 @@ def gen_recentre(args):
             data[beat:stop, pol, :] = band_noise(rng, (stop - beat) * z["s"], if_ghz * 1e9,
                                                  args.rms).reshape(-1, z["s"])
     rows = np.clip(np.round(np.stack([data.real, data.imag], axis=-1)), -512, 511)
-    write_ints(args.out, rows.reshape(RECENTRE_BEATS, -1))
+    write_ints(args.out, rows.reshape(total, -1))
     with open(args.sched, "w") as f:
-        f.write(f"beats {RECENTRE_BEATS}\n")
+        f.write(f"beats {total}\n")
         f.write("\n".join(lines) + "\n")
     return 0
 
@@ -576,6 +583,7 @@ def check_recentre(args):
     measures = []
     acquired = []
     marks = []
+    swaps = []
     start = None
     with open(args.got) as f:
         for line in f:
@@ -590,6 +598,8 @@ def check_recentre(args):
                 acquired.append((start + int(p[2]), int(p[3])))
             elif p[0] == "V":
                 marks.append((int(p[2]), int(p[3]), int(p[4]), int(p[5])))
+            elif p[0] == "S":
+                swaps.append((start + int(p[2]), int(p[3]), int(p[4])))
             elif p[0] == "O":
                 v = np.array([int(t) for t in p[3:]], dtype=float)
                 out[int(p[2])] = (v[0::2] + 1j * v[1::2]).reshape(2, s)
@@ -653,19 +663,30 @@ def check_recentre(args):
         if beat - last_change < SETTLE:
             failures.append(f"measurement at beat {beat} too close to a change at {last_change}")
             continue
-        step = recentre_step(k_m, k0, r, disp_now, args.points)
-        if step is None:
-            continue
-        old = (disp_now, k0, r)
-        k0, r, m = step
-        kd = kd_int(disp_now, args.points)
-        if 2 * kd * (k0 - old[1]) + r - old[2] != m * sym or abs(m) > 4 or 2 * abs(r) > sym:
-            failures.append(f"model re-centre at beat {beat} breaks the whole-symbol rule")
-        last_change = beat + DECIDE
-        timeline.append((beat + DECIDE, disp_now, k0, r))
-        recentres.append(dict(beat=beat, old=old, new=(disp_now, k0, r), m=m))
-        print(f"re-centre at beat {beat}: measured {k_m}, k0 {old[1]} -> {k0}, trim {old[2]} -> {r}, "
-              f"move {m} symbols")
+        # The first re-centre follows the measurement, and each further one of the chain
+        # follows the swap of the bank before it, while the carrier is still far.
+        decided = beat
+        while True:
+            step = recentre_step(k_m, k0, r, disp_now, args.points)
+            if step is None:
+                break
+            old = (disp_now, k0, r)
+            k0, r, m = step
+            kd = kd_int(disp_now, args.points)
+            if 2 * kd * (k0 - old[1]) + r - old[2] != m * sym or abs(m) > 4 or 2 * abs(r) > sym:
+                failures.append(f"model re-centre at beat {decided} breaks the whole-symbol rule")
+            last_change = decided + DECIDE
+            timeline.append((decided + DECIDE, disp_now, k0, r))
+            recentres.append(dict(beat=decided, old=old, new=(disp_now, k0, r), m=m))
+            print(f"re-centre at beat {decided}: measured {k_m}, k0 {old[1]} -> {k0}, "
+                  f"trim {old[2]} -> {r}, move {m} symbols")
+            if abs(k_m - k0) * (1024 // args.points) <= args.recentre:
+                break
+            swapped = [b for b, d, k in swaps if b > decided and d == disp_now and k == k0]
+            if not swapped:
+                failures.append(f"re-centre at beat {decided}: its bank was never swapped in")
+                break
+            decided = swapped[0]
 
     timeline.sort(key=lambda entry: entry[0])
 
@@ -735,8 +756,10 @@ def check_recentre(args):
         # Delay of the new bank's output against the old bank's reference: the fractional
         # shift of the reference that correlates best with the output, on a fine grid. The
         # reference is shifted over a longer window, so its edges stay outside the span.
+        # The span ends where the next bank of a chain takes over.
         lo = offset + (blk - first_m // new) * new
-        span = min(16 * new, len(y) - lo)
+        later = [b2 for b2, best, _ in used if b2 > blk and best != rc["new"]]
+        span = min(16 * new, len(y) - lo, ((later[0] if later else blk + 16) - blk) * new)
         m_lo = blk * new
         margin = 256
         expect = rc["m"] * 61.44 / 30.5
@@ -819,7 +842,7 @@ def main():
         p.add_argument("--lanes", type=int, required=True)
         p.add_argument("--points", type=int, required=True)
         p.add_argument("--scenario", default="filter",
-                       choices=sorted(SCENARIOS) + ["carrier", "recentre"])
+                       choices=sorted(SCENARIOS) + ["carrier"] + sorted(RECENTRES))
         p.add_argument("--recentre", type=int, default=0)
         p.add_argument("--seed", type=int, default=1)
         p.add_argument("--rms", type=float, default=100.0)
