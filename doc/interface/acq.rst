@@ -260,37 +260,100 @@ in tracking or the second CMA expiry.
 Recovery from an oscillator step
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A step of the local oscillator within the estimator's reach is followed in tracking
-and restarts no unit. We count the time from the step symbol until payload leaves
-unerased, with every symbol at its own index, for a step of 300 MHz at
-20,000 ps/nm in a-priori mode and at the reset values of foe.
+A step Δf of the local oscillator at dispersion D moves the compensated symbols by
+D·λ²·Δf/c, which is 4.89 symbols per GHz at 20,000 ps/nm and 30.5 GBaud (see
+"Recovery from an oscillator step" in the equalizer section). We count the recovery
+time T from the step symbol until payload leaves unerased again, with every symbol at
+its own index, in a-priori mode and at the reset values of foe, frame and cdc. T is
+a sum of the latencies that the unit sections state:
 
-* The equalizer output is unusable until the equalizer moves its taps, within 64
-  clocks, and frame follows the resulting move of 1 or 2 symbols within its relock
-  time (see "Recovery from an oscillator step" in the equalizer section). Frame's
-  position search runs on while the step flag is up, so this part is done within
-  1,024 + 69·LANES symbols of the step.
-* foe may not see the step before the move, since the equalizer output carries
-  little of the carrier until then. We therefore count the update that sees the
-  step from the move, at most 47 beats after it, and from that update the step is
-  flagged until the second update in a row at normal gain (see "Following a step"
-  in the frequency estimator section). With S the step and F half of fast_thresh in the
-  same units, the lag is within F after N = ⌈ln(S/F)/ln(2^m_fast/(2^m_fast − 1))⌉
-  fast updates, and the flag falls N + 1 updates of 16 beats after it rose.
-* Frame then erases up to two pilot intervals (128 symbols) after the last flagged
-  beat.
+* The equalizer moves its taps within 64 clocks, so the symbols have taken their
+  new positions within 64·LANES symbols of the step. Its output carries little of
+  the carrier before that, so we count foe's flag from the move.
+* foe flags the step for ``L_f`` beats from the move. A step below the step level
+  of the innovation (179 MHz) is followed without a flag, and ``L_f`` is 0. For a
+  followed step S of up to 300 MHz the flag rises within 47 beats and falls after
+  N + 1 more updates of 16 beats, so ``L_f = 47 + 16·(N + 1)`` with
+  N = ⌈ln(S/F)/ln(2^m_fast/(2^m_fast − 1))⌉ and F half of fast_thresh in the same
+  units (see "Following a step" in the frequency estimator section). For a larger
+  step ``L_f`` is the flag latency plus the longest flagged span that the table of
+  that section gives for its size and lane count.
+* Frame then needs its relock time for a followed move ("Position search" in the
+  frame section) after the last flagged beat, because a receiver slip under the
+  flag restarts every run of its position search, and the eight intervals of the
+  probation of a doubt ("Alignment doubt" in the frame section), in which a
+  disagreeing reference erases the intervals released so far again. With the frame
+  section as it stands, that is ``1,024 + 5·LANES + 512`` symbols.
 
-The flag ends the recovery at every lane count from 4 up, so the chain is back
-within
+A move of up to ±5 symbols, which is a step of up to 1 GHz at 20,000 ps/nm, is
+followed by frame while it stays locked. The sequencer then stays in tracking,
+restarts no unit, and the chain is back within
 
-  T = (64 + 47 + 16·(N + 1))·LANES + 128 symbols
+  T = (64 + L_f)·LANES + 1,024 + 5·LANES + 512 symbols
 
-of the step. At the reset values S/F = 300/59.6, m_fast = 1 and N = 3, so
-T = 175·LANES + 128, which is 2,928 symbols at 16 lanes and 14,128 at 80 lanes.
-With m_fast = 4, N = 26 and T = 543·LANES + 128.
-With m_fast = 2, N = 6 and T = 223·LANES + 128. Note that the flag can then rise up to 111
-beats after the step, beyond frame's reach of 52 beats, so beats of the burst
-before the reach leave unerased unless the step detector or the beat's own mean
-flags them earlier, and only the pilots correct them. ``top_lo_step_pos`` and
-``top_lo_step_neg`` check T at 16 lanes, with at most 2% of the payload erased
-after it.
+of the step. At the reset values S/F = 300/59.6, m_fast = 1 and N = 3 for a step of
+300 MHz. The table gives T for the step sizes of the tests.
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - move at 20,000 ps/nm
+     - ``L_f``, 16 lanes
+     - ``L_f``, 80 lanes
+     - T, 16 lanes
+     - T, 80 lanes
+   * - ±100 MHz
+     - 0.49 symbols
+     - 0
+     - 0
+     - 2,640
+     - 7,056
+   * - ±300 MHz
+     - 1.47 symbols
+     - 111
+     - 111
+     - 4,416
+     - 15,936
+   * - ±500 MHz
+     - 2.45 symbols
+     - 152
+     - 136
+     - 5,072
+     - 17,936
+   * - ±1 GHz
+     - 4.89 symbols
+     - 153
+     - 152
+     - 5,088
+     - 19,216
+
+A step of 1 GHz also moves the carrier by 16.4 bins, so cdc re-centres its response
+by 13 bins at the end of one of the first two carrier measurements after the step
+(see "Re-centring" in the cdc section). Frame applies that marked move of 4 symbols
+exactly and erases 10 + 4 symbols per polarization around it, apart from T.
+
+A larger move is not followed. For the steps of 2 and 3.5 GHz (9.8 and 17.1 symbols
+at 20,000 ps/nm) every header from the first one after the move on is missed, frame
+loses lock at the ``miss_limit``-th of them, and the first superframe delivered
+again is the one of the second header after the loss ("Position search" in the
+frame section). The sequencer takes ``frame.lock_lost`` in tracking back to the
+frame stage with ``frame_restart`` and returns to tracking on ``frame.lock``, and no
+other stage restarts, as long as the ``watchdog`` field exceeds two superframes.
+The first header after the move ends at most 65,536 symbols after it, so the link
+is back within
+
+  T = 64·LANES + (miss_limit + 2)·65,536 symbols
+
+of the step, which is 328,704 symbols at 16 lanes and 332,800 at 80 lanes at the
+reset ``miss_limit`` of 3. For a step at symbol 30,000 of its superframe it is back
+from the first payload symbol of the fifth superframe after it, 297,808 symbols
+after the step. foe's flag of these steps ends within 300 beats at the sizes that
+the frequency estimator section gives (up to 3 GHz). cdc re-centres
+by 2 and 4 chained re-centres of 13 bins at the ends of the first two carrier
+measurements after the step, within about two superframes at 16 lanes, before frame
+can relock. At 80 lanes a measurement lasts about five superframes, so the second
+chain can come after frame has relocked. Frame applies its marked moves exactly
+while its delays have room, and otherwise restarts and is back within three
+superframes of the chain ("Response moves" in the frame section). ``top_lo_step_*``
+print the outage of these steps.
