@@ -429,6 +429,13 @@ module pdsp_acq
             ctrl_nxt.foe_restart = 1'b1;
             ctrl_nxt.frame_restart = 1'b1;
             restart_event_nxt = 1'b1;
+          end else if (i_status.frame.lock_lost && !i_status.tr.lock) begin
+            // Timing is lost as well, which a frame search alone cannot bring back
+            stage_nxt = STAGE_TIMING;
+            ctrl_nxt.tr_restart = 1'b1;
+            ctrl_nxt.eq_freeze = 1'b1;
+            ctrl_nxt.eq_dd = 1'b0;
+            restart_event_nxt = 1'b1;
           end else if (i_status.frame.lock_lost) begin
             stage_nxt = STAGE_FRAME;
             ctrl_nxt.frame_restart = 1'b1;

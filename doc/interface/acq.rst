@@ -238,9 +238,12 @@ condition to wait for, and its faults arrive as the events of the table.
    * - ``eq.diverged``
      - frequency, DD, frame, tracking
      - back to CMA with ``eq_restart``, ``foe_restart`` and ``frame_restart``
-   * - ``frame.lock_lost``
+   * - ``frame.lock_lost`` with ``tr.lock`` high
      - tracking
      - back to frame with ``frame_restart``
+   * - ``frame.lock_lost`` with ``tr.lock`` low
+     - tracking
+     - back to timing with ``tr_restart``, so every later stage is entered again
    * - ``foe.lock_lost`` or ``foe.bound_restart``
      - tracking
      - ``foe_restart`` only, the stage stays
@@ -251,6 +254,12 @@ scan and the second frame expiry clears the frame count as it restarts foe. The
 next expiry then starts a new pair. Leaving a stage in any other way keeps its
 count, so a CMA expiry after a return from DD still escalates when CMA expired
 once before.
+
+A frame loss while the timing loop is unlocked goes back to timing, because frame
+cannot relock on symbols that tr no longer times, and nothing else restarts tr
+in tracking. This happens when the mask of cdc cuts the clock tone, as it does
+after a carrier step far beyond one re-centre until cdc has re-centred (see
+"Recovery from a carrier step" below).
 
 A restart of a stage is not a reset: the unit clears its adaptive state while the
 stream keeps flowing. ``status.acq.restart`` pulses in the clock after the
@@ -357,3 +366,20 @@ chain can come after frame has relocked. Frame applies its marked moves exactly
 while its delays have room, and otherwise restarts and is back within three
 superframes of the chain ("Response moves" in the frame section). ``top_lo_step_*``
 print the outage of these steps.
+
+Recovery from a carrier step
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A step of the transmit laser moves nothing while cdc's response stays put, but a
+step beyond the re-centre distance makes cdc re-centre, and every re-centre moves
+the output by up to 4 whole symbols with a mark that frame applies exactly. A step
+from −3.5 to +3.5 GHz at 20,000 ps/nm needs up to nine re-centres and 36 symbols of
+moves, which cdc makes in chains at the ends of the first two carrier measurements
+after the step. The moves leave frame's delay room, so frame restarts and the
+sequencer goes back to frame, or to timing when the cut clock tone has unlocked tr.
+From the last re-centre the link is then back after frame's relock, or after the
+stages from timing to tracking (6,786 clocks at 16 lanes in the first acquisition
+of ``top_tx_step_far_cd``). We state no bound for this path, because the time that
+tr takes to lose its lock under the cut tone is not specified.
+``top_tx_step_far_cd`` prints the outage.
+

@@ -414,6 +414,23 @@ module tb_acq;
       wait_stage(STAGE_TRACK, 2000);
     end
 
+    // Frame loss with timing lost as well goes back to timing
+    begin
+      int tr_before, frame_before;
+      tr_before    = restarts_tr;
+      frame_before = restarts_frame;
+      block_tr = 1'b1;
+      @(negedge clk) status.tr.lock = 1'b0;
+      pulse_frame_lost();
+      repeat (3) @(posedge clk);
+      check(acq_status.stage == STAGE_TIMING && !ctrl.eq_dd && ctrl.eq_freeze,
+            "timing after frame loss with timing unlocked");
+      check(restarts_tr == tr_before + 1, "timing restarted after frame loss without its lock");
+      block_tr = 1'b0;
+      wait_stage(STAGE_TRACK, 5000);
+      check(restarts_frame == frame_before + 1, "frame restarted on the way back to tracking");
+    end
+
     // Divergence restarts CMA and what follows
     begin
       int foe_before, frame_before;
