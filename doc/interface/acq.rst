@@ -378,8 +378,7 @@ moves, which cdc makes in chains at the ends of the first two carrier measuremen
 after the step. The moves leave frame's delay room, so frame restarts and the
 sequencer goes back to frame, or to timing when the cut clock tone has unlocked tr.
 From the last re-centre the link is then back after frame's relock, or after the
-stages from timing to tracking (6,786 clocks at 16 lanes in the first acquisition
-of ``top_tx_step_far_cd``). We state no bound for this path, because the time that
-tr takes to lose its lock under the cut tone is not specified.
+stages from timing to tracking. We state no bound for this path, because the time
+that tr takes to lose and regain its lock under the cut tone is not specified.
 ``top_tx_step_far_cd`` prints the outage.
 
