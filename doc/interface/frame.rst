@@ -180,7 +180,9 @@ from step ``n + 1`` on.
    * - output
      - aligned beat ``n − K``
 
-The delay line is a 1R1W RAM of ``K`` beats. The first ``K`` output beats after
+The delay line is a 1R1W RAM of ``K`` beats. Each line holds an aligned beat and
+the first ``FRAME_SHIFT_MAX`` symbols of the aligned beat after it, which the
+realignment of a move needs (see "Realignment"). The first ``K`` output beats after
 reset carry ``keep = 0`` on every lane.
 
 Header correlation
@@ -301,9 +303,10 @@ and the cubic interpolator of the timing recovery reaches two more samples, so a
 output within 4.5 symbols of ``p0`` can mix the two. The window adds the ``|n|``
 positions that are dropped or copied.
 
-A move that would take either delay outside 0 to ``FRAME_DELAY_MAX`` is not applied.
-Frame then acts as on ``i_restart`` in the clock after the switch would have been
-formed. The delay room at lock is 10 symbols either
+A move that would take either delay outside 0 to ``FRAME_DELAY_MAX`` is not applied
+on either tx polarization. Both delays are checked in the step that takes the input
+beat of ``p0``. Frame then acts as on ``i_restart`` in the clock after each step in
+which a switch of that move would have been formed. The delay room at lock is 10 symbols either
 way (see "Alignment") and is shared by response moves and search moves, so a carrier
 that drifts further than about 2 GHz at 20,000 ps/nm from where frame locked costs
 a relock.
@@ -336,8 +339,9 @@ No test runs frame at such a size.
 After a reference, a move is asked for when the run at ``d = 0`` is below
 ``FRAME_MOVE_RUN`` (10) and the run at another offset has reached it. The smallest
 ``|d|`` wins, then the negative one. Every run becomes 0, and no further move is
-asked for until the first aligned beat after the move has reached the position
-search.
+asked for until the aligned beat that carries the mark of the move (see
+"Realignment") has reached the position search. References of that beat before the
+mark count as references before the switch.
 A moved stream gives the home position random errors, and the pilots then agree at
 the offset, so about 11 references after the move the run there reaches 10.
 
@@ -363,9 +367,11 @@ The lock machine takes a request from tx polarization ``k`` for offset ``d`` in 
 clock after it, when it is locked and ``d_k − d`` lies in 0 to ``FRAME_DELAY_MAX``.
 The delay of tx ``k`` becomes ``d_k − d``, the expected header end of its output
 moves by ``d``, and ``T_L`` is taken again as the later of the two. Otherwise
-nothing changes. ``skew`` keeps the value set on entering confirm. The first
-aligned beat formed after that clock is marked on tx ``k`` alone, whether or not
-the delay changed. Its mark acts as a step mark of that polarization (see "Step
+nothing changes. ``skew`` keeps the value set on entering confirm. The new delay
+takes effect at the switch position in the first aligned beat formed after that
+clock (see "Realignment"), and the mark of the move is carried on tx ``k`` alone
+from there to the end of that beat, whether or not the delay changed. Unless the
+move is realigned, its mark acts as a step mark of that polarization (see "Step
 erasure"), and the decision at the reference that asked for the move holds as well.
 
 ``FRAME_DELAY_MAX = 8 + 4·FRAME_SHIFT_MAX`` covers the skew of 8 and two moves of 5
@@ -383,8 +389,10 @@ own index, corrected and not erased by the move. The time adds up from the run o
 past the position search when the move is taken (5 beats), the interval of the marked
 beat and the two references that settle the hold, and one interval that a
 suspected move can still erase. The run length is the same at every offset, so the
-time does not grow with the size of the move. A header that ends inside that time
-is missed, and its superframe is erased whole (see "Delivery").
+time does not grow with the size of the move. It holds for a move that is not
+realigned. A realigned move normally ends its erasure about four intervals after the
+move (see "Realignment"). A header that ends inside the erasure is missed, and its
+superframe is erased whole (see "Delivery").
 
 A larger move, or one that the delay range cannot take, is not followed. Its
 headers are missed, every superframe from the next header on is erased whole, lock
@@ -444,12 +452,13 @@ interval from ``T + 1`` to ``m``, as a raised doubt does, because a move found b
 search can follow references that matched by chance and raised no doubt. When the
 lock machine does not take the move, the references stay garbled and raise ``Q``
 again. The decision that raises ``Q`` counts one
-erasure, as every decision that erases its interval whole does.
+erasure, as every decision that erases its interval whole does. A realigned move
+(see "Realignment") erases from ``T + 1`` to its bound ``B`` instead.
 
 So a move, followed or not, is erased from the last reference that is trusted
-before it. A followed move (up to ±5) is released by the hold after the move, and
-an unfollowed one when four home references agree again, normally after the lock
-machine has relocked.
+before it. A followed move (up to ±5) is realigned, or when that is not possible
+released by the hold after the move, and an unfollowed one is released when four
+home references agree again, normally after the lock machine has relocked.
 
 On moved data four references agree by chance at about one reference in 64, and the
 doubt then ends early. ``A`` takes the chance value and ``T`` stays where it was.
@@ -488,6 +497,108 @@ aligned beat ``b + 5 − K``, so the erasure reaches back about ``49·LANES`` sy
 the first 12 references after the move has a probability below
 ``(5/8)^12 = 4·10⁻³`` by the first rule alone and lower with the second. At 80
 lanes, where the erasure reaches back 61 intervals, the probability is negligible.
+
+Realignment
+~~~~~~~~~~~
+
+A move found by the search is asked for about ten references after it, while the
+symbols between the move and the switch are still in the delay line at the old
+alignment. Frame bounds the move between two references, erases the intervals that
+may hold it, and sends the rest of those symbols out from the position where each
+one now sits, at its own index.
+
+**Switch.** The first aligned beat formed after the clock that takes a move of ``d``
+on tx ``k`` (see "Position search") has the index ``s_b`` at lane 0. Its switch
+position is ``a = s_b + c``, with ``c = d − (s_b mod 64)`` when ``d > 0`` and
+``s_b mod 64 < d``, and ``c = 0`` otherwise. Lanes before ``c`` keep the delay
+``d_k`` and lanes from ``c`` on take ``d_k − d``, so every aligned position from
+``a`` on is at the new alignment. For ``d > 0`` the symbols with ``s`` from
+``a − d`` to ``a − 1`` never arrive at the new alignment, and ``c`` keeps a
+reference out of them. The mark of the move starts at lane ``c`` (lane 0 when the
+move is not taken).
+
+**Search up to the switch.** After a move is taken, the references of tx ``k``
+before ``a`` are left out of the position search. They update no error, run or
+garbled history, and the slip decisions get their error at offset ``d`` as their
+reference error. In the clock that takes the move, the home run becomes 3 and the
+home error takes the error that offset ``d`` had at the request, while the other
+runs stay 0. A home run of 3 stops the suspicion rule from erasing the intervals
+after the switch, and the trusted reference still needs three more references at
+the new alignment. A move that is not taken changes none of this.
+
+**Bounds.** Each tx polarization keeps, for its last eight references, whether
+each one's error at ``d = 0`` differed from ``A`` at its decision (a home
+disagreement), and for its last seven intervals whether each holds a step mark. At
+the decision of interval ``m`` whose reference ``m + 1`` asked for a move of ``d``
+that was taken, references ``m − 9`` to ``m + 1`` all have the error ``e_d`` at
+offset ``d``. We take as bound ``B``
+
+* the first reference from ``m − 6`` to ``m + 1`` with a home disagreement,
+* or, when an interval after it up to ``m`` holds a step mark, the latest such
+  interval.
+
+The move then lies at or before reference ``B``, and intervals from ``B + 1`` on
+hold moved data. References before the move match at offset ``d`` only by chance,
+so the four references ``m − 9`` to ``m − 6`` ahead of ``B`` keep a reference error
+or a slip just before the move from being taken for the move (see "Limits").
+
+The move is realigned when ``B`` exists and a realignment range of tx ``k`` is free
+(see below). The decision of interval ``m`` then
+
+* erases intervals ``T + 1`` to ``B`` whole, in place of ``T + 1`` to ``m``,
+* releases intervals ``B + 1`` to ``m`` with rotation ``e_d``, neither erased nor
+  localized,
+* sets ``A`` and ``e_last`` to ``e_d``, ``T`` to ``B`` and the realignment flag
+  ``W`` (reset 0), and clears ``H``, ``Q``, ``u``, ``h`` and the erasure of the
+  next interval, while ``P`` is kept,
+* counts one erasure, and a slip when ``A`` changed.
+
+A move that is not realigned, taken or not, is handled by the doubt and the hold as
+described in "Alignment doubt" and "Step erasure".
+
+**Decisions up to the switch.** While ``W`` is set, the decision of interval ``r``
+at reference ``r + 1`` releases interval ``r`` with rotation ``A`` when
+``e_last = A``, ``e = A``, the interval holds no step mark and it is not ambiguous.
+Otherwise it is a hold decision, and ``W`` is cleared. These decisions replace the
+rules of "Slip decisions" and "Alignment doubt" and leave ``T`` and ``P`` as they
+are. The decision at the first reference at or after ``a`` is the last one made
+this way, and it clears ``W``. The mark of a realigned move is no step mark, so
+ordinary decisions carry on from there.
+
+**Output.** Each tx polarization has two realignment ranges. A realigned move
+fills a free one with ``f = 64·(B + 1)``, its switch position ``a`` and ``d``. The
+range is free again when the output beat holding ``a − 1`` has left. A symbol of
+tx ``k`` with ``s`` from ``f`` to ``a − 1`` leaves from aligned position ``s + d``
+in place of ``s``, with the window bit of that position (see "Response moves") and
+the rotation and erasure of its own slip decision. Of these symbols
+
+* those with ``s`` from ``f`` to ``f + 4 + |d|`` are erased, because the equalizer
+  mixes the two alignments for about 4.5 symbols either side of the move,
+* for ``d > 0``, those with ``s`` from ``a − d`` to ``a − 1`` are erased, because
+  the switch dropped them.
+
+The decision that realigns is made while the output carries aligned beat
+``b − 50`` for the aligned beat ``b`` that holds reference ``m + 1``, and ``f``
+lies at most 447 symbols before the first symbol of beat ``b``, so at 10 lanes or
+more no symbol of the range has left. At fewer lanes those that have left went out erased.
+
+**Recovery.** For a move just ahead of reference ``M``, the first one at the new
+position, the run at ``d`` reaches 10 at reference ``M + 10`` unless references
+before ``M`` match at ``d`` by chance. ``B`` is then ``M + 3``, or ``M + 3 + j``
+with probability about ``4^−j`` when the home references after ``M + 3`` match
+``A`` by chance, and the erasure of the move ends ``5 + |d|`` symbols into interval
+``B + 1``, about four intervals after the move. Chance matches at ``d`` ahead of
+``M`` make the request earlier and ``B`` smaller, down to ``M``. The time that a
+user can rely on stays the relock time of "Position search", which also holds for a
+move that is not realigned.
+
+**Cost.** Each line of the delay line carries the first five symbols of the next
+aligned beat, the output stage keeps the last five of the beat before, and each
+output lane selects among 11 positions. At 80 lanes that is 170 more bits per line
+(2,906 for 2,736, 9,350 bits in all), 170 flip-flops and an 11-way select of 17 bits
+on each of the 160 lanes, and the RAM keeps its one read and one write port. The
+slip state of each polarization adds 17 bits and the output stage two ranges of 37
+bits.
 
 Slip decisions
 ~~~~~~~~~~~~~~
@@ -556,7 +667,8 @@ taken in lane order), interval ``m`` is decided:
   because two consecutive reference errors with the same quadrant error look like
   a slip and a slip back, and after ``late``.
 
-A hold decision (see "Step erasure") replaces the rules above.
+A hold decision (see "Step erasure") replaces the rules above, and so does a
+decision of the realignment (see "Realignment").
 
 Decisions of aligned beat ``b`` are made in step ``b + 5``, two steps after its
 position search, because the localization of a beat takes three steps (segment
@@ -576,13 +688,14 @@ carry a step mark (see "Alignment"), and the marks act through the slip decision
 alone. The stream, the lock machine and the superframe position run on.
 
 The decision of interval ``m`` is a hold decision when ``H`` or ``Q`` is set, when
-interval ``m`` holds a mark, when a move is asked for at reference ``m + 1``, or when
-it raises ``Q`` (see "Alignment doubt"). A hold decision
+interval ``m`` holds a mark, when a move is asked for at reference ``m + 1`` and not
+realigned, or when it raises ``Q`` (see "Alignment doubt"). Here and below a mark is
+a step mark or the mark of a move that is not realigned. A hold decision
 
 * erases interval ``m`` whole and counts an erasure,
 * settles when intervals ``m`` and ``m + 1`` hold no mark, no move is pending,
   ``e = e_last``, and either ``Q`` is clear or the home run at reference ``m + 1``
-  has reached 10. ``A`` becomes ``e_last``, ``H`` and ``Q`` become 0, and the
+  has reached 3. ``A`` becomes ``e_last``, ``H`` and ``Q`` become 0, and the
   decision counts a slip when ``A`` changed,
 * otherwise sets ``H``,
 * sets ``u`` and ``h`` to 0 and updates ``e_last`` and the weak flag as an ordinary
@@ -768,6 +881,18 @@ left. Each one leaves payload wrongly corrected and unflagged.
   before the intervals of moved data have begun to leave (12 intervals at 16 lanes,
   61 at 80 lanes), or when a doubt ends by chance and eight more references match
   by chance. See "Alignment doubt" for the rates.
+* A realigned move leaves data from before the move at the new position when
+  references ``m − 9`` to ``m − 6`` all lie before the move (each matching at
+  ``d`` by chance, ``4⁻⁴`` together) and a reference error or a slip gives one of
+  the references from ``m − 6`` to the move a home disagreement (about ``p + s``
+  each). That is about ``3·10⁻⁵`` per move.
+* A false move of the search on an aligned stream (see "Position search") is
+  realigned when a recent reference error left a home disagreement, so intervals
+  ``B + 1`` to the switch leave at a wrong position unless the doubt raised after
+  the switch reaches back to them (12 intervals at 16 lanes, 61 at 80 lanes).
+* Inside a realigned interval no slip is localized and the rule on nearby jumps is
+  not applied, and intervals ``B + 1`` to ``m`` are not checked for ambiguity, so a
+  slip that returns before the next reference leaves unflagged there.
 * A cdc move that does not match the symbols (a move stated wrongly by cdc) is
   applied as stated. The data is then at a wrong position and is left to the
   doubt and the position search.
