@@ -517,25 +517,29 @@ position is ``a = s_b + c``, with ``c = d − (s_b mod 64)`` when ``d > 0`` and
 reference out of them. The mark of the move starts at lane ``c`` (lane 0 when the
 move is not taken).
 
-**Search up to the switch.** After a move is taken, the references of tx ``k``
-before ``a`` are left out of the position search. They update no error, run or
-garbled history, and the slip decisions get their error at offset ``d`` as their
-reference error. In the clock that takes the move, the home run becomes 3 and the
+**Search up to the switch.** After a move is asked for, the references of tx ``k``
+after the one that asked and before the mark of the move are left out of the
+position search. They update no error, run or garbled history. While ``W`` is set
+(see below), the slip decisions take their error at offset ``d`` as their reference
+error. In the clock that takes the move, the home run becomes 3 and the
 home error takes the error that offset ``d`` had at the request, while the other
 runs stay 0. A home run of 3 stops the suspicion rule from erasing the intervals
 after the switch, and the trusted reference still needs three more references at
 the new alignment. A move that is not taken changes none of this.
 
-**Bounds.** Each tx polarization keeps, for its last eight references, whether
-each one's error at ``d = 0`` differed from ``A`` at its decision (a home
-disagreement), and for its last seven intervals whether each holds a step mark. At
-the decision of interval ``m`` whose reference ``m + 1`` asked for a move of ``d``
+**Bounds.** Each tx polarization keeps, for its last seven decisions, whether the
+error at ``d = 0`` of the reference that closed the decision differed from ``A``
+before it (a home disagreement), and whether the interval decided held a step mark.
+At the decision of interval ``m`` whose reference ``m + 1`` asked for a move of ``d``
 that was taken, references ``m − 9`` to ``m + 1`` all have the error ``e_d`` at
 offset ``d``. We take as bound ``B``
 
-* the first reference from ``m − 6`` to ``m + 1`` with a home disagreement,
+* the first reference from ``m − 6`` to ``m`` with a home disagreement,
 * or, when an interval after it up to ``m`` holds a step mark, the latest such
   interval.
+
+A home disagreement of reference ``m + 1`` alone, after seven references that
+matched both at home and at ``d``, gives no bound.
 
 The move then lies at or before reference ``B``, and intervals from ``B + 1`` on
 hold moved data. References before the move match at offset ``d`` only by chance,
@@ -597,7 +601,7 @@ aligned beat, the output stage keeps the last five of the beat before, and each
 output lane selects among 11 positions. At 80 lanes that is 170 more bits per line
 (2,906 for 2,736, 9,350 bits in all), 170 flip-flops and an 11-way select of 17 bits
 on each of the 160 lanes, and the RAM keeps its one read and one write port. The
-slip state of each polarization adds 17 bits and the output stage two ranges of 37
+slip state of each polarization adds 18 bits and the output stage two ranges of 37
 bits.
 
 Slip decisions
