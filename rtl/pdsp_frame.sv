@@ -30,7 +30,9 @@ module pdsp_frame
   localparam int HOLD_W = 2 * LLR_W + 1;
   localparam int MOVE_ERASE = 5;  // symbols erased either side of a response move
   localparam int AT_W = $clog2(LANES + FRAME_DELAY_MAX + 1) + 2;  // signed lane offsets
-  localparam int LINE_W = SF_W + 2 * LANES * HOLD_W;
+  localparam int OFF_W = $clog2(PILOT_PERIOD);
+  localparam int SHIFT = FRAME_SHIFT_MAX;  // symbols of the next beat kept with each line
+  localparam int LINE_W = SF_W + 2 * (LANES + SHIFT) * HOLD_W;
 
   typedef struct packed {
     soft_sym_t sym;
@@ -46,7 +48,16 @@ module pdsp_frame
   typedef struct packed {
     sf_index_t index;
     held_t [1:0][LANES-1:0] sym;
+    held_t [1:0][SHIFT-1:0] head;  // first symbols of the next aligned beat
   } line_t;
+
+  // Symbols from f to a - 1 of a realigned move leave from s + shift.
+  typedef struct packed {
+    logic on;
+    sf_index_t from;  // f
+    sf_index_t to;  // switch position a
+    frame_shift_t shift;
+  } range_t;
 
   function automatic llr_t negate(input llr_t value);
     return (value == llr_t'(-128)) ? llr_t'(127) : -value;
@@ -113,6 +124,7 @@ module pdsp_frame
   logic swapped;
   frame_delay_t [1:0] delay;
   logic [1:0] move;
+  logic [1:0] move_taken;
   frame_shift_t [1:0] move_shift;
   logic [1:0] cdc_apply;
   frame_shift_t cdc_shift;
@@ -137,6 +149,7 @@ module pdsp_frame
       .i_shift     (move_shift),
       .i_cdc_apply (cdc_apply),
       .i_cdc_shift (cdc_shift),
+      .o_move_taken(move_taken),
       .o_locked    (locked),
       .o_header_ok (header_ok),
       .o_swapped   (swapped),
@@ -153,7 +166,11 @@ module pdsp_frame
   marked_t [1:0][LANES-1:0] aligned_nxt, aligned_r;
   sf_index_t aligned_index_r;
   logic [1:0] move_wait_r;  // a move was asked for, so mark the next aligned beat
-  logic [1:0] aligned_moved_r;
+  logic [1:0] move_took_r;  // and the lock machine took it
+  logic [1:0][LANES-1:0] moved_nxt, aligned_moved_r;
+  int switch_lane[2];  // first lane at the new delay in the switch beat
+  sf_index_t [1:0] switch_index_r;
+  frame_shift_t [1:0] switch_shift_r;
 
   // RESPONSE MOVES
   // A move of cdc switches each polarization's delay at its own aligned lane, possibly a
@@ -170,9 +187,20 @@ module pdsp_frame
   frame_shift_t [1:0] cdc_n;
   logic [1:0] cdc_have;
   logic [1:0] cdc_fail;
+  logic cdc_bad_r, cdc_bad;  // the move leaves the delay range on either polarization
+  logic [1:0] cdc_ahead;  // the switch of this polarization is still to come
   logic [1:0][LANES-1:0] cut_nxt, cut_r, cut_before;
 
   always_comb begin
+    cdc_bad = cdc_bad_r;
+    if (raw_move_r.valid) begin
+      cdc_bad = 1'b0;
+      for (int k = 0; k < 2; k++) begin
+        int moved;
+        moved = int'(delay[k]) - int'(raw_move_r.symbols);
+        if (moved < 0 || moved > FRAME_DELAY_MAX) cdc_bad = 1'b1;
+      end
+    end
     for (int k = 0; k < 2; k++) begin
       int at, n, size, moved;
       cdc_have[k] = cdc_active_r[k];
@@ -190,11 +218,12 @@ module pdsp_frame
       size = (n < 0) ? -n : n;
       moved = int'(delay[k]) - n;
       cdc_switch[k] = cdc_have[k] && at >= 0 && at < LANES && moved >= 0 &&
-          moved <= FRAME_DELAY_MAX;
+          moved <= FRAME_DELAY_MAX && !cdc_bad;
       cdc_fail[k] = cdc_have[k] && at >= 0 && at < LANES && !cdc_switch[k];
+      cdc_ahead[k] = cdc_have[k] && at >= LANES;
       for (int i = 0; i < LANES; i++) begin
-        cut_nxt[k][i] = cdc_have[k] && i >= at - MOVE_ERASE && i < at + MOVE_ERASE + size;
-        cut_before[k][i] = cdc_have[k] && i - LANES >= at - MOVE_ERASE &&
+        cut_nxt[k][i] = cdc_have[k] && !cdc_bad && i >= at - MOVE_ERASE && i < at + MOVE_ERASE + size;
+        cut_before[k][i] = cdc_have[k] && !cdc_bad && i - LANES >= at - MOVE_ERASE &&
             i - LANES < at + MOVE_ERASE + size;
       end
     end
@@ -207,10 +236,12 @@ module pdsp_frame
       cdc_active_r <= '0;
       cdc_at_r <= '0;
       cdc_n_r <= '0;
+      cdc_bad_r <= 1'b0;
       cdc_restart_r <= 1'b0;
     end else begin
-      cdc_restart_r <= i_valid && |cdc_fail;
+      cdc_restart_r <= i_valid && |cdc_fail && (!cdc_bad || !(|cdc_ahead));
       if (i_valid) begin
+        cdc_bad_r <= cdc_bad;
         for (int k = 0; k < 2; k++) begin
           int size;
           size = (cdc_n[k] < 0) ? -int'(cdc_n[k]) : int'(cdc_n[k]);
@@ -219,6 +250,19 @@ module pdsp_frame
           cdc_active_r[k] <= cdc_have[k] && int'(cdc_at[k]) - LANES + MOVE_ERASE + size > 0;
         end
       end
+    end
+  end
+
+  // The switch of a taken move of d > 0 waits for lane d of an interval, so that the d
+  // symbols it drops never hold a reference.
+  always_comb begin
+    for (int k = 0; k < 2; k++) begin
+      int offset;
+      offset = int'(align_index[OFF_W-1:0]);
+      switch_lane[k] = 0;
+      if (move_wait_r[k] && move_took_r[k] && move_shift[k] > 0 && offset < int'(move_shift[k]))
+        switch_lane[k] = int'(move_shift[k]) - offset;
+      for (int i = 0; i < LANES; i++) moved_nxt[k][i] = move_wait_r[k] && i >= switch_lane[k];
     end
   end
 
@@ -234,6 +278,7 @@ module pdsp_frame
         int lane_delay;
         lane_delay = int'(delay[k]);
         if (cdc_switch[k] && i >= int'(cdc_at[k])) lane_delay = lane_delay - int'(cdc_n[k]);
+        if (i < switch_lane[k]) lane_delay = lane_delay + int'(move_shift[k]);
         aligned_nxt[k][i] = line[FRAME_DELAY_MAX+i-lane_delay];
       end
     end
@@ -266,13 +311,24 @@ module pdsp_frame
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       move_wait_r <= '0;
+      move_took_r <= '0;
       aligned_moved_r <= '0;
+      switch_index_r <= '0;
+      switch_shift_r <= '0;
     end else begin
       for (int k = 0; k < 2; k++) begin
-        if (move[k]) move_wait_r[k] <= 1'b1;
-        else if (i_valid) move_wait_r[k] <= 1'b0;
+        if (move[k]) begin
+          move_wait_r[k] <= 1'b1;
+          move_took_r[k] <= move_taken[k];
+        end else if (i_valid) begin
+          move_wait_r[k] <= 1'b0;
+        end
+        if (i_valid && move_wait_r[k] && move_took_r[k]) begin
+          switch_index_r[k] <= align_index + sf_index_t'(switch_lane[k]);
+          switch_shift_r[k] <= move_shift[k];
+        end
       end
-      if (i_valid) aligned_moved_r <= move_wait_r;
+      if (i_valid) aligned_moved_r <= moved_nxt;
     end
   end
 
@@ -285,6 +341,9 @@ module pdsp_frame
   logic [1:0][1:0] rotation;
   logic [1:0][1:0] slip, erased;
   logic [1:0] header_agree;
+  logic [1:0] realign;
+  sf_index_t [1:0] realign_from;
+  logic [1:0] realign_room;
 
   for (genvar k = 0; k < 2; k++) begin : g_slip
     logic [LANES-1:0][1:0] dec;
@@ -298,7 +357,7 @@ module pdsp_frame
       assign rel[i] = aligned_r[k][i].sym.rel;
       assign jump[i] = aligned_r[k][i].sym.jump;
       assign mark[i] = aligned_r[0][i].mark || aligned_r[1][i].mark;
-      assign move_mark[i] = aligned_moved_r[k];
+      assign move_mark[i] = aligned_moved_r[k][i];
     end
 
     pdsp_frame_slip #(
@@ -318,6 +377,8 @@ module pdsp_frame
         .i_jump        (jump),
         .i_mark        (mark),
         .i_move_mark   (move_mark),
+        .i_taken       (move_taken[k]),
+        .i_realign_room(realign_room[k]),
         .i_out_index   (out_index),
         .o_rot         (rot[k]),
         .o_erase       (slip_erase[k]),
@@ -327,7 +388,9 @@ module pdsp_frame
         .o_erased      (erased[k]),
         .o_move        (move[k]),
         .o_shift       (move_shift[k]),
-        .o_header_agree(header_agree[k])
+        .o_header_agree(header_agree[k]),
+        .o_realign     (realign[k]),
+        .o_realign_from(realign_from[k])
     );
   end
 
@@ -344,6 +407,15 @@ module pdsp_frame
             llr0: aligned_r[k][i].sym.llr0,
             llr1: aligned_r[k][i].sym.llr1,
             cut: cut_r[k][i] || (i_valid && cut_before[k][i])
+        };
+      end
+      // The window of a response move reaches back at most five lanes into a beat, so
+      // these leading symbols have their final window bits already.
+      for (int j = 0; j < SHIFT; j++) begin
+        line_in.head[k][j] = '{
+            llr0: aligned_nxt[k][j].sym.llr0,
+            llr1: aligned_nxt[k][j].sym.llr1,
+            cut: cut_nxt[k][j]
         };
       end
     end
@@ -424,6 +496,90 @@ module pdsp_frame
     end
   end
 
+  // REALIGNMENT
+  // Each range is cut into lanes once per beat by its distance from the output index, so
+  // the lanes only compare small numbers.
+  range_t [1:0][1:0] range_r;
+  held_t [1:0][SHIFT-1:0] out_tail_r;  // last symbols of the beat that left before
+  held_t [1:0][LANES-1:0] line_sym;
+  logic [1:0][LANES-1:0] realign_erase;
+
+  function automatic int lane_from(input sf_index_t at, input sf_index_t base);
+    logic signed [SF_W-1:0] distance;
+    distance = $signed(at - base);
+    if (distance[SF_W-1]) return 0;
+    if (int'(distance) > LANES) return LANES;
+    return int'(distance);
+  endfunction
+
+  always_comb begin
+    for (int k = 0; k < 2; k++) begin
+      held_t [SHIFT+LANES+SHIFT-1:0] reach;
+      int lane_shift[LANES];
+      for (int j = 0; j < SHIFT; j++) reach[j] = out_tail_r[k][j];
+      for (int i = 0; i < LANES; i++) reach[SHIFT+i] = line_out.sym[k][i];
+      for (int j = 0; j < SHIFT; j++) reach[SHIFT+LANES+j] = line_out.head[k][j];
+      for (int i = 0; i < LANES; i++) begin
+        lane_shift[i] = 0;
+        realign_erase[k][i] = 1'b0;
+      end
+      for (int r = 0; r < 2; r++) begin
+        int first, last, settle, drop, shift, size;
+        shift  = int'(range_r[k][r].shift);
+        size   = (shift < 0) ? -shift : shift;
+        first  = lane_from(range_r[k][r].from, out_index);
+        last   = lane_from(range_r[k][r].to, out_index);
+        settle = lane_from(range_r[k][r].from + sf_index_t'(MOVE_ERASE + size), out_index);
+        drop   = (shift > 0) ? lane_from(range_r[k][r].to - sf_index_t'(shift), out_index) : last;
+        for (int i = 0; i < LANES; i++) begin
+          if (range_r[k][r].on && i >= first && i < last) begin
+            if (i < drop) lane_shift[i] = shift;
+            if (i < settle || i >= drop) realign_erase[k][i] = 1'b1;
+          end
+        end
+      end
+      for (int i = 0; i < LANES; i++) begin
+        line_sym[k][i] = reach[SHIFT+i];
+        for (int o = -SHIFT; o <= SHIFT; o++) begin
+          if (lane_shift[i] == o) line_sym[k][i] = reach[SHIFT+i+o];
+        end
+      end
+      realign_room[k] = !range_r[k][0].on || !range_r[k][1].on;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_valid) begin
+      for (int k = 0; k < 2; k++) out_tail_r[k] <= line_out.sym[k][LANES-1-:SHIFT];
+    end
+  end
+
+  // A range is filled when its decision reports, which is after its switch was formed,
+  // and freed once the beat holding a - 1 has left.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      range_r <= '0;
+    end else begin
+      for (int k = 0; k < 2; k++) begin
+        for (int r = 0; r < 2; r++) begin
+          logic signed [SF_W-1:0] left;
+          left = $signed(range_r[k][r].to - out_index - sf_index_t'(LANES));
+          if (!locked || (i_valid && left <= 0)) range_r[k][r].on <= 1'b0;
+        end
+        if (realign[k]) begin
+          int r;
+          r = range_r[k][0].on ? 1 : 0;
+          range_r[k][r] <= '{
+              on: 1'b1,
+              from : realign_from[k],
+              to: switch_index_r[k],
+              shift: switch_shift_r[k]
+          };
+        end
+      end
+    end
+  end
+
   // OUTPUT
   logic deliver_r, deliver_nxt;
   sf_index_t out_count_r;
@@ -455,10 +611,10 @@ module pdsp_frame
         logic erase;
         llr_t llr0;
         llr_t llr1;
-        erase = slip_erase[k][i] || reach_erase[i] || line_out.sym[k][i].cut || missed_nxt ||
-            !locked;
-        llr0 = line_out.sym[k][i].llr0;
-        llr1 = line_out.sym[k][i].llr1;
+        erase = slip_erase[k][i] || reach_erase[i] || line_sym[k][i].cut || missed_nxt ||
+            !locked || realign_erase[k][i];
+        llr0 = line_sym[k][i].llr0;
+        llr1 = line_sym[k][i].llr1;
         unique case (rot[k][i])
           2'd0: out_nxt[k][i] = '{llr0: llr0, llr1: llr1, erase: 1'b0, keep: 1'b1};
           2'd1: out_nxt[k][i] = '{llr0: llr1, llr1: negate(llr0), erase: 1'b0, keep: 1'b1};

@@ -17,6 +17,7 @@ module pdsp_frame_lock
     input  frame_shift_t [1:0]      i_shift,
     input  logic         [1:0]      i_cdc_apply,   // per tx polarization, response move now
     input  frame_shift_t            i_cdc_shift,
+    output logic         [1:0]      o_move_taken,  // i_move is taken in this clock
     output logic                    o_locked,
     output logic                    o_header_ok,
     output logic                    o_swapped,
@@ -60,6 +61,7 @@ module pdsp_frame_lock
   frame_delay_t [1:0] delay_nxt;
   logic [1:0][4:0] skew_nxt;
   sf_index_t index_nxt;
+  logic [1:0] taken;
   logic found_nxt, lost_nxt, same_nxt;
   logic [WARM_W-1:0] warm_r;
   logic [1:0] hit;
@@ -103,6 +105,7 @@ module pdsp_frame_lock
     found_nxt = 1'b0;
     lost_nxt = 1'b0;
     same_nxt = 1'b0;
+    taken = 2'b00;
     limit = (i_miss_limit == 4'd0) ? 4'd1 : i_miss_limit;
 
     for (int p = 0; p < 2; p++) begin
@@ -204,7 +207,8 @@ module pdsp_frame_lock
       p = k[0] ^ pol_x_r;
       moved = $signed({2'b00, delay_nxt[k]}) - (DELAY_W + 2)'(i_shift[k]);
       if (state_r == LOCKED && i_move[k] && int'(moved) >= 0 && int'(moved) <= DELAY_MAX) begin
-        delay_nxt[k]  = DELAY_W'(moved);
+        taken[k] = 1'b1;
+        delay_nxt[k] = DELAY_W'(moved);
         expect_nxt[p] = expect_nxt[p] + sf_index_t'(i_shift[k]);
       end
     end
@@ -258,6 +262,7 @@ module pdsp_frame_lock
   end
 
   assign o_locked = state_r == LOCKED;
+  assign o_move_taken = taken;
 
   // ASSERTIONS
   if (DELAY_MAX >= (1 << DELAY_W)) begin : g_delay_check

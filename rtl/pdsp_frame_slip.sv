@@ -17,7 +17,9 @@ module pdsp_frame_slip
     input rel_t [LANES-1:0] i_rel,
     input logic [LANES-1:0] i_jump,
     input logic [LANES-1:0] i_mark,
-    input logic [LANES-1:0] i_move_mark,  // first beat after this polarization moved
+    input logic [LANES-1:0] i_move_mark,  // from the switch of a move to the end of its beat
+    input logic i_taken,  // the lock machine takes this polarization's move in this clock
+    input logic i_realign_room,  // a realignment range is free at the output
     input sf_index_t i_out_index,  // beat at the output stage
     output logic [LANES-1:0][1:0] o_rot,
     output logic [LANES-1:0] o_erase,
@@ -27,7 +29,9 @@ module pdsp_frame_slip
     output logic [1:0] o_erased,  // decisions erasing an interval, 0 to 2
     output logic o_move,
     output frame_shift_t o_shift,
-    output logic o_header_agree  // references at s = 127 and 191 agree
+    output logic o_header_agree,  // references at s = 127 and 191 agree
+    output logic o_realign,
+    output sf_index_t o_realign_from  // first s that leaves realigned
 );
 
   localparam int REFS = SF_LEN / PILOT_PERIOD;
@@ -49,6 +53,8 @@ module pdsp_frame_slip
   localparam int TRUST_RUN = 6;  // home run that makes the reference six back trusted
   localparam int DOUBT_EXIT_RUN = 3;  // home run that ends a doubt
   localparam int PROBATION = 8;  // decisions after a doubt in which any disagreement doubts again
+  localparam int TAKEN_RUN = 3;  // home run after a taken move
+  localparam int BOUND_REFS = 7;  // references before a request that can bound its move
 
   typedef logic [REFS-1:0][1:0] table_t;
 
@@ -78,7 +84,8 @@ module pdsp_frame_slip
     logic [OFF_W-1:0] off;
     rel_t runner;  // smallest rel of the other symbols
     logic [1:0] weak_count;  // weak symbols, saturating at 2
-    logic mark;  // a symbol of a flagged beat or of the first beat after a move
+    logic mark;  // a symbol of a flagged beat
+    logic move_mark;  // a symbol from the switch of a move to the end of its beat
     logic [1:0] tail_jumps;  // jumps in the last NEAR symbols, saturating at 2
     logic head_jump;  // a jump in the first NEAR symbols
   } loc_t;
@@ -98,6 +105,7 @@ module pdsp_frame_slip
       runner: '1,
       weak_count: 2'd0,
       mark: 1'b0,
+      move_mark: 1'b0,
       tail_jumps: 2'd0,
       head_jump: 1'b0
   };
@@ -122,6 +130,7 @@ module pdsp_frame_slip
     result.weak_count = early.weak_count + late.weak_count;
     if (early.weak_count[1] || late.weak_count[1]) result.weak_count = 2'd2;
     result.mark = early.mark || late.mark;
+    result.move_mark = early.move_mark || late.move_mark;
     result.tail_jumps = early.tail_jumps + late.tail_jumps;
     if (early.tail_jumps[1] || late.tail_jumps[1]) result.tail_jumps = 2'd2;
     result.head_jump = early.head_jump || late.head_jump;
@@ -142,11 +151,13 @@ module pdsp_frame_slip
   logic [LANES-1:0] lane_jump_r;
   logic [LANES-1:0] lane_weak_r;
   logic [LANES-1:0] lane_mark_r;
+  logic [LANES-1:0] lane_move_mark_r;
   logic [OFF_W-1:0] lane_off_r;
   logic [SEGS-1:0] present_nxt, present_r;
   logic [SEGS-1:0] closed_nxt, closed_r;
   logic [SEGS-1:0][1:0] err_nxt, err_r;
   logic [SEGS-1:0][1:0] known_nxt, known_r;  // quadrant of the segment's reference
+  logic [SEGS-1:0] ref_marked_nxt, ref_marked_r;  // the reference is at or after a switch
   logic [REF_W-1:0] first_ref_r;
   logic [SHIFT-1:0][1:0] dec_tail_r;  // last decisions of the beat before
   logic [SEGS-1:0][OFFSETS-1:0][1:0] early_err_nxt, early_err_r;  // errors within reach
@@ -193,7 +204,11 @@ module pdsp_frame_slip
             {i_dec[i][1], i_dec[i][1] ^ i_dec[i][0]});
       end
       known_nxt[g] = REFERENCE[ref_num];
-      err_nxt[g]   = quadrant - known_nxt[g];
+      err_nxt[g] = quadrant - known_nxt[g];
+      ref_marked_nxt[g] = 1'b0;
+      for (int i = 0; i < LANES; i++) begin
+        if (lane_ref[i] && member_nxt[g][i] && i_move_mark[i]) ref_marked_nxt[g] = 1'b1;
+      end
     end
   end
 
@@ -234,6 +249,7 @@ module pdsp_frame_slip
           tree[i].off = OFF_W'(int'(lane_off_r) + i);
           tree[i].weak_count = {1'b0, lane_weak_r[i]};
           tree[i].mark = lane_mark_r[i];
+          tree[i].move_mark = lane_move_mark_r[i];
           tree[i].tail_jumps = {1'b0, lane_jump_r[i] && int'(tree[i].off) >= PILOT_PERIOD - NEAR};
           tree[i].head_jump = lane_jump_r[i] && int'(tree[i].off) < NEAR;
         end
@@ -262,13 +278,15 @@ module pdsp_frame_slip
       member_r <= member_nxt;
       lane_rel_r <= i_rel;
       lane_jump_r <= i_jump;
-      lane_mark_r <= i_mark | i_move_mark;
+      lane_mark_r <= i_mark;
+      lane_move_mark_r <= i_move_mark;
       for (int i = 0; i < LANES; i++) lane_weak_r[i] <= i_rel[i] < i_rel_thresh;
       lane_off_r <= i_index[OFF_W-1:0];
       node_r <= node_nxt;
       seg_r <= seg_nxt;
       err_r <= err_nxt;
       known_r <= known_nxt;
+      ref_marked_r <= ref_marked_nxt;
       first_ref_r <= i_index[SF_W-1:OFF_W];
       dec_tail_r <= i_dec[LANES-1-:SHIFT];
       early_err_r <= early_err_nxt;
@@ -305,6 +323,8 @@ module pdsp_frame_slip
     logic pending;  // pending after this reference
     logic garbled;  // three references in a row that no single event explains
     logic [3:0] home_run;
+    logic skipped;  // between a request and its switch, left out of the search
+    logic [1:0] err_move;  // error at the offset of the latest request
   } search_t;
 
   logic pending_r, pending_nxt;  // a move was asked for and its first beat is still to come
@@ -315,11 +335,27 @@ module pdsp_frame_slip
   search_t [SEGS-1:0] search_nxt;
   logic move_nxt;
   frame_shift_t shift_nxt;
+  logic [1:0] move_err_r, move_err_nxt;  // error at the offset of the latest request
+  logic [OFFSETS-1:0][1:0] offset_err_base;
+  logic [OFFSETS-1:0][RUN_W-1:0] run_base;
+
+  // A taken move hands the home position a short run on the error of its new offset.
+  always_comb begin
+    offset_err_base = offset_err_r;
+    run_base = run_r;
+    if (i_taken) begin
+      offset_err_base[HOME] = move_err_r;
+      run_base[HOME] = RUN_W'(TAKEN_RUN);
+    end
+  end
 
   always_comb begin
-    pending_nxt = pending_r && !moved_r;
-    offset_err_nxt = offset_err_r;
-    run_nxt = run_r;
+    frame_shift_t shift_now;
+    pending_nxt = pending_r;
+    offset_err_nxt = offset_err_base;
+    run_nxt = run_base;
+    move_err_nxt = move_err_r;
+    shift_now = o_shift;
     home_before_nxt = home_before_r;
     changes_nxt = changes_r;
     move_nxt = 1'b0;
@@ -331,6 +367,8 @@ module pdsp_frame_slip
       logic change;
       logic garbled;
       logic [OFFSETS-1:0][1:0] offset_now;
+      logic skipped;
+      logic [1:0] err_move;
       for (int o = 0; o < OFFSETS; o++) begin
         offset_now[o] = spill_r[g][o] ? quadrant_of(i_dec[spill_lane_r[g][o]]) - known_r[g] :
             early_err_r[g][o];
@@ -339,9 +377,15 @@ module pdsp_frame_slip
       suspect = 1'b0;
       change = 1'b0;
       garbled = 1'b0;
+      skipped = 1'b0;
+      err_move = '0;
 
-      // Doubt is cast by any longer run, compared side by side rather than through a maximum.
-      if (present_r[g] && closed_r[g]) begin
+      // References between a request and its switch sit at the old alignment, so they are
+      // left out. Doubt is cast by any longer run, compared side by side rather than
+      // through a maximum.
+      if (present_r[g] && closed_r[g] && ref_marked_r[g]) pending_nxt = 1'b0;
+      if (present_r[g] && closed_r[g] && pending_nxt) skipped = 1'b1;
+      if (present_r[g] && closed_r[g] && !skipped) begin
         change = offset_now[HOME] != offset_err_nxt[HOME];
         garbled = change && changes_nxt[0] &&
             (changes_nxt[1] || offset_now[HOME] != home_before_nxt);
@@ -373,8 +417,13 @@ module pdsp_frame_slip
           changes_nxt = '0;
           pending_nxt = 1'b1;
           move_nxt = 1'b1;
+          shift_now = shift_nxt;
         end
       end
+      for (int o = 0; o < OFFSETS; o++) begin
+        if (o - HOME == int'(shift_now)) err_move = offset_now[o];
+      end
+      if (move) move_err_nxt = err_move;
 
       search_nxt[g] = '{
           present: present_r[g],
@@ -384,9 +433,12 @@ module pdsp_frame_slip
           suspect: suspect,
           pending: pending_nxt,
           garbled: garbled,
-          home_run: run_nxt[HOME]
+          home_run: run_nxt[HOME],
+          skipped: skipped,
+          err_move: err_move
       };
     end
+    if (moved_r) pending_nxt = 1'b0;
   end
 
   always_ff @(posedge i_clk) begin
@@ -396,6 +448,7 @@ module pdsp_frame_slip
       run_r <= '0;
       home_before_r <= '0;
       changes_r <= '0;
+      move_err_r <= '0;
       o_move <= 1'b0;
       o_shift <= '0;
     end else begin
@@ -405,6 +458,10 @@ module pdsp_frame_slip
         run_r <= run_nxt;
         home_before_r <= home_before_nxt;
         changes_r <= changes_nxt;
+        move_err_r <= move_err_nxt;
+      end else begin
+        offset_err_r <= offset_err_base;
+        run_r <= run_base;
       end
       o_move <= i_step && move_nxt;
       if (i_step && move_nxt) o_shift <= shift_nxt;
@@ -444,11 +501,24 @@ module pdsp_frame_slip
   logic doubt_r, doubt_nxt;  // the alignment may be gone, erase until the home run is long
   logic [REF_W-1:0] trust_r, trust_nxt;  // latest reference known to be at the home position
   logic [3:0] probation_r, probation_nxt;
+  logic realign_r, realign_nxt;  // releasing realigned intervals up to the switch
+  logic realigned_r, realigned_nxt;  // the latest move was realigned
+  logic taken_r, taken_nxt;  // the latest move was taken and is still to be decided
+  logic [BOUND_REFS-1:0][1:0] home_r, home_nxt;  // home errors of the references, latest first
+  logic [BOUND_REFS-1:0] marked_r, marked_nxt;  // step marks of the intervals decided
   loc_t open_r, open_nxt;
   loc_t done_r, done_nxt;  // latest complete interval
   record_t [RECORDS-1:0] record_r, record_nxt;
   logic [1:0] slip_nxt, erased_nxt;
   logic header_agree_nxt;
+  logic realign_out_nxt;
+  sf_index_t realign_from_nxt;
+
+  // A move mark holds the decisions unless its move was realigned.
+  function automatic logic held_mark(input logic step_mark, input logic move_mark,
+                                     input logic realigned);
+    return step_mark || (move_mark && !realigned);
+  endfunction
 
   always_comb begin
     accepted_nxt = accepted_r;
@@ -461,16 +531,24 @@ module pdsp_frame_slip
     doubt_nxt = doubt_r;
     trust_nxt = trust_r;
     probation_nxt = probation_r;
+    realign_nxt = realign_r;
+    realigned_nxt = realigned_r;
+    taken_nxt = taken_r || i_taken;
+    home_nxt = home_r;
+    marked_nxt = marked_r;
     open_nxt = open_r;
     done_nxt = done_r;
     record_nxt = record_r;
     slip_nxt = 2'd0;
     erased_nxt = 2'd0;
     header_agree_nxt = o_header_agree;
+    realign_out_nxt = 1'b0;
+    realign_from_nxt = o_realign_from;
 
     for (int g = 0; g < SEGS; g++) begin
       search_t found;
       loc_t whole;
+      logic [1:0] err;
       logic disagree;
       logic confirm;
       logic lone;
@@ -483,9 +561,16 @@ module pdsp_frame_slip
       logic near_clear;
       logic trigger;
       logic on_home;
+      logic stepping;  // a decision of the realignment
+      logic released;
+      logic realign;
+      logic bounded;
+      logic [REF_W-1:0] bound;
+      logic done_held;
       record_t rec;
       found = search_r[1][g];
       whole = merge(open_nxt, seg_r[g]);
+      err = found.err;
       disagree = 1'b0;
       confirm = 1'b0;
       lone = 1'b0;
@@ -498,42 +583,76 @@ module pdsp_frame_slip
       near_clear = 1'b0;
       trigger = 1'b0;
       on_home = 1'b0;
+      stepping = 1'b0;
+      released = 1'b0;
+      realign = 1'b0;
+      bounded = 1'b0;
+      bound = '0;
+      done_held = 1'b0;
       rec = '0;
 
       if (found.present && found.closed) begin
-        disagree = last_err_nxt != accepted_nxt;
-        confirm = disagree && (found.err == last_err_nxt);
-        lone = disagree && !confirm;
+        rec.ref_num = search_ref_r[1] + REF_W'(g) - 1'b1;
+        stepping = realign_nxt;
+        if (stepping && found.skipped) err = found.err_move;
         has_weak = done_nxt.key[KEY_W-1:1] < rel_thresh_r[1];
         single = done_nxt.weak_count == 2'd1 &&
             {1'b0, done_nxt.runner} >= {1'b0, done_nxt.key[KEY_W-1:1]} + {1'b0, loc_margin_r[1]};
-        localized = confirm && single && !weak_before_nxt &&
-            whole.key[KEY_W-1:1] >= rel_thresh_r[1] && !whole.mark && !erase_next_nxt &&
-            !erase_was_nxt;
-        // A slip on a reference shows its jump near that reference, so no other symbol
-        // may take the change unless the only nearby jump is the candidate itself.
-        near_clear = !whole.head_jump && (done_nxt.tail_jumps == 2'd0 ||
-            (done_nxt.tail_jumps == 2'd1 && !done_nxt.key[0] &&
-            int'(done_nxt.off) >= PILOT_PERIOD - NEAR));
-        localized = localized && near_clear;
-        unconfirmed = tentative_nxt && found.err != accepted_nxt;
-        on_home = found.err == accepted_nxt && int'(found.home_run) >= TRUST_RUN;
-        trigger = (found.garbled || (probation_nxt != '0 && found.err != accepted_nxt)) &&
-            !hold_nxt && !doubt_nxt && !found.move && !done_nxt.mark;
-        hold = hold_nxt || doubt_nxt || trigger || found.move || done_nxt.mark;
-        settled = hold && !found.move && !found.pending && !done_nxt.mark && !whole.mark &&
-            found.err == last_err_nxt &&
+
+        // Bound of a taken move: the first of the seven references before the request whose
+        // home error differs from the error of the new offset, or the latest interval with
+        // a step mark after it.
+        if (found.move && taken_nxt && i_realign_room) begin
+          for (int j = 0; j < BOUND_REFS; j++) begin
+            if (!bounded && home_nxt[BOUND_REFS-1-j] != found.err_move) begin
+              bounded = 1'b1;
+              bound   = rec.ref_num - REF_W'(BOUND_REFS - 1 - j);
+            end
+          end
+          for (int j = BOUND_REFS - 2; j >= 0; j--) begin
+            if (marked_nxt[j] && REF_W'(rec.ref_num - REF_W'(j + 1) - bound) < REF_W'(BOUND_REFS))
+              bound = rec.ref_num - REF_W'(j + 1);
+          end
+          if (done_nxt.mark) bound = rec.ref_num;
+          realign = bounded;
+        end
+        done_held = held_mark(done_nxt.mark, done_nxt.move_mark, realigned_nxt || realign);
+
+        if (!stepping) begin
+          disagree = last_err_nxt != accepted_nxt;
+          confirm = disagree && (err == last_err_nxt);
+          lone = disagree && !confirm;
+          localized = confirm && single && !weak_before_nxt &&
+              whole.key[KEY_W-1:1] >= rel_thresh_r[1] && !held_mark(
+              whole.mark, whole.move_mark, realigned_nxt) && !erase_next_nxt && !erase_was_nxt;
+          // A slip on a reference shows its jump near that reference, so no other symbol
+          // may take the change unless the only nearby jump is the candidate itself.
+          near_clear = !whole.head_jump && (done_nxt.tail_jumps == 2'd0 ||
+              (done_nxt.tail_jumps == 2'd1 && !done_nxt.key[0] &&
+              int'(done_nxt.off) >= PILOT_PERIOD - NEAR));
+          localized = localized && near_clear;
+          unconfirmed = tentative_nxt && err != accepted_nxt;
+          on_home = err == accepted_nxt && int'(found.home_run) >= TRUST_RUN;
+          trigger = (found.garbled || (probation_nxt != '0 && err != accepted_nxt)) &&
+              !hold_nxt && !doubt_nxt && !found.move && !done_held;
+          hold = hold_nxt || doubt_nxt || trigger || (found.move && !realign) || done_held;
+        end else begin
+          released = last_err_nxt == accepted_nxt && err == accepted_nxt && !done_nxt.mark &&
+              !(has_weak && !single);
+          hold = !released;
+        end
+        settled = hold && !found.move && !found.pending && !done_held &&
+            !held_mark(whole.mark, whole.move_mark, realigned_nxt) && err == last_err_nxt &&
             (!(doubt_nxt || trigger) || int'(found.home_run) >= DOUBT_EXIT_RUN);
-        rec.ref_num = search_ref_r[1] + REF_W'(g) - 1'b1;
         rec.old_rot = accepted_nxt;
         rec.new_rot = (confirm && !hold) ? last_err_nxt : accepted_nxt;
         rec.split = (!confirm || hold) ? (OFF_W + 1)'(PILOT_PERIOD) :
             localized ? {1'b0, done_nxt.off} : '0;
         rec.window = localized && !hold;
-        rec.all = hold || (found.suspect && !confirm) || (confirm && !localized) || lone ||
-            erase_next_nxt || (has_weak && !single) || unconfirmed;
+        rec.all = hold || (!stepping && ((found.suspect && !confirm) || (confirm && !localized) ||
+            lone || erase_next_nxt || (has_weak && !single) || unconfirmed));
         record_nxt[rec.ref_num[REC_W-1:0]] = rec;
-        if (rec.ref_num == REF_W'(1)) header_agree_nxt = found.err == last_err_nxt;
+        if (rec.ref_num == REF_W'(1)) header_agree_nxt = err == last_err_nxt;
 
         // A change that no single weak symbol explains may come from a slip in the interval
         // before, hidden by an error on its reference, so that interval is erased as well.
@@ -544,36 +663,75 @@ module pdsp_frame_slip
 
         // Doubt and a move erase every interval after the trusted reference that is still
         // held. Records of intervals that have already left are rewritten harmlessly.
-        if (trigger || found.move) begin
+        if (realign) begin
+          logic [REF_W-1:0] erase_count;
+          erase_count = bound - trust_nxt;
+          if (erase_count[REF_W-1]) erase_count = '0;
+          for (int r = 0; r < RECORDS; r++) begin
+            if (record_nxt[r].ref_num - trust_nxt - 1'b1 < erase_count) begin
+              record_nxt[r].all = 1'b1;
+            end else if (record_nxt[r].ref_num - bound - 1'b1 < rec.ref_num - bound) begin
+              record_nxt[r] = '{
+                  ref_num: record_nxt[r].ref_num,
+                  old_rot: found.err_move,
+                  new_rot: found.err_move,
+                  split: (OFF_W + 1)'(PILOT_PERIOD),
+                  window: 1'b0,
+                  all: 1'b0
+              };
+            end
+          end
+        end else if (trigger || found.move) begin
           for (int r = 0; r < RECORDS; r++) begin
             if (record_nxt[r].ref_num - trust_nxt - 1'b1 < rec.ref_num - trust_nxt)
               record_nxt[r].all = 1'b1;
           end
         end
-        if (!hold && on_home && probation_nxt == '0)
+        if (!hold && !stepping && on_home && probation_nxt == '0)
           trust_nxt = rec.ref_num - REF_W'(TRUST_RUN - 1);
-        if (!hold && probation_nxt != '0) probation_nxt = probation_nxt - 1'b1;
+        if (!hold && !stepping && probation_nxt != '0) probation_nxt = probation_nxt - 1'b1;
         if (settled && (doubt_nxt || trigger)) probation_nxt = 4'(PROBATION);
         if (found.move) doubt_nxt = 1'b0;
         else if (trigger) doubt_nxt = 1'b1;
         if (settled) doubt_nxt = 1'b0;
 
-        erased_nxt = erased_nxt + 2'(rec.all);
+        erased_nxt = erased_nxt + 2'(rec.all || realign);
         erase_was_nxt = erase_next_nxt;
-        if (hold) begin
-          slip_nxt = slip_nxt + 2'(settled && disagree);
+        home_nxt = {home_nxt[BOUND_REFS-2:0], found.err};
+        marked_nxt = {marked_nxt[BOUND_REFS-2:0], done_nxt.mark};
+        if (realign) begin
+          slip_nxt = slip_nxt + 2'(found.err_move != accepted_nxt);
+          accepted_nxt = found.err_move;
+          trust_nxt = bound;
+          realign_nxt = 1'b1;
+          hold_nxt = 1'b0;
+          doubt_nxt = 1'b0;
+          erase_next_nxt = 1'b0;
+          erase_was_nxt = 1'b0;
+          tentative_nxt = 1'b0;
+          realign_out_nxt = 1'b1;
+          realign_from_nxt = {bound + 1'b1, OFF_W'(0)};
+          err = found.err_move;
+        end else if (hold) begin
+          slip_nxt = slip_nxt + 2'(settled && last_err_nxt != accepted_nxt);
           if (settled) accepted_nxt = last_err_nxt;
           hold_nxt = !settled;
           erase_next_nxt = 1'b0;
           tentative_nxt = 1'b0;
+          realign_nxt = 1'b0;
         end else begin
           slip_nxt = slip_nxt + 2'(confirm);
           if (confirm) accepted_nxt = last_err_nxt;
           erase_next_nxt = lone || (confirm && !localized) || unconfirmed;
           tentative_nxt  = localized;
+          if (!found.skipped) realign_nxt = 1'b0;
+        end
+        if (found.move) begin
+          realigned_nxt = realign;
+          taken_nxt = 1'b0;
         end
         weak_before_nxt = has_weak;
-        last_err_nxt = found.err;
+        last_err_nxt = err;
         done_nxt = whole;
         open_nxt = LOC_EMPTY;
       end else if (found.present) begin
@@ -594,6 +752,11 @@ module pdsp_frame_slip
       doubt_r <= 1'b0;
       trust_r <= '0;
       probation_r <= '0;
+      realign_r <= 1'b0;
+      realigned_r <= 1'b0;
+      taken_r <= 1'b0;
+      home_r <= '0;
+      marked_r <= '0;
       open_r <= LOC_EMPTY;
       done_r <= LOC_EMPTY;
       for (int r = 0; r < RECORDS; r++) begin
@@ -609,7 +772,10 @@ module pdsp_frame_slip
       o_slip <= '0;
       o_erased <= '0;
       o_header_agree <= 1'b0;
+      o_realign <= 1'b0;
+      o_realign_from <= '0;
     end else begin
+      taken_r <= i_step ? taken_nxt : (taken_r || i_taken);
       if (i_step) begin
         accepted_r <= accepted_nxt;
         last_err_r <= last_err_nxt;
@@ -621,13 +787,19 @@ module pdsp_frame_slip
         doubt_r <= doubt_nxt;
         trust_r <= trust_nxt;
         probation_r <= probation_nxt;
+        realign_r <= realign_nxt;
+        realigned_r <= realigned_nxt;
+        home_r <= home_nxt;
+        marked_r <= marked_nxt;
         open_r <= open_nxt;
         done_r <= done_nxt;
         record_r <= record_nxt;
         o_header_agree <= header_agree_nxt;
+        o_realign_from <= realign_from_nxt;
       end
-      o_slip   <= i_step ? slip_nxt : 2'd0;
+      o_slip <= i_step ? slip_nxt : 2'd0;
       o_erased <= i_step ? erased_nxt : 2'd0;
+      o_realign <= i_step && realign_out_nxt;
     end
   end
 

@@ -305,8 +305,8 @@ positions that are dropped or copied.
 
 A move that would take either delay outside 0 to ``FRAME_DELAY_MAX`` is not applied
 on either tx polarization. Both delays are checked in the step that takes the input
-beat of ``p0``. Frame then acts as on ``i_restart`` in the clock after each step in
-which a switch of that move would have been formed. The delay room at lock is 10 symbols either
+beat of ``p0``. Frame then acts as on ``i_restart`` in the clock after the step that
+would have formed the later of its two switches. The delay room at lock is 10 symbols either
 way (see "Alignment") and is shared by response moves and search moves, so a carrier
 that drifts further than about 2 GHz at 20,000 ps/nm from where frame locked costs
 a relock.
@@ -527,24 +527,27 @@ runs stay 0. A home run of 3 stops the suspicion rule from erasing the intervals
 after the switch, and the trusted reference still needs three more references at
 the new alignment. A move that is not taken changes none of this.
 
-**Bounds.** Each tx polarization keeps, for its last seven decisions, whether the
-error at ``d = 0`` of the reference that closed the decision differed from ``A``
-before it (a home disagreement), and whether the interval decided held a step mark.
-At the decision of interval ``m`` whose reference ``m + 1`` asked for a move of ``d``
-that was taken, references ``m − 9`` to ``m + 1`` all have the error ``e_d`` at
-offset ``d``. We take as bound ``B``
+**Bounds.** Each tx polarization keeps, for its last seven decisions, the error at
+``d = 0`` of the reference that closed the decision (its home error) and whether the
+interval decided held a step mark. At the decision of interval ``m`` whose reference
+``m + 1`` asked for a move of ``d`` that was taken, references ``m − 9`` to
+``m + 1`` all have the error ``e_d`` at offset ``d``. We take as bound ``B``
 
-* the first reference from ``m − 6`` to ``m`` with a home disagreement,
+* the first reference from ``m − 6`` to ``m`` whose home error differs from
+  ``e_d``,
 * or, when an interval after it up to ``m`` holds a step mark, the latest such
   interval.
 
-A home disagreement of reference ``m + 1`` alone, after seven references that
-matched both at home and at ``d``, gives no bound.
+When references ``m − 6`` to ``m`` all have the home error ``e_d``, there is no
+bound.
 
 The move then lies at or before reference ``B``, and intervals from ``B + 1`` on
 hold moved data. References before the move match at offset ``d`` only by chance,
-so the four references ``m − 9`` to ``m − 6`` ahead of ``B`` keep a reference error
-or a slip just before the move from being taken for the move (see "Limits").
+and before the move the home error is the rotation that the references at ``d``
+carry after it. The four references ``m − 9`` to ``m − 6`` ahead of ``B`` keep a
+reference error or a slip just before the move from being taken for the move (see
+"Limits"). The home errors are compared with ``e_d`` and not with ``A``, because the
+doubt can leave ``A`` at a value that moved data matched by chance.
 
 The move is realigned when ``B`` exists and a realignment range of tx ``k`` is free
 (see below). The decision of interval ``m`` then
@@ -590,7 +593,7 @@ more no symbol of the range has left. At fewer lanes those that have left went o
 position, the run at ``d`` reaches 10 at reference ``M + 10`` unless references
 before ``M`` match at ``d`` by chance. ``B`` is then ``M + 3``, or ``M + 3 + j``
 with probability about ``4^−j`` when the home references after ``M + 3`` match
-``A`` by chance, and the erasure of the move ends ``5 + |d|`` symbols into interval
+``e_d`` by chance, and the erasure of the move ends ``5 + |d|`` symbols into interval
 ``B + 1``, about four intervals after the move. Chance matches at ``d`` ahead of
 ``M`` make the request earlier and ``B`` smaller, down to ``M``. The time that a
 user can rely on stays the relock time of "Position search", which also holds for a
@@ -601,7 +604,7 @@ aligned beat, the output stage keeps the last five of the beat before, and each
 output lane selects among 11 positions. At 80 lanes that is 170 more bits per line
 (2,906 for 2,736, 9,350 bits in all), 170 flip-flops and an 11-way select of 17 bits
 on each of the 160 lanes, and the RAM keeps its one read and one write port. The
-slip state of each polarization adds 18 bits and the output stage two ranges of 37
+slip state of each polarization adds 26 bits and the output stage two ranges of 37
 bits.
 
 Slip decisions
@@ -888,12 +891,13 @@ left. Each one leaves payload wrongly corrected and unflagged.
 * A realigned move leaves data from before the move at the new position when
   references ``m − 9`` to ``m − 6`` all lie before the move (each matching at
   ``d`` by chance, ``4⁻⁴`` together) and a reference error or a slip gives one of
-  the references from ``m − 6`` to the move a home disagreement (about ``p + s``
+  the references from ``m − 6`` to the move another home error (about ``p + s``
   each). That is about ``3·10⁻⁵`` per move.
 * A false move of the search on an aligned stream (see "Position search") is
-  realigned when a recent reference error left a home disagreement, so intervals
-  ``B + 1`` to the switch leave at a wrong position unless the doubt raised after
-  the switch reaches back to them (12 intervals at 16 lanes, 61 at 80 lanes).
+  realigned when a recent reference error left a home error other than ``e_d``, so
+  intervals ``B + 1`` to the switch leave at a wrong position unless the doubt
+  raised after the switch reaches back to them (12 intervals at 16 lanes, 61 at 80
+  lanes).
 * Inside a realigned interval no slip is localized and the rule on nearby jumps is
   not applied, and intervals ``B + 1`` to ``m`` are not checked for ambiguity, so a
   slip that returns before the next reference leaves unflagged there.
@@ -962,6 +966,17 @@ case places a move of −3 where the two references after it match the accepted
 rotation by chance on both polarizations (on tx X alone when no such place comes
 first), which the earlier rules let through. ``frame_doubt_80`` runs +3, −4, +5, −6,
 +8 and a chance case of +4 at 80 lanes.
+
+The test ``frame_realign`` (run by ``make test``) moves the stream by −1, +1, −2,
++3, −4, +4, −5 and +5 symbols, at lanes 0, 7, 9 and ``LANES − 1`` of the input
+beat. For each move it works out ``B`` from the references of its own stimulus by
+the rules of "Realignment", with ``A`` taken before the move. It fails on any wrong
+unflagged payload symbol anywhere, on a payload symbol of the settle window that is
+not erased, and on any erased payload symbol from the end of the settle window to
+the end of the next superframe, apart from the ``d`` symbols that the switch of a
+move of ``d > 0`` drops. ``frame_realign_80`` runs −1, +2, −3, +4, −5 and +5 at
+lanes 0, 33, 40 and 79 at 80 lanes. The moves of ±6 and 8 and the case of two
+references matching by chance stay in ``frame_doubt``.
 
 The test ``frame_cdc_moves`` (run by ``make test``) drives ``i_side.move`` with moves
 of ±1 to ±4 at lanes 0, 7, 9 and ``LANES − 1``, while the channel moves the symbols

@@ -600,6 +600,10 @@ module tb_frame;
   int relock_c;  // erased payload in [relock_c, relock_end) is counted
   int relock_end;
   int late_erased;
+  bit realign_test;  // a move whose moved symbols must leave realigned
+  int realign_f[2];  // first s of the range, as a tx count, per tx polarization
+  int realign_c[2];  // first tx count that must leave unerased
+  int realign_erased[2];  // erased payload from realign_c to relock_end
   int last_erased_c;
 
   task automatic fail(string msg);
@@ -684,6 +688,17 @@ module tb_frame;
           dut.u_lock.state_r,
           dut.raw_pos_r
       );
+    if (verbose && (dut.realign != 2'b00))
+      $display(
+          "cycle %0d: realign %b from %0d %0d, switch %0d %0d, output at %0d",
+          cycle,
+          dut.realign,
+          dut.realign_from[0],
+          dut.realign_from[1],
+          dut.switch_index_r[0],
+          dut.switch_index_r[1],
+          dut.out_index
+      );
     if (status.lock_lost) lost_pulses++;
     if (status.lock_found) found_pulses++;
     if (status.pol_same) same_pulses++;
@@ -733,6 +748,8 @@ module tb_frame;
               if (k == 0) cur_payload++;
               if (sym.erase) cur_erased_payload++;
               if (sym.erase && c >= relock_c && c < relock_end) late_erased++;
+              if (sym.erase && realign_test && c >= realign_c[k] && c < relock_end)
+                realign_erased[k]++;
               if (sym.erase && c >= leak_lo && c < relock_end && c > last_erased_c)
                 last_erased_c = c;
               if (!sym.erase && (int'(sym.llr0) != llr0 || int'(sym.llr1) != llr1) &&
@@ -937,6 +954,60 @@ module tb_frame;
     return fallback;
   endfunction
 
+  // Error of the symbol at offset d from a reference against its known symbol.
+  function automatic int reference_error(channel next, int k, int c, int d);
+    int p, s, j;
+    soft_sym_t sym;
+    bit [1:0] known;
+    p = k ^ int'(next.swap);
+    s = next.sf_pos(c);
+    j = (s < HDR_LEN) ? s : HDR_LEN + (s - HDR_LEN) / 64;
+    sym = next.rx(p, c + next.skew[p] + d);
+    known = next.known[k][j];
+    return (int'({sym.dec[1], sym.dec[1] ^ sym.dec[0]}) - int'({known[1], known[1] ^ known[0]}) +
+            4) % 4;
+  endfunction
+
+  // Start of the realigned range of a move of the stream by d on tx k, worked out from the
+  // references of the stimulus by the rules of the realignment: the request where the run
+  // at d reaches 10 while the home run is below 10, then the first of the seven references
+  // before it whose home error differs from the error at d. Returns the tx count of
+  // s = 64 (B + 1), or -1.
+  function automatic int realign_start(channel next, int k, int d, int c_move);
+    int first, run_home, run_move, last_home, last_move, refs;
+    int c_ref[$];
+    int home [$];
+    first = c_move - 64 * 20;
+    first = first - next.sf_pos(first) % 64 + 63;
+    run_home = 0;
+    run_move = 0;
+    last_home = -1;
+    last_move = -1;
+    for (int c = first; c < c_move + 64 * 40; c += 64) begin
+      int e_home, e_move;
+      e_home = reference_error(next, k, c, 0);
+      e_move = reference_error(next, k, c, d);
+      run_home = (e_home == last_home) ? (run_home < 15 ? run_home + 1 : 15) : 0;
+      run_move = (e_move == last_move) ? (run_move < 15 ? run_move + 1 : 15) : 0;
+      last_home = e_home;
+      last_move = e_move;
+      c_ref.push_back(c);
+      home.push_back(e_home);
+      if (c > c_move && run_move >= FRAME_MOVE_RUN && run_home < FRAME_MOVE_RUN) begin
+        refs = c_ref.size();
+        for (int j = refs - 8; j < refs - 1; j++) begin
+          if (home[j] != e_move) begin
+            $display("tx %0d: request %0d symbols after the move, bound %0d after it", k,
+                     c - c_move, c_ref[j] - c_move);
+            return c_ref[j] + 1;
+          end
+        end
+        return -1;
+      end
+    end
+    return -1;
+  endfunction
+
   function automatic bit move_flagged(string name);
     return name == "lo_step" || (name.len() > 3 && name.substr(0, 2) == "lo_");
   endfunction
@@ -950,6 +1021,21 @@ module tb_frame;
     int want;
     int limit;
     int first_cycle;
+    int realign_lane;
+
+    // realign_late_N_lL and realign_early_N_lL move the stream at lane L of its input beat
+    // (last for LANES - 1) and fail on anything erased after the realigned range begins.
+    realign_test = has_prefix(name, "realign_");
+    realign_lane = 0;
+    if (realign_test) begin
+      int cut;
+      string lane;
+      cut = name.len() - 1;
+      while (cut > 0 && name.substr(cut, cut + 1) != "_l") cut--;
+      lane = name.substr(cut + 2, name.len() - 1);
+      realign_lane = (lane == "last") ? LANES - 1 : lane.atoi();
+      name = {"clean_", name.substr(8, cut - 1)};
+    end
 
     // fresh DUT, channel and scoreboard
     reset_request = 1'b1;
@@ -972,6 +1058,9 @@ module tb_frame;
     relock_c = 0;
     relock_end = 0;
     late_erased = 0;
+    realign_erased = '{0, 0};
+    realign_c = '{0, 0};
+    realign_f = '{0, 0};
     last_erased_c = 0;
     leak_c[0].delete();
     leak_c[1].delete();
@@ -1302,8 +1391,18 @@ module tb_frame;
             c_shift = chance_shift(next, next.sf_start(2) + 5000, move_of(name));
             $display("move placed %0d symbols into superframe 2", c_shift - next.sf_start(2));
           end
+          if (realign_test) c_shift = c_shift - c_shift % LANES + realign_lane;
           next.jump_t = {c_shift};
           next.jump_j = {move_of(name)};
+          if (realign_test) begin
+            int size;
+            size = (move_of(name) < 0) ? -move_of(name) : move_of(name);
+            for (int k = 0; k < 2; k++) begin
+              realign_f[k] = realign_start(next, k, -move_of(name), c_shift);
+              if (realign_f[k] < 0) $fatal(1, "stimulus gives no bound for the realignment");
+              realign_c[k] = realign_f[k] + 5 + size;
+            end
+          end
           // the local-oscillator step flags a beat as well
           if (move_flagged(name)) next.flag_t = {c_shift};
           want = 3;
@@ -1586,6 +1685,32 @@ module tb_frame;
         $display("move: last erased payload %0d symbols after it, %0d erased after %0d",
                  last_erased_c - shift_c, late_erased, RELOCK);
         if (late_erased != 0) fail("payload erased after the relock time");
+        // The switch of a move of d > 0 drops d symbols, which leave erased.
+        for (int k = 0; k < 2 && realign_test; k++) begin
+          int settle_erased, settle_payload, dropped;
+          settle_erased  = 0;
+          settle_payload = 0;
+          for (int c = realign_f[k]; c < realign_c[k]; c++) begin
+            if (chan.is_payload(chan.sf_pos(c))) settle_payload++;
+            if (chan.is_payload(chan.sf_pos(c)) && erased_at(k, c)) settle_erased++;
+          end
+          dropped = (move_of(name) < 0) ? -move_of(name) : 0;
+          $display("tx %0d: realigned from %0d symbols after the move, %0d erased after it", k,
+                   realign_c[k] - shift_c, realign_erased[k]);
+          if (realign_erased[k] > dropped)
+            fail($sformatf("tx %0d: payload erased after the realigned range began", k));
+          if (verbose) begin
+            string pattern;
+            pattern = "";
+            for (int c = realign_f[k] - 130; c < realign_c[k] + 10; c++)
+            pattern = {
+              pattern, chan.is_payload(chan.sf_pos(c)) ? (erased_at(k, c) ? "e" : ".") : "|"
+            };
+            $display("tx %0d from f - 130: %s", k, pattern);
+          end
+          if (settle_erased != settle_payload)
+            fail($sformatf("tx %0d: the settle window not erased whole", k));
+        end
         for (int k = 0; k < 2; k++) begin
           int run_first, run_last, leaked;
           string where;
