@@ -736,6 +736,17 @@ module pdsp_frame
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid && raw_move_r.valid |-> !(cdc_active_r[0] && cdc_at_r[0] >= 0) &&
       !(cdc_active_r[1] && cdc_at_r[1] >= 0));
+  a_realign_order_x :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) realign[0] |-> $signed(
+      switch_index_r[0] - realign_from[0]
+  ) > 0);
+  a_realign_order_y :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) realign[1] |-> $signed(
+      switch_index_r[1] - realign_from[1]
+  ) > 0);
+  a_switch_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid |-> !(move_wait_r[0] && cdc_switch[0]) && !(move_wait_r[1] && cdc_switch[1]));
   a_no_hazard :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> hazard == '0);
 
