@@ -574,7 +574,8 @@ ordinary decisions carry on from there.
 
 **Output.** Each tx polarization has two realignment ranges. A realigned move
 fills a free one with ``f = 64·(B + 1)``, its switch position ``a`` and ``d``. The
-range is free again when the output beat holding ``a − 1`` has left. A symbol of
+range is free again when the output beat holding ``a − 1`` has left, and every
+range is cleared in a clock in which the lock machine is not locked. A symbol of
 tx ``k`` with ``s`` from ``f`` to ``a − 1`` leaves from aligned position ``s + d``
 in place of ``s``, with the window bit of that position (see "Response moves") and
 the rotation and erasure of its own slip decision. Of these symbols
