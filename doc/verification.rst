@@ -829,6 +829,19 @@ Beyond the comparison with the model, the testbench checks:
      - the first move applied and the second refused, lock lost and found again.
        ``move_twice_skew`` adds a skew of 8 symbols (``+skew=8``), so the two
        polarizations have different delays and switch positions
+   * - ``moves``
+     - the moves of ``+moves`` (in the frame section's sign, positive when symbols
+       arrive again) at s = 10,000, 30,000 and 50,000 of consecutive superframes,
+       found by the position search, or announced in the side data with
+       ``+announce``
+     - lock kept. Every announced move applied with its window of 10 + \|n\|
+       positions erased. Every search move realigned on both polarizations, with its
+       bound B no later than the first reference, from the third after the move on,
+       whose home position holds moved data that differs from the reference. From
+       the end of the erased window (4 + \|n\| past the window's first symbol, f for
+       a realigned move) every payload symbol of the next 12,000 positions leaves
+       unerased at its own index, apart from the d symbols ahead of the switch that a
+       positive move drops
    * - ``header_miss``
      - the header of the superframe after lock sent as random symbols
      - lock kept and that superframe delivered
@@ -938,6 +951,20 @@ open. The model takes them as follows, each the most literal reading we found.
 - A reference matches ``A`` for the trusted reference, and differs from it in the
   probation, by ``A`` as it was before the decision. The trusted reference needs
   ``P = 0`` at the start of the decision, which then takes 1 from ``P``.
+- The model makes the decision at the reference that asks for a move in the same
+  call as the search, one clock before the lock machine takes the move. It judges
+  there whether the move will be taken (locked, and the new delay in range), and the
+  take stops the test when its own outcome differs, because a change of lock state
+  or delay in that clock is not modelled.
+- While ``W`` is set a reference is read where its symbol sits, at offset ``d``
+  when that position lies before the switch position ``a`` and at home otherwise.
+  The section names offset ``d`` for every such decision, which at the first
+  reference at or after ``a`` reads another symbol (see "Status of the chain
+  tests").
+- The intervals ``T + 1`` to ``B`` of a realigned move are erased from the first
+  symbol that leaves after the step of the decision on, as for a raised doubt, and
+  the released intervals ``B + 1`` to ``m`` take back their symbols from the same
+  point.
 
 Status of the chain tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -953,15 +980,36 @@ the model at its first doubt. At 80 lanes ``chain_basic_80``,
 ``chain_phase_quarter_80``, ``chain_slip_pilot_80_iso``, ``chain_slip_beat_80_iso``,
 ``chain_reset_80_iso`` and ``chain_slip_two_80`` pass with these rules.
 
-``chain_move_twice_skew`` fails (known). Output Y is 8 symbols late, so the delays at
-lock are 18 on tx X and 10 on tx Y, and the first move of +7 takes them to 11 and 3.
-The second would take tx Y to −4, so by the frame section's "Response moves" it is
-applied on neither polarization, and every decision of tx X then erases its
-interval until frame has relocked. The RTL counts no erasure on tx X in those 248
-decisions (frame steps 11,514 to 12,503), as if tx X had taken the move, while
-tx Y, the restart and the relock agree with the model. No delivered symbol differs,
-because the superframe after the restart is delivered erased. Without the skew
-(``chain_move_twice_pos7``) both delays leave the range and the test passes.
+In ``chain_move_twice_skew`` output Y is 8 symbols late, so the delays at lock are 18
+on tx X and 10 on tx Y, and the first move of +7 takes them to 11 and 3. The second
+would take tx Y to −4, so by the frame section's "Response moves" it is applied on
+neither tx polarization, and every decision of tx X then erases its interval until
+frame has relocked. The pdsp_frame before the realignment counted no erasure on tx X
+in those decisions (frame steps 11,514 to 12,503), as if tx X had taken the move.
+The section now states that both delays are checked in the step that takes the move,
+and with the pdsp_frame of the realignment the test passes. Without the skew
+(``chain_move_twice_pos7``) both delays leave the range.
+
+With the realignment of the frame section a followed move no longer waits for the
+hold after it. The decision at the reference that asks for the move erases from the
+trusted reference to the bound ``B`` and releases the intervals after it at the new
+position, so the erasure of ``chain_shift_pos1`` to ``_pos5`` and ``_neg1`` to
+``_neg5`` now ends a few intervals after the move instead of after the relock time.
+Their check (no payload erased from the relock time on) is unchanged and still holds.
+``chain_realign`` and ``chain_realign_80`` run ten search moves of ±1 to ±5 symbols
+in one stream, and ``chain_realign_announce`` and ``chain_realign_announce_80`` the
+same moves announced by cdc, with the checks of the ``moves`` scenario above.
+
+A literal reading of "Decisions up to the switch" makes the decision at the first
+reference at or after the switch take its error at offset ``d``. At the new
+alignment that position holds the symbol ``d`` places from the reference, so the
+decision holds with a chance of three in four, and the hold erases about three
+intervals after the switch. A copy of the model that reads it so erased 184 to 189
+payload symbols per polarization after the window at every move of +1 to +5 and at
+−1 in ``chain_realign``, against the section's own "Recovery", while pdsp_frame
+erased none. The model reads every reference while ``W`` is set where its symbol
+sits, at offset ``d`` before the switch and at home from it on, which is the same
+symbol either way for the reference at or after ``a``.
 The model
 follows the step flag of pdsp_foe (settling from reset, from every restart and from
 every update above the step level, and the step detector on a window of
@@ -1008,12 +1056,14 @@ of 1 a followed step of 300 to 750 MHz keeps its flag for 64 to 101 beats.
 rules and meets the latency, the reach, the erasure under the flag, every flag
 episode and the run limit at every step, with the steps of 1 GHz and more flagged 4
 to 6 beats after them (6 stated) and the followed steps flagged for 64 to 119 beats.
-It stays known. It fails the release at its last step, −7 GHz from +3.5 GHz, whose
-flag episode lasts 539 beats: the interval where payload should leave again (or
-the first payload interval of the next superframe, when a header lay in the erased
-span) is erased whole on both polarizations, and not by its own decision. Which rule
-erases it has not been traced. The earlier cases of this test, the release at the
-−5 GHz step and the count ahead of the reach, are met.
+It failed the release at its last step, −7 GHz from +3.5 GHz, whose flag episode
+lasts 539 beats and covers the next header. That superframe is missed and erased
+whole, as "Delivery" allows, so the release is scored on the first payload interval
+of the superframe after it. The run ended 64 beats after the sweep had settled,
+before that superframe was sent, so the interval was never delivered and counted as
+erased. A trace of the model's decisions showed that the hold settles at the second
+reference after the last mark, as the section states. The sweep now runs on for a
+superframe and the frame delay after the last step settles.
 ``chain_freq_step_pos`` and ``chain_freq_step_neg`` pass with their steps flagged
 34 beats after them and 64 and 80 beats flagged. Before the step detector and the
 reach, the step from −3.5 to +3.5 GHz was flagged 32 beats after it and left 126

@@ -37,6 +37,9 @@ class frame_model #(
   localparam int NEAR = 5;  // symbols either side of a reference where a jump stops localization
   localparam int DECIDE_LAG = 5;  // steps from forming an aligned beat to its slip decisions
   localparam int HISTORY_INTERVALS = 128;
+  localparam int BOUND_DECISIONS = 7;  // decisions kept for the bound of a realigned move
+  localparam int SWITCH_RUN = 3;  // home run set by taking a move
+  localparam int RANGES = 2;  // realignment ranges per polarization
 
   typedef enum int {
     HUNT,
@@ -61,7 +64,8 @@ class frame_model #(
 
   typedef struct {
     soft_sym_t sym;
-    bit mark;
+    bit mark;  // step mark
+    bit move_mark;  // mark of a move asked for by the position search
     longint seq;
     bit valid;  // taken from a raw position after reset
   } aligned_t;
@@ -84,16 +88,40 @@ class frame_model #(
     int min_rel;
     int other_rel;  // smallest rel of the symbols other than the candidate
     int weak_count;
-    bit marked;  // a step mark on either polarization
+    bit marked;  // a step mark on either polarization, or the mark of a move not realigned
+    bit step_marked;  // a step mark on either polarization
     bit jump_head;  // a jump in the first NEAR symbols
     int jump_tail[$];  // offsets of the jumps in the last NEAR symbols
     longint number;  // reference count of the reference that closes it
+    int unsigned start;  // s of offset 0
   } interval_t;
 
   typedef struct {
     longint first;  // aligned sequence numbers of the erased window
     longint last;
   } window_t;
+
+  typedef struct {
+    bit valid;
+    bit switched;  // the move was taken and its switch position is known
+    longint first;  // aligned sequence number of f
+    longint last;  // aligned sequence number of a - 1
+    int offset;  // d
+  } range_t;
+
+  typedef struct {
+    int pol;
+    int offset;  // d
+    int unsigned first;  // s of f
+    int unsigned switch_index;  // s of a
+    longint bound;  // reference count of B
+  } realigned_t;
+
+  typedef struct {
+    longint reference;  // reference count of the reference that made the decision
+    int home;  // its error at d = 0
+    bit marked;  // the interval decided held a step mark
+  } history_t;
 
   frame_cfg_t cfg;
 
@@ -170,11 +198,32 @@ class frame_model #(
   int search_error[2][OFFSETS];
   int search_run[2][OFFSETS];
   bit move_pending[2];  // from a request until its marked beat reaches the decisions
-  longint move_beat[2];  // the marked aligned beat, -1 until it is formed
   bit move_waiting[2];  // asked for, taken by the lock machine in the next clock
   int move_offset[2];
   bit mark_next[2];  // the next aligned beat formed carries a move mark
+  int mark_lane[2];  // from this lane on
   int unsigned move_events[2];
+  int offset_error[2][OFFSETS];  // errors of the latest reference at every offset
+  int request_error[2];  // error at the asked offset of the asking reference
+  bit move_predicted[2];  // the move asked for will be taken, judged at the ask
+
+  // SWITCH OF A TAKEN MOVE PER OUTPUT PORT
+  bit search_switch[2];  // the next aligned beat switches at switch_lane
+  int search_switch_lane[2];
+  int unsigned search_old_delay[2];
+
+  // REALIGNMENT PER TX POLARIZATION
+  bit realign[2];  // W
+  bit move_realigned[2];  // the latest move asked for is realigned
+  longint switch_seq[2];  // a of the latest taken move, -1 until it is taken
+  range_t ranges[2][RANGES];
+  int realign_slot[2];  // range of the latest realigned move
+  int realign_entry[2];  // its entry in the log
+  history_t history[2][$];
+  int unsigned realigned_events[2];
+  realigned_t realigned_log[$];  // every realigned move, for the testbench
+  aligned_beat_t last_emitted;  // for realigned symbols read from the beat before
+  bit emitted_any;
 
   // OUTPUT STATE
   bit missed;  // N
@@ -226,9 +275,11 @@ class frame_model #(
     interval.other_rel = 255;
     interval.weak_count = 0;
     interval.marked = 1'b0;
+    interval.step_marked = 1'b0;
     interval.jump_head = 1'b0;
     interval.jump_tail.delete();
     interval.number = -1;
+    interval.start = 0;
   endfunction
 
   function void reset();
@@ -289,12 +340,28 @@ class frame_model #(
       search_error[pol] = '{default: 0};
       search_run[pol] = '{default: 0};
       move_pending[pol] = 1'b0;
-      move_beat[pol] = -1;
       move_waiting[pol] = 1'b0;
       move_offset[pol] = 0;
       mark_next[pol] = 1'b0;
+      mark_lane[pol] = 0;
       move_events[pol] = 0;
+      offset_error[pol] = '{default: 0};
+      request_error[pol] = 0;
+      move_predicted[pol] = 1'b0;
+      search_switch[pol] = 1'b0;
+      search_switch_lane[pol] = 0;
+      search_old_delay[pol] = 0;
+      realign[pol] = 1'b0;
+      move_realigned[pol] = 1'b0;
+      switch_seq[pol] = -1;
+      for (int i = 0; i < RANGES; i++) ranges[pol][i] = '{default: 0};
+      realign_slot[pol] = 0;
+      realign_entry[pol] = 0;
+      history[pol].delete();
+      realigned_events[pol] = 0;
     end
+    realigned_log.delete();
+    emitted_any = 1'b0;
     refused_step = -1;
     refused_restart = 1'b0;
     response_moves = 0;
@@ -518,7 +585,8 @@ class frame_model #(
     return 1'b1;
   endfunction
 
-  function void decide(int pol, int e, bit suspected, bit asked, bit garbled, longint number);
+  function void decide_ordinary(int pol, int e, bit suspected, bit asked, bit garbled,
+                                longint number);
     bit dis, conf, unc, late, whole, localized, raise;
     int k, low, high, rotation;
     bit erase;
@@ -570,51 +638,229 @@ class frame_model #(
     e_last[pol] = e;
   endfunction
 
+  // REALIGNMENT
+  // Bound of a realigned move: the first of the last seven deciding references whose
+  // home error differs from the error at the asked offset, or a later interval up to m
+  // with a step mark.
+  function automatic bit find_bound(int pol, output longint bound);
+    longint m;
+    bit found;
+    m = previous[pol].number;
+    found = 1'b0;
+    bound = -1;
+    foreach (history[pol][i])
+    if (!found && history[pol][i].reference >= m - BOUND_DECISIONS + 1 &&
+        history[pol][i].reference <= m && history[pol][i].home != request_error[pol]) begin
+      found = 1'b1;
+      bound = history[pol][i].reference;
+    end
+    if (!found) return 1'b0;
+    if (previous[pol].step_marked) begin
+      bound = m;
+      return 1'b1;
+    end
+    // the entry of reference j holds the mark of interval j - 1
+    foreach (history[pol][i])
+    if (history[pol][i].marked && history[pol][i].reference - 1 > bound &&
+        history[pol][i].reference - 1 <= m)
+      bound = history[pol][i].reference - 1;
+    return 1'b1;
+  endfunction
+
+  function automatic int free_range(int pol);
+    for (int i = 0; i < RANGES; i++) if (!ranges[pol][i].valid) return i;
+    return -1;
+  endfunction
+
+  // Decided interval by its number, from the history of decided intervals
+  function automatic bit find_interval(int pol, longint number, output interval_t found);
+    if (previous[pol].number == number) begin
+      found = previous[pol];
+      return 1'b1;
+    end
+    if (current[pol].number == number) begin
+      found = current[pol];
+      return 1'b1;
+    end
+    foreach (decided[pol][i])
+    if (decided[pol][i].number == number) begin
+      found = decided[pol][i];
+      return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function void release_interval(int pol, interval_t interval, int rotation, longint number);
+    foreach (interval.seq[i])
+    if (interval.seq[i] >= first_to_leave(number)) begin
+      decision[pol][interval.seq[i]] = {1'b0, 2'(rotation)};
+      if (own[pol].exists(interval.seq[i])) own[pol].delete(interval.seq[i]);
+    end
+  endfunction
+
+  // The decision at the reference that asked for a taken move with a bound erases up to
+  // the bound and releases the intervals after it at the new rotation.
+  function void realign_move(int pol, longint bound, int slot, longint number);
+    interval_t interval, first;
+    int rotation;
+    bit changed;
+    interval = previous[pol];
+    rotation = request_error[pol];
+    erase_trusted(pol, number, bound + 1);
+    foreach (decided[pol][i])
+    if (decided[pol][i].number > bound && decided[pol][i].number < interval.number)
+      release_interval(pol, decided[pol][i], rotation, number);
+    if (bound >= interval.number) begin
+      foreach (interval.seq[i]) decision[pol][interval.seq[i]] = {1'b1, 2'(accepted[pol])};
+    end else begin
+      release_interval(pol, interval, rotation, number);
+    end
+    if (!find_interval(pol, bound + 1, first)) $fatal(1, "frame model: interval %0d not kept", bound + 1);
+    ranges[pol][slot] = '{1'b1, 1'b0, first.seq[0] - longint'(first.offset[0]), 0,
+                          move_offset[pol]};
+    realign_slot[pol] = slot;
+    realign_entry[pol] = realigned_log.size();
+    realigned_log.push_back('{pol, move_offset[pol], first.start, 0, bound});
+    changed = rotation != accepted[pol];
+    accepted[pol] = rotation;
+    trusted[pol] = bound;
+    realign[pol] = 1'b1;
+    move_realigned[pol] = 1'b1;
+    hold[pol] = 1'b0;
+    doubt[pol] = 1'b0;
+    count_decision(pol, changed, 1'b1, 1'b0, 1'b0);
+    realigned_events[pol]++;
+    lone_before[pol] = lone[pol];
+    lone[pol] = 1'b0;
+    held[pol] = 1'b0;
+    e_last[pol] = rotation;
+  endfunction
+
+  // While W is set an interval is released when the references on both sides agree
+  // with A, and any other decision holds. A reference is read where its symbol sits,
+  // at the asked offset before the switch and at home from the switch on.
+  function void decide_realigned(int pol, longint ref_seq, longint number);
+    int e;
+    bit clean, last;
+    interval_t interval;
+    interval = previous[pol];
+    e = switch_seq[pol] >= 0 && ref_seq + move_offset[pol] >= switch_seq[pol] ?
+        offset_error[pol][SHIFT_MAX] : offset_error[pol][move_offset[pol]+SHIFT_MAX];
+    last = switch_seq[pol] >= 0 && ref_seq >= switch_seq[pol];
+    clean = e_last[pol] == accepted[pol] && e == accepted[pol] && !interval.step_marked &&
+        !(is_weak(interval) && !is_single(interval));
+    if (!clean) begin
+      realign[pol] = 1'b0;
+      decide_hold(pol, e, held[pol] && e != accepted[pol], 1'b0, 1'b0, number);
+      return;
+    end
+    foreach (interval.seq[i]) decision[pol][interval.seq[i]] = {1'b0, 2'(accepted[pol])};
+    count_decision(pol, 1'b0, 1'b0, 1'b0, 1'b0);
+    lone_before[pol] = lone[pol];
+    lone[pol] = 1'b0;
+    held[pol] = 1'b0;
+    e_last[pol] = e;
+    if (last) realign[pol] = 1'b0;
+  endfunction
+
+  function void decide(int pol, int e, bit suspected, bit asked, bit garbled, longint ref_seq,
+                       longint number);
+    history_t entry;
+    longint bound;
+    int slot;
+    entry = '{current[pol].number, e, previous[pol].step_marked};
+    if (realign[pol]) begin
+      decide_realigned(pol, ref_seq, number);
+    end else if (asked && move_predicted[pol] && find_bound(pol, bound) &&
+                 free_range(pol) >= 0) begin
+      slot = free_range(pol);
+      realign_move(pol, bound, slot, number);
+    end else begin
+      decide_ordinary(pol, e, suspected, asked, garbled, number);
+    end
+    history[pol].push_back(entry);
+    while (history[pol].size() > BOUND_DECISIONS) void'(history[pol].pop_front());
+  endfunction
+
   // POSITION SEARCH
-  // Errors at the offsets around a reference, and whether a move is suspected or asked for.
+  // Errors at the offsets around a reference, and whether a move is suspected or asked
+  // for. From an ask to the mark of its move the references update nothing here.
   function void search(int pol, longint seq, int known_quadrant, output bit suspected,
                        output bit asked);
-    int error, best;
-    for (int d = -SHIFT_MAX; d <= SHIFT_MAX; d++) begin
-      error = int'(modulo(quadrant(aligned_symbol(pol, seq + d).sym.dec) - known_quadrant, 4));
-      search_run[pol][d+SHIFT_MAX] = error == search_error[pol][d+SHIFT_MAX] ?
-          (search_run[pol][d+SHIFT_MAX] < RUN_MAX ? search_run[pol][d+SHIFT_MAX] + 1 : RUN_MAX) : 0;
-      search_error[pol][d+SHIFT_MAX] = error;
-    end
+    int best, port;
+    for (int d = -SHIFT_MAX; d <= SHIFT_MAX; d++)
+    offset_error[pol][d+SHIFT_MAX] =
+        int'(modulo(quadrant(aligned_symbol(pol, seq + d).sym.dec) - known_quadrant, 4));
     suspected = 1'b0;
+    asked = 1'b0;
+    if (move_pending[pol]) return;
+    for (int d = -SHIFT_MAX; d <= SHIFT_MAX; d++) begin
+      search_run[pol][d+SHIFT_MAX] = offset_error[pol][d+SHIFT_MAX] ==
+          search_error[pol][d+SHIFT_MAX] ?
+          (search_run[pol][d+SHIFT_MAX] < RUN_MAX ? search_run[pol][d+SHIFT_MAX] + 1 : RUN_MAX) : 0;
+      search_error[pol][d+SHIFT_MAX] = offset_error[pol][d+SHIFT_MAX];
+    end
     for (int d = -SHIFT_MAX; d <= SHIFT_MAX; d++)
     if (d != 0 && search_run[pol][SHIFT_MAX] < 3 &&
         search_run[pol][d+SHIFT_MAX] > search_run[pol][SHIFT_MAX])
       suspected = 1'b1;
-    asked = 1'b0;
-    if (move_pending[pol] || search_run[pol][SHIFT_MAX] >= MOVE_RUN) return;
+    if (search_run[pol][SHIFT_MAX] >= MOVE_RUN) return;
     best = 0;
     for (int distance = 1; distance <= SHIFT_MAX && best == 0; distance++)
     if (search_run[pol][SHIFT_MAX-distance] >= MOVE_RUN) best = -distance;
     else if (search_run[pol][SHIFT_MAX+distance] >= MOVE_RUN) best = distance;
     if (best == 0) return;
     asked = 1'b1;
+    request_error[pol] = offset_error[pol][best+SHIFT_MAX];
     search_run[pol] = '{default: 0};
     doubt[pol] = 1'b0;
     error_before[pol] = 0;
     change_latest[pol] = 1'b0;
     change_before[pol] = 1'b0;
     move_pending[pol] = 1'b1;
-    move_beat[pol] = -1;
     move_waiting[pol] = 1'b1;
     move_offset[pol] = best;
+    move_realigned[pol] = 1'b0;
+    switch_seq[pol] = -1;
     move_events[pol]++;
+    // The decision on this reference needs to know whether the lock machine takes the
+    // move in the next clock. The take checks the prediction.
+    port = swapped ? 1 - pol : pol;
+    move_predicted[pol] = state == LOCKED && int'(delay[port]) - best >= 0 &&
+        int'(delay[port]) - best <= DELAY_MAX;
   endfunction
 
   // The lock machine takes a move in the clock after it was asked for. The next
-  // aligned beat is marked on that polarization whether or not the move was taken.
+  // aligned beat carries the mark on that polarization from its switch position, or
+  // from lane 0 when the move was not taken.
   function void take_move(int pol);
-    int port, next_delay, difference;
+    int port, next_delay, difference, lane;
+    bit taken;
     port = swapped ? 1 - pol : pol;
     next_delay = int'(delay[port]) - move_offset[pol];
+    taken = state == LOCKED && next_delay >= 0 && next_delay <= DELAY_MAX;
+    if (taken != move_predicted[pol])
+      $fatal(1, "frame model: the lock state or delay changed between the ask for a move %s",
+             "and its take, which the model does not cover");
     mark_next[pol] = 1'b1;
-    if (state != LOCKED || next_delay < 0 || next_delay > DELAY_MAX) return;
+    mark_lane[pol] = 0;
+    if (!taken) return;
+    lane = next_index % PILOT_PERIOD;
+    mark_lane[pol] = move_offset[pol] > 0 && lane < move_offset[pol] ?
+        move_offset[pol] - lane : 0;
+    search_switch[port] = 1'b1;
+    search_switch_lane[port] = mark_lane[pol];
+    search_old_delay[port] = delay[port];
     delay[port] = next_delay;
+    switch_seq[pol] = aligned_count + mark_lane[pol];
+    if (move_realigned[pol]) begin
+      ranges[pol][realign_slot[pol]].switched = 1'b1;
+      ranges[pol][realign_slot[pol]].last = switch_seq[pol] - 1;
+      realigned_log[realign_entry[pol]].switch_index = (next_index + mark_lane[pol]) % SF_LEN;
+    end
+    search_run[pol][SHIFT_MAX] = SWITCH_RUN;
+    search_error[pol][SHIFT_MAX] = request_error[pol];
+    latest_error[pol] = request_error[pol];
     expect_t[port] = unsigned'(int'(modulo(longint'(expect_t[port]) + move_offset[pol], SF_LEN)));
     difference = int'(wrap_signed(longint'(expect_t[1]) - longint'(expect_t[0]), 16));
     expect_late = difference <= 0 ? expect_t[0] : expect_t[1];
@@ -623,10 +869,13 @@ class frame_model #(
   function void slip_symbol(int pol, aligned_t sym, int unsigned s, longint number);
     int key, known_quadrant, error;
     bit suspected, asked, change, garbled;
+    // References from the mark of a move on are after its switch.
+    if (move_pending[pol] && sym.move_mark) move_pending[pol] = 1'b0;
     key = {sym.sym.rel, !sym.sym.jump};
     if (sym.sym.jump && s % PILOT_PERIOD < NEAR) current[pol].jump_head = 1'b1;
     if (sym.sym.jump && s % PILOT_PERIOD >= PILOT_PERIOD - NEAR)
       current[pol].jump_tail.push_back(s % PILOT_PERIOD);
+    if (current[pol].seq.size() == 0) current[pol].start = s - s % PILOT_PERIOD;
     current[pol].seq.push_back(sym.seq);
     current[pol].offset.push_back(s % PILOT_PERIOD);
     if (key < current[pol].min_key) begin
@@ -640,26 +889,33 @@ class frame_model #(
       current[pol].other_rel = sym.sym.rel;
     end
     if (sym.sym.rel < cfg.rel_thresh) current[pol].weak_count++;
-    if (sym.mark) current[pol].marked = 1'b1;
+    if (sym.mark) begin
+      current[pol].marked = 1'b1;
+      current[pol].step_marked = 1'b1;
+    end
+    if (sym.move_mark && !move_realigned[pol]) current[pol].marked = 1'b1;
     if (s % PILOT_PERIOD != PILOT_PERIOD - 1) return;
     known_quadrant = quadrant(known[pol][known_index(s)]);
     error = int'(modulo(quadrant(sym.sym.dec) - known_quadrant, 4));
     if (s == HDR_LEN + PILOT_PERIOD - 1) agree[pol] = error == e_last[pol];
 
     // garbled reference: three different errors in a row, or three changes in a row
-    change = error != latest_error[pol];
-    garbled = change && change_latest[pol] && (error != error_before[pol] || change_before[pol]);
-    error_before[pol] = latest_error[pol];
-    latest_error[pol] = error;
-    change_before[pol] = change_latest[pol];
-    change_latest[pol] = change;
+    garbled = 1'b0;
+    if (!move_pending[pol]) begin
+      change = error != latest_error[pol];
+      garbled = change && change_latest[pol] && (error != error_before[pol] || change_before[pol]);
+      error_before[pol] = latest_error[pol];
+      latest_error[pol] = error;
+      change_before[pol] = change_latest[pol];
+      change_latest[pol] = change;
+    end
 
     // An ask for a move clears the history, this reference included.
     search(pol, sym.seq, known_quadrant, suspected, asked);
 
     references[pol]++;
     current[pol].number = references[pol];
-    decide(pol, error, suspected, asked, garbled, number);
+    decide(pol, error, suspected, asked, garbled, sym.seq, number);
     if (previous[pol].number >= 0) decided[pol].push_back(previous[pol]);
     while (decided[pol].size() > HISTORY_INTERVALS) void'(decided[pol].pop_front());
     earlier[pol]  = previous[pol];
@@ -673,6 +929,7 @@ class frame_model #(
     out.valid = position >= 0 && position >= raw_base && position - raw_base < raw[port].size();
     out.sym   = out.valid ? raw[port][position-raw_base].sym : '0;
     out.mark  = out.valid ? raw[port][position-raw_base].mark : 1'b0;
+    out.move_mark = 1'b0;
     return out;
   endfunction
 
@@ -689,13 +946,15 @@ class frame_model #(
         position = beat * LANES + lane;
         if (switch_pending[port] && position >= switch_at[port])
           out.sym[pol][lane] = raw_symbol(port, position - switch_delay[port]);
+        else if (search_switch[port] && lane < search_switch_lane[port])
+          out.sym[pol][lane] = raw_symbol(port, position - search_old_delay[port]);
         else out.sym[pol][lane] = raw_symbol(port, position - delay[port]);
         out.sym[pol][lane].seq = aligned_count + lane;
+        out.sym[pol][lane].move_mark = mark_next[pol] && lane >= mark_lane[pol];
         if (out.sym[pol][lane].mark) marked = 1'b1;
-        if (mark_next[pol]) out.sym[pol][lane].mark = 1'b1;
       end
-      if (mark_next[pol]) move_beat[pol] = aligned_beats - 1;
       mark_next[pol] = 1'b0;
+      search_switch[port] = 1'b0;
     end
 
     // response moves switch inside the beat that holds their switch position
@@ -744,9 +1003,6 @@ class frame_model #(
 
   // SLIP DECISIONS OF ONE ALIGNED BEAT
   function void decide_beat(longint number, aligned_beat_t beat);
-    for (int pol = 0; pol < 2; pol++)
-    if (move_pending[pol] && move_beat[pol] >= 0 && number >= move_beat[pol])
-      move_pending[pol] = 1'b0;
     for (int lane = 0; lane < LANES; lane++)
     for (int pol = 0; pol < 2; pol++)
     slip_symbol(pol, beat.sym[pol][lane], (beat.index + lane) % SF_LEN, number);
@@ -796,6 +1052,41 @@ class frame_model #(
     return out;
   endfunction
 
+  // Aligned symbol of the beat before, the beat leaving or the beat after it
+  function automatic aligned_t near_symbol(int pol, aligned_beat_t beat, longint seq);
+    longint position;
+    aligned_t none;
+    none = '{default: 0};
+    position = seq - beat.sym[pol][0].seq;
+    if (position >= 0 && position < LANES) return beat.sym[pol][position];
+    if (position < 0 && position >= -LANES && emitted_any)
+      return last_emitted.sym[pol][position+LANES];
+    if (position >= LANES && aligned.size() != 0) return aligned_symbol(pol, seq);
+    return none;
+  endfunction
+
+  // A symbol inside a realignment range leaves from the aligned position d after its
+  // own, with the window bit of that position and the decision of its own.
+  function frame_sym_t realigned_symbol(int pol, aligned_beat_t beat, int lane, bit erase_all);
+    aligned_t sym;
+    longint seq;
+    bit erase;
+    int offset, size;
+    seq = beat.sym[pol][lane].seq;
+    for (int i = 0; i < RANGES; i++)
+    if (ranges[pol][i].valid && ranges[pol][i].switched && seq >= ranges[pol][i].first &&
+        seq <= ranges[pol][i].last) begin
+      offset = ranges[pol][i].offset;
+      size = offset < 0 ? -offset : offset;
+      sym = near_symbol(pol, beat, seq + offset);
+      sym.seq = seq;
+      erase = in_window(pol, seq + offset) || seq <= ranges[pol][i].first + 4 + size ||
+          (offset > 0 && seq > ranges[pol][i].last - offset);
+      return output_symbol(pol, sym, erase_all || erase);
+    end
+    return output_symbol(pol, beat.sym[pol][lane], erase_all || in_window(pol, seq));
+  endfunction
+
   function beat_t emit(aligned_beat_t beat, longint number);
     beat_t out;
     int unsigned s;
@@ -809,9 +1100,10 @@ class frame_model #(
       own[pol].delete(beat.sym[pol][lane].seq);
     end
     while (reach_q.size() != 0 && reach_q[0].beat < number) void'(reach_q.pop_front());
+    // A realigned symbol can read the window bit of a position up to five before it.
     for (int pol = 0; pol < 2; pol++)
     while (move_windows[pol].size() != 0 &&
-           move_windows[pol][0].last < beat.sym[pol][0].seq)
+           move_windows[pol][0].last < beat.sym[pol][0].seq - FRAME_SHIFT_MAX)
       void'(move_windows[pol].pop_front());
     // a delivered superframe keeps counting through a new alignment
     if (deliver) beat.index = (out_index + LANES) % SF_LEN;
@@ -825,16 +1117,21 @@ class frame_model #(
       end
       if (deliver) begin
         erase_all   = missed || state != LOCKED || reached(s);
-        out.x[lane] = output_symbol(0, beat.sym[0][lane], erase_all ||
-                                    in_window(0, beat.sym[0][lane].seq));
-        out.y[lane] = output_symbol(1, beat.sym[1][lane], erase_all ||
-                                    in_window(1, beat.sym[1][lane].seq));
+        out.x[lane] = realigned_symbol(0, beat, lane, erase_all);
+        out.y[lane] = realigned_symbol(1, beat, lane, erase_all);
       end else begin
         for (int pol = 0; pol < 2; pol++)
         if (decision[pol].exists(beat.sym[pol][lane].seq))
           decision[pol].delete(beat.sym[pol][lane].seq);
       end
     end
+    for (int pol = 0; pol < 2; pol++)
+    for (int i = 0; i < RANGES; i++)
+    if (ranges[pol][i].valid && ranges[pol][i].switched &&
+        ranges[pol][i].last <= beat.sym[pol][LANES-1].seq)
+      ranges[pol][i].valid = 1'b0;
+    last_emitted = beat;
+    emitted_any  = 1'b1;
     return out;
   endfunction
 

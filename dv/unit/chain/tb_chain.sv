@@ -1100,6 +1100,20 @@ module tb_chain #(
         end
         window_to = window_from + SF_LEN;
       end
+      // A list of moves (+moves=1,-1,...) in the frame section's sign, positive when
+      // symbols arrive again, three to a superframe. Frame follows each from the pilots,
+      // or applies it from the side data with +announce.
+      "moves": begin
+        parse_moves();
+        foreach (move_list[i]) begin
+          first = symbol_at(event_sf + i / MOVES_PER_SF, MOVE_FIRST_S + (i % MOVES_PER_SF) *
+                            MOVE_SPACING);
+          stim.shift_at.push_back(first);
+          stim.shift_by.push_back(-move_list[i]);
+        end
+        beats_to_send = int'(symbol_at(event_sf + (move_list.size() - 1) / MOVES_PER_SF + 1, 2000) /
+                             LANES);
+      end
       // The header of the superframe after the one that locks is sent as random symbols.
       "header_miss": begin
         stim.corrupt_sf = event_sf + 1;
@@ -1241,8 +1255,12 @@ module tb_chain #(
     if (sweep_index > 0 && stim.count < step_at[sweep_index-1] + longint'(SWEEP_QUIET_BEATS) *
         LANES)
       return;
+    // The release after the last step can fall in the first payload interval of the next
+    // superframe, when its erasure covered a header, so the run goes on until that
+    // interval has left frame.
     if (sweep_index == SWEEP_STEPS) begin
-      if (beats_to_send == '1) beats_to_send = sent + 64;
+      if (beats_to_send == '1)
+        beats_to_send = sent + 64 + (SF_LEN + HDR_LEN + 2 * PILOT_PERIOD) / LANES + FRAME_DELAY;
       return;
     end
     if (stim.count >= stim.step_at) stim.if_rs = stim.step_if_rs;
@@ -1387,6 +1405,170 @@ module tb_chain #(
     return kept;
   endfunction
 
+  // MOVE SEQUENCES
+  // Every move lands where neither its erasure nor the payload checked after it reaches
+  // a header. After the frame section's erased window of a move, every payload symbol of
+  // the next MOVE_CHECKED positions must leave unerased at its own index.
+  localparam int MOVES_PER_SF = 3;
+  localparam int MOVE_FIRST_S = 10_000;
+  localparam int MOVE_SPACING = 20_000;
+  localparam int MOVE_CHECKED = 12_000;
+  localparam int MOVE_BOUND_RUN = 3;  // references after the first moved one before the bound
+  int move_list[$];
+  longint move_truth[$][2];  // bound by truth per move and polarization, -1 until known
+  localparam int MOVE_TRUTH_AFTER = 40 * PILOT_PERIOD;  // symbols sent past a move before it
+
+  // The stimulus holds the bits of one superframe only, so the bound by truth is taken
+  // while the move is recent.
+  function automatic void move_events();
+    longint start;
+    while (move_truth.size() < move_list.size() &&
+           stim.count > stim.shift_at[move_truth.size()] + MOVE_TRUTH_AFTER) begin
+      start = longint'(stim.position_at(stim.shift_at[move_truth.size()] - 1)) + 1;
+      move_truth.push_back('{bound_by_truth(0, start, move_list[move_truth.size()]),
+                             bound_by_truth(1, start, move_list[move_truth.size()])});
+    end
+  endfunction
+
+  function automatic void parse_moves();
+    string text;
+    int value, sign, digits;
+    if (!$value$plusargs("moves=%s", text)) $fatal(1, "scenario moves needs +moves=N,N,...");
+    value = 0;
+    sign = 1;
+    digits = 0;
+    for (int i = 0; i <= text.len(); i++) begin
+      if (i == text.len() || text[i] == ",") begin
+        if (digits == 0) $fatal(1, "+moves: empty entry in %s", text);
+        move_list.push_back(sign * value);
+        value = 0;
+        sign = 1;
+        digits = 0;
+      end else if (text[i] == "-" && digits == 0) begin
+        sign = -1;
+      end else if (text[i] >= "0" && text[i] <= "9") begin
+        value = value * 10 + int'(text[i] - "0");
+        digits++;
+      end else begin
+        $fatal(1, "+moves: cannot read %s", text);
+      end
+    end
+  endfunction
+
+  // Transmit position nearest to a given one with index s
+  function automatic longint position_of(int unsigned s, longint near);
+    return near + wrap_signed(longint'(s) - longint'(index_at(longint'(near))), 16);
+  endfunction
+
+  function automatic int quadrant_of(logic [1:0] bits);
+    return int'({bits[1], bits[1] ^ bits[0]});
+  endfunction
+
+  // The first reference from the third after the first moved one on whose home position
+  // the moved data does not match the reference by chance. The section's bound lies at or
+  // before it.
+  function automatic longint bound_by_truth(int pol, longint start, int offset);
+    longint reference;
+    reference = start;
+    while (index_at(longint'(reference)) % PILOT_PERIOD != PILOT_PERIOD - 1) reference++;
+    reference += MOVE_BOUND_RUN * PILOT_PERIOD;
+    while (stim.held(reference - offset) && stim.held(reference) &&
+           quadrant_of(stim.bits_at(pol, reference - offset)) ==
+           quadrant_of(stim.bits_at(pol, reference)))
+      reference += PILOT_PERIOD;
+    return reference;
+  endfunction
+
+  // Checks of move i on one polarization, the count of failures returned
+  function automatic int unsigned check_move(int i, int pol, int entry);
+    longint start, window_first, window_last, check_from, drop_first, bound, truth;
+    longint first, switch_position;
+    int offset, size;
+    int unsigned kept_in_window, lost, failures;
+    start = longint'(stim.position_at(stim.shift_at[i] - 1)) + 1;
+    offset = move_list[i];
+    size = offset < 0 ? -offset : offset;
+    failures = 0;
+    drop_first = 1;
+    switch_position = 0;
+    if (announce) begin
+      first = start - (offset > 0 ? offset : 0);
+      window_first = first - 5;
+      window_last = first + 4 + size;
+    end else begin
+      if (entry < 0) begin
+        $display("moves: move %0d of %0d on tx %0d at position %0d not realigned", i, offset,
+                 pol, start);
+        return 1;
+      end
+      if (model.frame.realigned_log[entry].offset != offset) begin
+        $display("moves: move %0d of %0d on tx %0d realigned by %0d", i, offset, pol,
+                 model.frame.realigned_log[entry].offset);
+        failures++;
+      end
+      first = position_of(model.frame.realigned_log[entry].first, start);
+      switch_position = position_of(model.frame.realigned_log[entry].switch_index, start);
+      if (i >= move_truth.size()) begin
+        $display("moves: move %0d has no bound by truth, the test ended too early", i);
+        return 1;
+      end
+      truth = move_truth[i][pol];
+      bound = first - 1;
+      if (bound > truth) begin
+        $display("moves: move %0d on tx %0d bound at position %0d, after %0d", i, pol, bound,
+                 truth);
+        failures++;
+      end
+      window_first = first;
+      window_last = first + 4 + size;
+      if (offset > 0) drop_first = switch_position - offset;
+    end
+    check_from = window_last + 1;
+    kept_in_window = 0;
+    for (longint position = window_first; position <= window_last; position++)
+    if (is_payload(position) && outcome_at(pol, position) == OUTCOME_KEPT) kept_in_window++;
+    lost = 0;
+    for (longint position = check_from; position < check_from + MOVE_CHECKED; position++) begin
+      if (!is_payload(position) || outcome_at(pol, position) == OUTCOME_KEPT) continue;
+      if (!announce && offset > 0 && position >= drop_first && position < switch_position)
+        continue;
+      if (lost < 4)
+        $display("moves: move %0d on tx %0d: payload at position %0d (s = %0d) not delivered unerased",
+                 i, pol, position, index_at(longint'(position)));
+      lost++;
+    end
+    $display("moves: %2d  %3d  tx %0d  at %8d  window %8d to %8d (%0d kept)  switch %8d  lost after it %0d",
+             i, offset, pol, start, window_first, window_last, kept_in_window, switch_position,
+             lost);
+    if (kept_in_window != 0) failures++;
+    if (lost != 0) failures++;
+    return failures;
+  endfunction
+
+  function automatic void check_moves();
+    int entry, seen[2];
+    int unsigned failures;
+    failures = 0;
+    seen = '{0, 0};
+    require(model.frame.lock_lost_events == 0, "frame lock held through every move");
+    if (announce)
+      require(model.frame.response_moves == move_list.size(), "every announced move applied");
+    foreach (move_list[i])
+    for (int pol = 0; pol < 2; pol++) begin
+      // realigned moves are logged in order on each polarization
+      entry = -1;
+      seen[pol] = 0;
+      if (!announce)
+        foreach (model.frame.realigned_log[j])
+        if (model.frame.realigned_log[j].pol == pol) begin
+          if (seen[pol] == i) entry = j;
+          seen[pol]++;
+        end
+      failures += check_move(i, pol, entry);
+    end
+    require(failures == 0, "every move realigned, with its payload unerased after the window");
+  endfunction
+
   // ANNOUNCED MOVES
   // With +announce every move of the stream goes with the beat that holds its first
   // moved symbol, as a re-centre of the CD response sends it. A stream that skips
@@ -1471,6 +1653,7 @@ module tb_chain #(
       void'(frame_restart_at.pop_front());
     end
     if (scenario == "sweep") sweep_events();
+    if (scenario == "moves") move_events();
     if (event_done || stim.count < event_at) return;
     event_done = 1'b1;
     case (scenario)
@@ -1571,9 +1754,11 @@ module tb_chain #(
     if (window_from < window_to)
       $display("payload erased from position %0d to %0d: %0d/%0d", window_from, window_to,
                window_erased[0], window_erased[1]);
-    $display("frame model: response moves %0d applied, %0d refused; doubts raised %0d/%0d",
-             model.frame.response_moves, model.frame.refused_moves, model.frame.doubt_events[0],
-             model.frame.doubt_events[1]);
+    $display(
+        "frame model: response moves %0d applied, %0d refused; doubts raised %0d/%0d; search moves %0d/%0d, realigned %0d/%0d",
+        model.frame.response_moves, model.frame.refused_moves, model.frame.doubt_events[0],
+        model.frame.doubt_events[1], model.frame.move_events[0], model.frame.move_events[1],
+        model.frame.realigned_events[0], model.frame.realigned_events[1]);
     $display(
         "frame status: largest count of one step %0d in the model, %0d clocks with a count of 2",
         model.frame.max_count, double_counts);
@@ -1673,6 +1858,7 @@ module tb_chain #(
                   "lock lost and found again after the move beyond the search");
         end
       end
+      "moves": check_moves();
       "header_miss": begin
         require(model.frame.lock_lost_events == 0, "frame lock held through the missed header");
         require(corrupt_kept[0] == PAYLOAD_PER_SF && corrupt_kept[1] == PAYLOAD_PER_SF,
