@@ -1063,7 +1063,7 @@ of the superframe after it. The run ended 64 beats after the sweep had settled,
 before that superframe was sent, so the interval was never delivered and counted as
 erased. A trace of the model's decisions showed that the hold settles at the second
 reference after the last mark, as the section states. The sweep now runs on for a
-superframe and the frame delay after the last step settles.
+superframe and the frame delay after the last step settles, and the test passes.
 ``chain_freq_step_pos`` and ``chain_freq_step_neg`` pass with their steps flagged
 34 beats after them and 64 and 80 beats flagged. Before the step detector and the
 reach, the step from −3.5 to +3.5 GHz was flagged 32 beats after it and left 126
