@@ -998,7 +998,11 @@ position, so the erasure of ``chain_shift_pos1`` to ``_pos5`` and ``_neg1`` to
 Their check (no payload erased from the relock time on) is unchanged and still holds.
 ``chain_realign`` and ``chain_realign_80`` run ten search moves of ±1 to ±5 symbols
 in one stream, and ``chain_realign_announce`` and ``chain_realign_announce_80`` the
-same moves announced by cdc, with the checks of the ``moves`` scenario above.
+same moves announced by cdc, with the checks of the ``moves`` scenario above. All
+four pass against the pdsp_frame of the realignment. Every search move is realigned
+on both polarizations, its erased window starts 81 to 304 symbols after the move
+(176 to 304 at 80 lanes), no payload symbol is erased in the 12,000 positions after
+it, and no interval is delivered wrong.
 
 A literal reading of "Decisions up to the switch" makes the decision at the first
 reference at or after the switch take its error at offset ``d``. At the new
