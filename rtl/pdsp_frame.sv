@@ -44,7 +44,7 @@ module pdsp_frame
   } held_t;
 
   typedef struct packed {
-    sf_index_t index;
+    sf_index_t next_index;  // index of the beat written after this one
     held_t [1:0][LANES-1:0] sym;
   } line_t;
 
@@ -279,6 +279,7 @@ module pdsp_frame
   // SLIP DECISIONS
   line_t line_in, line_out;
   sf_index_t out_index;  // s of lane 0 at the output stage
+  sf_index_t out_next;  // s of lane 0 in the next output beat
   logic [1:0][LANES-1:0][1:0] rot;
   logic [1:0][LANES-1:0] slip_erase;
   logic [1:0][LANES-1:0] current;
@@ -318,7 +319,7 @@ module pdsp_frame
         .i_jump        (jump),
         .i_mark        (mark),
         .i_move_mark   (move_mark),
-        .i_out_index   (out_index),
+        .i_out_index   (out_next),
         .o_rot         (rot[k]),
         .o_erase       (slip_erase[k]),
         .o_current     (current[k]),
@@ -337,7 +338,7 @@ module pdsp_frame
   logic [  DELAY_W:0] fill_r;
 
   always_comb begin
-    line_in.index = aligned_index_r;
+    line_in.next_index = align_index;
     for (int k = 0; k < 2; k++) begin
       for (int i = 0; i < LANES; i++) begin
         line_in.sym[k][i] = '{
@@ -426,7 +427,7 @@ module pdsp_frame
 
   // OUTPUT
   logic deliver_r, deliver_nxt;
-  sf_index_t out_count_r;
+  sf_index_t out_index_r;
   logic missed_r, missed_nxt;  // the superframe leaving lost its own header
   logic primed;
   frame_sym_t [1:0][LANES-1:0] out_nxt;
@@ -436,8 +437,11 @@ module pdsp_frame
   assign primed = int'(fill_r) >= DELAY;
 
   // A new alignment can arrive while the erased rest of a superframe is still leaving, so
-  // the index counts on by itself until that superframe is complete.
-  assign out_index = deliver_r ? out_count_r : line_out.index;
+  // the index counts on by itself until that superframe is complete. The next index is
+  // formed a step ahead, because the slip records of a beat are read in the step before
+  // it leaves.
+  assign out_index = out_index_r;
+  assign out_next = (primed && deliver_nxt) ? out_index + sf_index_t'(LANES) : line_out.next_index;
 
   always_comb begin
     deliver_nxt = deliver_r;
@@ -476,15 +480,15 @@ module pdsp_frame
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       deliver_r <= 1'b0;
-      out_count_r <= '0;
+      out_index_r <= '0;
       missed_r <= 1'b0;
       o_valid <= 1'b0;
     end else begin
       o_valid <= i_valid;
+      if (i_valid) out_index_r <= out_next;
       if (i_valid && primed) begin
         deliver_r <= deliver_nxt;
-        out_count_r <= out_index + sf_index_t'(LANES);
-        missed_r <= missed_nxt;
+        missed_r  <= missed_nxt;
       end
     end
   end

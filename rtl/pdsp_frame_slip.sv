@@ -18,7 +18,7 @@ module pdsp_frame_slip
     input logic [LANES-1:0] i_jump,
     input logic [LANES-1:0] i_mark,
     input logic [LANES-1:0] i_move_mark,  // first beat after this polarization moved
-    input sf_index_t i_out_index,  // beat at the output stage
+    input sf_index_t i_out_index,  // beat at the output stage in the next step
     output logic [LANES-1:0][1:0] o_rot,
     output logic [LANES-1:0] o_erase,
     output logic [LANES-1:0] o_current,  // the record belongs to the lane's interval
@@ -449,6 +449,11 @@ module pdsp_frame_slip
   record_t [RECORDS-1:0] record_r, record_nxt;
   logic [1:0] slip_nxt, erased_nxt;
   logic header_agree_nxt;
+  logic [SEGS-1:0] bypass_prev_nxt, bypass_prev_r;  // the decision erased the interval before
+  logic [SEGS-1:0][REC_W-1:0] bypass_slot_nxt, bypass_slot_r;
+  logic [SEGS-1:0] bypass_range_nxt, bypass_range_r;  // the decision erased after the trusted one
+  logic [SEGS-1:0][REF_W-1:0] bypass_trust_nxt, bypass_trust_r;
+  logic [SEGS-1:0][REF_W-1:0] bypass_top_nxt, bypass_top_r;
 
   always_comb begin
     accepted_nxt = accepted_r;
@@ -467,6 +472,11 @@ module pdsp_frame_slip
     slip_nxt = 2'd0;
     erased_nxt = 2'd0;
     header_agree_nxt = o_header_agree;
+    bypass_prev_nxt = '0;
+    bypass_slot_nxt = '0;
+    bypass_range_nxt = '0;
+    bypass_trust_nxt = '0;
+    bypass_top_nxt = '0;
 
     for (int g = 0; g < SEGS; g++) begin
       search_t found;
@@ -539,8 +549,11 @@ module pdsp_frame_slip
         // before, hidden by an error on its reference, so that interval is erased as well.
         // A localized change that the next reference contradicts may have been two reference
         // errors, so its interval is erased after all.
-        if ((confirm && !localized && !hold) || unconfirmed)
+        if ((confirm && !localized && !hold) || unconfirmed) begin
           record_nxt[rec.ref_num[REC_W-1:0]-1'b1].all = 1'b1;
+          bypass_prev_nxt[g] = 1'b1;
+          bypass_slot_nxt[g] = rec.ref_num[REC_W-1:0] - 1'b1;
+        end
 
         // Doubt and a move erase every interval after the trusted reference that is still
         // held. Records of intervals that have already left are rewritten harmlessly.
@@ -549,6 +562,9 @@ module pdsp_frame_slip
             if (record_nxt[r].ref_num - trust_nxt - 1'b1 < rec.ref_num - trust_nxt)
               record_nxt[r].all = 1'b1;
           end
+          bypass_range_nxt[g] = 1'b1;
+          bypass_trust_nxt[g] = trust_nxt;
+          bypass_top_nxt[g]   = rec.ref_num;
         end
         if (!hold && on_home && probation_nxt == '0)
           trust_nxt = rec.ref_num - REF_W'(TRUST_RUN - 1);
@@ -609,6 +625,8 @@ module pdsp_frame_slip
       o_slip <= '0;
       o_erased <= '0;
       o_header_agree <= 1'b0;
+      bypass_prev_r <= '0;
+      bypass_range_r <= '0;
     end else begin
       if (i_step) begin
         accepted_r <= accepted_nxt;
@@ -625,20 +643,39 @@ module pdsp_frame_slip
         done_r <= done_nxt;
         record_r <= record_nxt;
         o_header_agree <= header_agree_nxt;
+        bypass_prev_r <= bypass_prev_nxt;
+        bypass_range_r <= bypass_range_nxt;
       end
       o_slip   <= i_step ? slip_nxt : 2'd0;
       o_erased <= i_step ? erased_nxt : 2'd0;
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    if (i_step) begin
+      bypass_slot_r  <= bypass_slot_nxt;
+      bypass_trust_r <= bypass_trust_nxt;
+      bypass_top_r   <= bypass_top_nxt;
+    end
+  end
+
   assign o_rotation = accepted_r;
 
   // RECORD LOOKUP
-  // The records of the intervals in the output beat are read once, and each lane picks its
-  // own by the carry out of its offset, to keep the port-to-port path short.
+  // The records of an output beat are read in the step before it leaves, and the lane
+  // results are registered, to keep the record select off the output path. A decision in
+  // the step of the read can still erase records of that beat, so those erasures are
+  // registered beside the results and added at the output. The one other record write,
+  // the decision of an interval, comes at least a step before its first symbol is read.
   record_t [SEGS-1:0] out_rec;
   logic [SEGS-1:0][REF_W-1:0] out_ref;
   logic [SEGS-1:0][OFF_W+1:0] out_high;
+  logic [LANES-1:0][1:0] rot_nxt, rot_r;
+  logic [LANES-1:0] erase_nxt, erase_r;
+  logic [LANES-1:0] current_nxt, current_r;
+  logic [OFF_W-1:0] out_off_r;  // offset of lane 0 in its interval
+  logic [SEGS-1:0][REC_W-1:0] out_slot_r;  // record slot of each segment
+  logic [SEGS-1:0][REF_W-1:0] out_held_r;  // interval held in that slot
 
   always_comb begin
     for (int g = 0; g < SEGS; g++) begin
@@ -658,9 +695,55 @@ module pdsp_frame_slip
       rec = out_rec[seg];
       off = {1'b0, pos[OFF_W-1:0]};
       low = {1'b0, off} + (OFF_W + 2)'(i_erase_half);
-      o_rot[i] = (off < rec.split) ? rec.old_rot : rec.new_rot;
-      o_erase[i] = rec.all || (rec.window && low >= {1'b0, rec.split} && {1'b0, off} < out_high[seg]);
-      o_current[i] = rec.ref_num == out_ref[seg];
+      rot_nxt[i] = (off < rec.split) ? rec.old_rot : rec.new_rot;
+      erase_nxt[i] = rec.all ||
+          (rec.window && low >= {1'b0, rec.split} && {1'b0, off} < out_high[seg]);
+      current_nxt[i] = rec.ref_num == out_ref[seg];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rot_r <= '0;
+      erase_r <= '1;
+      current_r <= '0;
+    end else if (i_step) begin
+      rot_r <= rot_nxt;
+      erase_r <= erase_nxt;
+      current_r <= current_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_step) begin
+      out_off_r <= i_out_index[OFF_W-1:0];
+      for (int g = 0; g < SEGS; g++) begin
+        out_slot_r[g] <= out_ref[g][REC_W-1:0];
+        out_held_r[g] <= out_rec[g].ref_num;
+      end
+    end
+  end
+
+  // Erasures written in the step of the read
+  logic [SEGS-1:0] bypass;
+
+  always_comb begin
+    for (int g = 0; g < SEGS; g++) begin
+      bypass[g] = 1'b0;
+      for (int d = 0; d < SEGS; d++) begin
+        logic [REF_W-1:0] above;
+        logic [REF_W-1:0] span;
+        above = out_held_r[g] - bypass_trust_r[d] - 1'b1;
+        span  = bypass_top_r[d] - bypass_trust_r[d];
+        if (bypass_prev_r[d] && out_slot_r[g] == bypass_slot_r[d]) bypass[g] = 1'b1;
+        if (bypass_range_r[d] && above < span) bypass[g] = 1'b1;
+      end
+    end
+
+    for (int i = 0; i < LANES; i++) begin
+      o_rot[i] = rot_r[i];
+      o_erase[i] = erase_r[i] || bypass[(int'(out_off_r)+i)>>OFF_W];
+      o_current[i] = current_r[i];
     end
   end
 

@@ -177,8 +177,19 @@ from step ``n + 1`` on.
      - aligned beat ``n − 3``
    * - slip decisions
      - aligned beat ``n − 5``
+   * - record lookup of the slip decisions
+     - aligned beat ``n + 1 − K``, the output beat of step ``n + 1``
    * - output
      - aligned beat ``n − K``
+
+The records of the slip decisions are read a step ahead of the output, together
+with ``erase_half``, and the results are registered. A decision made in the step of
+the read can still erase records of that beat (the interval before a change, or the
+intervals after the trusted reference, see "Alignment doubt"). These erasures are
+registered beside the results and added at the output, so a record written in step
+``n`` is seen from step ``n + 1`` on, as every other register is. The one other record
+write, the decision of an interval, is always made before the step that reads its
+record (see "Slip decisions").
 
 The delay line is a 1R1W RAM of ``K`` beats. The first ``K`` output beats after
 reset carry ``keep = 0`` on every lane.
@@ -562,7 +573,11 @@ Decisions of aligned beat ``b`` are made in step ``b + 5``, two steps after its
 position search, because the localization of a beat takes three steps (segment
 membership, then the lower and the upper levels of the merge trees). They are
 still made before the first symbol of interval ``m − 1`` leaves in step
-``b_first + K``, at the latest in step ``b_first + K − 1``. At more than 64 lanes one beat
+``b_first + K``, at the latest in step ``b_first + K − 1``. That is the step that reads
+its record, and the erasure of interval ``m − 1`` reaches the output through the
+erasures added there (see "Beat steps"). Interval ``m`` starts 64 positions after
+interval ``m − 1``, so its own decision comes at least a step before its record is
+read, at every lane count. At more than 64 lanes one beat
 can hold two references, so ``slip[k]`` and ``erased[k]`` carry a number (see
 "Status"), not a pulse.
 
@@ -688,7 +703,10 @@ lane i.
 The output stage takes ``s`` of lane 0 from the delay line, except while ``D`` is 1
 at the start of a beat. It then counts on by ``LANES`` from the previous beat,
 because a new alignment can be set in hunt while the erased rest of a superframe
-is still leaving. The alignment reaches ``o_index`` once that superframe has
+is still leaving. The index of the next beat is formed a step ahead for the record
+lookup, from ``D`` at the end of the current beat and the index that each line of the
+delay line stores for the line written after it, and it is registered for the next
+step. The alignment reaches ``o_index`` once that superframe has
 ended. The records of the slip decisions and the delivery use this ``s``.
 
 Output symbols
