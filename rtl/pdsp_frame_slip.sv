@@ -666,7 +666,8 @@ module pdsp_frame_slip
   // results are registered, to keep the record select off the output path. A decision in
   // the step of the read can still erase records of that beat, so those erasures are
   // registered beside the results and added at the output. The one other record write,
-  // the decision of an interval, comes at least a step before its first symbol is read.
+  // the decision of an interval, comes at least a step before its first symbol is read,
+  // and the hazard check of pdsp_frame fails on a record written later.
   record_t [SEGS-1:0] out_rec;
   logic [SEGS-1:0][REF_W-1:0] out_ref;
   logic [SEGS-1:0][OFF_W+1:0] out_high;

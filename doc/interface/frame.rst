@@ -575,11 +575,13 @@ membership, then the lower and the upper levels of the merge trees). They are
 still made before the first symbol of interval ``m − 1`` leaves in step
 ``b_first + K``, at the latest in step ``b_first + K − 1``. That is the step that reads
 its record, and the erasure of interval ``m − 1`` reaches the output through the
-erasures added there (see "Beat steps"). Interval ``m`` starts 64 positions after
-interval ``m − 1``, so its own decision comes at least a step before its record is
-read, at every lane count. At more than 64 lanes one beat
-can hold two references, so ``slip[k]`` and ``erased[k]`` carry a number (see
-"Status"), not a pulse.
+erasures added there (see "Beat steps"). The decision of interval ``m`` itself
+comes at least a step before its record is read. At 64 lanes or fewer interval ``m``
+starts at least a beat after interval ``m − 1``, and at more lanes ``K`` is far longer
+than the pipeline. A kept symbol that is not erased and meets the record of another
+interval fails an assertion of the unit, which would catch a record written late.
+At more than 64 lanes one beat can hold two references, so ``slip[k]`` and
+``erased[k]`` carry a number (see "Status"), not a pulse.
 
 Step erasure
 ~~~~~~~~~~~~
