@@ -193,16 +193,17 @@ module pdsp_frame
 
   always_comb begin
     cdc_bad = cdc_bad_r;
-    if (raw_move_r.valid) begin
-      cdc_bad = 1'b0;
-      for (int k = 0; k < 2; k++) begin
-        int moved;
-        moved = int'(delay[k]) - int'(raw_move_r.symbols);
+    for (int k = 0; k < 2; k++) begin
+      int moved;
+      moved = int'(delay[k]) - int'(raw_move_r.symbols);
+      if (raw_move_r.valid) begin
+        if (k == 0) cdc_bad = 1'b0;
         if (moved < 0 || moved > FRAME_DELAY_MAX) cdc_bad = 1'b1;
       end
     end
     for (int k = 0; k < 2; k++) begin
       int at, n, size, moved;
+      at = 0;
       cdc_have[k] = cdc_active_r[k];
       cdc_at[k] = cdc_at_r[k];
       cdc_n[k] = cdc_n_r[k];

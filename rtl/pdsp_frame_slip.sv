@@ -576,6 +576,7 @@ module pdsp_frame_slip
       logic realign;
       logic bounded;
       logic [REF_W-1:0] bound;
+      logic [REF_W-1:0] erase_count;  // intervals after the trusted one that a realignment erases
       logic done_held;
       record_t rec;
       found = search_r[1][g];
@@ -598,6 +599,7 @@ module pdsp_frame_slip
       realign = 1'b0;
       bounded = 1'b0;
       bound = '0;
+      erase_count = '0;
       done_held = 1'b0;
       rec = '0;
 
@@ -677,7 +679,6 @@ module pdsp_frame_slip
         // Doubt and a move erase every interval after the trusted reference that is still
         // held. Records of intervals that have already left are rewritten harmlessly.
         if (realign) begin
-          logic [REF_W-1:0] erase_count;
           erase_count = bound - trust_nxt;
           if (erase_count[REF_W-1]) erase_count = '0;
           bypass_range_nxt[g] = erase_count != '0;
