@@ -1620,8 +1620,9 @@ Targets
 -------
 
 The targets run outside CI. Each prints one line with the figure and the limit and
-exits non-zero when the limit is missed or the measurement could not be made. They
-run at 16 lanes at the operating point of the requirements (linewidth-to-symbol
+exits non-zero when the limit is missed or the measurement could not be made.
+Targets 1 and 3 run at 16 lanes and target 2 at 80 lanes by default, all at the
+operating point of the requirements (linewidth-to-symbol
 rate ratio 0.001, CD 20,000 ps/nm, IF within ±3.5 GHz). A target run scores every
 superframe that ends before the samples do, and the 2% erasure bound of the CI
 tests does not fail it.
@@ -1711,11 +1712,10 @@ another from superframe 7 on, so the figure counts 252 slips and 60 steps:
   3,500·LANES + 16,384 to 3,500·LANES + 17,407 symbols after a transmit step, and
   four superframes (262,144 to 270,335 symbols) after an oscillator step. No event
   starts in a header or the interval after it. A step's span lasts until foe's
-  estimate holds within 30 MHz, which at the reset gains (m_fast 4, m 8) takes about
-  3,400 beats after a 300 MHz step: the fast updates down to half the fast
-  threshold, then about 176 updates at normal gain down to 30 MHz. The oscillator
-  step tests measured 46,550 to 72,841 symbols at 16 lanes (``top_lo_step_*``,
-  ``make regress``).
+  estimate holds within 30 MHz. At the reset gains (m_fast 1, m 8) the fast updates
+  bring it to half the fast threshold within a few updates, and about 176 updates
+  at normal gain then bring it to 30 MHz, so a span is tens of thousands of
+  symbols long (3,406 to 73,127 after the transmit steps of the 16-lane run below).
 
 Every event is scored by the rule of "Wrong runs and event outcomes". The figure is
 the corrected share of the delivered slips and transmit laser steps, and it needs
@@ -1735,11 +1735,11 @@ run waits in the queue never counts.
 Status
 ------
 
-``make target2 TARGET_ARGS="--lanes 16 --jobs 2"`` ran on this tree under the rule
-above, with the figure not met. The script found its operating point at 10.71 dB,
-where the float model of seed 7 (IF −848 MHz) crosses BER 1e-3 between 10 dB
-(2.99e-3) and 11 dB (6.33e-4). All six simulations finished, with 20 to 22 superframes
-each.
+``make target2 TARGET_ARGS="--lanes 16 --jobs 2"`` ran on commit 9029495 under the
+rule above, with the figure not met. The script found its operating point at
+10.70 dB, where the float model of seed 7 (IF −848 MHz) crosses BER 1e-3 between
+10 dB (2.90e-3) and 11 dB (6.35e-4). All six simulations finished, with 20 to 22
+superframes each, a BER of 9.5e-4 to 9.7e-4 and 3.6% to 4.4% of the payload erased.
 
 .. list-table::
    :header-rows: 1
@@ -1749,40 +1749,50 @@ each.
      - flagged
      - missed
    * - slip on a pilot
-     - 82
-     - 2
-     - 0
-   * - slip on a beat boundary
      - 79
      - 4
+     - 1
+   * - slip on a beat boundary
+     - 74
+     - 9
      - 1
    * - slip inside an interval
      - 79
-     - 4
-     - 1
-   * - transmit laser step, 100 to 300 MHz
+     - 5
      - 0
-     - 60
+   * - transmit laser step, 100 to 300 MHz
+     - 3
+     - 57
      - 0
    * - figure (slips and transmit steps)
-     - 240 of 312 (76.9%)
-     - 70
+     - 235 of 312 (75.3%)
+     - 75
      - 2
    * - oscillator step, 100 to 300 MHz, outside the figure
      - 0
-     - 4
-     - 2
+     - 5
+     - 1
 
-- Both missed slips (seeds 8 and 10, turn −1) left a run rotated by +1 ahead of
-  the slip, 10 and 34 symbols long, which is frame's correction placed too early.
-- Every transmit step is flagged, because foe flags a followed step until its
-  estimate has settled and frame's erasure then runs past the second pilot.
-- The oscillator step of 132 MHz (seed 8) left a run of 35 symbols rotated by 1 on
-  Y about 8,300 symbols after the step, and the one of 286 MHz (seed 10) left 54
-  symbols of data sent one position earlier on X about 2,860 symbols after it, both
-  unflagged and inside their spans.
-- Outside every span the scoreboard found 3 missed receiver slips (rotated runs of
-  17 to 35 symbols) and 2,499 erased stretches.
+- The slip of −1 on X on a pilot (seed 11, superframe 7 symbol 32,319) left X
+  rotated by +1 for the 34 symbols ahead of the pilot, which is frame's correction
+  placed too early.
+- The slip of +1 on both polarizations on a beat boundary (seed 11, superframe 8
+  symbol 32,343) left Y rotated by +1 for 21 symbols from the slip itself, so the
+  correction on Y came 21 symbols late.
+- The oscillator step of −102 MHz (seed 11) is charged with a run of 16 symbols on X
+  rotated by 3 in superframe 23, about 395,000 symbols after the step. After every
+  oscillator step foe's estimate stayed within 30 MHz of the channel only after
+  265,430 to 404,509 symbols, so the spans of these steps reach nearly to the end
+  of the samples and take in the receiver's own slips. The five flagged oscillator
+  steps have 17,388 to 268,632 payload symbols erased past their second pilots.
+- Three transmit steps (145, −122 and −105 MHz) are corrected. The 57 flagged ones
+  have 63 to 8,694 payload symbols erased past their second pilots. Their spans run
+  3,406 to 73,127 symbols past the step, at an erased fraction of about 4%, so the
+  receiver's own erasures in the span flag a step as well as the step flag does.
+  Which erasure flagged each step was not traced.
+- Outside every span the scoreboard found one missed receiver slip (seed 12, Y
+  rotated by 1 for 17 symbols in superframe 7) and 1,858 erased stretches. No
+  interval was garbled.
 
 The run below was scored by the earlier rule, with transmit and oscillator steps of
 300 to 1,000 MHz in the figure, a miss looked for up to the next event, and a

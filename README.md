@@ -93,7 +93,7 @@ plan's "Results and run notes" says how.
 | SymbiYosys proofs of unwrap equivalence (4 lanes), egress buffer bounds and symbol order, gearbox order, csr commit, frame lock progress and acq watchdogs | 7 of 7 proved, egress order to a depth of 16 clocks, the others unbounded | `make formal` | 29a6fe8 |
 | pdsp_csr and pdsp_egress netlists at 4 lanes, reset from unknown state | every control output known after reset, identity read returns the block ID | `make gatesim` | f3638ea |
 | target 1, fixed-point penalty at BER 1e-3 (at most 0.3 dB) | +0.07 dB, the largest over the six channels (±20,000 ps/nm, IF −3.5, 0 and +3.5 GHz), each point over three seeds | `make target1 TARGET_ARGS="--jobs 2 --snrs 12,13 --seeds 7,8,9"` | 4c9e659 |
-| target 2, slips and laser steps corrected by the second pilot (at least 99%), 16 lanes | 76.9% (240 of 312), 70 flagged, 2 missed, oscillator class 4 flagged and 2 missed | `make target2 TARGET_ARGS="--lanes 16 --jobs 2"` | 8318f14 |
+| target 2, slips and laser steps corrected by the second pilot (at least 99%), 16 lanes | 75.3% (235 of 312), 75 flagged, 2 missed, oscillator class 5 flagged and 1 missed | `make target2 TARGET_ARGS="--lanes 16 --jobs 2"` | 9029495 |
 | target 3, added penalty at 100 krad/s and 50 ps DGD (at most 0.5 dB) | +0.25 dB, the largest over the same six channels | `make target3 TARGET_ARGS="--jobs 2 --snrs 12,13 --seeds 7,8,9"` | 4c9e659 |
 | every test of the list | 188 pass, 6 known failures, 8 failures (the test plan's results table) | `make regress` | 877acbf |
 | oscillator steps at 16 lanes, nothing wrong left unflagged | 17 of the 26 pass, and none of the 20 that reached their scoring left a wrong run, but ±0.3 GHz at +20,000 ps/nm and +0.3 GHz at −20,000 ps/nm miss the stated recovery time, ±2 and −3.5 GHz relock late or never (no time stated) | `make regress` (`top_lo_step_*`) | b00a75e |
@@ -217,7 +217,7 @@ check not built, or a weakness, with its reason. Tests marked `known` in
 plan's "Results and run notes" gives the runs behind these lines.
 
 - Targets 1 and 3 were measured on the RTL before this tree's changes to frame, foe's reset m_fast and cdc's re-centring, and have not run on this tree.
-- Target 2 is not met (76.9% at 16 lanes, on the RTL before those changes), because foe flags every followed laser step until its estimate settles, so no laser step counts as corrected, and two slips were corrected ahead of their pilot.
+- Target 2 is not met (75.3% at 16 lanes). 57 of the 60 transmit steps are flagged, because foe flags a followed step until its estimate settles and a step's span also takes in the receiver's own erasures until the estimate holds within 30 MHz, and one slip was corrected ahead of its pilot and one 21 symbols late.
 - Target 2 has not run at 80 lanes, the shipped size, so whether foe's flag on the lag of a followed step should be kept is not decided.
 - `top_lo_step_pos`, `top_lo_step_p300_cdp`, `_m300_cdp` and `_p300_cdm` (known) miss the recovery time of 175·LANES + 128 symbols stated for the reset m_fast of 1 (back after 3,536 to 4,432 symbols), because frame's alignment doubt and its probation hold the erasure past foe's flag, which the sequencer section's sum leaves out.
 - `top_lo_step_p2000_cdp`, `_p2000_cdm` and `_m2000_cdm` (known) leave nothing wrong but relock only after about 298,000 symbols and so erase more than half of their payload, and `top_lo_step_m3500_cdp` and `_m3500_cdm` (known) never relock, while the other directions of the same steps pass; the cause is not traced.
