@@ -52,6 +52,7 @@ REL_UNIT = 2 * np.pi / 1024
 REL_THRESH = 40
 ERASE_HALF = 4
 LOC_MARGIN = 32
+NEAR = 5  # symbols each side of a reference, the half width of the carrier window
 MOVE_RUN = 10
 SUSPECT_RUN = 3
 RUN_MAX = 15
@@ -614,6 +615,7 @@ class Framer:
         self.rx_q = quadrant(b0, b1)
         self.rel = np.minimum(255, np.floor(eq["rel"] / REL_UNIT)).astype(np.int64)
         self.key = self.rel * 2 + (~eq["jump"]).astype(np.int64)
+        self.jump = eq["jump"]
         self.step = eq["step"]
         self.los = sorted(eq["los_start"])
         self.hits = header_hits(self.rx_q)
@@ -714,7 +716,12 @@ class Framer:
         weak = r1 < REL_THRESH
         single = int(np.sum(rel < REL_THRESH)) == 1 and r2 >= r1 + LOC_MARGIN
         mark = bool(self.step[at:at + 64].any()) or m in stream["moves"]
-        return {"k": k, "weak": weak, "single": single, "ambiguous": weak and not single, "mark": mark}
+        # jumps near the reference at the end of the interval, the candidate left out
+        near = self.jump[stream["out"], at + 64 - NEAR:at + 64 + NEAR].copy()
+        if k >= 64 - NEAR:
+            near[k - (64 - NEAR)] = False
+        return {"k": k, "weak": weak, "single": single, "ambiguous": weak and not single, "mark": mark,
+                "near_jump": bool(near.any())}
 
     def reference_error(self, stream, m, d):
         at = self.index(stream, 64 * m + 63 + d)
@@ -766,7 +773,8 @@ class Framer:
                 localized = False
                 if conf:
                     localized = (interval["single"] and not state.weak_before and not after["weak"]
-                                 and not after["mark"] and not state.u and not state.u_before)
+                                 and not after["mark"] and not state.u and not state.u_before
+                                 and not interval["near_jump"])
                     if localized:
                         k = interval["k"]
                         rotation[span.start:span.start + k] = state.accepted
