@@ -373,9 +373,9 @@ changed.
        and never localized ahead of it.
      - ``frame_pilot_slip``, ``frame_pilot_slip_80``, ``chain_slip_pilots``,
        ``chain_slip_near_pilots``, ``make target2``
-     - the unit and chain tests pass. ``make target2`` at 16 lanes, before this
-       rule was built in frame, found two such runs (10 and 34 symbols) and has not
-       run again
+     - the unit and chain tests pass. ``make target2`` at 16 lanes on the merged
+       tree still finds one such run (X rotated for the 34 symbols ahead of a
+       pilot slip) and one correction 21 symbols late, both missed
    * - After an oscillator step frame realigns by 1 while the data moved by 2.
        Every symbol then leaves one position off, wrong and unflagged, but none is a
        rotated copy of itself, so a rotation-only scoreboard calls the step

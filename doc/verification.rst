@@ -127,7 +127,8 @@ From the carrier measurement on it follows the unit sections step by step:
   outputs, a pair within 8 symbols on different transmit polarizations, confirm on
   the next header and lock lost after 3 missed headers. The slip decisions of the
   frame section with ``rel_thresh`` 40, ``erase_half`` 4 and ``loc_margin`` 32
-  (single, weak and ambiguous intervals, ``late``, the suspected move, the position
+  (single, weak and ambiguous intervals, no localization with another jump near
+  the reference, ``late``, the suspected move, the position
   search with its moves and hold decisions on step marks), the erasure of the
   ``R`` beats ahead of every rising step mark on both polarizations, and the
   delivery rules (the confirming superframe first, a superframe with a missed
@@ -1695,12 +1696,15 @@ model on the same channels.
      - ``python3 dv/chan/targets.py 3``
 
 Target 2 runs at the SNR where the generator's float model alone reaches BER 1e-3
-(8 superframes, seed 7, with the IF drawn from the seed), or at ``--snr``. It then
+(8 superframes, seed 7, with the IF drawn from the seed), or at ``--snr``. At 80
+lanes the carrier measurement adds four superframes to acquisition, so the float
+model runs 12 there. It then
 runs six simulations (``--shards``), ``--jobs`` at a time (two by default), seeds 7
 to 12, each with its IF drawn from its own seed within ±3.5 GHz, at 80 lanes or at
 the lane count of ``--lanes``. Each simulation places 42 slips, ten transmit laser
 steps and one oscillator step (``--slips``, ``--steps``, ``--lo-steps``) one after
-another from superframe 7 on, so the figure counts 252 slips and 60 steps:
+another from superframe 7 on (11 at 80 lanes, for the same reason), so the figure
+counts 252 slips and 60 steps:
 
 - Slips cycle through three places (the pilot symbol, the first symbol of a stream
   beat, a random symbol inside an interval), three polarizations (both, X alone, Y
@@ -1783,8 +1787,12 @@ superframes each, a BER of 9.5e-4 to 9.7e-4 and 3.6% to 4.4% of the payload eras
   rotated by 3 in superframe 23, about 395,000 symbols after the step. After every
   oscillator step foe's estimate stayed within 30 MHz of the channel only after
   265,430 to 404,509 symbols, so the spans of these steps reach nearly to the end
-  of the samples and take in the receiver's own slips. The five flagged oscillator
-  steps have 17,388 to 268,632 payload symbols erased past their second pilots.
+  of the samples and take in the receiver's own slips and erasures. The five
+  flagged oscillator steps count 17,388 to 268,632 payload symbols erased past
+  their second pilots over those spans, against an erased fraction of about 4%
+  before the first event. In seed 7 the superframe of the step erased 17,140
+  symbols and the two after it 7,377 and 5,678, against 1,764 to 5,481 in the
+  others.
 - Three transmit steps (145, −122 and −105 MHz) are corrected. The 57 flagged ones
   have 63 to 8,694 payload symbols erased past their second pilots. Their spans run
   3,406 to 73,127 symbols past the step, at an erased fraction of about 4%, so the
@@ -2002,13 +2010,19 @@ The "before" column is the model with tr's loop and the stages but the old
 equalizer scaling. At this operating point the erasures of frame make up more than
 90% of the counted BER.
 
-``make target1 BUILD=<folder> TARGET_ARGS="--jobs 2 --snrs 12,13 --seeds 7,8,9"``
-ran on commit 4c9e659 (RTL, testbench and float model as on commit f3638ea),
-with 12 superframes per simulation, both sides over the same superframes and every
-erased symbol counted as one wrong bit. Every point sums three seeds, 20 or 21 superframes per side. Both
-curves of every channel bracket BER 1e-3 between 12 and 13 dB, and every point
-holds at least 600 counted errors. The largest penalty is +0.07 dB
-(+20,000 ps/nm, IF +3.5 GHz), within the 0.3 dB of the target:
+``make target1 BUILD=<folder> TARGET_ARGS="--jobs 1 --snrs 12,13 --seeds 7,8,9"``
+ran on commit 9029495, with 12 superframes per simulation, both sides over the same
+superframes and every erased symbol counted as one wrong bit. Every point sums three
+seeds, 21 superframes per side. It gave +0.37 dB (+20,000 ps/nm, IF −3.5 GHz),
+because the float model still localized a slip next to another jump near its
+reference, which the frame section's slip decisions forbid. Away from zero offset
+φ̂ wraps every few symbols, so nearly every reference has a jump near it, and the
+RTL erases those intervals whole where the model erased 8 symbols. The model now
+follows that rule. The same command with ``--reuse --split-share 0 --jobs 2`` then
+took the RTL points as they were and ran the float model again on the same
+channels. Both curves of every channel bracket BER 1e-3 between 12 and 13 dB, and
+every point holds at least 900 counted errors. The largest penalty is +0.12 dB
+(+20,000 ps/nm, IF −3.5 GHz), within the 0.3 dB of the target:
 
 .. list-table::
    :header-rows: 1
@@ -2019,50 +2033,50 @@ holds at least 600 counted errors. The largest penalty is +0.07 dB
      - BER 1e-3, RTL and float
      - penalty
    * - +20,000 ps/nm, IF −3.5 GHz
-     - 1.43e-3 (0.25%), 1.32e-3 (0.23%)
-     - 2.28e-4 (0.04%), 2.07e-4 (0.03%)
-     - 12.19 dB, 12.15 dB
-     - +0.05 dB
+     - 2.37e-3 (0.44%), 2.03e-3 (0.37%)
+     - 4.55e-4 (0.08%), 3.52e-4 (0.06%)
+     - 12.52 dB, 12.40 dB
+     - +0.12 dB
    * - +20,000 ps/nm, IF 0
-     - 1.39e-3 (0.24%), 1.59e-3 (0.29%)
-     - 2.39e-4 (0.04%), 2.82e-4 (0.05%)
-     - 12.19 dB, 12.27 dB
-     - −0.08 dB
+     - 1.61e-3 (0.29%), 1.72e-3 (0.31%)
+     - 3.20e-4 (0.06%), 3.04e-4 (0.05%)
+     - 12.29 dB, 12.31 dB
+     - −0.02 dB
    * - +20,000 ps/nm, IF +3.5 GHz
-     - 1.16e-3 (0.20%), 1.00e-3 (0.17%)
-     - 1.29e-4 (0.02%), 1.51e-4 (0.02%)
-     - 12.07 dB, 12.00 dB
-     - +0.07 dB
-   * - −20,000 ps/nm, IF −3.5 GHz
-     - 1.07e-3 (0.18%), 1.10e-3 (0.18%)
-     - 2.12e-4 (0.04%), 1.16e-4 (0.02%)
-     - 12.04 dB, 12.04 dB
+     - 1.60e-3 (0.28%), 1.68e-3 (0.30%)
+     - 3.14e-4 (0.06%), 2.67e-4 (0.05%)
+     - 12.29 dB, 12.28 dB
      - +0.00 dB
+   * - −20,000 ps/nm, IF −3.5 GHz
+     - 1.68e-3 (0.30%), 1.72e-3 (0.31%)
+     - 3.47e-4 (0.06%), 1.72e-4 (0.03%)
+     - 12.33 dB, 12.23 dB
+     - +0.09 dB
    * - −20,000 ps/nm, IF 0
-     - 1.40e-3 (0.25%), 1.37e-3 (0.24%)
-     - 1.80e-4 (0.03%), 2.06e-4 (0.03%)
-     - 12.16 dB, 12.17 dB
-     - −0.00 dB
+     - 1.73e-3 (0.31%), 1.48e-3 (0.26%)
+     - 2.36e-4 (0.04%), 2.39e-4 (0.04%)
+     - 12.27 dB, 12.21 dB
+     - +0.06 dB
    * - −20,000 ps/nm, IF +3.5 GHz
-     - 1.03e-3 (0.17%), 1.10e-3 (0.19%)
-     - 1.78e-4 (0.03%), 1.96e-4 (0.03%)
-     - 12.02 dB, 12.05 dB
-     - −0.03 dB
+     - 1.78e-3 (0.32%), 1.80e-3 (0.33%)
+     - 2.63e-4 (0.05%), 2.84e-4 (0.05%)
+     - 12.30 dB, 12.32 dB
+     - −0.02 dB
 
 The erased fraction is in parentheses. Erasures make up about 85% of the counted
-errors at 12 dB and come a few intervals at a time. In the float model's run of
-+20,000 ps/nm, IF 0 and 12 dB on seed 7, every erased stretch came from frame's
-slip decisions (8, 63, 126 or 189 symbols) and none from the reach of a step mark.
-On seed 7 alone (the first pass of the same run) the
-six penalties were −0.07, −0.27, +0.02, +0.03, −0.09 and +0.17 dB in the order of
-the table, so a single seed scatters by about ±0.2 dB, and three seeds by about
-±0.1 dB if the seeds are independent. Over the twelve points the RTL made 1.02 times the float model's
-unerased bit errors (6,580 against 6,433) and 1.00 times its erased symbols
-(39,468 against 39,605). The unerased errors, which carry the quantization loss,
-differ by 2%, about 0.01 dB at the slope of these curves, so the target figure
-shows that the penalty is within the 0.3 dB rather than how large it is.
+errors at 12 dB and come a few intervals at a time. The RTL of this tree crosses
+BER 1e-3 0.10 to 0.33 dB later than on commit 4c9e659 on every channel, and the
+rule moves the float model's crossing by 0.03 to 0.04 dB at IF 0 and 0.19 to
+0.29 dB at IF ±3.5 GHz. Which of the frame changes costs the rest at IF 0 was not
+traced. A single seed scatters by about ±0.2 dB and three seeds by about ±0.1 dB,
+so the target figure shows that the penalty is within the 0.3 dB rather than how
+large it is.
 
-With half of the linewidth in the local oscillator (information), the same command
+With half of the linewidth in the local oscillator (information), the first run on
+commit 9029495, with the float model before the rule, gave 2.66e-1 (52.7% erased)
+for the float model and 3.12e-1 (62.0%) for the RTL at 12.27 dB on +20,000 ps/nm,
+and 2.44e-1 (48.3%) and 3.13e-1 (62.2%) at 12.18 dB on −20,000 ps/nm. The
+figures below are older. The same command
 run again on commit cd33ae2 took every point above as it was and ran seed 7 at the
 float model's SNR of BER 1e-3 from the three-seed curves (12.27 dB on
 +20,000 ps/nm and 12.17 dB on −20,000 ps/nm). The float model gave 2.58e-1 (51.1%

@@ -395,9 +395,13 @@ def split(args, sim, results):
 
 
 def float_only(args, folder, snr, if_mhz):
-    """BER of the float model alone, from the generator, for the scenario of the target test."""
+    """BER of the float model alone, from the generator, for the scenario of the target test.
+
+    The superframes grow with those that the carrier measurement adds at wide lane counts.
+    """
+    superframes = 8 + max(0, (4122 * args.lanes + 65535) // 65536 - 2)
     command = [sys.executable, "-B", os.path.join(ROOT, "dv", "chan", "run.py"), "--out", folder,
-               "--lanes", str(args.lanes), "--superframes", "8", "--seed", str(args.seed), "--start-symbol", "20000",
+               "--lanes", str(args.lanes), "--superframes", str(superframes), "--seed", str(args.seed), "--start-symbol", "20000",
                "--snr-db", f"{snr:.2f}", "--tx-mhz", str(if_mhz), "--linewidth-khz", "30500", "--cd", "20000",
                "--lo-share", f"{args.lo_share / 100:.2f}", "--float-model"]
     os.makedirs(folder, exist_ok=True)
@@ -429,7 +433,8 @@ def target2_shard(args, sim, shard, snr):
     folder = f"{args.build}/target2_lanes{args.lanes}_{shard}"
     r = simulate(sim, folder, [f"+seed={seed}", f"+lo_share={args.lo_share}", f"+snr_centi={int(round(snr * 100))}",
                                f"+if_mhz={if_mhz}", f"+slips={args.slips}", f"+steps={args.steps}",
-                               f"+lo_steps={args.lo_steps}"], args.timeout)
+                               f"+lo_steps={args.lo_steps}"] + ([f"+reg={args.reg}"] if args.reg else []),
+                 args.timeout)
     text = open(r["log"]).read() if os.path.exists(r["log"]) else ""
     receiver = RECEIVER_LINE.search(text)
     garbled = GARBLED_LINE.search(text)
@@ -516,7 +521,8 @@ def target2(args, sim):
     print(f"target 2: {counts['corrected']} of {delivered} delivered slips and transmit laser steps corrected by the "
           f"second pilot ({100 * fraction:.1f}%), {counts['flagged']} flagged, {counts['missed']} missed, "
           f"{counts['not delivered']} not delivered, in {args.shards} simulations at {args.lanes} lanes and "
-          f"{snr:.2f} dB{'' if complete else ', a simulation failed'}, target at least 99% and no miss: "
+          f"{snr:.2f} dB{f' with {args.reg}' if args.reg else ''}{'' if complete else ', a simulation failed'}, "
+          f"target at least 99% and no miss: "
           f"{'PASS' if ok else 'FAIL'}")
     return ok
 
@@ -563,6 +569,8 @@ def main():
     parser.add_argument("--lo-steps", type=int, default=1,
                         help="oscillator steps of each target 2 simulation, a class outside the figure")
     parser.add_argument("--shards", type=int, default=6, help="target 2 simulations")
+    parser.add_argument("--reg", default="",
+                        help="registers of the target 2 simulations as NAME:HEX,..., written before the commit")
     parser.add_argument("--lo-share", type=int, default=0, help="percent of the linewidth in the LO")
     parser.add_argument("--split-share", type=int, default=50,
                         help="LO percent of the information point of target 1, 0 to skip it")

@@ -92,7 +92,7 @@ plan's "Results and run notes" says how.
 | elastic buffer depth under the FEC stall contract, worst case | 70 beats at 80 lanes and 75 at 16 lanes, against the default of 80 | `dv/unit/egress/egress_depth.py` | f3638ea |
 | SymbiYosys proofs of unwrap equivalence (4 lanes), egress buffer bounds and symbol order, gearbox order, csr commit, frame lock progress and acq watchdogs | 7 of 7 proved, egress order to a depth of 16 clocks, the others unbounded | `make formal` | 29a6fe8 |
 | pdsp_csr and pdsp_egress netlists at 4 lanes, reset from unknown state | every control output known after reset, identity read returns the block ID | `make gatesim` | f3638ea |
-| target 1, fixed-point penalty at BER 1e-3 (at most 0.3 dB) | +0.07 dB, the largest over the six channels (±20,000 ps/nm, IF −3.5, 0 and +3.5 GHz), each point over three seeds | `make target1 TARGET_ARGS="--jobs 2 --snrs 12,13 --seeds 7,8,9"` | 4c9e659 |
+| target 1, fixed-point penalty at BER 1e-3 (at most 0.3 dB) | +0.12 dB, the largest over the six channels (±20,000 ps/nm, IF −3.5, 0 and +3.5 GHz), each point over three seeds, RTL of 9029495 against the float model with the frame section's near-reference rule | `make target1 TARGET_ARGS="--jobs 2 --snrs 12,13 --seeds 7,8,9"` | 9029495 (RTL), b4920cd (float model) |
 | target 2, slips and laser steps corrected by the second pilot (at least 99%), 16 lanes | 75.3% (235 of 312), 75 flagged, 2 missed, oscillator class 5 flagged and 1 missed | `make target2 TARGET_ARGS="--lanes 16 --jobs 2"` | 9029495 |
 | target 3, added penalty at 100 krad/s and 50 ps DGD (at most 0.5 dB) | +0.25 dB, the largest over the same six channels | `make target3 TARGET_ARGS="--jobs 2 --snrs 12,13 --seeds 7,8,9"` | 4c9e659 |
 | every test of the list | 188 pass, 6 known failures, 8 failures (the test plan's results table) | `make regress` | 877acbf |
@@ -216,7 +216,7 @@ check not built, or a weakness, with its reason. Tests marked `known` in
 `dv/tests.list` run in `make regress` and are reported without failing it. The test
 plan's "Results and run notes" gives the runs behind these lines.
 
-- Targets 1 and 3 were measured on the RTL before this tree's changes to frame, foe's reset m_fast and cdc's re-centring, and have not run on this tree.
+- Target 3 was measured on the RTL before this tree's changes to frame, foe's reset m_fast and cdc's re-centring, and has not run on this tree. Target 1 on this tree crosses BER 1e-3 0.10 to 0.33 dB later than before on every channel, and the part of that at IF 0 is not traced.
 - Target 2 is not met (75.3% at 16 lanes). 57 of the 60 transmit steps are flagged, because foe flags a followed step until its estimate settles and a step's span also takes in the receiver's own erasures until the estimate holds within 30 MHz, and one slip was corrected ahead of its pilot and one 21 symbols late.
 - Target 2 has not run at 80 lanes, the shipped size, so whether foe's flag on the lag of a followed step should be kept is not decided.
 - `top_lo_step_pos`, `top_lo_step_p300_cdp`, `_m300_cdp` and `_p300_cdm` (known) miss the recovery time of 175·LANES + 128 symbols stated for the reset m_fast of 1 (back after 3,536 to 4,432 symbols), because frame's alignment doubt and its probation hold the erasure past foe's flag, which the sequencer section's sum leaves out.
