@@ -427,25 +427,29 @@ and scores two superframes.
      - CD ±20,000 ps/nm, linewidth 30.5 MHz all in the transmit laser, local
        oscillator step of ±300 MHz in superframe 4, which moves the compensated
        signal by 2.95 samples
-     - no wrong run from the step on, the link back within the recovery time that
-       the sequencer section states for an oscillator step (543·LANES + 128
-       symbols from the step symbol at 300 MHz), and at most 2% of the payload
-       from then on erased or missing
+     - no wrong run from the step on, the link back within the recovery time T
+       from the step symbol, and at most 2% of the payload from then on erased or
+       missing. T is the row of the step's size in the table of "Recovery from an
+       oscillator step" in the sequencer section, in the column of the lane count
+       (4,416 symbols at 300 MHz and 16 lanes)
    * - ``top_lo_step_<s><size>_cd<p|m>``
      - as above with an oscillator step of ±100, ±300, ±500, ±1,000, ±2,000 and
        ±3,500 MHz at +20,000 (``cdp``) and −20,000 ps/nm (``cdm``), from an
        offset of half the step on one side to half of it on the other
-     - as above. The recovery time is stated up to 300 MHz, where T of the
-       sequencer section is taken at the step's own size. For larger steps the
-       outage is printed and not judged, and the link must be back before the
-       samples end
+     - as above. Up to 1 GHz T is taken from the same table (2,640, 4,416, 5,072
+       and 5,088 symbols at 16 lanes for 100, 300, 500 and 1,000 MHz), and the step
+       must leave the next header outside T. For 2 and 3.5 GHz frame cannot follow
+       the move, and T is the same section's "the link is back within
+       T = 64·LANES + (miss_limit + 2)·65,536 symbols of the step" at the reset
+       miss_limit of 3 (328,704 symbols at 16 lanes)
    * - ``top_lo_step_80_p1000``, ``top_lo_step_80_m1000``
      - as above at 80 lanes, ±1,000 MHz at +20,000 ps/nm
-     - as above
+     - as above, with T of 19,216 symbols from the 80-lane column
    * - ``top_tx_step_cd``
      - CD 20,000 ps/nm, linewidth 30.5 MHz all in the transmit laser, transmit
        laser step of +300 MHz in superframe 4
-     - no wrong run from the step on, relock
+     - no wrong run from the step on, relock. The specification states a recovery
+       time for oscillator steps only, so the outage is printed and not judged
    * - ``top_tx_step_far_cd``
      - as ``top_tx_step_cd`` with the carrier stepped from −3.5 to +3.5 GHz
      - no wrong run from the step on, relock. The specification states no

@@ -225,7 +225,8 @@ module tb_top #(
   // some 176 updates at normal gain from there to 30 MHz. An oscillator step that moves
   // the symbols beyond frame's position search costs a frame relock, and frame delivers
   // again from the second header after its lock loss, so such a step is given four
-  // superframes.
+  // superframes. The first event moves by the superframes that the carrier measurement
+  // adds to acquisition at wide lane counts.
   localparam int SLIP_GAP = 2048;  // symbols, plus up to 1,023 at random
   localparam int TX_STEP_GAP = 3500 * LANES + 16384;
   localparam int LO_STEP_GAP = 4 * SF_LEN;
@@ -284,7 +285,8 @@ module tb_top #(
     longint symbol;
     int offset;
     offset = sc.if_mhz;
-    at = longint'(FIRST_EVENT_SUPERFRAME) * SF_LEN + HDR_LEN + PILOT_PERIOD * $urandom_range(1, 64);
+    at = longint'(FIRST_EVENT_SUPERFRAME + sc.acq_extra) * SF_LEN + HDR_LEN +
+        PILOT_PERIOD * $urandom_range(1, 64);
     for (int n = 0; n < slips; n++) begin
       symbol = place_slip(n, clear_of_header(at));
       at = symbol + SLIP_GAP + $urandom_range(0, 1023);
@@ -307,7 +309,7 @@ module tb_top #(
     sc.superframes = int'(at / SF_LEN) + 3;
     $display(
         "target events: %0d slips, %0d transmit and %0d oscillator steps from superframe %0d to %0d, %0d superframes",
-        slips, steps, lo_steps, FIRST_EVENT_SUPERFRAME, at / SF_LEN, sc.superframes);
+        slips, steps, lo_steps, FIRST_EVENT_SUPERFRAME + sc.acq_extra, at / SF_LEN, sc.superframes);
   endfunction
 
   // Turn, polarization and place of a slip in the scoreboard's lines.
@@ -777,64 +779,61 @@ module tb_top #(
     end
   endtask
 
-  // A local-oscillator step at full dispersion moves the symbols by one or two, and foe
-  // follows it under its step flag. The sequencer section ("Recovery from an oscillator
-  // step") gives the time within which the whole chain is back, counted from the step
-  // symbol, from the equalizer's move, foe's flag latency and fast updates at the reset
-  // values and frame's two intervals after the flag. From then on the link must be back
-  // and at most 2% of the payload erased, as in a superframe delivered whole. The time is
-  // stated for steps that foe follows with a move that frame follows, up to 300 MHz,
-  // and a larger step has its outage printed but not judged.
-  localparam int STATED_STEP_MHZ = 300;
-  localparam int MOVE_ALLOWANCE = 64;  // clocks, at most as many beats
-  localparam int FOLLOW_LATENCY = 47;  // beats from a followed step to its flag
-  localparam real HALF_FAST_MHZ = 64.0 / 16384.0 * 30500.0 / 2.0;  // reset fast_thresh
-  localparam real FAST_GAIN = 1.0 / 2.0;  // reset m_fast
+  // Recovery times of the sequencer section at 16 and 80 lanes, from the step symbol.
+  // Steps above 1 GHz move the symbols beyond frame's search, so their time spans the
+  // headers up to frame's relock.
+  localparam int MISS_LIMIT = 3;  // reset frame miss_limit
 
-  function automatic longint relock_time();
-    real step;
-    int updates;
-    step = (sc.lo_step_mhz[0] < 0) ? -sc.lo_step_mhz[0] : sc.lo_step_mhz[0];
-    updates = $rtoi($ceil($ln(step / HALF_FAST_MHZ) / -$ln(1.0 - FAST_GAIN)));
-    return longint'(MOVE_ALLOWANCE + FOLLOW_LATENCY + 16 * (updates + 1)) * LANES +
-        2 * PILOT_PERIOD;
+  function automatic longint stated_recovery(int step_mhz, output bit followed);
+    int magnitude;
+    magnitude = (step_mhz < 0) ? -step_mhz : step_mhz;
+    followed  = magnitude <= 1000;
+    if (LANES != 16 && LANES != 80) return -1;
+    case (magnitude)
+      100: return (LANES == 16) ? 2640 : 7056;
+      300: return (LANES == 16) ? 4416 : 15936;
+      500: return (LANES == 16) ? 5072 : 17936;
+      1000: return (LANES == 16) ? 5088 : 19216;
+      2000, 3500: return 64 * LANES + longint'(MISS_LIMIT + 2) * SF_LEN;
+      default: return -1;
+    endcase
   endfunction
 
   function automatic void check_lo_relock(longint relock);
     longint step;
+    longint recovery;
     longint bound;
     longint next_header_end;
     longint span_end;
     int payload;
     int lost;
+    bit followed;
     step = sc.lo_step_symbol[0];
-    if (sc.lo_step_mhz[0] > STATED_STEP_MHZ || sc.lo_step_mhz[0] < -STATED_STEP_MHZ) begin
-      $display(
-          "relock: no recovery time is stated for an oscillator step of %0d MHz, the outage of %0d symbols is not judged",
-          sc.lo_step_mhz[0], relock < 0 ? -1 : relock - step);
+    recovery = stated_recovery(sc.lo_step_mhz[0], followed);
+    if (recovery < 0 || (sc.cd_ps_nm != 20000 && sc.cd_ps_nm != -20000)) begin
+      $error("no recovery time is stated for an oscillator step of %0d MHz at %0d ps/nm and %0d lanes",
+             sc.lo_step_mhz[0], sc.cd_ps_nm, LANES);
       return;
     end
-    bound = step + relock_time();
+    bound = step + recovery;
     next_header_end = ((step - HDR_LEN + 1 + SF_LEN - 1) / SF_LEN) * SF_LEN + HDR_LEN - 1;
-    if (next_header_end <= bound)
+    if (followed && next_header_end <= bound)
       $fatal(
           1,
-          "the step at symbol %0d is placed where a header ends within the relock time",
+          "the step at symbol %0d is placed where a header ends within the recovery time",
           sc.lo_step_symbol[0]
       );
     span_end = bound + sb.RELOCK_SPAN * PILOT_PERIOD;
     if (span_end > longint'(sb.last_tx + 1) * SF_LEN) span_end = longint'(sb.last_tx + 1) * SF_LEN;
     sb.count_erased(bound, span_end, payload, lost);
     $display(
-        "relock: %0d of %0d payload symbols erased or absent from symbol %0d, the relock time after the step, to %0d",
-        lost, payload, bound, span_end);
+        "relock: %0d of %0d payload symbols erased or absent from symbol %0d, the recovery time of %0d after the step, to %0d",
+        lost, payload, bound, recovery, span_end);
     if (relock < 0 || relock > (bound / PILOT_PERIOD + 1) * PILOT_PERIOD)
-      $error(
-          "the link is not back within %0d symbols of the step (symbol %0d)", relock_time(), bound
-      );
-    if (payload == 0) $error("no superframe was scored after the relock time");
+      $error("the link is not back within %0d symbols of the step (symbol %0d)", recovery, bound);
+    if (payload == 0) $error("no superframe was scored after the recovery time");
     else if (50 * lost > payload)
-      $error("%0d of %0d payload symbols lost after the relock time", lost, payload);
+      $error("%0d of %0d payload symbols lost after the recovery time", lost, payload);
   endfunction
 
   // The link must be back after a step, and the last superframe scored whole again:
