@@ -1460,36 +1460,36 @@ top_random_80_10                 pass           b64e187
 top_random_far_80_11             pass           b64e187
 top_foe_restart                  pass           877acbf
 top_foe_alias                    pass           877acbf
-top_lo_step_pos                  fail           b00a75e
-top_lo_step_neg                  pass           b00a75e
-top_tx_step_cd                   pass           877acbf
-top_lo_step_p100_cdp             pass           b00a75e
-top_lo_step_m100_cdp             pass           b00a75e
-top_lo_step_p300_cdp             fail           b00a75e
-top_lo_step_m300_cdp             known failure  b00a75e
-top_lo_step_p500_cdp             pass           b00a75e
-top_lo_step_m500_cdp             pass           b00a75e
-top_lo_step_p1000_cdp            pass           b00a75e
-top_lo_step_m1000_cdp            pass           b00a75e
-top_lo_step_p2000_cdp            known failure  b00a75e
-top_lo_step_m2000_cdp            pass           b00a75e
-top_lo_step_p3500_cdp            pass           b00a75e
-top_lo_step_m3500_cdp            known failure  b00a75e
-top_lo_step_p100_cdm             pass           b00a75e
-top_lo_step_m100_cdm             pass           b00a75e
-top_lo_step_p300_cdm             fail           b00a75e
-top_lo_step_m300_cdm             pass           b00a75e
-top_lo_step_p500_cdm             pass           b00a75e
-top_lo_step_m500_cdm             pass           b00a75e
-top_lo_step_p1000_cdm            pass           b00a75e
-top_lo_step_m1000_cdm            pass           b00a75e
-top_lo_step_p2000_cdm            known failure  b00a75e
-top_lo_step_m2000_cdm            known failure  b00a75e
-top_lo_step_p3500_cdm            pass           b00a75e
-top_lo_step_m3500_cdm            known failure  b00a75e
+top_lo_step_pos                  pass           ed56b26
+top_lo_step_neg                  pass           ed56b26
+top_tx_step_cd                   pass           ed56b26
+top_lo_step_p100_cdp             pass           ed56b26
+top_lo_step_m100_cdp             pass           ed56b26
+top_lo_step_p300_cdp             pass           ed56b26
+top_lo_step_m300_cdp             pass           ed56b26
+top_lo_step_p500_cdp             pass           ed56b26
+top_lo_step_m500_cdp             pass           ed56b26
+top_lo_step_p1000_cdp            pass           ed56b26
+top_lo_step_m1000_cdp            pass           ed56b26
+top_lo_step_p2000_cdp            known failure  ed56b26
+top_lo_step_m2000_cdp            pass           ed56b26
+top_lo_step_p3500_cdp            known failure  ed56b26
+top_lo_step_m3500_cdp            known failure  ed56b26
+top_lo_step_p100_cdm             pass           ed56b26
+top_lo_step_m100_cdm             pass           ed56b26
+top_lo_step_p300_cdm             pass           ed56b26
+top_lo_step_m300_cdm             pass           ed56b26
+top_lo_step_p500_cdm             pass           ed56b26
+top_lo_step_m500_cdm             pass           ed56b26
+top_lo_step_p1000_cdm            pass           ed56b26
+top_lo_step_m1000_cdm            pass           ed56b26
+top_lo_step_p2000_cdm            known failure  ed56b26
+top_lo_step_m2000_cdm            known failure  ed56b26
+top_lo_step_p3500_cdm            pass           ed56b26
+top_lo_step_m3500_cdm            known failure  ed56b26
 top_lo_step_80_p1000             fail           b64e187
 top_lo_step_80_m1000             fail           b64e187
-top_tx_step_far_cd               known failure  b00a75e
+top_tx_step_far_cd               known failure  ed56b26
 ===============================  =============  ========
 
 .. results table end

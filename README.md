@@ -219,10 +219,9 @@ plan's "Results and run notes" gives the runs behind these lines.
 - Target 3 was measured on the RTL before this tree's changes to frame, foe's reset m_fast and cdc's re-centring, and has not run on this tree. Target 1 on this tree crosses BER 1e-3 0.10 to 0.33 dB later than before on every channel, and the part of that at IF 0 is not traced.
 - Target 2 is not met (75.3% at 16 lanes). 57 of the 60 transmit steps are flagged, because foe flags a followed step until its estimate settles and a step's span also takes in the receiver's own erasures until the estimate holds within 30 MHz, and one slip was corrected ahead of its pilot and one 21 symbols late.
 - Target 2 has not run at 80 lanes, the shipped size, so whether foe's flag on the lag of a followed step should be kept is not decided.
-- `top_lo_step_pos`, `top_lo_step_p300_cdp`, `_m300_cdp` and `_p300_cdm` (known) miss the recovery time of 175·LANES + 128 symbols stated for the reset m_fast of 1 (back after 3,536 to 4,432 symbols), because frame's alignment doubt and its probation hold the erasure past foe's flag, which the sequencer section's sum leaves out.
-- `top_lo_step_p2000_cdp`, `_p2000_cdm` and `_m2000_cdm` (known) leave nothing wrong but relock only after about 298,000 symbols and so erase more than half of their payload, and `top_lo_step_m3500_cdp` and `_m3500_cdm` (known) never relock, while the other directions of the same steps pass; the cause is not traced.
-- `top_lo_step_80_p1000` and `_m1000` (known) leave no wrong run but the sequencer reacquires after the step (232,272 symbols of outage, no time stated), and the partly delivered superframes around it carry 58 and 135 bit errors, above the BER bound of the test.
-- The specification states a recovery time only for an oscillator step of 300 MHz, so the larger steps and `top_tx_step_far_cd` print their outage without a bound.
+- `top_lo_step_p2000_cdp`, `_p2000_cdm` and `_m2000_cdm` (known) leave nothing wrong and are back after 297,808 symbols, within the 328,704 that the sequencer section states, but that outage erases 51% of their scored payload, above the 50% bound of the step tests. `top_lo_step_p3500_cdp` (known) is back only after 349,584 symbols, and `top_lo_step_m3500_cdp` and `_m3500_cdm` (known) never relock, while the other directions of the same steps pass; the cause is not traced.
+- `top_lo_step_80_p1000` and `_m1000` (known) leave no wrong run but the sequencer reacquires after the step (232,272 symbols of outage on commit b64e187, against the 19,216 now stated), and the partly delivered superframes around it carry 58 and 135 bit errors, above the BER bound of the test. They have not run against the stated time.
+- The specification states no recovery time for a transmit laser step, so `top_tx_step_cd` and `top_tx_step_far_cd` print their outage without a bound.
 - `top_tx_step_far_cd` (known) erases every symbol after a carrier step from −3.5 to +3.5 GHz at +20,000 ps/nm and never gets the link back, and the cause is not traced.
 - Frame erases the data of a move of up to ±5 symbols from its last trusted reference until its search has followed the move, rather than delivering it realigned from the move.
 - Frame's alignment doubt misses a move whose seven references after the trusted one agree by chance (4^−7 per move), and at 16 lanes it reaches back about 12 intervals only.
