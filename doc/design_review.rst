@@ -343,12 +343,13 @@ changed.
        ``*_cdm`` tests (0.1 to 3.5 GHz both ways at ±20,000 ps/nm, 16 lanes),
        ``top_lo_step_80_p1000``, ``_m1000``, ``frame_doubt``, ``frame_doubt_80``,
        the oscillator class of ``make target2``
-     - on the merged tree 17 of the 26 tests at 16 lanes pass, and none of those
-       that reached their scoring left a wrong run. The 300 MHz steps at
-       +20,000 ps/nm and +300 MHz at −20,000 ps/nm miss the stated recovery time,
-       three 2 GHz steps relock late and both −3.5 GHz steps never (known). The
-       80-lane pair leaves no wrong run, but the sequencer reacquires and the test
-       fails its BER bound (known)
+     - checked against the recovery time that the sequencer section states for
+       each step size, 21 of the 26 tests at 16 lanes pass, and none of those that
+       reached their scoring left a wrong run. Three 2 GHz steps are back in time
+       but exceed the erased-fraction bound, +3.5 GHz at +20,000 ps/nm is back
+       late and both −3.5 GHz steps never (known). The 80-lane pair leaves no
+       wrong run, but the sequencer reacquires and the test fails its BER bound
+       (known), and it has not run against the stated time
    * - Three +300 MHz transmit steps leave the carrier 0.9 GHz off centre and a
        fourth 1.2 GHz (20 bins). A re-centre by 20 bins moves the symbols by 5.86,
        beyond frame's search and with a remainder of 0.86 symbols.
