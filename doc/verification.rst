@@ -1806,6 +1806,72 @@ superframes each, a BER of 9.5e-4 to 9.7e-4 and 3.6% to 4.4% of the payload eras
   rotated by 1 for 17 symbols in superframe 7) and 1,858 erased stretches. No
   interval was garbled.
 
+``make target2 TARGET_ARGS="--jobs 2 --snr 10.78"`` ran at 80 lanes on commit
+ed56b26 (the tree above with the carrier changes of commit 10b1d05 merged and the
+target 2 events moved after the longer acquisition), with the figure not met. The
+operating point of 10.78 dB is the float model's crossing at 80 lanes (seed 7, IF
+−848 MHz, 3.81e-3 at 10 dB and 6.91e-4 at 11 dB), taken by the script's own
+function in a run before the simulations and passed with ``--snr``. All six
+simulations finished, with 54 or 55 superframes each, a BER of 8.8e-4 to 1.1e-3 and
+4.9% to 8.3% of the payload erased.
+
+.. list-table::
+   :header-rows: 1
+
+   * - class
+     - corrected
+     - flagged
+     - missed
+     - not delivered
+   * - slip on a pilot
+     - 54
+     - 23
+     - 1
+     - 6
+   * - slip on a beat boundary
+     - 55
+     - 23
+     - 0
+     - 6
+   * - slip inside an interval
+     - 60
+     - 18
+     - 0
+     - 6
+   * - transmit laser step, 100 to 300 MHz
+     - 0
+     - 53
+     - 6
+     - 1
+   * - figure (slips and transmit steps)
+     - 169 of 293 delivered (57.7%)
+     - 117
+     - 7
+     - 19
+   * - oscillator step, 100 to 300 MHz, outside the figure
+     - 0
+     - 6
+     - 0
+     - 0
+
+- Six transmit steps (199, −261, −286, 128, −295 and 210 MHz, seeds 8, 9, 11, 11,
+  11 and 12) are missed on rotated runs of 8 to 26 symbols, 788 to 147,944 symbols
+  after the step and inside its span, before foe's estimate held within 30 MHz.
+  These are the lag's slips of the design review's row on m_fast, and
+  foe's flag with its reset follow_level of 0 did not cover them.
+- The slip of +1 on X on a pilot (seed 11, superframe 11 symbol 10,239) left X
+  rotated by 3 for the 32 symbols ahead of the pilot, the early correction again.
+- The 19 events not delivered are those of seed 8 in superframes 11 and 12, where
+  frame locked only at clock 10,586. At 80 lanes foe took 400 to 9,844 clocks from
+  its stage to lock (about 12 superframes in seed 9), and frame delivered
+  superframes at up to 10% erased meanwhile.
+- The spans of the steps ended 15,309 to 447,420 symbols after them. The flagged
+  transmit steps count 378 to 195,804 payload symbols erased past their second
+  pilots over their spans, at an erased fraction of 5% to 8%.
+- Outside every span the scoreboard found 4 missed receiver slips (rotated runs of
+  10 to 61 symbols in superframes 10 and 11, all before the sequencer reached
+  tracking) and 3,423 erased stretches. No interval was garbled.
+
 The run below was scored by the earlier rule, with transmit and oscillator steps of
 300 to 1,000 MHz in the figure, a miss looked for up to the next event, and a
 rotated or garbled interval only.
