@@ -399,6 +399,8 @@ changed.
        80-lane figure.
      - ``carrier_step_small``, ``carrier_step_cost``, ``carrier_slip_probe``,
        ``make target2`` at 80 and 16 lanes
-     - the reset value is 1 and the carrier tests pass. Target 2 ran at 16 lanes
-       only, before the reset value changed, and the 80-lane measurement that
-       decides the flag has not been made
+     - the reset value is 1 and the carrier tests pass. ``make target2`` at
+       80 lanes gives 57.7% with the flag kept and 69.0% with it dropped
+       (FOE_FOLLOW of 192), with 6 and 5 transmit steps missed on the lag's slips
+       and 5.98% and 4.98% of the payload erased, so the measurement favours
+       dropping it. The reset value of follow_level still keeps the flag

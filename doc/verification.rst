@@ -1872,6 +1872,55 @@ simulations finished, with 54 or 55 superframes each, a BER of 8.8e-4 to 1.1e-3 
   10 to 61 symbols in superframes 10 and 11, all before the sequencer reached
   tracking) and 3,423 erased stretches. No interval was garbled.
 
+The same command with ``--reg PDSP_FOE_FOLLOW:C0`` (follow_level 192, so that foe
+leaves a followed step of up to 357 MHz unflagged) ran on the same build, at the
+same operating point and seeds, to decide foe's flag on the lag of a followed step:
+
+.. list-table::
+   :header-rows: 1
+
+   * - class
+     - flag kept (follow_level 0)
+     - flag dropped (follow_level 192)
+   * - slips, corrected, flagged, missed, not delivered
+     - 169, 64, 1, 18
+     - 214, 37, 1, 0
+   * - transmit steps, corrected, flagged, missed, not delivered
+     - 0, 53, 6, 1
+     - 0, 53, 5, 2
+   * - figure
+     - 57.7% of 293
+     - 69.0% of 310
+   * - oscillator steps, flagged
+     - 6 of 6
+     - 6 of 6
+   * - erased symbols of the six simulations
+     - 5.98%
+     - 4.98%
+   * - missed receiver slips, erased stretches outside every span
+     - 4, 3,423
+     - 1, 2,841
+
+- With the flag dropped five transmit steps are missed (−186, −286, 113, 128 and
+  −295 MHz, seeds 8 and 11) on rotated runs of 14 to 36 symbols, 788 to 188,603
+  symbols after the step. Two of them leave the same runs as with the flag and a
+  third is missed in both runs, so the flag, which falls a few updates after the step, does not cover the
+  lag's slips, which come while the estimate settles from half of fast_thresh to
+  30 MHz at normal gain.
+- Every transmit step stays flagged either way, because its span lasts until the
+  estimate holds within 30 MHz and collects the receiver's own erasures
+  (630 to 140,679 payload symbols past their second pilots with the flag dropped).
+- The pilot slip of seed 11 is corrected 32 symbols early in both runs.
+- The sequencer's foe stage took 400 to 9,844 clocks with the flag and 400 to
+  8,699 clocks without it, so the slips of the first superframes met different
+  acquisition states in the two runs, and the difference in the slips' figures
+  comes mostly from there.
+
+By the plan's rule the flag on the lag is dropped when the lag's missed slips cost
+less than the flag's erasure. Here the flag erased 1% more of the payload and
+missed as many steps, so the measurement favours dropping it, on one run of six
+seeds each way.
+
 The run below was scored by the earlier rule, with transmit and oscillator steps of
 300 to 1,000 MHz in the figure, a miss looked for up to the next event, and a
 rotated or garbled interval only.
