@@ -2205,10 +2205,13 @@ span undelivered by the float model on each. Both sides of the same algorithms
 share the floor of equalization-enhanced phase noise, and neither is usable at
 that split.
 
-``make target3`` with the same ``TARGET_ARGS`` ran on commit 4c9e659 after target 1,
-and took target 1's RTL points as its static curve, each side over the superframes
-that it delivered itself. The largest added penalty at 100 krad/s and 50 ps DGD is
-+0.25 dB (−20,000 ps/nm, IF +3.5 GHz), within the 0.5 dB of the target:
+``make target3 BUILD=<folder> TARGET_ARGS="--jobs 2 --snrs 12,13 --seeds 7,8,9 --reuse"``
+ran on commit 9029495 (the RTL of target 1 above) after target 1, and took target
+1's RTL points as its static curve, each side over the superframes that it
+delivered itself. The largest added penalty at 100 krad/s and 50 ps DGD is
++0.21 dB (−20,000 ps/nm, IF +3.5 GHz), within the 0.5 dB of the target. A first
+pass on seed 7 alone gave +0.41 dB (+20,000 ps/nm, IF −3.5 GHz), which shows the
+scatter of one seed.
 
 .. list-table::
    :header-rows: 1
@@ -2218,33 +2221,33 @@ that it delivered itself. The largest added penalty at 100 krad/s and 50 ps DGD 
      - BER 1e-3, static and moving
      - added
    * - +20,000 ps/nm, IF −3.5 GHz
-     - 1.36e-3 (0.24%), 2.26e-4 (0.04%)
-     - 12.25 dB, 12.17 dB
-     - −0.08 dB
+     - 2.08e-3 (0.38%), 4.01e-4 (0.07%)
+     - 12.54 dB, 12.45 dB
+     - −0.09 dB
    * - +20,000 ps/nm, IF 0
-     - 1.47e-3 (0.26%), 2.16e-4 (0.04%)
-     - 12.24 dB, 12.20 dB
-     - −0.04 dB
+     - 1.63e-3 (0.29%), 3.23e-4 (0.06%)
+     - 12.36 dB, 12.30 dB
+     - −0.06 dB
    * - +20,000 ps/nm, IF +3.5 GHz
-     - 1.53e-3 (0.27%), 2.42e-4 (0.04%)
-     - 12.06 dB, 12.23 dB
-     - +0.16 dB
+     - 2.22e-3 (0.41%), 3.94e-4 (0.07%)
+     - 12.29 dB, 12.46 dB
+     - +0.17 dB
    * - −20,000 ps/nm, IF −3.5 GHz
-     - 1.32e-3 (0.23%), 2.15e-4 (0.04%)
-     - 12.04 dB, 12.15 dB
-     - +0.11 dB
+     - 2.00e-3 (0.36%), 3.26e-4 (0.06%)
+     - 12.33 dB, 12.38 dB
+     - +0.05 dB
    * - −20,000 ps/nm, IF 0
-     - 1.36e-3 (0.24%), 1.85e-4 (0.03%)
-     - 12.16 dB, 12.15 dB
-     - −0.01 dB
+     - 1.65e-3 (0.30%), 2.26e-4 (0.04%)
+     - 12.27 dB, 12.25 dB
+     - −0.02 dB
    * - −20,000 ps/nm, IF +3.5 GHz
-     - 1.49e-3 (0.26%), 3.39e-4 (0.06%)
-     - 12.02 dB, 12.27 dB
-     - +0.25 dB
+     - 2.28e-3 (0.42%), 4.61e-4 (0.08%)
+     - 12.30 dB, 12.52 dB
+     - +0.21 dB
 
 Every simulation of both targets passed its own checks. The static crossings
 differ a little from target 1's RTL column, because here each RTL run is taken over
-all of its own superframes (20 to 22 per point), where target 1 takes the span that
+all of its own superframes (21 or 22 per point), where target 1 takes the span that
 it shares with the float model. The scatter of about ±0.1 dB that three
 seeds leave applies to each of the two curves.
 

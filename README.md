@@ -96,7 +96,7 @@ plan's "Results and run notes" says how.
 | target 2, slips and laser steps corrected by the second pilot (at least 99%), 16 lanes | 75.3% (235 of 312), 75 flagged, 2 missed, oscillator class 5 flagged and 1 missed | `make target2 TARGET_ARGS="--lanes 16 --jobs 2"` | 9029495 |
 | target 2 at 80 lanes, the shipped size | 57.7% (169 of 293 delivered), 117 flagged, 7 missed, 19 not delivered, oscillator class 6 flagged | `make target2 TARGET_ARGS="--jobs 2 --snr 10.78"` | ed56b26 |
 | target 2 at 80 lanes with foe's flag on the lag dropped (FOE_FOLLOW of 192) | 69.0% (214 of 310 delivered), 90 flagged, 6 missed, 2 not delivered, oscillator class 6 flagged | `make target2 TARGET_ARGS="--jobs 2 --snr 10.78 --reg PDSP_FOE_FOLLOW:C0"` | ed56b26 |
-| target 3, added penalty at 100 krad/s and 50 ps DGD (at most 0.5 dB) | +0.25 dB, the largest over the same six channels | `make target3 TARGET_ARGS="--jobs 2 --snrs 12,13 --seeds 7,8,9"` | 4c9e659 |
+| target 3, added penalty at 100 krad/s and 50 ps DGD (at most 0.5 dB) | +0.21 dB, the largest over the same six channels, each point over three seeds | `make target3 TARGET_ARGS="--jobs 2 --snrs 12,13 --seeds 7,8,9"` | 9029495 |
 | every test of the list | 188 pass, 6 known failures, 8 failures (the test plan's results table) | `make regress` | 877acbf |
 | oscillator steps at 16 lanes, nothing wrong left unflagged | 17 of the 26 pass, and none of the 20 that reached their scoring left a wrong run, but ±0.3 GHz at +20,000 ps/nm and +0.3 GHz at −20,000 ps/nm miss the stated recovery time, ±2 and −3.5 GHz relock late or never (no time stated) | `make regress` (`top_lo_step_*`) | b00a75e |
 
@@ -218,7 +218,7 @@ check not built, or a weakness, with its reason. Tests marked `known` in
 `dv/tests.list` run in `make regress` and are reported without failing it. The test
 plan's "Results and run notes" gives the runs behind these lines.
 
-- Target 3 was measured on the RTL before this tree's changes to frame, foe's reset m_fast and cdc's re-centring, and has not run on this tree. Target 1 on this tree crosses BER 1e-3 0.10 to 0.33 dB later than before on every channel, and the part of that at IF 0 is not traced.
+- Target 1 on this tree crosses BER 1e-3 0.10 to 0.33 dB later than before on every channel, and the part of that at IF 0 is not traced.
 - Target 2 is not met (75.3% at 16 lanes). 57 of the 60 transmit steps are flagged, because foe flags a followed step until its estimate settles and a step's span also takes in the receiver's own erasures until the estimate holds within 30 MHz, and one slip was corrected ahead of its pilot and one 21 symbols late.
 - Whether foe's flag on the lag of a followed step is dropped is not yet decided in the reset value of FOE_FOLLOW: at 80 lanes dropping it raised target 2 from 57.7% to 69.0% and missed five transmit steps against six.
 - Target 2 at 80 lanes is 57.7%, with six transmit steps missed on rotated runs of 8 to 26 symbols in the lag of foe's estimate, one pilot slip corrected 32 symbols early, and 19 events not delivered because frame locked late in one simulation.
