@@ -2519,14 +2519,14 @@ ingress have landed, and only the tests named below have run again.
 Targets
 ~~~~~~~
 
-``make target2`` ran on commit 9afd5af, as "Status" gives in full. ``make target1``
-and ``make target3`` ran on commit 4c9e659 (RTL of commit f3638ea) on all six
-channels with three seeds per point (``TARGET_ARGS="--jobs 2 --snrs 12,13 --seeds
-7,8,9"``), as "Status" gives in full. The largest fixed-point penalty is +0.07 dB
-against 0.3 dB, and the largest added penalty at 100 krad/s and 50 ps DGD is
-+0.25 dB against 0.5 dB. The RTL made 1.02 times the float model's unerased bit
-errors and as many erased symbols, and one seed alone scatters the penalty by
-about ±0.2 dB.
+``make target2`` ran on commit 9029495 at 16 lanes and on commit ed56b26 at 80
+lanes, with foe's flag on the lag kept and dropped, and ``make target1`` and
+``make target3`` ran on the RTL of commit 9029495 on all six channels with three
+seeds per point, as "Status" gives in full. Target 2 is not met (75.3% at 16
+lanes, 57.7% and 69.0% at 80 lanes). The largest fixed-point penalty is +0.12 dB
+against 0.3 dB, with the float model of commit b4920cd, and the largest added
+penalty at 100 krad/s and 50 ps DGD is +0.21 dB against 0.5 dB. One seed alone
+scatters either figure by about ±0.2 dB.
 
 Frame and carrier steps
 ~~~~~~~~~~~~~~~~~~~~~~~
