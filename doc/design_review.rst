@@ -343,12 +343,13 @@ changed.
        ``*_cdm`` tests (0.1 to 3.5 GHz both ways at ±20,000 ps/nm, 16 lanes),
        ``top_lo_step_80_p1000``, ``_m1000``, ``frame_doubt``, ``frame_doubt_80``,
        the oscillator class of ``make target2``
-     - on the merged tree 17 of the 26 tests at 16 lanes pass, and none of those
-       that reached their scoring left a wrong run. The 300 MHz steps at
-       +20,000 ps/nm and +300 MHz at −20,000 ps/nm miss the stated recovery time,
-       three 2 GHz steps relock late and both −3.5 GHz steps never (known). The
-       80-lane pair leaves no wrong run, but the sequencer reacquires and the test
-       fails its BER bound (known)
+     - checked against the recovery time that the sequencer section states for
+       each step size, 21 of the 26 tests at 16 lanes pass, and none of those that
+       reached their scoring left a wrong run. Three 2 GHz steps are back in time
+       but exceed the erased-fraction bound, +3.5 GHz at +20,000 ps/nm is back
+       late and both −3.5 GHz steps never (known). The 80-lane pair leaves no
+       wrong run, but the sequencer reacquires and the test fails its BER bound
+       (known), and it has not run against the stated time
    * - Three +300 MHz transmit steps leave the carrier 0.9 GHz off centre and a
        fourth 1.2 GHz (20 bins). A re-centre by 20 bins moves the symbols by 5.86,
        beyond frame's search and with a remainder of 0.86 symbols.
@@ -373,9 +374,9 @@ changed.
        and never localized ahead of it.
      - ``frame_pilot_slip``, ``frame_pilot_slip_80``, ``chain_slip_pilots``,
        ``chain_slip_near_pilots``, ``make target2``
-     - the unit and chain tests pass. ``make target2`` at 16 lanes, before this
-       rule was built in frame, found two such runs (10 and 34 symbols) and has not
-       run again
+     - the unit and chain tests pass. ``make target2`` at 16 lanes on the merged
+       tree still finds one such run (X rotated for the 34 symbols ahead of a
+       pilot slip) and one correction 21 symbols late, both missed
    * - After an oscillator step frame realigns by 1 while the data moved by 2.
        Every symbol then leaves one position off, wrong and unflagged, but none is a
        rotated copy of itself, so a rotation-only scoreboard calls the step
@@ -398,6 +399,8 @@ changed.
        80-lane figure.
      - ``carrier_step_small``, ``carrier_step_cost``, ``carrier_slip_probe``,
        ``make target2`` at 80 and 16 lanes
-     - the reset value is 1 and the carrier tests pass. Target 2 ran at 16 lanes
-       only, before the reset value changed, and the 80-lane measurement that
-       decides the flag has not been made
+     - the reset value is 1 and the carrier tests pass. ``make target2`` at
+       80 lanes gives 57.7% with the flag kept and 69.0% with it dropped
+       (FOE_FOLLOW of 192), with 6 and 5 transmit steps missed on the lag's slips
+       and 5.98% and 4.98% of the payload erased, so the measurement favours
+       dropping it. The reset value of follow_level still keeps the flag

@@ -127,7 +127,8 @@ From the carrier measurement on it follows the unit sections step by step:
   outputs, a pair within 8 symbols on different transmit polarizations, confirm on
   the next header and lock lost after 3 missed headers. The slip decisions of the
   frame section with ``rel_thresh`` 40, ``erase_half`` 4 and ``loc_margin`` 32
-  (single, weak and ambiguous intervals, ``late``, the suspected move, the position
+  (single, weak and ambiguous intervals, no localization with another jump near
+  the reference, ``late``, the suspected move, the position
   search with its moves and hold decisions on step marks), the erasure of the
   ``R`` beats ahead of every rising step mark on both polarizations, and the
   delivery rules (the confirming superframe first, a superframe with a missed
@@ -426,25 +427,29 @@ and scores two superframes.
      - CD ±20,000 ps/nm, linewidth 30.5 MHz all in the transmit laser, local
        oscillator step of ±300 MHz in superframe 4, which moves the compensated
        signal by 2.95 samples
-     - no wrong run from the step on, the link back within the recovery time that
-       the sequencer section states for an oscillator step (543·LANES + 128
-       symbols from the step symbol at 300 MHz), and at most 2% of the payload
-       from then on erased or missing
+     - no wrong run from the step on, the link back within the recovery time T
+       from the step symbol, and at most 2% of the payload from then on erased or
+       missing. T is the row of the step's size in the table of "Recovery from an
+       oscillator step" in the sequencer section, in the column of the lane count
+       (4,416 symbols at 300 MHz and 16 lanes)
    * - ``top_lo_step_<s><size>_cd<p|m>``
      - as above with an oscillator step of ±100, ±300, ±500, ±1,000, ±2,000 and
        ±3,500 MHz at +20,000 (``cdp``) and −20,000 ps/nm (``cdm``), from an
        offset of half the step on one side to half of it on the other
-     - as above. The recovery time is stated up to 300 MHz, where T of the
-       sequencer section is taken at the step's own size. For larger steps the
-       outage is printed and not judged, and the link must be back before the
-       samples end
+     - as above. Up to 1 GHz T is taken from the same table (2,640, 4,416, 5,072
+       and 5,088 symbols at 16 lanes for 100, 300, 500 and 1,000 MHz), and the step
+       must leave the next header outside T. For 2 and 3.5 GHz frame cannot follow
+       the move, and T is the same section's "the link is back within
+       T = 64·LANES + (miss_limit + 2)·65,536 symbols of the step" at the reset
+       miss_limit of 3 (328,704 symbols at 16 lanes)
    * - ``top_lo_step_80_p1000``, ``top_lo_step_80_m1000``
      - as above at 80 lanes, ±1,000 MHz at +20,000 ps/nm
-     - as above
+     - as above, with T of 19,216 symbols from the 80-lane column
    * - ``top_tx_step_cd``
      - CD 20,000 ps/nm, linewidth 30.5 MHz all in the transmit laser, transmit
        laser step of +300 MHz in superframe 4
-     - no wrong run from the step on, relock
+     - no wrong run from the step on, relock. The specification states a recovery
+       time for oscillator steps only, so the outage is printed and not judged
    * - ``top_tx_step_far_cd``
      - as ``top_tx_step_cd`` with the carrier stepped from −3.5 to +3.5 GHz
      - no wrong run from the step on, relock. The specification states no
@@ -1575,36 +1580,36 @@ top_random_80_10                 pass           b64e187
 top_random_far_80_11             pass           b64e187
 top_foe_restart                  pass           877acbf
 top_foe_alias                    pass           877acbf
-top_lo_step_pos                  fail           b00a75e
-top_lo_step_neg                  pass           b00a75e
-top_tx_step_cd                   pass           877acbf
-top_lo_step_p100_cdp             pass           b00a75e
-top_lo_step_m100_cdp             pass           b00a75e
-top_lo_step_p300_cdp             fail           b00a75e
-top_lo_step_m300_cdp             known failure  b00a75e
-top_lo_step_p500_cdp             pass           b00a75e
-top_lo_step_m500_cdp             pass           b00a75e
-top_lo_step_p1000_cdp            pass           b00a75e
-top_lo_step_m1000_cdp            pass           b00a75e
-top_lo_step_p2000_cdp            known failure  b00a75e
-top_lo_step_m2000_cdp            pass           b00a75e
-top_lo_step_p3500_cdp            pass           b00a75e
-top_lo_step_m3500_cdp            known failure  b00a75e
-top_lo_step_p100_cdm             pass           b00a75e
-top_lo_step_m100_cdm             pass           b00a75e
-top_lo_step_p300_cdm             fail           b00a75e
-top_lo_step_m300_cdm             pass           b00a75e
-top_lo_step_p500_cdm             pass           b00a75e
-top_lo_step_m500_cdm             pass           b00a75e
-top_lo_step_p1000_cdm            pass           b00a75e
-top_lo_step_m1000_cdm            pass           b00a75e
-top_lo_step_p2000_cdm            known failure  b00a75e
-top_lo_step_m2000_cdm            known failure  b00a75e
-top_lo_step_p3500_cdm            pass           b00a75e
-top_lo_step_m3500_cdm            known failure  b00a75e
+top_lo_step_pos                  pass           ed56b26
+top_lo_step_neg                  pass           ed56b26
+top_tx_step_cd                   pass           ed56b26
+top_lo_step_p100_cdp             pass           ed56b26
+top_lo_step_m100_cdp             pass           ed56b26
+top_lo_step_p300_cdp             pass           ed56b26
+top_lo_step_m300_cdp             pass           ed56b26
+top_lo_step_p500_cdp             pass           ed56b26
+top_lo_step_m500_cdp             pass           ed56b26
+top_lo_step_p1000_cdp            pass           ed56b26
+top_lo_step_m1000_cdp            pass           ed56b26
+top_lo_step_p2000_cdp            known failure  ed56b26
+top_lo_step_m2000_cdp            pass           ed56b26
+top_lo_step_p3500_cdp            known failure  ed56b26
+top_lo_step_m3500_cdp            known failure  ed56b26
+top_lo_step_p100_cdm             pass           ed56b26
+top_lo_step_m100_cdm             pass           ed56b26
+top_lo_step_p300_cdm             pass           ed56b26
+top_lo_step_m300_cdm             pass           ed56b26
+top_lo_step_p500_cdm             pass           ed56b26
+top_lo_step_m500_cdm             pass           ed56b26
+top_lo_step_p1000_cdm            pass           ed56b26
+top_lo_step_m1000_cdm            pass           ed56b26
+top_lo_step_p2000_cdm            known failure  ed56b26
+top_lo_step_m2000_cdm            known failure  ed56b26
+top_lo_step_p3500_cdm            pass           ed56b26
+top_lo_step_m3500_cdm            known failure  ed56b26
 top_lo_step_80_p1000             fail           b64e187
 top_lo_step_80_m1000             fail           b64e187
-top_tx_step_far_cd               known failure  b00a75e
+top_tx_step_far_cd               known failure  ed56b26
 ===============================  =============  ========
 
 .. results table end
@@ -1759,8 +1764,9 @@ Targets
 -------
 
 The targets run outside CI. Each prints one line with the figure and the limit and
-exits non-zero when the limit is missed or the measurement could not be made. They
-run at 16 lanes at the operating point of the requirements (linewidth-to-symbol
+exits non-zero when the limit is missed or the measurement could not be made.
+Targets 1 and 3 run at 16 lanes and target 2 at 80 lanes by default, all at the
+operating point of the requirements (linewidth-to-symbol
 rate ratio 0.001, CD 20,000 ps/nm, IF within ±3.5 GHz). A target run scores every
 superframe that ends before the samples do, and the 2% erasure bound of the CI
 tests does not fail it.
@@ -1833,12 +1839,15 @@ model on the same channels.
      - ``python3 dv/chan/targets.py 3``
 
 Target 2 runs at the SNR where the generator's float model alone reaches BER 1e-3
-(8 superframes, seed 7, with the IF drawn from the seed), or at ``--snr``. It then
+(8 superframes, seed 7, with the IF drawn from the seed), or at ``--snr``. At 80
+lanes the carrier measurement adds four superframes to acquisition, so the float
+model runs 12 there. It then
 runs six simulations (``--shards``), ``--jobs`` at a time (two by default), seeds 7
 to 12, each with its IF drawn from its own seed within ±3.5 GHz, at 80 lanes or at
 the lane count of ``--lanes``. Each simulation places 42 slips, ten transmit laser
 steps and one oscillator step (``--slips``, ``--steps``, ``--lo-steps``) one after
-another from superframe 7 on, so the figure counts 252 slips and 60 steps:
+another from superframe 7 on (11 at 80 lanes, for the same reason), so the figure
+counts 252 slips and 60 steps:
 
 - Slips cycle through three places (the pilot symbol, the first symbol of a stream
   beat, a random symbol inside an interval), three polarizations (both, X alone, Y
@@ -1850,11 +1859,10 @@ another from superframe 7 on, so the figure counts 252 slips and 60 steps:
   3,500·LANES + 16,384 to 3,500·LANES + 17,407 symbols after a transmit step, and
   four superframes (262,144 to 270,335 symbols) after an oscillator step. No event
   starts in a header or the interval after it. A step's span lasts until foe's
-  estimate holds within 30 MHz, which at the reset gains (m_fast 4, m 8) takes about
-  3,400 beats after a 300 MHz step: the fast updates down to half the fast
-  threshold, then about 176 updates at normal gain down to 30 MHz. The oscillator
-  step tests measured 46,550 to 72,841 symbols at 16 lanes (``top_lo_step_*``,
-  ``make regress``).
+  estimate holds within 30 MHz. At the reset gains (m_fast 1, m 8) the fast updates
+  bring it to half the fast threshold within a few updates, and about 176 updates
+  at normal gain then bring it to 30 MHz, so a span is tens of thousands of
+  symbols long (3,406 to 73,127 after the transmit steps of the 16-lane run below).
 
 Every event is scored by the rule of "Wrong runs and event outcomes". The figure is
 the corrected share of the delivered slips and transmit laser steps, and it needs
@@ -1874,11 +1882,11 @@ run waits in the queue never counts.
 Status
 ------
 
-``make target2 TARGET_ARGS="--lanes 16 --jobs 2"`` ran on this tree under the rule
-above, with the figure not met. The script found its operating point at 10.71 dB,
-where the float model of seed 7 (IF −848 MHz) crosses BER 1e-3 between 10 dB
-(2.99e-3) and 11 dB (6.33e-4). All six simulations finished, with 20 to 22 superframes
-each.
+``make target2 TARGET_ARGS="--lanes 16 --jobs 2"`` ran on commit 9029495 under the
+rule above, with the figure not met. The script found its operating point at
+10.70 dB, where the float model of seed 7 (IF −848 MHz) crosses BER 1e-3 between
+10 dB (2.90e-3) and 11 dB (6.35e-4). All six simulations finished, with 20 to 22
+superframes each, a BER of 9.5e-4 to 9.7e-4 and 3.6% to 4.4% of the payload erased.
 
 .. list-table::
    :header-rows: 1
@@ -1888,40 +1896,169 @@ each.
      - flagged
      - missed
    * - slip on a pilot
-     - 82
-     - 2
-     - 0
-   * - slip on a beat boundary
      - 79
      - 4
+     - 1
+   * - slip on a beat boundary
+     - 74
+     - 9
      - 1
    * - slip inside an interval
      - 79
-     - 4
-     - 1
-   * - transmit laser step, 100 to 300 MHz
+     - 5
      - 0
-     - 60
+   * - transmit laser step, 100 to 300 MHz
+     - 3
+     - 57
      - 0
    * - figure (slips and transmit steps)
-     - 240 of 312 (76.9%)
-     - 70
+     - 235 of 312 (75.3%)
+     - 75
      - 2
    * - oscillator step, 100 to 300 MHz, outside the figure
      - 0
-     - 4
-     - 2
+     - 5
+     - 1
 
-- Both missed slips (seeds 8 and 10, turn −1) left a run rotated by +1 ahead of
-  the slip, 10 and 34 symbols long, which is frame's correction placed too early.
-- Every transmit step is flagged, because foe flags a followed step until its
-  estimate has settled and frame's erasure then runs past the second pilot.
-- The oscillator step of 132 MHz (seed 8) left a run of 35 symbols rotated by 1 on
-  Y about 8,300 symbols after the step, and the one of 286 MHz (seed 10) left 54
-  symbols of data sent one position earlier on X about 2,860 symbols after it, both
-  unflagged and inside their spans.
-- Outside every span the scoreboard found 3 missed receiver slips (rotated runs of
-  17 to 35 symbols) and 2,499 erased stretches.
+- The slip of −1 on X on a pilot (seed 11, superframe 7 symbol 32,319) left X
+  rotated by +1 for the 34 symbols ahead of the pilot, which is frame's correction
+  placed too early.
+- The slip of +1 on both polarizations on a beat boundary (seed 11, superframe 8
+  symbol 32,343) left Y rotated by +1 for 21 symbols from the slip itself, so the
+  correction on Y came 21 symbols late.
+- The oscillator step of −102 MHz (seed 11) is charged with a run of 16 symbols on X
+  rotated by 3 in superframe 23, about 395,000 symbols after the step. After every
+  oscillator step foe's estimate stayed within 30 MHz of the channel only after
+  265,430 to 404,509 symbols, so the spans of these steps reach nearly to the end
+  of the samples and take in the receiver's own slips and erasures. The five
+  flagged oscillator steps count 17,388 to 268,632 payload symbols erased past
+  their second pilots over those spans, against an erased fraction of about 4%
+  before the first event. In seed 7 the superframe of the step erased 17,140
+  symbols and the two after it 7,377 and 5,678, against 1,764 to 5,481 in the
+  others.
+- Three transmit steps (145, −122 and −105 MHz) are corrected. The 57 flagged ones
+  have 63 to 8,694 payload symbols erased past their second pilots. Their spans run
+  3,406 to 73,127 symbols past the step, at an erased fraction of about 4%, so the
+  receiver's own erasures in the span flag a step as well as the step flag does.
+  Which erasure flagged each step was not traced.
+- Outside every span the scoreboard found one missed receiver slip (seed 12, Y
+  rotated by 1 for 17 symbols in superframe 7) and 1,858 erased stretches. No
+  interval was garbled.
+
+``make target2 TARGET_ARGS="--jobs 2 --snr 10.78"`` ran at 80 lanes on commit
+ed56b26 (the tree above with the carrier changes of commit 10b1d05 merged and the
+target 2 events moved after the longer acquisition), with the figure not met. The
+operating point of 10.78 dB is the float model's crossing at 80 lanes (seed 7, IF
+−848 MHz, 3.81e-3 at 10 dB and 6.91e-4 at 11 dB), taken by the script's own
+function in a run before the simulations and passed with ``--snr``. All six
+simulations finished, with 54 or 55 superframes each, a BER of 8.8e-4 to 1.1e-3 and
+4.9% to 8.3% of the payload erased.
+
+.. list-table::
+   :header-rows: 1
+
+   * - class
+     - corrected
+     - flagged
+     - missed
+     - not delivered
+   * - slip on a pilot
+     - 54
+     - 23
+     - 1
+     - 6
+   * - slip on a beat boundary
+     - 55
+     - 23
+     - 0
+     - 6
+   * - slip inside an interval
+     - 60
+     - 18
+     - 0
+     - 6
+   * - transmit laser step, 100 to 300 MHz
+     - 0
+     - 53
+     - 6
+     - 1
+   * - figure (slips and transmit steps)
+     - 169 of 293 delivered (57.7%)
+     - 117
+     - 7
+     - 19
+   * - oscillator step, 100 to 300 MHz, outside the figure
+     - 0
+     - 6
+     - 0
+     - 0
+
+- Six transmit steps (199, −261, −286, 128, −295 and 210 MHz, seeds 8, 9, 11, 11,
+  11 and 12) are missed on rotated runs of 8 to 26 symbols, 788 to 147,944 symbols
+  after the step and inside its span, before foe's estimate held within 30 MHz.
+  These are the lag's slips of the design review's row on m_fast, and
+  foe's flag with its reset follow_level of 0 did not cover them.
+- The slip of +1 on X on a pilot (seed 11, superframe 11 symbol 10,239) left X
+  rotated by 3 for the 32 symbols ahead of the pilot, the early correction again.
+- The 19 events not delivered are those of seed 8 in superframes 11 and 12, where
+  frame locked only at clock 10,586. At 80 lanes foe took 400 to 9,844 clocks from
+  its stage to lock (about 12 superframes in seed 9), and frame delivered
+  superframes at up to 10% erased meanwhile.
+- The spans of the steps ended 15,309 to 447,420 symbols after them. The flagged
+  transmit steps count 378 to 195,804 payload symbols erased past their second
+  pilots over their spans, at an erased fraction of 5% to 8%.
+- Outside every span the scoreboard found 4 missed receiver slips (rotated runs of
+  10 to 61 symbols in superframes 10 and 11, all before the sequencer reached
+  tracking) and 3,423 erased stretches. No interval was garbled.
+
+The same command with ``--reg PDSP_FOE_FOLLOW:C0`` (follow_level 192, so that foe
+leaves a followed step of up to 357 MHz unflagged) ran on the same build, at the
+same operating point and seeds, to decide foe's flag on the lag of a followed step:
+
+.. list-table::
+   :header-rows: 1
+
+   * - class
+     - flag kept (follow_level 0)
+     - flag dropped (follow_level 192)
+   * - slips, corrected, flagged, missed, not delivered
+     - 169, 64, 1, 18
+     - 214, 37, 1, 0
+   * - transmit steps, corrected, flagged, missed, not delivered
+     - 0, 53, 6, 1
+     - 0, 53, 5, 2
+   * - figure
+     - 57.7% of 293
+     - 69.0% of 310
+   * - oscillator steps, flagged
+     - 6 of 6
+     - 6 of 6
+   * - erased symbols of the six simulations
+     - 5.98%
+     - 4.98%
+   * - missed receiver slips, erased stretches outside every span
+     - 4, 3,423
+     - 1, 2,841
+
+- With the flag dropped five transmit steps are missed (−186, −286, 113, 128 and
+  −295 MHz, seeds 8 and 11) on rotated runs of 14 to 36 symbols, 788 to 188,603
+  symbols after the step. Two of them leave the same runs as with the flag and a
+  third is missed in both runs, so the flag, which falls a few updates after the step, does not cover the
+  lag's slips, which come while the estimate settles from half of fast_thresh to
+  30 MHz at normal gain.
+- Every transmit step stays flagged either way, because its span lasts until the
+  estimate holds within 30 MHz and collects the receiver's own erasures
+  (630 to 140,679 payload symbols past their second pilots with the flag dropped).
+- The pilot slip of seed 11 is corrected 32 symbols early in both runs.
+- The sequencer's foe stage took 400 to 9,844 clocks with the flag and 400 to
+  8,699 clocks without it, so the slips of the first superframes met different
+  acquisition states in the two runs, and the difference in the slips' figures
+  comes mostly from there.
+
+By the plan's rule the flag on the lag is dropped when the lag's missed slips cost
+less than the flag's erasure. Here the flag erased 1% more of the payload and
+missed as many steps, so the measurement favours dropping it, on one run of six
+seeds each way.
 
 The run below was scored by the earlier rule, with transmit and oscillator steps of
 300 to 1,000 MHz in the figure, a miss looked for up to the next event, and a
@@ -2131,13 +2268,19 @@ The "before" column is the model with tr's loop and the stages but the old
 equalizer scaling. At this operating point the erasures of frame make up more than
 90% of the counted BER.
 
-``make target1 BUILD=<folder> TARGET_ARGS="--jobs 2 --snrs 12,13 --seeds 7,8,9"``
-ran on commit 4c9e659 (RTL, testbench and float model as on commit f3638ea),
-with 12 superframes per simulation, both sides over the same superframes and every
-erased symbol counted as one wrong bit. Every point sums three seeds, 20 or 21 superframes per side. Both
-curves of every channel bracket BER 1e-3 between 12 and 13 dB, and every point
-holds at least 600 counted errors. The largest penalty is +0.07 dB
-(+20,000 ps/nm, IF +3.5 GHz), within the 0.3 dB of the target:
+``make target1 BUILD=<folder> TARGET_ARGS="--jobs 1 --snrs 12,13 --seeds 7,8,9"``
+ran on commit 9029495, with 12 superframes per simulation, both sides over the same
+superframes and every erased symbol counted as one wrong bit. Every point sums three
+seeds, 21 superframes per side. It gave +0.37 dB (+20,000 ps/nm, IF −3.5 GHz),
+because the float model still localized a slip next to another jump near its
+reference, which the frame section's slip decisions forbid. Away from zero offset
+φ̂ wraps every few symbols, so nearly every reference has a jump near it, and the
+RTL erases those intervals whole where the model erased 8 symbols. The model now
+follows that rule. The same command with ``--reuse --split-share 0 --jobs 2`` then
+took the RTL points as they were and ran the float model again on the same
+channels. Both curves of every channel bracket BER 1e-3 between 12 and 13 dB, and
+every point holds at least 900 counted errors. The largest penalty is +0.12 dB
+(+20,000 ps/nm, IF −3.5 GHz), within the 0.3 dB of the target:
 
 .. list-table::
    :header-rows: 1
@@ -2148,50 +2291,50 @@ holds at least 600 counted errors. The largest penalty is +0.07 dB
      - BER 1e-3, RTL and float
      - penalty
    * - +20,000 ps/nm, IF −3.5 GHz
-     - 1.43e-3 (0.25%), 1.32e-3 (0.23%)
-     - 2.28e-4 (0.04%), 2.07e-4 (0.03%)
-     - 12.19 dB, 12.15 dB
-     - +0.05 dB
+     - 2.37e-3 (0.44%), 2.03e-3 (0.37%)
+     - 4.55e-4 (0.08%), 3.52e-4 (0.06%)
+     - 12.52 dB, 12.40 dB
+     - +0.12 dB
    * - +20,000 ps/nm, IF 0
-     - 1.39e-3 (0.24%), 1.59e-3 (0.29%)
-     - 2.39e-4 (0.04%), 2.82e-4 (0.05%)
-     - 12.19 dB, 12.27 dB
-     - −0.08 dB
+     - 1.61e-3 (0.29%), 1.72e-3 (0.31%)
+     - 3.20e-4 (0.06%), 3.04e-4 (0.05%)
+     - 12.29 dB, 12.31 dB
+     - −0.02 dB
    * - +20,000 ps/nm, IF +3.5 GHz
-     - 1.16e-3 (0.20%), 1.00e-3 (0.17%)
-     - 1.29e-4 (0.02%), 1.51e-4 (0.02%)
-     - 12.07 dB, 12.00 dB
-     - +0.07 dB
-   * - −20,000 ps/nm, IF −3.5 GHz
-     - 1.07e-3 (0.18%), 1.10e-3 (0.18%)
-     - 2.12e-4 (0.04%), 1.16e-4 (0.02%)
-     - 12.04 dB, 12.04 dB
+     - 1.60e-3 (0.28%), 1.68e-3 (0.30%)
+     - 3.14e-4 (0.06%), 2.67e-4 (0.05%)
+     - 12.29 dB, 12.28 dB
      - +0.00 dB
+   * - −20,000 ps/nm, IF −3.5 GHz
+     - 1.68e-3 (0.30%), 1.72e-3 (0.31%)
+     - 3.47e-4 (0.06%), 1.72e-4 (0.03%)
+     - 12.33 dB, 12.23 dB
+     - +0.09 dB
    * - −20,000 ps/nm, IF 0
-     - 1.40e-3 (0.25%), 1.37e-3 (0.24%)
-     - 1.80e-4 (0.03%), 2.06e-4 (0.03%)
-     - 12.16 dB, 12.17 dB
-     - −0.00 dB
+     - 1.73e-3 (0.31%), 1.48e-3 (0.26%)
+     - 2.36e-4 (0.04%), 2.39e-4 (0.04%)
+     - 12.27 dB, 12.21 dB
+     - +0.06 dB
    * - −20,000 ps/nm, IF +3.5 GHz
-     - 1.03e-3 (0.17%), 1.10e-3 (0.19%)
-     - 1.78e-4 (0.03%), 1.96e-4 (0.03%)
-     - 12.02 dB, 12.05 dB
-     - −0.03 dB
+     - 1.78e-3 (0.32%), 1.80e-3 (0.33%)
+     - 2.63e-4 (0.05%), 2.84e-4 (0.05%)
+     - 12.30 dB, 12.32 dB
+     - −0.02 dB
 
 The erased fraction is in parentheses. Erasures make up about 85% of the counted
-errors at 12 dB and come a few intervals at a time. In the float model's run of
-+20,000 ps/nm, IF 0 and 12 dB on seed 7, every erased stretch came from frame's
-slip decisions (8, 63, 126 or 189 symbols) and none from the reach of a step mark.
-On seed 7 alone (the first pass of the same run) the
-six penalties were −0.07, −0.27, +0.02, +0.03, −0.09 and +0.17 dB in the order of
-the table, so a single seed scatters by about ±0.2 dB, and three seeds by about
-±0.1 dB if the seeds are independent. Over the twelve points the RTL made 1.02 times the float model's
-unerased bit errors (6,580 against 6,433) and 1.00 times its erased symbols
-(39,468 against 39,605). The unerased errors, which carry the quantization loss,
-differ by 2%, about 0.01 dB at the slope of these curves, so the target figure
-shows that the penalty is within the 0.3 dB rather than how large it is.
+errors at 12 dB and come a few intervals at a time. The RTL of this tree crosses
+BER 1e-3 0.10 to 0.33 dB later than on commit 4c9e659 on every channel, and the
+rule moves the float model's crossing by 0.03 to 0.04 dB at IF 0 and 0.19 to
+0.29 dB at IF ±3.5 GHz. Which of the frame changes costs the rest at IF 0 was not
+traced. A single seed scatters by about ±0.2 dB and three seeds by about ±0.1 dB,
+so the target figure shows that the penalty is within the 0.3 dB rather than how
+large it is.
 
-With half of the linewidth in the local oscillator (information), the same command
+With half of the linewidth in the local oscillator (information), the first run on
+commit 9029495, with the float model before the rule, gave 2.66e-1 (52.7% erased)
+for the float model and 3.12e-1 (62.0%) for the RTL at 12.27 dB on +20,000 ps/nm,
+and 2.44e-1 (48.3%) and 3.13e-1 (62.2%) at 12.18 dB on −20,000 ps/nm. The
+figures below are older. The same command
 run again on commit cd33ae2 took every point above as it was and ran seed 7 at the
 float model's SNR of BER 1e-3 from the three-seed curves (12.27 dB on
 +20,000 ps/nm and 12.17 dB on −20,000 ps/nm). The float model gave 2.58e-1 (51.1%
@@ -2201,10 +2344,13 @@ span undelivered by the float model on each. Both sides of the same algorithms
 share the floor of equalization-enhanced phase noise, and neither is usable at
 that split.
 
-``make target3`` with the same ``TARGET_ARGS`` ran on commit 4c9e659 after target 1,
-and took target 1's RTL points as its static curve, each side over the superframes
-that it delivered itself. The largest added penalty at 100 krad/s and 50 ps DGD is
-+0.25 dB (−20,000 ps/nm, IF +3.5 GHz), within the 0.5 dB of the target:
+``make target3 BUILD=<folder> TARGET_ARGS="--jobs 2 --snrs 12,13 --seeds 7,8,9 --reuse"``
+ran on commit 9029495 (the RTL of target 1 above) after target 1, and took target
+1's RTL points as its static curve, each side over the superframes that it
+delivered itself. The largest added penalty at 100 krad/s and 50 ps DGD is
++0.21 dB (−20,000 ps/nm, IF +3.5 GHz), within the 0.5 dB of the target. A first
+pass on seed 7 alone gave +0.41 dB (+20,000 ps/nm, IF −3.5 GHz), which shows the
+scatter of one seed.
 
 .. list-table::
    :header-rows: 1
@@ -2214,33 +2360,33 @@ that it delivered itself. The largest added penalty at 100 krad/s and 50 ps DGD 
      - BER 1e-3, static and moving
      - added
    * - +20,000 ps/nm, IF −3.5 GHz
-     - 1.36e-3 (0.24%), 2.26e-4 (0.04%)
-     - 12.25 dB, 12.17 dB
-     - −0.08 dB
+     - 2.08e-3 (0.38%), 4.01e-4 (0.07%)
+     - 12.54 dB, 12.45 dB
+     - −0.09 dB
    * - +20,000 ps/nm, IF 0
-     - 1.47e-3 (0.26%), 2.16e-4 (0.04%)
-     - 12.24 dB, 12.20 dB
-     - −0.04 dB
+     - 1.63e-3 (0.29%), 3.23e-4 (0.06%)
+     - 12.36 dB, 12.30 dB
+     - −0.06 dB
    * - +20,000 ps/nm, IF +3.5 GHz
-     - 1.53e-3 (0.27%), 2.42e-4 (0.04%)
-     - 12.06 dB, 12.23 dB
-     - +0.16 dB
+     - 2.22e-3 (0.41%), 3.94e-4 (0.07%)
+     - 12.29 dB, 12.46 dB
+     - +0.17 dB
    * - −20,000 ps/nm, IF −3.5 GHz
-     - 1.32e-3 (0.23%), 2.15e-4 (0.04%)
-     - 12.04 dB, 12.15 dB
-     - +0.11 dB
+     - 2.00e-3 (0.36%), 3.26e-4 (0.06%)
+     - 12.33 dB, 12.38 dB
+     - +0.05 dB
    * - −20,000 ps/nm, IF 0
-     - 1.36e-3 (0.24%), 1.85e-4 (0.03%)
-     - 12.16 dB, 12.15 dB
-     - −0.01 dB
+     - 1.65e-3 (0.30%), 2.26e-4 (0.04%)
+     - 12.27 dB, 12.25 dB
+     - −0.02 dB
    * - −20,000 ps/nm, IF +3.5 GHz
-     - 1.49e-3 (0.26%), 3.39e-4 (0.06%)
-     - 12.02 dB, 12.27 dB
-     - +0.25 dB
+     - 2.28e-3 (0.42%), 4.61e-4 (0.08%)
+     - 12.30 dB, 12.52 dB
+     - +0.21 dB
 
 Every simulation of both targets passed its own checks. The static crossings
 differ a little from target 1's RTL column, because here each RTL run is taken over
-all of its own superframes (20 to 22 per point), where target 1 takes the span that
+all of its own superframes (21 or 22 per point), where target 1 takes the span that
 it shares with the float model. The scatter of about ±0.1 dB that three
 seeds leave applies to each of the two curves.
 
@@ -2530,14 +2676,14 @@ ingress have landed, and only the tests named below have run again.
 Targets
 ~~~~~~~
 
-``make target2`` ran on commit 9afd5af, as "Status" gives in full. ``make target1``
-and ``make target3`` ran on commit 4c9e659 (RTL of commit f3638ea) on all six
-channels with three seeds per point (``TARGET_ARGS="--jobs 2 --snrs 12,13 --seeds
-7,8,9"``), as "Status" gives in full. The largest fixed-point penalty is +0.07 dB
-against 0.3 dB, and the largest added penalty at 100 krad/s and 50 ps DGD is
-+0.25 dB against 0.5 dB. The RTL made 1.02 times the float model's unerased bit
-errors and as many erased symbols, and one seed alone scatters the penalty by
-about ±0.2 dB.
+``make target2`` ran on commit 9029495 at 16 lanes and on commit ed56b26 at 80
+lanes, with foe's flag on the lag kept and dropped, and ``make target1`` and
+``make target3`` ran on the RTL of commit 9029495 on all six channels with three
+seeds per point, as "Status" gives in full. Target 2 is not met (75.3% at 16
+lanes, 57.7% and 69.0% at 80 lanes). The largest fixed-point penalty is +0.12 dB
+against 0.3 dB, with the float model of commit b4920cd, and the largest added
+penalty at 100 krad/s and 50 ps DGD is +0.21 dB against 0.5 dB. One seed alone
+scatters either figure by about ±0.2 dB.
 
 Frame and carrier steps
 ~~~~~~~~~~~~~~~~~~~~~~~
