@@ -378,7 +378,7 @@
     case (test_name)
       "acq_scan_pos", "acq_scan_neg": begin
         apb.write("PDSP_ACQ_CTRL", 32'h0);
-        apb.write("PDSP_CDC", 32'h0);
+        apb.write("PDSP_CDC", cdc_word(0));
         if (sc.cd_ps_nm > 0)
           acq_write_scan(ACQ_SCAN_LOW, ACQ_SCAN_HIGH, ACQ_COARSE_STEP, ACQ_FINE_STEP,
                          ACQ_METRIC_WINDOW);
@@ -388,13 +388,13 @@
       end
       "acq_scan_sweep": begin
         apb.write("PDSP_ACQ_CTRL", 32'h0);
-        apb.write("PDSP_CDC", 32'h0);
+        apb.write("PDSP_CDC", cdc_word(0));
         acq_write_scan(acq_sweep_end(-1), acq_sweep_end(1), ACQ_COARSE_STEP, ACQ_FINE_STEP,
                        ACQ_METRIC_WINDOW);
       end
       "acq_commit": begin
         apb.write("PDSP_ACQ_CTRL", 32'h0);
-        apb.write("PDSP_CDC", 32'h0);
+        apb.write("PDSP_CDC", cdc_word(0));
         acq_write_scan(ACQ_COMMIT_CD - ACQ_COARSE_STEP / 2, ACQ_COMMIT_CD + ACQ_COARSE_STEP / 2,
                        ACQ_COARSE_STEP, ACQ_FINE_STEP, ACQ_METRIC_WINDOW);
       end
@@ -1897,8 +1897,7 @@
     mon_read_taps(8, cd_before, dgd);
     mon_filter_report("before");
     // the residual points towards zero, so the programmed value stays inside ±20,000 ps/nm
-    apb.write("PDSP_CDC", 32'(unsigned'(16'(sc.cd_ps_nm + (sc.cd_ps_nm > 0 ? -MON_RETUNE :
-                                                                      MON_RETUNE)))));
+    apb.write("PDSP_CDC", cdc_word(sc.cd_ps_nm + (sc.cd_ps_nm > 0 ? -MON_RETUNE : MON_RETUNE)));
     acq_commit();
     retune_superframe = int'(input_symbol() / SF_LEN);
     mon_trace_on = trace;

@@ -525,9 +525,15 @@ module tb_top #(
     if (value[1:0] != {ENABLE_MON, ENABLE_CDC}) $error("BUILD reads 0x%08x", value);
   endtask
 
+  // The other fields of PDSP_CDC keep their reset values, the re-centre distance among them.
+  function automatic bit [31:0] cdc_word(int cd_ps_nm);
+    return (32'(apb.addr("PDSP_CDC_RESET")) & ~32'(apb.addr("PDSP_CDC_DISP_MASK"))) |
+        32'(unsigned'(16'(cd_ps_nm)));
+  endfunction
+
   task automatic configure();
     apb.write("PDSP_ACQ_CTRL", 32'(1) << apb.addr("PDSP_ACQ_CTRL_SKIP_SCAN_SHIFT"));
-    apb.write("PDSP_CDC", 32'(unsigned'(16'(sc.cd_ps_nm))));
+    apb.write("PDSP_CDC", cdc_word(sc.cd_ps_nm));
     apb.write("PDSP_IRQ_ENABLE", apb.addr("PDSP_IRQ_STATUS_OVERFLOW_MASK") | apb.addr(
               "PDSP_IRQ_STATUS_CUT_MASK"));
     acq_configure();
