@@ -19,9 +19,8 @@ module pdsp_tr_ted
 
   localparam int PROD_W = 2 * SAMPLE_W + 2;
   localparam int PARTS = 8;
-  localparam int GROUP = 4;
-  localparam int GROUPS = (DETECT + GROUP - 1) / GROUP;
-  localparam int CHUNKS = (GROUPS + GROUP - 1) / GROUP;
+  localparam int TREE_GROUP = 8;
+  localparam int TREE_STAGES = 3;
   localparam int BLOCK_W = $clog2(BLOCK);
 
   // Sum indices
@@ -128,57 +127,46 @@ module pdsp_tr_ted
 
   // ALTERNATING SUMS
   // Zero-lag terms of element m carry (-1)^m. The lag term stored at m belongs to
-  // the pair starting at m-1, so it carries the opposite sign.
+  // the pair starting at m-1, so it carries the opposite sign. A negative term enters
+  // the tree inverted, and the ones that the inversions leave out come back as one
+  // constant term, so no stage holds a negation.
+  logic signed [PARTS-1:0][SUM_W-1:0] word_sum;
+
+  function automatic bit is_negative(input int m, input int part);
+    return (m % 2 == 1) ^ (part == L_XX || part == L_YY || part == L_RE || part == L_IM);
+  endfunction
+
+  function automatic int negatives(input int part);
+    int count;
+    count = 0;
+    for (int m = 0; m < DETECT; m++) if (is_negative(m, part)) count++;
+    return count;
+  endfunction
+
+  for (genvar s = 0; s < PARTS; s++) begin : g_sum
+    prod_t [DETECT:0] terms;
+
+    always_comb begin
+      for (int m = 0; m < DETECT; m++) terms[m] = is_negative(m, s) ? ~prod_r[m][s] : prod_r[m][s];
+      terms[DETECT] = PROD_W'(negatives(s));
+    end
+
+    pdsp_adder_tree #(
+        .N     (DETECT + 1),
+        .IN_W  (PROD_W),
+        .OUT_W (SUM_W),
+        .GROUP (TREE_GROUP),
+        .STAGES(TREE_STAGES)
+    ) u_tree (
+        .i_clk  (i_clk),
+        .i_terms(terms),
+        .o_sum  (word_sum[s])
+    );
+  end
+
   logic valid2_r;
-  logic signed [GROUPS-1:0][PARTS-1:0][SUM_W-1:0] group_r;
-
-  always_ff @(posedge i_clk) begin
-    for (int g = 0; g < GROUPS; g++) begin
-      for (int s = 0; s < PARTS; s++) begin
-        logic signed [SUM_W-1:0] acc;
-        acc = '0;
-        for (int i = 0; i < GROUP; i++) begin
-          int   m;
-          logic negative;
-          m = g * GROUP + i;
-          if (m < DETECT) begin
-            negative = m[0] ^ (s == L_XX || s == L_YY || s == L_RE || s == L_IM);
-            if (negative) acc -= SUM_W'(prod_r[m][s]);
-            else acc += SUM_W'(prod_r[m][s]);
-          end
-        end
-        group_r[g][s] <= acc;
-      end
-    end
-  end
-
   logic valid3_r;
-  logic signed [CHUNKS-1:0][PARTS-1:0][SUM_W-1:0] chunk_r;
-
-  always_ff @(posedge i_clk) begin
-    for (int c = 0; c < CHUNKS; c++) begin
-      for (int s = 0; s < PARTS; s++) begin
-        logic signed [SUM_W-1:0] acc;
-        acc = '0;
-        for (int i = 0; i < GROUP; i++) begin
-          if (c * GROUP + i < GROUPS) acc += $signed(group_r[c*GROUP+i][s]);
-        end
-        chunk_r[c][s] <= acc;
-      end
-    end
-  end
-
   logic valid4_r;
-  logic signed [PARTS-1:0][SUM_W-1:0] word_sum_r;
-
-  always_ff @(posedge i_clk) begin
-    for (int s = 0; s < PARTS; s++) begin
-      logic signed [SUM_W-1:0] acc;
-      acc = '0;
-      for (int c = 0; c < CHUNKS; c++) acc += $signed(chunk_r[c][s]);
-      word_sum_r[s] <= acc;
-    end
-  end
 
   // BLOCK ACCUMULATION
   logic [BLOCK_W-1:0] words_r;
@@ -210,8 +198,7 @@ module pdsp_tr_ted
           sums_valid_r <= 1'b1;
         end else begin
           words_r <= words_r + 1'b1;
-          for (int s = 0; s < PARTS; s++)
-          block_r[s] <= $signed(block_r[s]) + $signed(word_sum_r[s]);
+          for (int s = 0; s < PARTS; s++) block_r[s] <= $signed(block_r[s]) + $signed(word_sum[s]);
         end
       end
     end
@@ -219,7 +206,7 @@ module pdsp_tr_ted
 
   always_ff @(posedge i_clk) begin
     if (valid4_r && words_r == BLOCK_W'(BLOCK - 1)) begin
-      for (int s = 0; s < PARTS; s++) sums_r[s] <= $signed(block_r[s]) + $signed(word_sum_r[s]);
+      for (int s = 0; s < PARTS; s++) sums_r[s] <= $signed(block_r[s]) + $signed(word_sum[s]);
     end
   end
 

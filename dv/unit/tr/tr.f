@@ -2,6 +2,7 @@ rtl/pdsp_pkg.sv
 rtl/pdsp_tr_nco.sv
 rtl/pdsp_tr_farrow.sv
 rtl/pdsp_tr_gearbox.sv
+rtl/pdsp_adder_tree.sv
 rtl/pdsp_tr_ted.sv
 rtl/pdsp_cordic_vec.sv
 rtl/pdsp_tr_det.sv
