@@ -116,7 +116,7 @@ UNIT_FILES = rtl/pdsp_pkg.sv rtl/pdsp_ram_1r1w.sv rtl/pdsp_ram_1p.sv $(SHARED_$(
 # Shared blocks and packages that a unit or module instantiates
 SHARED_eq := rtl/pdsp_adder_tree.sv
 SHARED_cdc := rtl/pdsp_sincos_reg.sv rtl/pdsp_sincos.sv rtl/pdsp_cos_table.sv rtl/pdsp_cordic_vec.sv
-SHARED_cdc_carrier := rtl/pdsp_cordic_vec.sv
+SHARED_cdc_carrier := rtl/pdsp_cordic_vec.sv rtl/pdsp_adder_tree.sv
 SHARED_foe := rtl/pdsp_adder_tree.sv rtl/pdsp_cordic_vec.sv
 SHARED_cpe := rtl/pdsp_cordic_vec.sv rtl/pdsp_sincos.sv rtl/pdsp_cos_table.sv
 SHARED_unwrap := rtl/pdsp_adder_tree.sv rtl/pdsp_sincos.sv rtl/pdsp_cos_table.sv
@@ -131,7 +131,7 @@ SHARED_eq_adapt := rtl/pdsp_adder_tree.sv rtl/pdsp_eq_tap.sv rtl/pdsp_eq_cma.sv 
   rtl/pdsp_eq_ref_rom.sv rtl/pdsp_eq_check.sv rtl/pdsp_eq_check_square.sv
 CDC_PKG := rtl/pdsp_cdc_pkg.sv
 $(foreach m,cdc_cmul cdc_cmul_coef cdc_bank_lane cdc_bank cdc_block cdc_block_window \
-  cdc_block_feed cdc_outbuf cdc_outbuf_round cdc_outbuf_lane cdc_spatial_lane_45,$(eval SHARED_$(m) := $(CDC_PKG)))
+  cdc_block_feed cdc_outbuf cdc_outbuf_round cdc_outbuf_lane cdc_spatial_lane_45 cdc_recentre,$(eval SHARED_$(m) := $(CDC_PKG)))
 SHARED_cdc_spatial_stage := $(CDC_PKG) rtl/pdsp_cdc_spatial_lane.sv
 $(foreach s,fft0 fft1 ifft0 ifft1,$(eval SHARED_cdc_sdf_$(s) := $(CDC_PKG) rtl/pdsp_cdc_cmul.sv))
 $(foreach s,fft0 fft1 ifft0 ifft1,$(eval SHARED_cdc_sdf_lane_$(s) := $(CDC_PKG) rtl/pdsp_cdc_cmul.sv))
@@ -148,6 +148,13 @@ MODULE_eq_err_sum := adder_tree
 MODULE_eq_check_energy := adder_tree
 MODULE_eq_check_dc := adder_tree
 MODULE_unwrap_dev_sum := adder_tree
+MODULE_foe_delta_sum := adder_tree
+MODULE_foe_coarse_sum := adder_tree
+MODULE_foe_step_sum := adder_tree
+MODULE_mon_evm_sum := adder_tree
+MODULE_mon_dev_sum := adder_tree
+MODULE_tr_ted_sum := adder_tree
+MODULE_foe_cordic := cordic_vec
 MODULE_cdc_spatial_lane_45 := cdc_spatial_lane
 $(foreach s,fft0 fft1 ifft0 ifft1,$(eval MODULE_cdc_sdf_$(s) := cdc_sdf))
 $(foreach s,fft0 fft1 ifft0 ifft1,$(eval MODULE_cdc_sdf_lane_$(s) := cdc_sdf_lane))
@@ -161,11 +168,21 @@ PARAMS_eq_check_energy := N 120 IN_W 32 OUT_W 40 GROUP 4 STAGES 4
 PARAMS_eq_check_dc := N 15 IN_W 16 OUT_W 20 GROUP 4 STAGES 2
 PARAMS_eq_err_sum := N 16 IN_W 27 OUT_W 31 GROUP 4 STAGES 2
 PARAMS_unwrap_dev_sum := N 320 IN_W 18 OUT_W 27 GROUP 11 STAGES 3
+PARAMS_foe_delta_sum := N 160 IN_W 16 OUT_W 24 GROUP 9 STAGES 3
+PARAMS_foe_coarse_sum := N 160 IN_W 7 OUT_W 15 GROUP 26 STAGES 2
+PARAMS_foe_step_sum := N 160 IN_W 6 OUT_W 14 GROUP 26 STAGES 2
+PARAMS_mon_evm_sum := N 160 IN_W 25 OUT_W 33 GROUP 8 STAGES 3
+PARAMS_mon_dev_sum := N 160 IN_W 18 OUT_W 26 GROUP 8 STAGES 3
+PARAMS_tr_ted := DETECT 128 BLOCK 16 SUM_W 33 HISTORY 5
+PARAMS_tr_det := SUM_W 33 ERR_W 12 NORM_W 34 AVERAGE 1
+PARAMS_tr_ted_sum := N 129 IN_W 22 OUT_W 33 GROUP 8 STAGES 3
+PARAMS_foe_cordic := IN_W 12
 PARAMS_cdc_cmul_coef := B_W 12 SHIFT 11
 PARAMS_cdc_sincos := ANGLE_W 16 OUT_W 14
 PARAMS_cdc_cos_table := VALUE_W 13
 PARAMS_cdc_coef := PAR 256 POINTS 1024
 PARAMS_cdc_carrier := LANES 80 POINTS 1024
+PARAMS_cdc_recentre := POINTS 1024
 PARAMS_cdc_bank_lane := PAR 256 SLOTS 4 WRITERS 8
 PARAMS_cdc_bank := PAR 256 SLOTS 4 WRITERS 8
 PARAMS_cdc_block := LANES 80 POINTS 1024 PAR 256
@@ -191,7 +208,7 @@ PARAMS_cdc_spatial_lane_45 := LOWER 1 SHIFT 0 W_RE 11585 W_IM -11585
 # run stands for every lane with a full multiply (twiddle at 45 degrees).
 PNR_MODULES := cdc_cos_table eq_ref_rom eq_err_sum eq_cma cdc_sincos cdc_cmul_coef cdc_cmul \
   eq_tap eq_slice_sum eq_slice_product eq_check_square eq_check_energy eq_check_dc \
-  cdc_bank_lane cdc_coef cdc_carrier cdc_sdf_lane_fft0 cdc_sdf_lane_fft1 cdc_sdf_lane_ifft0 \
+  cdc_bank_lane cdc_recentre cdc_coef cdc_carrier cdc_sdf_lane_fft0 cdc_sdf_lane_fft1 cdc_sdf_lane_ifft0 \
   cdc_sdf_lane_ifft1 cdc_spatial_lane_45 cdc_block_window cdc_block_feed cdc_outbuf_round \
   cdc_outbuf_lane
 
@@ -205,8 +222,15 @@ endef
 
 pnr: $(PNR_MODULES:%=pnr-%)
 
+# The 3,881 pins of the tap energy sum do not fit the die perimeter at the default
+# utilization of 40% (3,660 places), so its core is made larger.
+FLOW_ARGS_eq_check_energy := CORE_UTILIZATION=34
+# The carrier measurement reads a few samples of each word but has a port for all 6,400
+# input bits, which need a die of about 160 µm a side however small its logic.
+FLOW_ARGS_cdc_carrier := CORE_UTILIZATION= DIE_AREA="0 0 170 170" CORE_AREA="2 2 168 168"
+
 pnr-%:
-	$(call flow_run,pnr_$*,$*,$(PARAMS_$*),)
+	$(call flow_run,pnr_$*,$*,$(PARAMS_$*),$(FLOW_ARGS_$*))
 	python3 syn/check_layout.py $(FLOW_WORK)/pnr_$*/reports/asap7/pdsp_$(call module_of,$*)/base \
 	  $(FLOW_WORK)/pnr_$*/logs/asap7/pdsp_$(call module_of,$*)/base
 
@@ -221,7 +245,16 @@ SYNTH_SIZE_cdc := LANES 2 POINTS 64
 # its two pdsp_sincos, and at 80 lanes ABC was still mapping the flat top module after
 # 40 minutes. The prefix runs alone at 80 lanes (synth-unwrap_prefix).
 SYNTH_SIZE_unwrap := LANES 8
-SYNTH_PARTS := eq_slice cdc_spatial_stage
+# At 80 lanes pdsp_tr holds about 5,000 variable multiplies (640 Farrow interpolators,
+# 3,072 detector products) and pdsp_ingress about 6,700 (640 nine-tap filters), more
+# than pdsp_unwrap, which did not finish at 80 lanes. Both run at 8 lanes, with their
+# lane modules at full width and the 80-lane structures of pdsp_tr as parts.
+SYNTH_SIZE_tr := LANES 8
+SYNTH_SIZE_ingress := LANES 8
+SYNTH_SIZE_unwrap_prefix := LANES 80
+SYNTH_PARTS := eq_slice cdc_spatial_stage tr_gearbox tr_nco tr_farrow tr_ted_sum tr_det \
+  ingress_frac ingress_orth foe_cordic foe_delta_sum foe_coarse_sum foe_step_sum mon_evm_sum \
+  mon_dev_sum unwrap_prefix unwrap_dev_sum
 SYNTH_SIZE_eq_slice := TAPS 15
 SYNTH_SIZE_cdc_spatial_stage := $(PARAMS_cdc_spatial_stage)
 
@@ -229,7 +262,7 @@ synth: $(SYNTH_UNITS:%=synth-%) $(SYNTH_PARTS:%=synth-%)
 
 # SYNTH_PARAMS (for example LANES 8) overrides a unit's size.
 synth-%:
-	$(call flow_run,synth_$*,$*,$(or $(SYNTH_PARAMS),$(SYNTH_SIZE_$*),$(PARAMS_$*)),synth)
+	$(call flow_run,synth_$*,$*,$(or $(SYNTH_PARAMS),$(SYNTH_SIZE_$*),$(PARAMS_$*)),synth $(FLOW_ARGS_$*))
 	head -4 $(FLOW_WORK)/synth_$*/reports/asap7/pdsp_$(call module_of,$*)/base/1_synth_timing.rpt
 
 # GATE LEVEL
