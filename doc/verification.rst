@@ -1381,164 +1381,196 @@ seconds. The builds are set up for that:
 ===============================  =============  ========
 test                             result         commit
 ===============================  =============  ========
-acq_sequence                     pass           877acbf
-acq_sequence_nocdc               pass           877acbf
-mon_unit                         pass           877acbf
-mon_unit_80                      pass           877acbf
-csr_regs                         pass           877acbf
-csr_regs_nocdc                   pass           877acbf
-csr_regs_nomon                   pass           877acbf
-top_basic_nocdc                  pass           877acbf
-top_basic                        pass           b00a75e
-top_ppm_pos                      pass           877acbf
-top_ppm_neg                      pass           877acbf
-top_random_1                     pass           877acbf
-top_random_2                     known failure  877acbf
-top_random_3                     pass           877acbf
-top_lanes80                      pass           877acbf
-top_nocdc                        pass           877acbf
-top_nomon                        pass           877acbf
-top_if_pos                       pass           877acbf
-top_if_neg                       pass           877acbf
-top_if_pos_cd                    pass           877acbf
-top_if_neg_cd                    pass           877acbf
-top_freq_step                    pass           b00a75e
-top_slip_pilot                   pass           877acbf
-top_y_onto_x                     pass           877acbf
-top_stall_wrap                   pass           877acbf
-top_overflow                     pass           877acbf
-top_rst                          pass           877acbf
-top_rst_stall                    pass           877acbf
-top_dprst                        pass           877acbf
-top_dprst_stall                  pass           877acbf
-top_scoreboard                   pass           877acbf
-egress_lanes_16                  pass           877acbf
-frame_slips                      pass           877acbf
-frame_events                     pass           877acbf
-frame_start_lanes                pass           877acbf
-frame_lanes80                    pass           877acbf
-frame_patterns                   pass           877acbf
-frame_patterns_80                pass           877acbf
-frame_moves                      pass           877acbf
-frame_moves_80                   pass           877acbf
-frame_seeds                      pass           877acbf
-frame_reach                      pass           877acbf
-frame_reach_80                   pass           877acbf
-egress_lanes_80                  pass           877acbf
-egress_stall_limit               pass           877acbf
-egress_overflow                  pass           877acbf
-egress_resets                    pass           877acbf
-eq_adapt                         pass           877acbf
-eq_move                          pass           877acbf
-eq_lanes80                       pass           877acbf
-ingress_impair                   pass           877acbf
-ingress_lanes80                  pass           877acbf
-tr_ppm_pos                       pass           877acbf
-tr_ppm_neg                       pass           877acbf
-tr_dgd                           pass           877acbf
-tr_reset                         pass           877acbf
-tr_silence                       pass           877acbf
-tr_lanes80                       pass           877acbf
-cdc_transform_16                 pass           877acbf
-cdc_coef_16                      pass           877acbf
-cdc_carrier_16                   pass           877acbf
-cdc_unit_16                      pass           877acbf
-cdc_unit_carrier_16              pass           877acbf
-cdc_unit_80                      pass           877acbf
-cdc_transform_4_p64              pass           877acbf
-cdc_coef_4_p64                   pass           877acbf
-cdc_unit_4_p64                   pass           877acbf
-cdc_unit_2_p64                   pass           877acbf
-cdc_unit_carrier_2_p64           pass           877acbf
-cdc_unit_1_p64                   pass           877acbf
-carrier_phases                   pass           877acbf
-carrier_if                       pass           877acbf
-carrier_step                     pass           877acbf
-carrier_fast                     pass           877acbf
-carrier_aposteriori              pass           877acbf
-carrier_aposteriori_reset        pass           877acbf
-carrier_reset                    pass           877acbf
-carrier_lanes80                  pass           877acbf
-carrier_lanes4_phases            pass           877acbf
-carrier_lanes4_reset             pass           877acbf
-carrier_restart_flag             pass           877acbf
-carrier_aposteriori_reset_short  pass           877acbf
-carrier_slips                    pass           877acbf
-carrier_snr_shift8               pass           877acbf
-carrier_snr_shift0               pass           877acbf
-carrier_snr_shift15              pass           877acbf
-carrier_step_small               pass           877acbf
-carrier_step_burst               pass           877acbf
-carrier_step_small_80            pass           877acbf
-carrier_capture                  pass           877acbf
-carrier_capture_80               pass           877acbf
-carrier_step_large               pass           877acbf
-carrier_step_large_80            pass           877acbf
-carrier_step_sweep               pass           877acbf
-carrier_step_sweep_80            pass           877acbf
-carrier_slip_probe               pass           877acbf
-unwrap_prefix_4                  pass           877acbf
-unwrap_prefix_16                 pass           877acbf
-unwrap_prefix_80                 pass           877acbf
-eq_lanes4                        pass           877acbf
-ingress_frozen_clean             pass           877acbf
-ingress_skew_limit               pass           877acbf
-ingress_limits                   pass           877acbf
-egress_lanes_2                   pass           877acbf
-ram_behavioural                  pass           877acbf
-ram_macros                       pass           877acbf
-sincos_default                   pass           877acbf
-sincos_wide                      pass           877acbf
-chain_basic                      pass           877acbf
-chain_if_pos                     pass           877acbf
-chain_basic_80                   pass           877acbf
-chain_depth_72                   pass           877acbf
-chain_step_iso                   pass           877acbf
-chain_slip_pilot_iso             pass           877acbf
-chain_slip_end_iso               pass           877acbf
-chain_lock_loss_iso              pass           877acbf
-chain_reset_iso                  pass           877acbf
-chain_if_neg_iso                 pass           877acbf
-chain_phase_0                    pass           877acbf
-chain_phase_pos                  pass           877acbf
-chain_phase_neg                  pass           877acbf
-chain_phase_quarter              pass           877acbf
-chain_fast                       pass           877acbf
-chain_aposteriori                pass           877acbf
-chain_slip_beat_iso              pass           877acbf
-chain_slip_back_iso              known failure  877acbf
-chain_slip_weak                  pass           877acbf
-chain_slip_late                  pass           877acbf
-chain_slip_back_weak             pass           877acbf
-chain_pilot_errors_iso           pass           877acbf
-chain_swap_iso                   pass           877acbf
-chain_skew_pos_iso               pass           877acbf
-chain_skew_neg_iso               pass           877acbf
-chain_los_iso                    pass           877acbf
-chain_reset_stall_iso            pass           877acbf
-chain_phase_quarter_80           pass           877acbf
-chain_slip_pilot_80_iso          pass           877acbf
-chain_slip_beat_80_iso           pass           877acbf
-chain_reset_80_iso               pass           877acbf
-chain_model_truth                pass           877acbf
-chain_freq_step_pos              pass           877acbf
-chain_freq_step_neg              pass           877acbf
-chain_shift_pos1                 pass           877acbf
-chain_shift_neg1                 pass           877acbf
-chain_shift_pos2                 pass           877acbf
-chain_shift_neg2                 pass           877acbf
-chain_header_miss                pass           877acbf
-chain_slip_two_80                pass           877acbf
-chain_step_sweep                 pass           877acbf
-chain_step_sweep_80              pass           877acbf
+acq_sequence                     pass           9029495
+acq_sequence_nocdc               pass           9029495
+mon_unit                         pass           9029495
+mon_unit_80                      pass           9029495
+csr_regs                         pass           9029495
+csr_regs_nocdc                   pass           9029495
+csr_regs_nomon                   pass           9029495
+top_basic_nocdc                  pass           9029495
+top_basic                        pass           9029495
+top_ppm_pos                      pass           9029495
+top_ppm_neg                      pass           9029495
+top_random_1                     pass           9029495
+top_random_2                     pass           9029495
+top_random_3                     pass           9029495
+top_lanes80                      pass           9029495
+top_nocdc                        pass           9029495
+top_nomon                        pass           9029495
+top_if_pos                       pass           9029495
+top_if_neg                       pass           9029495
+top_if_pos_cd                    pass           9029495
+top_if_neg_cd                    pass           9029495
+top_freq_step                    pass           9029495
+top_slip_pilot                   pass           9029495
+top_y_onto_x                     pass           9029495
+top_stall_wrap                   pass           9029495
+top_overflow                     pass           9029495
+top_rst                          pass           9029495
+top_rst_stall                    pass           9029495
+top_dprst                        pass           9029495
+top_dprst_stall                  pass           9029495
+top_scoreboard                   pass           9029495
+egress_lanes_16                  pass           9029495
+frame_slips                      pass           9029495
+frame_events                     pass           9029495
+frame_start_lanes                pass           9029495
+frame_lanes80                    pass           9029495
+frame_patterns                   pass           9029495
+frame_patterns_80                pass           9029495
+frame_moves                      pass           9029495
+frame_moves_80                   pass           9029495
+frame_moves_wide                 pass           9029495
+frame_moves_wide_80              pass           9029495
+frame_doubt                      pass           9029495
+frame_doubt_80                   pass           9029495
+frame_cdc_moves                  pass           9029495
+frame_cdc_moves_80               pass           9029495
+frame_pilot_slip                 pass           9029495
+frame_pilot_slip_80              pass           9029495
+frame_seeds                      pass           9029495
+frame_reach                      pass           9029495
+frame_reach_80                   pass           9029495
+egress_lanes_80                  pass           9029495
+egress_stall_limit               pass           9029495
+egress_overflow                  pass           9029495
+egress_resets                    pass           9029495
+eq_adapt                         pass           9029495
+eq_move                          pass           9029495
+eq_mark                          pass           9029495
+eq_lanes80                       pass           9029495
+ingress_impair                   pass           9029495
+ingress_lanes80                  pass           9029495
+tr_ppm_pos                       pass           9029495
+tr_ppm_neg                       pass           9029495
+tr_dgd                           pass           9029495
+tr_reset                         pass           9029495
+tr_silence                       pass           9029495
+tr_move                          pass           9029495
+tr_move_reset                    pass           9029495
+tr_lanes80                       pass           9029495
+cdc_transform_16                 pass           9029495
+cdc_coef_16                      pass           9029495
+cdc_carrier_16                   pass           9029495
+cdc_unit_16                      pass           9029495
+cdc_unit_carrier_16              pass           9029495
+cdc_unit_recentre_16             pass           9029495
+cdc_unit_80                      pass           9029495
+cdc_transform_4_p64              pass           9029495
+cdc_coef_4_p64                   pass           9029495
+cdc_unit_4_p64                   pass           9029495
+cdc_unit_2_p64                   pass           9029495
+cdc_unit_carrier_2_p64           pass           9029495
+cdc_unit_1_p64                   pass           9029495
+carrier_phases                   pass           9029495
+carrier_if                       pass           9029495
+carrier_step                     pass           9029495
+carrier_fast                     pass           9029495
+carrier_aposteriori              pass           9029495
+carrier_aposteriori_reset        pass           9029495
+carrier_reset                    pass           9029495
+carrier_lanes80                  pass           9029495
+carrier_lanes4_phases            pass           9029495
+carrier_lanes4_reset             pass           9029495
+carrier_restart_flag             pass           9029495
+carrier_aposteriori_reset_short  pass           9029495
+carrier_slips                    pass           9029495
+carrier_snr_shift8               pass           9029495
+carrier_snr_shift0               pass           9029495
+carrier_snr_shift15              pass           9029495
+carrier_step_small               pass           9029495
+carrier_step_burst               pass           9029495
+carrier_step_small_80            pass           9029495
+carrier_capture                  pass           9029495
+carrier_capture_80               pass           9029495
+carrier_step_large               pass           9029495
+carrier_step_large_80            pass           9029495
+carrier_step_sweep               pass           9029495
+carrier_step_sweep_80            pass           9029495
+carrier_slip_probe               pass           9029495
+carrier_step_cost                pass           9029495
+carrier_step_cost_80             known failure  9029495
+unwrap_prefix_4                  pass           9029495
+unwrap_prefix_16                 pass           9029495
+unwrap_prefix_80                 pass           9029495
+eq_lanes4                        pass           9029495
+ingress_frozen_clean             pass           9029495
+ingress_skew_limit               pass           9029495
+ingress_limits                   pass           9029495
+egress_lanes_2                   pass           9029495
+ram_behavioural                  pass           9029495
+ram_macros                       pass           9029495
+sincos_default                   pass           9029495
+sincos_wide                      pass           9029495
+chain_basic                      pass           9029495
+chain_if_pos                     pass           9029495
+chain_basic_80                   pass           9029495
+chain_depth_72                   pass           9029495
+chain_step_iso                   pass           9029495
+chain_slip_pilot_iso             pass           9029495
+chain_slip_end_iso               pass           9029495
+chain_lock_loss_iso              pass           9029495
+chain_reset_iso                  pass           9029495
+chain_if_neg_iso                 pass           9029495
+chain_phase_0                    pass           9029495
+chain_phase_pos                  pass           9029495
+chain_phase_neg                  pass           9029495
+chain_phase_quarter              pass           9029495
+chain_fast                       pass           9029495
+chain_aposteriori                pass           9029495
+chain_slip_beat_iso              pass           9029495
+chain_slip_back_iso              known failure  9029495
+chain_slip_weak                  pass           9029495
+chain_slip_late                  pass           9029495
+chain_slip_back_weak             pass           9029495
+chain_pilot_errors_iso           pass           9029495
+chain_swap_iso                   pass           9029495
+chain_skew_pos_iso               pass           9029495
+chain_skew_neg_iso               pass           9029495
+chain_los_iso                    pass           9029495
+chain_reset_stall_iso            pass           9029495
+chain_phase_quarter_80           pass           9029495
+chain_slip_pilot_80_iso          pass           9029495
+chain_slip_beat_80_iso           pass           9029495
+chain_reset_80_iso               pass           9029495
+chain_model_truth                pass           9029495
+chain_freq_step_pos              pass           9029495
+chain_freq_step_neg              pass           9029495
+chain_shift_pos1                 pass           9029495
+chain_shift_neg1                 pass           9029495
+chain_shift_pos2                 pass           9029495
+chain_shift_neg2                 pass           9029495
+chain_header_miss                pass           9029495
+chain_slip_two_80                pass           9029495
+chain_step_sweep                 pass           9029495
+chain_step_sweep_80              known failure  9029495
+chain_slip_pilots                pass           9029495
+chain_slip_near_pilots           pass           9029495
+chain_shift_pos3                 pass           9029495
+chain_shift_neg3                 pass           9029495
+chain_shift_pos4                 pass           9029495
+chain_shift_neg4                 pass           9029495
+chain_shift_pos5                 pass           9029495
+chain_shift_neg5                 pass           9029495
+chain_shift_pos6                 pass           9029495
+chain_shift_neg6                 pass           9029495
+chain_move_pos1                  pass           9029495
+chain_move_neg1                  pass           9029495
+chain_move_pos4                  pass           9029495
+chain_move_neg4                  pass           9029495
+chain_move_pos7                  pass           9029495
+chain_move_neg8                  pass           9029495
+chain_move_twice_pos7            pass           9029495
+chain_move_twice_skew            known failure  9029495
 top_acq_scan_pos                 pass           9029495
 top_acq_scan_pos_tx              pass           9029495
-top_acq_los                      pass           877acbf
-top_acq_diverge                  pass           877acbf
-top_acq_frame_loss               pass           877acbf
-top_acq_cma_watchdog             fail           877acbf
-top_acq_alias                    pass           877acbf
-top_mon_capture                  pass           877acbf
+top_acq_los                      pass           9029495
+top_acq_diverge                  pass           9029495
+top_acq_frame_loss               pass           9029495
+top_acq_cma_watchdog             pass           9029495
+top_acq_alias                    pass           9029495
+top_mon_capture                  pass           9029495
 top_acq_scan_neg                 pass           9029495
 top_acq_scan_neg_tx              pass           9029495
 top_acq_scan_sweep_m20000        pass           9029495
@@ -1546,70 +1578,70 @@ top_acq_scan_sweep_m12000        pass           9029495
 top_acq_scan_sweep_0             pass           9029495
 top_acq_scan_sweep_p7000         pass           9029495
 top_acq_scan_sweep_p20000        pass           9029495
-top_acq_timing_watchdog          pass           877acbf
-top_acq_freq_watchdog            pass           877acbf
-top_acq_dd_watchdog              pass           877acbf
-top_acq_cma_escalation           fail           877acbf
-top_acq_frame_escalation         pass           877acbf
-top_acq_scan_hold                fail           877acbf
-top_acq_los_skip                 fail           877acbf
-top_acq_commit                   fail           877acbf
-top_mon_figures                  pass           70af79a
-top_mon_figures_1                pass           70af79a
-top_mon_figures_2                pass           70af79a
-tr_det_exact                     pass           877acbf
-tr_det_average                   pass           877acbf
-csr_regs_16                      pass           877acbf
-csr_regs_4                       pass           877acbf
-tr_channel_pos                   pass           877acbf
-tr_channel_neg                   pass           877acbf
-tr_channel_if_pos                pass           877acbf
-tr_channel_if_neg                pass           877acbf
-tr_lanes80_rolloff_pos           pass           877acbf
-tr_lanes80_rolloff_neg           pass           877acbf
-tr_lanes80_rc_pos                pass           877acbf
-tr_lanes80_rc_neg                pass           877acbf
-top_random_far_4                 known failure  877acbf
-top_random_far_5                 fail           877acbf
-top_random_far_6                 pass           877acbf
-top_random_far_7                 pass           877acbf
-top_random_far_80                pass           877acbf
-top_random_4                     pass           877acbf
-top_random_far_9                 known failure  877acbf
-top_random_80_10                 pass           b64e187
-top_random_far_80_11             pass           b64e187
-top_foe_restart                  pass           877acbf
-top_foe_alias                    pass           877acbf
-top_lo_step_pos                  pass           ed56b26
-top_lo_step_neg                  pass           ed56b26
-top_tx_step_cd                   pass           ed56b26
-top_lo_step_p100_cdp             pass           ed56b26
-top_lo_step_m100_cdp             pass           ed56b26
-top_lo_step_p300_cdp             pass           ed56b26
-top_lo_step_m300_cdp             pass           ed56b26
-top_lo_step_p500_cdp             pass           ed56b26
-top_lo_step_m500_cdp             pass           ed56b26
-top_lo_step_p1000_cdp            pass           ed56b26
-top_lo_step_m1000_cdp            pass           ed56b26
-top_lo_step_p2000_cdp            known failure  ed56b26
-top_lo_step_m2000_cdp            pass           ed56b26
-top_lo_step_p3500_cdp            known failure  ed56b26
-top_lo_step_m3500_cdp            known failure  ed56b26
-top_lo_step_p100_cdm             pass           ed56b26
-top_lo_step_m100_cdm             pass           ed56b26
-top_lo_step_p300_cdm             pass           ed56b26
-top_lo_step_m300_cdm             pass           ed56b26
-top_lo_step_p500_cdm             pass           ed56b26
-top_lo_step_m500_cdm             pass           ed56b26
-top_lo_step_p1000_cdm            pass           ed56b26
-top_lo_step_m1000_cdm            pass           ed56b26
-top_lo_step_p2000_cdm            known failure  ed56b26
-top_lo_step_m2000_cdm            known failure  ed56b26
-top_lo_step_p3500_cdm            pass           ed56b26
-top_lo_step_m3500_cdm            known failure  ed56b26
-top_lo_step_80_p1000             fail           b64e187
-top_lo_step_80_m1000             fail           b64e187
-top_tx_step_far_cd               known failure  ed56b26
+top_acq_timing_watchdog          pass           9029495
+top_acq_freq_watchdog            pass           9029495
+top_acq_dd_watchdog              pass           9029495
+top_acq_cma_escalation           pass           9029495
+top_acq_frame_escalation         pass           9029495
+top_acq_scan_hold                pass           9029495
+top_acq_los_skip                 pass           9029495
+top_acq_commit                   pass           9029495
+top_mon_figures                  pass           9029495
+top_mon_figures_1                pass           9029495
+top_mon_figures_2                known failure  9029495
+tr_det_exact                     pass           9029495
+tr_det_average                   pass           9029495
+csr_regs_16                      pass           9029495
+csr_regs_4                       pass           9029495
+tr_channel_pos                   pass           9029495
+tr_channel_neg                   pass           9029495
+tr_channel_if_pos                pass           9029495
+tr_channel_if_neg                pass           9029495
+tr_lanes80_rolloff_pos           pass           9029495
+tr_lanes80_rolloff_neg           pass           9029495
+tr_lanes80_rc_pos                pass           9029495
+tr_lanes80_rc_neg                pass           9029495
+top_random_far_4                 pass           9029495
+top_random_far_5                 known failure  9029495
+top_random_far_6                 pass           9029495
+top_random_far_7                 pass           9029495
+top_random_far_80                pass           9029495
+top_random_4                     pass           9029495
+top_random_far_9                 pass           9029495
+top_random_80_10                 pass           9029495
+top_random_far_80_11             pass           9029495
+top_foe_restart                  pass           9029495
+top_foe_alias                    pass           9029495
+top_lo_step_pos                  known failure  9029495
+top_lo_step_neg                  pass           9029495
+top_tx_step_cd                   pass           9029495
+top_lo_step_p100_cdp             pass           9029495
+top_lo_step_m100_cdp             pass           9029495
+top_lo_step_p300_cdp             known failure  9029495
+top_lo_step_m300_cdp             known failure  9029495
+top_lo_step_p500_cdp             pass           9029495
+top_lo_step_m500_cdp             pass           9029495
+top_lo_step_p1000_cdp            pass           9029495
+top_lo_step_m1000_cdp            pass           9029495
+top_lo_step_p2000_cdp            known failure  9029495
+top_lo_step_m2000_cdp            pass           9029495
+top_lo_step_p3500_cdp            pass           9029495
+top_lo_step_m3500_cdp            known failure  9029495
+top_lo_step_p100_cdm             pass           9029495
+top_lo_step_m100_cdm             pass           9029495
+top_lo_step_p300_cdm             known failure  9029495
+top_lo_step_m300_cdm             pass           9029495
+top_lo_step_p500_cdm             pass           9029495
+top_lo_step_m500_cdm             pass           9029495
+top_lo_step_p1000_cdm            pass           9029495
+top_lo_step_m1000_cdm            pass           9029495
+top_lo_step_p2000_cdm            known failure  9029495
+top_lo_step_m2000_cdm            known failure  9029495
+top_lo_step_p3500_cdm            pass           9029495
+top_lo_step_m3500_cdm            known failure  9029495
+top_lo_step_80_p1000             known failure  9029495
+top_lo_step_80_m1000             known failure  9029495
+top_tx_step_far_cd               known failure  9029495
 ===============================  =============  ========
 
 .. results table end
