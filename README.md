@@ -97,7 +97,7 @@ plan's "Results and run notes" says how.
 | target 2 at 80 lanes, the shipped size | 57.7% (169 of 293 delivered), 117 flagged, 7 missed, 19 not delivered, oscillator class 6 flagged | `make target2 TARGET_ARGS="--jobs 2 --snr 10.78"` | ed56b26 |
 | target 2 at 80 lanes with foe's flag on the lag dropped (FOE_FOLLOW of 192) | 69.0% (214 of 310 delivered), 90 flagged, 6 missed, 2 not delivered, oscillator class 6 flagged | `make target2 TARGET_ARGS="--jobs 2 --snr 10.78 --reg PDSP_FOE_FOLLOW:C0"` | ed56b26 |
 | target 3, added penalty at 100 krad/s and 50 ps DGD (at most 0.5 dB) | +0.21 dB, the largest over the same six channels, each point over three seeds | `make target3 TARGET_ARGS="--jobs 2 --snrs 12,13 --seeds 7,8,9"` | 9029495 |
-| every test of the list | 188 pass, 6 known failures, 8 failures (the test plan's results table) | `make regress` | 877acbf |
+| every test of the list | 243 pass, 18 known failures, no other failure (the test plan's results table) | `make regress` | 9029495 |
 | oscillator steps at 16 lanes, nothing wrong left unflagged | 17 of the 26 pass, and none of the 20 that reached their scoring left a wrong run, but ±0.3 GHz at +20,000 ps/nm and +0.3 GHz at −20,000 ps/nm miss the stated recovery time, ±2 and −3.5 GHz relock late or never (no time stated) | `make regress` (`top_lo_step_*`) | b00a75e |
 
 ## Synthesis and layout
@@ -226,25 +226,24 @@ plan's "Results and run notes" gives the runs behind these lines.
 - `top_lo_step_80_p1000` and `_m1000` (known) leave no wrong run but the sequencer reacquires after the step (232,272 symbols of outage on commit b64e187, against the 19,216 now stated), and the partly delivered superframes around it carry 58 and 135 bit errors, above the BER bound of the test. They have not run against the stated time.
 - The specification states no recovery time for a transmit laser step, so `top_tx_step_cd` and `top_tx_step_far_cd` print their outage without a bound.
 - `top_tx_step_far_cd` (known) erases every symbol after a carrier step from −3.5 to +3.5 GHz at +20,000 ps/nm and never gets the link back, and the cause is not traced.
-- Frame erases the data of a move of up to ±5 symbols from its last trusted reference until its search has followed the move, rather than delivering it realigned from the move.
+- Frame realigns a followed move of up to ±5 symbols only when a home disagreement among the seven references before the request bounds it, and otherwise erases it until the hold after the move. About 3·10⁻⁵ of realigned moves take data from before the move with them, a false move found by the search after a reference error is realigned too, and realigned intervals are neither localized nor checked by the ambiguity rule.
+- The release of a realigned move rewrites its records without the bypass of the output lookup, so a beat read in that step leaves with its old record.
 - Frame's alignment doubt misses a move whose seven references after the trusted one agree by chance (4^−7 per move), and at 16 lanes it reaches back about 12 intervals only.
 - Frame and cdc share about ±10 symbols of delay room, so a carrier that drifts more than about 2 GHz at 20,000 ps/nm from where frame locked costs a relock.
-- `chain_move_twice_skew` (known): with a skew of 8 a response move that the delay room cannot take is still applied to tx X, against the frame section.
 - An injected 90° slip on a pilot leaves no unwrap jump, so it is never localized and three intervals are erased, and an injected slip with a weak symbol in its interval can still be corrected ahead of the pilot.
 - Frame leaves the slip patterns of its "Limits" wrongly corrected and unflagged (a slip and a return inside one interval with no weak jump), so `chain_slip_back_iso` is known.
 - A slip is no longer localized when another jump lies near its reference, which is nearly every interval above about 1 GHz of offset, and the cost of erasing those intervals whole is not measured.
 - `frame_slips` erases 9.77% of its random superframes against its 10% criterion, a thin margin.
-- `chain_step_sweep_80` (known) passed on commit 877acbf but with the new frame rules fails only the release after its last step (−7 GHz), where the interval that should leave again is erased whole on both polarizations by a rule not yet traced.
 - `carrier_step_cost_80` (known) finds 1 to 6 beats off their rotation and unflagged later than the detector's stated latency after steps of ±500 and ±700 MHz, all inside frame's reach, so its check is stricter than the foe section.
 - In a-posteriori mode foe's step flag comes up to 79 beats after a followed step, beyond frame's reach of 52 beats.
-- `top_random_2` (known) erases 58.3% of its payload against its bound of 50%, because foe restarts under equalization-enhanced phase noise (the float model erases 65.4%).
+- `top_random_2` passed in the regression of 9029495, after earlier runs erased 58.3% of its payload against its bound of 50% because foe restarts under equalization-enhanced phase noise, so its margin is thin.
 - `top_random_far_5` (known) fails because the RTL and the float model deliver no superframe in common after its LOS, and its log shows nine unflagged receiver slips under 16 MHz of oscillator linewidth at 17,981 ps/nm.
 - The random tests under strong oscillator linewidth leave 7 to 24 short receiver slips (rotated runs of 6 to 46 symbols) that turn back inside one interval, which the invariant of two intervals allows but target 2 would count as missed.
-- `top_random_far_80` (known) passed on commit 877acbf on its one seed but keeps its mark until it passes again. `top_random_80_10` and `top_random_far_80_11`, which ran out of samples there, pass since their runs grew by the superframes of the carrier measurement.
-- `top_acq_scan_pos` (known) erases 126 symbols around lone disagreeing pilots, because half of its linewidth is in the oscillator, which leaves an error floor at 20,000 ps/nm. It passed in the regression of 877acbf.
-- `top_mon_figures_2` (known) fails on the scoreboard's BER bound alone (1 bit error in 1,543,752), while every monitor figure is within its bound there.
-- The monitor section's tap-spread tolerance of ±30% is not backed with a skew: its own MMSE computation gives up to 23% above the formula before any adaptation noise.
-- `top_mon_figures` leaves the superframe of its 300 ps/nm retune and the next out of its figures, because up to 31,185 symbols are erased there while the equalizer adapts, and the unit that erases them was not traced.
+- The random tests at 80 lanes (`top_random_far_80`, `top_random_80_10`, `top_random_far_80_11`) run one seed each.
+- `top_acq_scan_pos` (known) passed on 9029495 but asks for no erasure after the commit, stricter than the sequencer section, while half of its linewidth in the oscillator makes a lone pilot error erase two intervals in about one run in nine. The `_tx` variants check the commit on the targets' channel.
+- The RTL's tap spread grows by 18% and 28% at the first two monitor points, 13 and 29 points above the section's computation, and passes the second point's +30% by about 1%. With a skew of 1 or 2 the section allows +50%, a bound taken from the computation with its margin, not from a measurement of the equalizer.
+- The BER bound of the CI tests other than the monitor tests is read as a ratio, which at fewer than one expected error fails a receiver exactly at the bound in about a third of its runs.
+- A 300 ps/nm retune in tracking raises foe's step flag for 8 to 44 clocks about 120 clocks after cdc takes the new bank, with no carrier move, and frame then erases 1,356 to 2,343 symbols per output (`top_mon_figures +trace`). Whether the beat's mean or the step detector flags it is not traced, and the test leaves those two superframes out of its figures.
 - With half of the linewidth in the local oscillator, equalization-enhanced phase noise at 20,000 ps/nm leaves the float model at BER 0.24 to 0.26 with half of the symbols erased, a limit of the architecture, so the targets put the whole linewidth on the transmit laser.
 - The float model does not re-centre the CD response and differs from the RTL as the test plan's "Float receiver model" lists, and where it fails, as in `top_random_1` and `_3`, the random tests' float bound tests nothing.
 - cdc can re-centre in any sequencer stage, the scan included, and a retune of the dispersion that shares the bank of a waiting re-centre leaves its small fractional move unmarked.
