@@ -225,9 +225,6 @@ pnr: $(PNR_MODULES:%=pnr-%)
 # The 3,881 pins of the tap energy sum do not fit the die perimeter at the default
 # utilization of 40% (3,660 places), so its core is made larger.
 FLOW_ARGS_eq_check_energy := CORE_UTILIZATION=34
-# The carrier measurement reads a few samples of each word but has a port for all 6,400
-# input bits, which need a die of about 160 µm a side however small its logic.
-FLOW_ARGS_cdc_carrier := CORE_UTILIZATION= DIE_AREA="0 0 170 170" CORE_AREA="2 2 168 168"
 
 pnr-%:
 	$(call flow_run,pnr_$*,$*,$(PARAMS_$*),$(FLOW_ARGS_$*))
