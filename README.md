@@ -128,7 +128,7 @@ violation and no negative setup or hold slack at the slow (WC) or fast (BC) corn
 | `make pnr-cdc_sincos` | pdsp_sincos_reg, 16-bit angle, 14-bit output | 5,721 | 640 | setup +118.2 ps WC and +1,408.1 ps BC, hold +30.8 ps WC and +24.5 ps BC | passed |
 | `make pnr-eq_slice_product` | pdsp_eq_slice_product, one tap of one filter | 4,267 | 520 | setup +614.0 ps WC and +1,248.8 ps BC, hold +54.6 ps WC and +62.4 ps BC | passed |
 | `make pnr-eq_check_square` | pdsp_eq_check_square, one tap | 3,674 | 430 | setup +537.3 ps WC and +1,215.6 ps BC, hold +51.1 ps WC and +56.9 ps BC | passed |
-| `make pnr-eq_check_energy` | pdsp_adder_tree, tap energy of pdsp_eq_check (120 terms, 32 to 40 bits) | 21,657 | 3,054 | WC setup +414 ps after synthesis | not started |
+| `make pnr-eq_check_energy` | pdsp_adder_tree, tap energy of pdsp_eq_check (120 terms, 32 to 40 bits) | 21,657 | 3,054 | WC setup +414 ps after synthesis | failed at pin placement (3,881 pins against 3,660 places), the rerun with a core utilization of 34% not started |
 | `make pnr-eq_check_dc` | pdsp_adder_tree, a DC gain of pdsp_eq_check (15 terms, 16 to 20 bits) | 1,416 | 196 | setup +1,033.9 ps WC and +1,434.2 ps BC, hold +41.5 ps WC and +19.5 ps BC | passed |
 | `make pnr-eq_slice_sum` | pdsp_adder_tree, an output sum of pdsp_eq_slice (60 terms, 26 to 32 bits) | 8,536 | 1,215 | setup +696.9 ps WC and +1,286.3 ps BC, hold +44.9 ps WC and +19.5 ps BC | passed |
 | `make pnr-cdc_sdf_lane_fft0` | pdsp_cdc_sdf_lane, delay 2, DIF, forward | 1,010 | 146 | setup +1,233.9 ps WC and +1,529.1 ps BC, hold +28.2 ps WC and +17.8 ps BC | passed |
@@ -142,7 +142,8 @@ violation and no negative setup or hold slack at the slow (WC) or fast (BC) corn
 | `make pnr-cdc_outbuf_lane` | pdsp_cdc_outbuf_lane, 4 beats | 810 | 125 | setup +1,386.2 ps WC and +1,604.4 ps BC, hold +32.6 ps WC and +17.9 ps BC | passed |
 | `make pnr-cdc_bank_lane` | pdsp_cdc_bank_lane, 4 slots, 8 writers | 3,812 | 446 | setup +1,001.9 ps WC and +1,413.5 ps BC, hold +28.3 ps WC and +18.7 ps BC | passed |
 | `make pnr-cdc_coef` | pdsp_cdc_coef, 256 points per clock | not synthesized | | | not started |
-| `make pnr-cdc_carrier` | pdsp_cdc_carrier, 80 lanes, 1,024 points | not synthesized | | | not started |
+| `make pnr-cdc_carrier` | pdsp_cdc_carrier, 80 lanes, 1,024 points | 114,966 | 13,765 | WC setup +236 ps after synthesis | stopped in global placement, because it is past 40,000 cells and its own logic is most of it, so it needs splitting before it can go through as children |
+| `make pnr-cdc_recentre` | pdsp_cdc_recentre, 1,024 points | 4,491 | 559 | setup +437.1 ps WC and +936.4 ps BC, hold +33.0 ps WC and +17.3 ps BC | passed |
 
 These modules go through as their children and have no run of their own:
 
@@ -195,6 +196,7 @@ its size. A row that names an earlier tree or change ran on an earlier version o
 | pdsp_frame_slip | LANES 80 | 91,037 | 9,449 | −153 ps | `make synth-frame_slip SYNTH_PARAMS="LANES 80"` (pipelined, before the lookup change) |
 | pdsp_frame_slip | LANES 80 | 45,490 | 5,059 | −184 ps | `make synth-frame_slip SYNTH_PARAMS="LANES 80"` (16 records) |
 | pdsp_frame_slip | LANES 80, RECORDS 128 | 72,222 | 8,293 | −409 ps | `make synth-frame_slip SYNTH_PARAMS="LANES 80 RECORDS 128"` (before the five-symbol search) |
+| pdsp_frame_slip | LANES 80, RECORDS 128 | 100,421 | 11,397 | +286 ps | `make synth-frame_slip SYNTH_PARAMS="LANES 80 RECORDS 128"` (records read a step ahead, commit acdd663, before the realignment) |
 | pdsp_adder_tree (output sum of pdsp_eq_slice) | 60 terms | 8,536 | 1,215 | +662 ps | `make synth-eq_slice_sum` (first step of `make pnr-eq_slice_sum`) |
 | pdsp_cdc_bank_lane | 4 slots, 8 writers | 3,812 | 446 | +1,249 ps | `make synth-cdc_bank_lane` (first step of `make pnr-cdc_bank_lane`) |
 | pdsp_unwrap | LANES 8 | 88,088 | 10,979 | +396 ps | `make synth-unwrap` |
@@ -204,8 +206,18 @@ its size. A row that names an earlier tree or change ran on an earlier version o
 | pdsp_tr_gearbox | LANES 80 | 169,864 | 19,896 | +1,211 ps | `make synth-tr_gearbox SYNTH_PARAMS="LANES 80"` |
 | pdsp_egress_compact | LANES 80 | 33,147 | 3,261 | −373 ps | `make synth-egress_compact SYNTH_PARAMS="LANES 80"` |
 | pdsp_egress | LANES 80, DEPTH 80 | 139,194 | 28,653 | +413 ps | `make synth-egress SYNTH_PARAMS="LANES 80"` |
+| pdsp_adder_tree (word sums of pdsp_tr_ted) | 129 terms | 13,926 | 1,944 | +821 ps | `make synth-tr_ted_sum` |
+| pdsp_adder_tree (delta sum of pdsp_foe, also the absolute sum of pdsp_foe_lock) | LANES 80, 160 terms | 12,066 | 1,687 | +509 ps | `make synth-foe_delta_sum` |
+| pdsp_adder_tree (coarse sum of pdsp_foe) | LANES 80, 160 terms | 5,403 | 733 | +855 ps | `make synth-foe_coarse_sum` |
+| pdsp_adder_tree (step sums of pdsp_foe_step) | LANES 80, 160 terms | 4,870 | 651 | +818 ps | `make synth-foe_step_sum` |
+| pdsp_adder_tree (EVM sums of pdsp_mon) | LANES 80, 160 terms | 18,301 | 2,581 | +714 ps | `make synth-mon_evm_sum` |
+| pdsp_adder_tree (deviation sum of pdsp_mon) | LANES 80, 160 terms | 13,266 | 1,883 | +760 ps | `make synth-mon_dev_sum` |
+| pdsp_tr_nco | LANES 80 | 42,381 | 6,545 | +1,116 ps | `make synth-tr_nco` |
+| pdsp_tr_farrow | full | 5,162 | 642 | +831 ps | `make synth-tr_farrow` |
+| pdsp_cdc_recentre | 1,024 points | 4,491 | 559 | +504 ps | `make synth-cdc_recentre` (first step of `make pnr-cdc_recentre`) |
+| pdsp_cdc_carrier | LANES 80 | 114,966 | 13,765 | +236 ps | `make synth-cdc_carrier` (first step of `make pnr-cdc_carrier`) |
 
-- pdsp_frame gives pdsp_frame_slip 128 records per polarization at 80 lanes. At that size its worst path runs port to port from the output index through the record lookup to the rotation output, about 900 ps of it a chain of fanout buffers on the index bits.
+- pdsp_frame gives pdsp_frame_slip 128 records per polarization at 80 lanes. With the records read a step ahead, its worst path runs from the registered next output index through 18 fanout buffers (about 980 ps) into the record select. pdsp_frame whole at 80 lanes did not finish synthesis (ABC on 570,000 gates of the top and 600,000 of each header correlator, 9.6 GB, stopped after 64 minutes).
 - pdsp_unwrap, pdsp_cpe, pdsp_mon and pdsp_foe do not fit this machine at 80 lanes (about 0.9, 1.9, 1.3 and 1.0 million generic gates by the slope of smaller runs, mostly the multiplies of each lane), so they ran at reduced lane counts with their LANES-deep sums alone at 80 lanes where such a run exists.
 - The area of pdsp_mon includes its capture RAM macros.
 - pdsp_egress_compact is combinational and carries both port budgets alone, while inside pdsp_egress it sits between registers that meet timing.
@@ -262,7 +274,7 @@ plan's "Results and run notes" gives the runs behind these lines.
 - The egress order proof is bounded, the per-superframe count is checked in simulation only, the frame lock proof leaves moves out, and the acq proof holds its limits below 16.
 - Mutant rows 24 and 31 are waived, because their extra loop iteration writes past a per-lane array and the elaborated netlists are identical.
 - `make gatesim` checks only the pdsp_csr and pdsp_egress netlists, outside CI, because the top does not synthesize here at its smallest size.
-- `make pnr` does not pass, because `eq_tap` was killed for memory in detailed routing, `eq_check_energy`, `cdc_coef`, `cdc_carrier` and the new pdsp_cdc_recentre have no run, and the parents' own logic has no run.
+- `make pnr` does not pass, because `eq_tap` was killed for memory in detailed routing, `eq_check_energy` failed at pin placement and its rerun with a lower core utilization has not started, `cdc_coef` has no run, pdsp_cdc_carrier (114,966 cells) is past 40,000 cells with most of its logic its own, and the parents' own logic has no run, because the flow here cannot lay out a parent around its children without macros of their layouts.
 - The full-size design has no synthesis figure, because pdsp_eq and pdsp_cdc at full size do not finish synthesis in 23 GB.
-- pdsp_frame_slip misses by 409 ps at 80 lanes with its 128 records (best −153 ps at 16 records), because the lookup from the output index needs a register in frame's output path, which is not built.
-- pdsp_foe, pdsp_unwrap, pdsp_cpe and pdsp_mon do not fit this machine at 80 lanes, pdsp_tr_ted at 128 elements did not finish, and pdsp_ingress, pdsp_tr and pdsp_frame at 80 lanes have not run on this tree.
+- pdsp_frame_slip meets 384 MHz at 80 lanes and 128 records (+286 ps) on the RTL before the realignment of moves was merged, and the merged module has not been synthesized. pdsp_frame whole at 80 lanes does not finish synthesis here, so the delivery flag and index select in front of the lookup are timed only through the input delay of the slip run.
+- pdsp_foe, pdsp_unwrap, pdsp_cpe and pdsp_mon do not fit this machine at 80 lanes, and their LANES-deep sums are timed alone. pdsp_tr (about 5,000 variable multiplies) and pdsp_ingress (about 6,700) at 80 lanes are estimated too large, their 8-lane runs have not run, and tr's band-edge prefilter, its skew shift and DC sum over 128 elements and its tap selection are not timed alone. pdsp_tr_det, pdsp_ingress_frac and pdsp_ingress_orth have no synthesis run.
