@@ -31,7 +31,9 @@ module pdsp_frame
   localparam int MOVE_ERASE = 5;  // symbols erased either side of a response move
   localparam int AT_W = $clog2(LANES + FRAME_DELAY_MAX + 1) + 2;  // signed lane offsets
   localparam int OFF_W = $clog2(PILOT_PERIOD);
-  localparam int SHIFT = FRAME_SHIFT_MAX;  // symbols of the next beat kept with each line
+  // Symbols of the next beat kept with each line. A beat narrower than the search range
+  // limits the moves, as in the slip decisions.
+  localparam int SHIFT = (LANES < FRAME_SHIFT_MAX) ? LANES : FRAME_SHIFT_MAX;
   localparam int LINE_W = SF_W + 2 * (LANES + SHIFT) * HOLD_W;
 
   typedef struct packed {
@@ -642,10 +644,12 @@ module pdsp_frame
       o_valid <= 1'b0;
     end else begin
       o_valid <= i_valid;
-      if (i_valid) out_index_r <= out_next;
       if (i_valid && primed) begin
         deliver_r <= deliver_nxt;
-        missed_r  <= missed_nxt;
+        missed_r <= missed_nxt;
+        out_index_r <= out_next;
+      end else if (i_valid) begin
+        out_index_r <= line_out.next_index;
       end
     end
   end
