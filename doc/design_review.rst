@@ -338,11 +338,14 @@ changed.
      - Oscillator steps are a class of their own, erased and never missed, with
        the outage stated in the sequencer section ("Recovery from an oscillator
        step"). Frame erases from its last trusted reference while its alignment is
-       in doubt (the frame section, "Alignment doubt").
+       in doubt (the frame section, "Alignment doubt") and realigns a move that its
+       search follows from a bound before the request ("Realignment").
      - ``top_lo_step_pos``, ``top_lo_step_neg`` and the ``top_lo_step_*_cdp`` and
        ``*_cdm`` tests (0.1 to 3.5 GHz both ways at ±20,000 ps/nm, 16 lanes),
        ``top_lo_step_80_p1000``, ``_m1000``, ``frame_doubt``, ``frame_doubt_80``,
-       the oscillator class of ``make target2``
+       ``frame_realign``, ``frame_realign_80``, ``chain_realign``,
+       ``chain_realign_announce`` and their 80-lane versions, the oscillator class
+       of ``make target2``
      - checked against the recovery time that the sequencer section states for
        each step size, 21 of the 26 tests at 16 lanes pass, and none of those that
        reached their scoring left a wrong run. Three 2 GHz steps are back in time
@@ -362,8 +365,10 @@ changed.
        against the reference), ``tr_move``, ``tr_move_reset``, ``eq_mark``,
        ``frame_cdc_moves``, ``frame_cdc_moves_80``, the ``chain_move_*`` tests,
        ``top_tx_step_far_cd``
-     - the unit and chain tests pass. ``top_tx_step_far_cd`` fails (known): every
-       symbol after the step is erased, but the link does not come back
+     - the unit and chain tests pass. ``top_tx_step_far_cd`` passes since cdc
+       chains its re-centres from one carrier measurement, the sequencer restarts
+       timing on a frame loss while tr is unlocked, and the top-level tests keep
+       the re-centre distance when they program the dispersion
    * - A slip on a pilot that frame localizes 26 symbols early leaves a run that a
        per-error rule counts as neither corrected, flagged nor missed, so a silent
        error made while correcting an injected event counts nowhere.

@@ -197,6 +197,7 @@ its size. A row that names an earlier tree or change ran on an earlier version o
 | pdsp_frame_slip | LANES 80 | 45,490 | 5,059 | −184 ps | `make synth-frame_slip SYNTH_PARAMS="LANES 80"` (16 records) |
 | pdsp_frame_slip | LANES 80, RECORDS 128 | 72,222 | 8,293 | −409 ps | `make synth-frame_slip SYNTH_PARAMS="LANES 80 RECORDS 128"` (before the five-symbol search) |
 | pdsp_frame_slip | LANES 80, RECORDS 128 | 100,421 | 11,397 | +286 ps | `make synth-frame_slip SYNTH_PARAMS="LANES 80 RECORDS 128"` (records read a step ahead, commit acdd663, before the realignment) |
+| pdsp_frame_slip | LANES 80, RECORDS 128 | 126,337 | 14,293 | −770 ps | `make synth-frame_slip SYNTH_PARAMS="LANES 80 RECORDS 128"` (with the realignment of moves, commit ecf3bd1) |
 | pdsp_adder_tree (output sum of pdsp_eq_slice) | 60 terms | 8,536 | 1,215 | +662 ps | `make synth-eq_slice_sum` (first step of `make pnr-eq_slice_sum`) |
 | pdsp_cdc_bank_lane | 4 slots, 8 writers | 3,812 | 446 | +1,249 ps | `make synth-cdc_bank_lane` (first step of `make pnr-cdc_bank_lane`) |
 | pdsp_unwrap | LANES 8 | 88,088 | 10,979 | +396 ps | `make synth-unwrap` |
@@ -217,7 +218,7 @@ its size. A row that names an earlier tree or change ran on an earlier version o
 | pdsp_cdc_recentre | 1,024 points | 4,491 | 559 | +504 ps | `make synth-cdc_recentre` (first step of `make pnr-cdc_recentre`) |
 | pdsp_cdc_carrier | LANES 80 | 114,966 | 13,765 | +236 ps | `make synth-cdc_carrier` (first step of `make pnr-cdc_carrier`) |
 
-- pdsp_frame gives pdsp_frame_slip 128 records per polarization at 80 lanes. With the records read a step ahead, its worst path runs from the registered next output index through 18 fanout buffers (about 980 ps) into the record select. pdsp_frame whole at 80 lanes did not finish synthesis (ABC on 570,000 gates of the top and 600,000 of each header correlator, 9.6 GB, stopped after 64 minutes).
+- pdsp_frame gives pdsp_frame_slip 128 records per polarization at 80 lanes. With the records read a step ahead, the output lookup met the clock (+286 ps, from the next output index through 18 fanout buffers into the record select), and with the realignment the worst path runs from the search state through the decisions of the segments and the bound of a realigned move into the records (−770 ps). pdsp_frame whole at 80 lanes did not finish synthesis (ABC on 570,000 gates of the top and 600,000 of each header correlator, 9.6 GB, stopped after 64 minutes).
 - pdsp_unwrap, pdsp_cpe, pdsp_mon and pdsp_foe do not fit this machine at 80 lanes (about 0.9, 1.9, 1.3 and 1.0 million generic gates by the slope of smaller runs, mostly the multiplies of each lane), so they ran at reduced lane counts with their LANES-deep sums alone at 80 lanes where such a run exists.
 - The area of pdsp_mon includes its capture RAM macros.
 - pdsp_egress_compact is combinational and carries both port budgets alone, while inside pdsp_egress it sits between registers that meet timing.
@@ -232,12 +233,13 @@ plan's "Results and run notes" gives the runs behind these lines.
 
 - Target 1 on this tree crosses BER 1e-3 0.10 to 0.33 dB later than before on every channel, and the part of that at IF 0 is not traced.
 - Target 2 is not met (75.3% at 16 lanes). 57 of the 60 transmit steps are flagged, because foe flags a followed step until its estimate settles and a step's span also takes in the receiver's own erasures until the estimate holds within 30 MHz, and one slip was corrected ahead of its pilot and one 21 symbols late.
-- Whether foe's flag on the lag of a followed step is dropped is not yet decided in the reset value of FOE_FOLLOW: at 80 lanes dropping it raised target 2 from 57.7% to 69.0% and missed five transmit steps against six.
+- By the plan's rule the 80-lane measurement favours dropping foe's flag on the lag of a followed step (69.0% against 57.7%, five transmit steps missed against six, from one run of six seeds each way), but the reset value of FOE_FOLLOW still keeps it, because the bit-true model does not yet know the field.
 - Target 2 at 80 lanes is 57.7%, with six transmit steps missed on rotated runs of 8 to 26 symbols in the lag of foe's estimate, one pilot slip corrected 32 symbols early, and 19 events not delivered because frame locked late in one simulation.
 - `top_lo_step_p2000_cdp`, `_p2000_cdm` and `_m2000_cdm` (known) leave nothing wrong and are back after 297,808 symbols, within the 328,704 that the sequencer section states, but that outage erases 51% of their scored payload, above the 50% bound of the step tests. `top_lo_step_p3500_cdp` (known) is back only after 349,584 symbols, and `top_lo_step_m3500_cdp` and `_m3500_cdm` (known) never relock, while the other directions of the same steps pass; the cause is not traced.
 - `top_lo_step_80_p1000` and `_m1000` (known) leave no wrong run but the sequencer reacquires after the step (232,272 symbols of outage on commit b64e187, against the 19,216 now stated), and the partly delivered superframes around it carry 58 and 135 bit errors, above the BER bound of the test. They have not run against the stated time.
 - The specification states no recovery time for a transmit laser step, so `top_tx_step_cd` and `top_tx_step_far_cd` print their outage without a bound.
-- `top_tx_step_far_cd` (known) erases every symbol after a carrier step from −3.5 to +3.5 GHz at +20,000 ps/nm and never gets the link back, and the cause is not traced.
+- A chain of re-centres can move the output by up to 36 symbols, beyond frame's delay room, so frame then restarts, and at 80 lanes the second chain after a large carrier step can come after frame has relocked.
+- The sequencer restarts timing on a frame loss only while timing lock is also lost, and a timing loss while frame stays locked is not acted on.
 - Frame realigns a followed move of up to ±5 symbols only when a home disagreement among the seven references before the request bounds it, and otherwise erases it until the hold after the move. About 3·10⁻⁵ of realigned moves take data from before the move with them, a false move found by the search after a reference error is realigned too, and realigned intervals are neither localized nor checked by the ambiguity rule.
 - The release of a realigned move rewrites its records without the bypass of the output lookup, so a beat read in that step leaves with its old record.
 - Frame's alignment doubt misses a move whose seven references after the trusted one agree by chance (4^−7 per move), and at 16 lanes it reaches back about 12 intervals only.
@@ -276,5 +278,5 @@ plan's "Results and run notes" gives the runs behind these lines.
 - `make gatesim` checks only the pdsp_csr and pdsp_egress netlists, outside CI, because the top does not synthesize here at its smallest size.
 - `make pnr` does not pass, because `eq_tap` was killed for memory in detailed routing, `eq_check_energy` failed at pin placement and its rerun with a lower core utilization has not started, `cdc_coef` has no run, pdsp_cdc_carrier (114,966 cells) is past 40,000 cells with most of its logic its own, and the parents' own logic has no run, because the flow here cannot lay out a parent around its children without macros of their layouts.
 - The full-size design has no synthesis figure, because pdsp_eq and pdsp_cdc at full size do not finish synthesis in 23 GB.
-- pdsp_frame_slip meets 384 MHz at 80 lanes and 128 records (+286 ps) on the RTL before the realignment of moves was merged, and the merged module has not been synthesized. pdsp_frame whole at 80 lanes does not finish synthesis here, so the delivery flag and index select in front of the lookup are timed only through the input delay of the slip run.
+- pdsp_frame_slip at 80 lanes and 128 records misses 384 MHz by 770 ps with the realignment of moves, on its decision path from the search state through the bound of a realigned move to the records. Its best figure is +286 ps, on the RTL with the records read a step ahead and before the realignment. pdsp_frame whole at 80 lanes does not finish synthesis here, so the delivery flag and index select in front of the lookup are timed only through the input delay of the slip run.
 - pdsp_foe, pdsp_unwrap, pdsp_cpe and pdsp_mon do not fit this machine at 80 lanes, and their LANES-deep sums are timed alone. pdsp_tr (about 5,000 variable multiplies) and pdsp_ingress (about 6,700) at 80 lanes are estimated too large, their 8-lane runs have not run, and tr's band-edge prefilter, its skew shift and DC sum over 128 elements and its tap selection are not timed alone. pdsp_tr_det, pdsp_ingress_frac and pdsp_ingress_orth have no synthesis run.
