@@ -347,12 +347,12 @@ changed.
        ``chain_realign_announce`` and their 80-lane versions, the oscillator class
        of ``make target2``
      - checked against the recovery time that the sequencer section states for
-       each step size, 21 of the 26 tests at 16 lanes pass, and none of those that
-       reached their scoring left a wrong run. Three 2 GHz steps are back in time
-       but exceed the erased-fraction bound, +3.5 GHz at +20,000 ps/nm is back
-       late and both −3.5 GHz steps never (known). The 80-lane pair leaves no
-       wrong run, but the sequencer reacquires and the test fails its BER bound
-       (known), and it has not run against the stated time
+       each step size, with re-centring kept on, 20 of the 28 step tests at
+       16 lanes pass, ``top_tx_step_far_cd`` among them, and none that reached its
+       scoring left a wrong run. The eight steps of 2 and 3.5 GHz are back within the stated time but
+       fail the erased-fraction bound of their five scored superframes or end
+       before a superframe after that time is scored (known). The 80-lane pair has
+       not run against the stated time (known)
    * - Three +300 MHz transmit steps leave the carrier 0.9 GHz off centre and a
        fourth 1.2 GHz (20 bins). A re-centre by 20 bins moves the symbols by 5.86,
        beyond frame's search and with a remainder of 0.86 symbols.

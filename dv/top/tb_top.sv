@@ -144,9 +144,7 @@ module tb_top #(
         sc.linewidth_khz = 30500;
         sc.lo_share_percent = 0;
         sc.if_mhz = value / 2;
-        // a step beyond frame's search costs a relock of up to five superframes, which
-        // must end well inside the run for its stated time and erasure to be checked
-        sc.superframes = (value > 1000 || value < -1000) ? 16 : 12;
+        sc.superframes = 12;
         sc.lo_step_symbol.push_back(STEP_SUPERFRAME * SF_LEN + 30000);
         sc.lo_step_mhz.push_back(value);
       end

@@ -235,7 +235,7 @@ plan's "Results and run notes" gives the runs behind these lines.
 - Target 2 is not met (75.3% at 16 lanes). 57 of the 60 transmit steps are flagged, because foe flags a followed step until its estimate settles and a step's span also takes in the receiver's own erasures until the estimate holds within 30 MHz, and one slip was corrected ahead of its pilot and one 21 symbols late.
 - By the plan's rule the 80-lane measurement favours dropping foe's flag on the lag of a followed step (69.0% against 57.7%, five transmit steps missed against six, from one run of six seeds each way), but the reset value of FOE_FOLLOW still keeps it, because the bit-true model does not yet know the field.
 - Target 2 at 80 lanes is 57.7%, with six transmit steps missed on rotated runs of 8 to 26 symbols in the lag of foe's estimate, one pilot slip corrected 32 symbols early, and 19 events not delivered because frame locked late in one simulation.
-- `top_lo_step_p2000_cdp`, `_p2000_cdm` and `_m2000_cdm` (known) leave nothing wrong and are back after 297,808 symbols, within the 328,704 that the sequencer section states, but that outage erases 51% of their scored payload, above the 50% bound of the step tests. `top_lo_step_p3500_cdp` (known) is back only after 349,584 symbols, and `top_lo_step_m3500_cdp` and `_m3500_cdm` (known) never relock, while the other directions of the same steps pass; the cause is not traced.
+- The eight oscillator steps of 2 and 3.5 GHz at ±20,000 ps/nm (known) are back within the 328,704 symbols that the sequencer section states (after 297,808 symbols, or 166,736 for `top_lo_step_m3500_cdp` and `_p3500_cdm`). Six leave no wrong run and fail only because that outage erases 51% of the five superframes that the test scores, above the scoreboard's 50% bound, and the other two stop before their scoring because the run ends before a superframe after the stated time is scored, so the tests are too short to check the erasure after the recovery time.
 - `top_lo_step_80_p1000` and `_m1000` (known) leave no wrong run but the sequencer reacquires after the step (232,272 symbols of outage on commit b64e187, against the 19,216 now stated), and the partly delivered superframes around it carry 58 and 135 bit errors, above the BER bound of the test. They have not run against the stated time.
 - The specification states no recovery time for a transmit laser step, so `top_tx_step_cd` and `top_tx_step_far_cd` print their outage without a bound.
 - A chain of re-centres can move the output by up to 36 symbols, beyond frame's delay room, so frame then restarts, and at 80 lanes the second chain after a large carrier step can come after frame has relocked.
