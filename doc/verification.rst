@@ -1413,25 +1413,25 @@ top_dprst                        pass           9029495
 top_dprst_stall                  pass           9029495
 top_scoreboard                   pass           9029495
 egress_lanes_16                  pass           9029495
-frame_slips                      pass           9029495
-frame_events                     pass           9029495
-frame_start_lanes                pass           9029495
-frame_lanes80                    pass           9029495
-frame_patterns                   pass           9029495
-frame_patterns_80                pass           9029495
-frame_moves                      pass           9029495
-frame_moves_80                   pass           9029495
-frame_moves_wide                 pass           9029495
-frame_moves_wide_80              pass           9029495
-frame_doubt                      pass           9029495
-frame_doubt_80                   pass           9029495
-frame_cdc_moves                  pass           9029495
-frame_cdc_moves_80               pass           9029495
-frame_pilot_slip                 pass           9029495
-frame_pilot_slip_80              pass           9029495
-frame_seeds                      pass           9029495
-frame_reach                      pass           9029495
-frame_reach_80                   pass           9029495
+frame_slips                      pass           ecf3bd1
+frame_events                     pass           ecf3bd1
+frame_start_lanes                pass           ecf3bd1
+frame_lanes80                    pass           ecf3bd1
+frame_patterns                   pass           ecf3bd1
+frame_patterns_80                pass           ecf3bd1
+frame_moves                      pass           ecf3bd1
+frame_moves_80                   pass           ecf3bd1
+frame_moves_wide                 pass           ecf3bd1
+frame_moves_wide_80              pass           ecf3bd1
+frame_doubt                      pass           ecf3bd1
+frame_doubt_80                   pass           ecf3bd1
+frame_cdc_moves                  pass           ecf3bd1
+frame_cdc_moves_80               pass           ecf3bd1
+frame_pilot_slip                 pass           ecf3bd1
+frame_pilot_slip_80              pass           ecf3bd1
+frame_seeds                      pass           ecf3bd1
+frame_reach                      pass           ecf3bd1
+frame_reach_80                   pass           ecf3bd1
 egress_lanes_80                  pass           9029495
 egress_stall_limit               pass           9029495
 egress_overflow                  pass           9029495
@@ -1503,66 +1503,70 @@ ram_behavioural                  pass           9029495
 ram_macros                       pass           9029495
 sincos_default                   pass           9029495
 sincos_wide                      pass           9029495
-chain_basic                      pass           9029495
-chain_if_pos                     pass           9029495
-chain_basic_80                   pass           9029495
-chain_depth_72                   pass           9029495
-chain_step_iso                   pass           9029495
-chain_slip_pilot_iso             pass           9029495
-chain_slip_end_iso               pass           9029495
-chain_lock_loss_iso              pass           9029495
-chain_reset_iso                  pass           9029495
-chain_if_neg_iso                 pass           9029495
-chain_phase_0                    pass           9029495
-chain_phase_pos                  pass           9029495
-chain_phase_neg                  pass           9029495
-chain_phase_quarter              pass           9029495
-chain_fast                       pass           9029495
-chain_aposteriori                pass           9029495
-chain_slip_beat_iso              pass           9029495
-chain_slip_back_iso              known failure  9029495
-chain_slip_weak                  pass           9029495
-chain_slip_late                  pass           9029495
-chain_slip_back_weak             pass           9029495
-chain_pilot_errors_iso           pass           9029495
-chain_swap_iso                   pass           9029495
-chain_skew_pos_iso               pass           9029495
-chain_skew_neg_iso               pass           9029495
-chain_los_iso                    pass           9029495
-chain_reset_stall_iso            pass           9029495
-chain_phase_quarter_80           pass           9029495
-chain_slip_pilot_80_iso          pass           9029495
-chain_slip_beat_80_iso           pass           9029495
-chain_reset_80_iso               pass           9029495
-chain_model_truth                pass           9029495
-chain_freq_step_pos              pass           9029495
-chain_freq_step_neg              pass           9029495
-chain_shift_pos1                 pass           9029495
-chain_shift_neg1                 pass           9029495
-chain_shift_pos2                 pass           9029495
-chain_shift_neg2                 pass           9029495
-chain_header_miss                pass           9029495
-chain_slip_two_80                pass           9029495
-chain_step_sweep                 pass           9029495
-chain_step_sweep_80              known failure  9029495
-chain_slip_pilots                pass           9029495
-chain_slip_near_pilots           pass           9029495
-chain_shift_pos3                 pass           9029495
-chain_shift_neg3                 pass           9029495
-chain_shift_pos4                 pass           9029495
-chain_shift_neg4                 pass           9029495
-chain_shift_pos5                 pass           9029495
-chain_shift_neg5                 pass           9029495
-chain_shift_pos6                 pass           9029495
-chain_shift_neg6                 pass           9029495
-chain_move_pos1                  pass           9029495
-chain_move_neg1                  pass           9029495
-chain_move_pos4                  pass           9029495
-chain_move_neg4                  pass           9029495
-chain_move_pos7                  pass           9029495
-chain_move_neg8                  pass           9029495
-chain_move_twice_pos7            pass           9029495
-chain_move_twice_skew            known failure  9029495
+chain_basic                      pass           ecf3bd1
+chain_if_pos                     pass           ecf3bd1
+chain_basic_80                   pass           ecf3bd1
+chain_depth_72                   pass           ecf3bd1
+chain_step_iso                   pass           ecf3bd1
+chain_slip_pilot_iso             pass           ecf3bd1
+chain_slip_end_iso               pass           ecf3bd1
+chain_lock_loss_iso              pass           ecf3bd1
+chain_reset_iso                  pass           ecf3bd1
+chain_if_neg_iso                 pass           ecf3bd1
+chain_phase_0                    pass           ecf3bd1
+chain_phase_pos                  pass           ecf3bd1
+chain_phase_neg                  pass           ecf3bd1
+chain_phase_quarter              pass           ecf3bd1
+chain_fast                       pass           ecf3bd1
+chain_aposteriori                pass           ecf3bd1
+chain_slip_beat_iso              pass           ecf3bd1
+chain_slip_back_iso              known failure  ecf3bd1
+chain_slip_weak                  pass           ecf3bd1
+chain_slip_late                  pass           ecf3bd1
+chain_slip_back_weak             pass           ecf3bd1
+chain_pilot_errors_iso           pass           ecf3bd1
+chain_swap_iso                   pass           ecf3bd1
+chain_skew_pos_iso               pass           ecf3bd1
+chain_skew_neg_iso               pass           ecf3bd1
+chain_los_iso                    pass           ecf3bd1
+chain_reset_stall_iso            pass           ecf3bd1
+chain_phase_quarter_80           pass           ecf3bd1
+chain_slip_pilot_80_iso          pass           ecf3bd1
+chain_slip_beat_80_iso           pass           ecf3bd1
+chain_reset_80_iso               pass           ecf3bd1
+chain_model_truth                pass           ecf3bd1
+chain_freq_step_pos              pass           ecf3bd1
+chain_freq_step_neg              pass           ecf3bd1
+chain_shift_pos1                 pass           ecf3bd1
+chain_shift_neg1                 pass           ecf3bd1
+chain_shift_pos2                 pass           ecf3bd1
+chain_shift_neg2                 pass           ecf3bd1
+chain_header_miss                pass           ecf3bd1
+chain_slip_two_80                pass           ecf3bd1
+chain_step_sweep                 pass           ecf3bd1
+chain_step_sweep_80              pass           ecf3bd1
+chain_slip_pilots                pass           ecf3bd1
+chain_slip_near_pilots           pass           ecf3bd1
+chain_shift_pos3                 pass           ecf3bd1
+chain_shift_neg3                 pass           ecf3bd1
+chain_shift_pos4                 pass           ecf3bd1
+chain_shift_neg4                 pass           ecf3bd1
+chain_shift_pos5                 pass           ecf3bd1
+chain_shift_neg5                 pass           ecf3bd1
+chain_shift_pos6                 pass           ecf3bd1
+chain_shift_neg6                 pass           ecf3bd1
+chain_move_pos1                  pass           ecf3bd1
+chain_move_neg1                  pass           ecf3bd1
+chain_move_pos4                  pass           ecf3bd1
+chain_move_neg4                  pass           ecf3bd1
+chain_move_pos7                  pass           ecf3bd1
+chain_move_neg8                  pass           ecf3bd1
+chain_move_twice_pos7            pass           ecf3bd1
+chain_move_twice_skew            pass           ecf3bd1
+chain_realign                    pass           ecf3bd1
+chain_realign_announce           pass           ecf3bd1
+chain_realign_80                 pass           ecf3bd1
+chain_realign_announce_80        pass           ecf3bd1
 top_acq_scan_pos                 pass           9029495
 top_acq_scan_pos_tx              pass           9029495
 top_acq_los                      pass           9029495
@@ -1612,36 +1616,38 @@ top_random_80_10                 pass           9029495
 top_random_far_80_11             pass           9029495
 top_foe_restart                  pass           9029495
 top_foe_alias                    pass           9029495
-top_lo_step_pos                  known failure  9029495
-top_lo_step_neg                  pass           9029495
-top_tx_step_cd                   pass           9029495
-top_lo_step_p100_cdp             pass           9029495
-top_lo_step_m100_cdp             pass           9029495
-top_lo_step_p300_cdp             known failure  9029495
-top_lo_step_m300_cdp             known failure  9029495
-top_lo_step_p500_cdp             pass           9029495
-top_lo_step_m500_cdp             pass           9029495
-top_lo_step_p1000_cdp            pass           9029495
-top_lo_step_m1000_cdp            pass           9029495
-top_lo_step_p2000_cdp            known failure  9029495
-top_lo_step_m2000_cdp            pass           9029495
-top_lo_step_p3500_cdp            pass           9029495
-top_lo_step_m3500_cdp            known failure  9029495
-top_lo_step_p100_cdm             pass           9029495
-top_lo_step_m100_cdm             pass           9029495
-top_lo_step_p300_cdm             known failure  9029495
-top_lo_step_m300_cdm             pass           9029495
-top_lo_step_p500_cdm             pass           9029495
-top_lo_step_m500_cdm             pass           9029495
-top_lo_step_p1000_cdm            pass           9029495
-top_lo_step_m1000_cdm            pass           9029495
-top_lo_step_p2000_cdm            known failure  9029495
-top_lo_step_m2000_cdm            known failure  9029495
-top_lo_step_p3500_cdm            pass           9029495
-top_lo_step_m3500_cdm            known failure  9029495
+top_lo_step_pos                  pass           9044891
+top_lo_step_neg                  pass           9044891
+top_tx_step_cd                   pass           9044891
+top_lo_step_p100_cdp             pass           9044891
+top_lo_step_m100_cdp             pass           9044891
+top_lo_step_p300_cdp             pass           9044891
+top_lo_step_m300_cdp             pass           9044891
+top_lo_step_p500_cdp             pass           9044891
+top_lo_step_m500_cdp             pass           9044891
+top_lo_step_p1000_cdp            pass           9044891
+top_lo_step_m1000_cdp            pass           9044891
+top_lo_step_p2000_cdp            known failure  caed221
+top_lo_step_m2000_cdp            fail           caed221
+top_lo_step_p3500_cdp            known failure  caed221
+top_lo_step_m3500_cdp            known failure  caed221
+top_lo_step_p100_cdm             pass           9044891
+top_lo_step_m100_cdm             pass           9044891
+top_lo_step_p300_cdm             pass           9044891
+top_lo_step_m300_cdm             pass           9044891
+top_lo_step_p500_cdm             pass           9044891
+top_lo_step_m500_cdm             pass           9044891
+top_lo_step_p1000_cdm            pass           9044891
+top_lo_step_m1000_cdm            pass           9044891
+top_lo_step_p2000_cdm            known failure  caed221
+top_lo_step_m2000_cdm            known failure  caed221
+top_lo_step_p3500_cdm            fail           caed221
+top_lo_step_m3500_cdm            known failure  caed221
 top_lo_step_80_p1000             known failure  9029495
 top_lo_step_80_m1000             known failure  9029495
-top_tx_step_far_cd               known failure  9029495
+top_tx_step_far_cd               pass           9044891
+frame_realign                    pass           ecf3bd1
+frame_realign_80                 pass           ecf3bd1
 ===============================  =============  ========
 
 .. results table end
