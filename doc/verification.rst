@@ -1567,21 +1567,21 @@ chain_realign                    pass           ecf3bd1
 chain_realign_announce           pass           ecf3bd1
 chain_realign_80                 pass           ecf3bd1
 chain_realign_announce_80        pass           ecf3bd1
-top_acq_scan_pos                 pass           9029495
-top_acq_scan_pos_tx              pass           9029495
+top_acq_scan_pos                 pass           caed221
+top_acq_scan_pos_tx              pass           caed221
 top_acq_los                      pass           9029495
 top_acq_diverge                  pass           9029495
 top_acq_frame_loss               pass           9029495
 top_acq_cma_watchdog             pass           9029495
 top_acq_alias                    pass           9029495
 top_mon_capture                  pass           9029495
-top_acq_scan_neg                 pass           9029495
-top_acq_scan_neg_tx              pass           9029495
-top_acq_scan_sweep_m20000        pass           9029495
-top_acq_scan_sweep_m12000        pass           9029495
-top_acq_scan_sweep_0             pass           9029495
-top_acq_scan_sweep_p7000         pass           9029495
-top_acq_scan_sweep_p20000        pass           9029495
+top_acq_scan_neg                 pass           caed221
+top_acq_scan_neg_tx              pass           caed221
+top_acq_scan_sweep_m20000        pass           caed221
+top_acq_scan_sweep_m12000        pass           caed221
+top_acq_scan_sweep_0             pass           caed221
+top_acq_scan_sweep_p7000         pass           caed221
+top_acq_scan_sweep_p20000        pass           caed221
 top_acq_timing_watchdog          pass           9029495
 top_acq_freq_watchdog            pass           9029495
 top_acq_dd_watchdog              pass           9029495
@@ -1590,9 +1590,9 @@ top_acq_frame_escalation         pass           9029495
 top_acq_scan_hold                pass           9029495
 top_acq_los_skip                 pass           9029495
 top_acq_commit                   pass           9029495
-top_mon_figures                  pass           9029495
-top_mon_figures_1                pass           9029495
-top_mon_figures_2                known failure  9029495
+top_mon_figures                  pass           caed221
+top_mon_figures_1                pass           caed221
+top_mon_figures_2                pass           caed221
 tr_det_exact                     pass           9029495
 tr_det_average                   pass           9029495
 csr_regs_16                      pass           9029495
