@@ -83,14 +83,14 @@ plan's "Results and run notes" says how.
 | result | figure | measured by | commit |
 | --- | --- | --- | --- |
 | unit, chain and top-level tests of the CI set | 134 of 134 pass | `make test` | 29a6fe8 |
-| end to end, 16 lanes, CD 0, 14 dB, IF 200 MHz, 3.05 MHz linewidth | 1 bit error in 515,088 with cdc and 1 without, no erasure | `make test` (`top_basic`, `top_basic_nocdc`) | 29a6fe8 |
+| end to end, 16 lanes, CD 0, 14 dB, IF 200 MHz, 3.05 MHz linewidth | 1 bit error in 515,088 with cdc and 1 without, no erasure | `make test` (`top_basic`, `top_basic_nocdc`) | 47fd282 |
 | end to end, 80 lanes, every register at reset | 4 bit errors in 515,088, no erasure | `make test` (`top_lanes80`) | 29a6fe8 |
-| end to end at ±100 ppm, 16 lanes | 1 and 1 bit errors in 515,088, no erasure | `make test` (`top_ppm_pos`, `top_ppm_neg`) | 29a6fe8 |
-| end to end at IF ±3.507 GHz (±0.115 of the symbol rate), 16 lanes | 1 and 1 bit errors in 515,088, no erasure | `make test` (`top_if_pos`, `top_if_neg`) | 29a6fe8 |
-| end to end at IF ±3.507 GHz and 20,000 ps/nm, 16 lanes | 15 and 11 bit errors in 515,088 (limit 17.7), no erasure | `make regress` (`top_if_pos_cd`, `top_if_neg_cd`) | 877acbf |
-| mutant table | 28 of 30 rows killed or proved equivalent, rows 24 and 31 waived | `make mutants` | 29a6fe8 |
+| end to end at ±100 ppm, 16 lanes | 1 and 1 bit errors in 515,088, no erasure | `make test` (`top_ppm_pos`, `top_ppm_neg`) | 47fd282 |
+| end to end at IF ±3.507 GHz (±0.115 of the symbol rate), 16 lanes | 1 and 1 bit errors in 515,088, no erasure | `make test` (`top_if_pos`, `top_if_neg`) | 47fd282 |
+| end to end at IF ±3.507 GHz and 20,000 ps/nm, 16 lanes | 10 and 11 bit errors in 515,088 (limit 17.7), no erasure | `make test` (`top_if_pos_cd`, `top_if_neg_cd`) | 47fd282 |
+| mutant table | 28 of 30 rows killed or proved equivalent, rows 24 and 31 waived | `make mutants` | 47fd282 |
 | elastic buffer depth under the FEC stall contract, worst case | 70 beats at 80 lanes and 75 at 16 lanes, against the default of 80 | `dv/unit/egress/egress_depth.py` | f3638ea |
-| SymbiYosys proofs of unwrap equivalence (4 lanes), egress buffer bounds and symbol order, gearbox order, csr commit, frame lock progress and acq watchdogs | 7 of 7 proved, egress order to a depth of 16 clocks, the others unbounded | `make formal` | 29a6fe8 |
+| SymbiYosys proofs of unwrap equivalence (4 lanes), egress buffer bounds and symbol order, gearbox order, csr commit, frame lock progress and acq watchdogs | 7 of 7 proved (8 proof tasks), egress order to a depth of 16 clocks, the others unbounded | `make formal` | 47fd282 |
 | pdsp_csr and pdsp_egress netlists at 4 lanes, reset from unknown state | every control output known after reset, identity read returns the block ID | `make gatesim` | f3638ea |
 | target 1, fixed-point penalty at BER 1e-3 (at most 0.3 dB) | +0.12 dB, the largest over the six channels (±20,000 ps/nm, IF −3.5, 0 and +3.5 GHz), each point over three seeds, RTL of 9029495 against the float model with the frame section's near-reference rule | `make target1 TARGET_ARGS="--jobs 2 --snrs 12,13 --seeds 7,8,9"` | 9029495 (RTL), b4920cd (float model) |
 | target 2, slips and laser steps corrected by the second pilot (at least 99%), 16 lanes | 75.3% (235 of 312), 75 flagged, 2 missed, oscillator class 5 flagged and 1 missed | `make target2 TARGET_ARGS="--lanes 16 --jobs 2"` | 9029495 |
