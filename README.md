@@ -82,7 +82,7 @@ plan's "Results and run notes" says how.
 
 | result | figure | measured by | commit |
 | --- | --- | --- | --- |
-| unit, chain and top-level tests of the CI set | 134 of 134 pass | `make test` | 29a6fe8 |
+| unit, chain and top-level tests of the CI set | 163 of 163 pass | `make test` | 47fd282 |
 | end to end, 16 lanes, CD 0, 14 dB, IF 200 MHz, 3.05 MHz linewidth | 1 bit error in 515,088 with cdc and 1 without, no erasure | `make test` (`top_basic`, `top_basic_nocdc`) | 47fd282 |
 | end to end, 80 lanes, every register at reset | 4 bit errors in 515,088, no erasure | `make test` (`top_lanes80`) | 29a6fe8 |
 | end to end at ±100 ppm, 16 lanes | 1 and 1 bit errors in 515,088, no erasure | `make test` (`top_ppm_pos`, `top_ppm_neg`) | 47fd282 |
@@ -271,7 +271,7 @@ plan's "Results and run notes" gives the runs behind these lines.
 - `top_cover_low_poslow_snr_low` (known) erases 16% of its payload against 2% at 11.5 dB with six slips, because the first superframe that frame delivers is 93% erased, and the cause is not traced.
 - `carrier_step_cost` passes without coverage (foe's step flag 11 beats after a ±700 MHz step, against the stated 12) and fails when built with coverage (21 beats after −700 MHz), so its outcome depends on the build's random initial state or stimulus and its margin is one beat. `make coverage` fails on it until that is traced.
 - The saturation arms of the cdc functions and of tr's loop clamp still end in `return`, which Verilator never counts, so their coverage is unknown.
-- `.ci/run` took 20 minutes on eight cores from a compiler cache that it had just installed, but that figure leaves out `make coverage`, which does not pass.
+- `.ci/run` on 47fd282 took about 22 minutes on eight cores (`make test` 1,270 s, lint and elab 913 s beside it, mutants 138 s) from a warm compiler cache with other runs on the machine. A cold run of this tree was not measured, and with `make coverage` in place of `make test` it is estimated at 30 to 35 minutes.
 - `make elab` reads the whole builds at 4 lanes and 64 points only, pdsp_cpe (5.7 GB) is left out of `ELAB_UNITS`, and pdsp_eq and pdsp_cdc are not read alone at full size, all for memory.
 - The egress order proof is bounded, the per-superframe count is checked in simulation only, the frame lock proof leaves moves out, and the acq proof holds its limits below 16.
 - Mutant rows 24 and 31 are waived, because their extra loop iteration writes past a per-lane array and the elaborated netlists are identical.
