@@ -84,7 +84,7 @@ plan's "Results and run notes" says how.
 | --- | --- | --- | --- |
 | unit, chain and top-level tests of the CI set | 163 of 163 pass | `make test` | 47fd282 |
 | end to end, 16 lanes, CD 0, 14 dB, IF 200 MHz, 3.05 MHz linewidth | 1 bit error in 515,088 with cdc and 1 without, no erasure | `make test` (`top_basic`, `top_basic_nocdc`) | 47fd282 |
-| end to end, 80 lanes, every register at reset | 4 bit errors in 515,088, no erasure | `make test` (`top_lanes80`) | 29a6fe8 |
+| end to end, 80 lanes, every register at reset | 4 bit errors in 515,088, no erasure | `make test` (`top_lanes80`) | 47fd282 |
 | end to end at ±100 ppm, 16 lanes | 1 and 1 bit errors in 515,088, no erasure | `make test` (`top_ppm_pos`, `top_ppm_neg`) | 47fd282 |
 | end to end at IF ±3.507 GHz (±0.115 of the symbol rate), 16 lanes | 1 and 1 bit errors in 515,088, no erasure | `make test` (`top_if_pos`, `top_if_neg`) | 47fd282 |
 | end to end at IF ±3.507 GHz and 20,000 ps/nm, 16 lanes | 10 and 11 bit errors in 515,088 (limit 17.7), no erasure | `make test` (`top_if_pos_cd`, `top_if_neg_cd`) | 47fd282 |
