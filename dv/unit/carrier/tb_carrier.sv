@@ -444,6 +444,15 @@ module tb_carrier;
   // step's episode runs from its first flagged beat to the last one before a gap longer
   // than REACH. From the step to the end of the episode every rotation change and off
   // beat must lie in the erasure, and the changes after it are counted as the tail.
+  // A step inside the range is followed within 24 blocks, from an estimate settled before it
+  function automatic void check_followed();
+    if (off_last + 1 - step_beat > 384)
+      fail($sformatf("step followed %0d beats after it, more than 24 blocks",
+                     off_last + 1 - step_beat));
+    if (settled_beat < 0 || settled_beat > flag_settle) fail("estimate not settled before the step");
+    if (flags_after_settle != 0) fail("step flag raised before the step");
+  endfunction
+
   function automatic void check_cover();
     episode_end = -1;
     for (int i = step_beat; i < beat_flag.size(); i++) begin
@@ -976,12 +985,7 @@ module tb_carrier;
                  off_last + 1);
         $display("settled from beat %0d, %0d flagged beats after it, last flagged beat %0d",
                  settled_beat, flags_after_settle, flag_last);
-        if (off_last + 1 - step_beat > 384)
-          fail($sformatf("step followed %0d beats after it, more than 24 blocks",
-                         off_last + 1 - step_beat));
-        if (settled_beat < 0 || settled_beat > flag_settle)
-          fail("estimate not settled before the step");
-        if (flags_after_settle != 0) fail("step flag raised before the step");
+        check_followed();
         check_cover();
         $display("flag from beat %0d to %0d, %0d rises in it, %0d later, %0d changes outside the erasure",
                  step_flag_beat, episode_end, flag_rises() - later_rises(), later_rises(), uncovered);
@@ -1002,12 +1006,7 @@ module tb_carrier;
         check_cover();
         $display("estimate within the fast threshold of the new offset from beat %0d on, last flagged beat %0d, %0d rotation changes in the 400 beats after the step",
                  off_last + 1, flag_last, rotation_changes[1]);
-        if (off_last + 1 - step_beat > 384)
-          fail($sformatf("step followed %0d beats after it, more than 24 blocks",
-                         off_last + 1 - step_beat));
-        if (settled_beat < 0 || settled_beat > flag_settle)
-          fail("estimate not settled before the step");
-        if (flags_after_settle != 0) fail("step flag raised before the step");
+        check_followed();
         if (quiet && step_flag_beat >= 0)
           fail($sformatf("step below follow_level flagged at beat %0d", step_flag_beat));
         if (!quiet && (step_flag_beat < step_beat || step_flag_beat > step_beat + FOLLOW_LATENCY))
