@@ -271,7 +271,7 @@ plan's "Results and run notes" gives the runs behind these lines.
 - `top_cover_low_poslow_snr_low` (known) erases 16% of its payload against 2% at 11.5 dB with six slips, because the first superframe that frame delivers is 93% erased, and the cause is not traced.
 - `carrier_step_cost` passes without coverage (foe's step flag 11 beats after a ±700 MHz step, against the stated 12) and fails when built with coverage (21 beats after −700 MHz), so its outcome depends on the build's random initial state or stimulus and its margin is one beat. `make coverage` fails on it until that is traced.
 - The saturation arms of the cdc functions and of tr's loop clamp still end in `return`, which Verilator never counts, so their coverage is unknown.
-- `.ci/run` on 47fd282 took about 22 minutes on eight cores (`make test` 1,270 s, lint and elab 913 s beside it, mutants 138 s) from a warm compiler cache with other runs on the machine. A cold run of this tree was not measured, and with `make coverage` in place of `make test` it is estimated at 30 to 35 minutes.
+- `.ci/run` on c4ef216 took about 10 minutes on eight cores (`make test` 551 s, lint and elab 461 s beside it, formal 213 s, mutants 159 s) from a warm compiler cache, and 22 minutes on 47fd282 with other runs on the machine. A cold run of this tree was not measured, and with `make coverage` in place of `make test` it is estimated at 30 to 35 minutes.
 - `make elab` reads the whole builds at 4 lanes and 64 points only, pdsp_cpe (5.7 GB) is left out of `ELAB_UNITS`, and pdsp_eq and pdsp_cdc are not read alone at full size, all for memory.
 - The egress order proof is bounded, the per-superframe count is checked in simulation only, the frame lock proof leaves moves out, and the acq proof holds its limits below 16.
 - Mutant rows 24 and 31 are waived, because their extra loop iteration writes past a per-lane array and the elaborated netlists are identical.
