@@ -192,6 +192,17 @@ module tb_top #(
   endfunction
 
   // Operating point of the targets, with the figures the measurement script sweeps.
+  // Channel figures given by plusarg replace the scenario's own
+  function automatic void channel_plusargs();
+    int value;
+    if ($value$plusargs("snr_centi=%d", value)) sc.snr_centi_db = value;
+    if ($value$plusargs("if_mhz=%d", value)) sc.if_mhz = value;
+    if ($value$plusargs("cd=%d", value)) sc.cd_ps_nm = value;
+    if ($value$plusargs("dgd=%d", value)) sc.dgd_ps = value;
+    if ($value$plusargs("rot=%d", value)) sc.rot_krad = value;
+    if ($value$plusargs("lo_share=%d", value)) sc.lo_share_percent = value;
+  endfunction
+
   function automatic void set_target_scenario();
     int value;
     int slips;
@@ -206,12 +217,7 @@ module tb_top #(
     sc.rot_angle_milli = -1;
     sc.superframes = 12;
     sc.lo_share_percent = 0;
-    if ($value$plusargs("snr_centi=%d", value)) sc.snr_centi_db = value;
-    if ($value$plusargs("if_mhz=%d", value)) sc.if_mhz = value;
-    if ($value$plusargs("cd=%d", value)) sc.cd_ps_nm = value;
-    if ($value$plusargs("dgd=%d", value)) sc.dgd_ps = value;
-    if ($value$plusargs("rot=%d", value)) sc.rot_krad = value;
-    if ($value$plusargs("lo_share=%d", value)) sc.lo_share_percent = value;
+    channel_plusargs();
     if (!$value$plusargs("slips=%d", slips)) slips = 0;
     if (!$value$plusargs("steps=%d", steps)) steps = 0;
     if (!$value$plusargs("lo_steps=%d", lo_steps)) lo_steps = 0;
@@ -341,14 +347,9 @@ module tb_top #(
     int value;
     int slips;
     int steps;
-    if ($value$plusargs("if_mhz=%d", value)) sc.if_mhz = value;
-    if ($value$plusargs("cd=%d", value)) sc.cd_ps_nm = value;
-    if ($value$plusargs("dgd=%d", value)) sc.dgd_ps = value;
-    if ($value$plusargs("rot=%d", value)) sc.rot_krad = value;
-    if ($value$plusargs("snr_centi=%d", value)) sc.snr_centi_db = value;
+    channel_plusargs();
     if ($value$plusargs("ppm=%d", value)) sc.ppm = value;
     if ($value$plusargs("linewidth=%d", value)) sc.linewidth_khz = value;
-    if ($value$plusargs("lo_share=%d", value)) sc.lo_share_percent = value;
     if ($value$plusargs("rot_angle=%d", value)) sc.rot_angle_milli = value;
     if (!$value$plusargs("slips=%d", slips)) slips = 0;
     if (!$value$plusargs("steps=%d", steps)) steps = 0;
