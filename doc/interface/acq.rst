@@ -54,7 +54,8 @@ of it. Timing and DD are entered without a restart and can be left in the clock
 after entry. Bit *i* of the ``hold`` field keeps the sequencer out of stage *i*: the
 stage before it is not left even when its exit condition holds. Bit 0 has no effect.
 A hold does not stop the watchdog, so a held stage keeps expiring with the action of
-the table below.
+the table below. Frame hunts and delivers in every stage, so superframes can leave
+before tracking.
 
 CD scan
 ~~~~~~~
@@ -63,7 +64,8 @@ The scan runs when ``skip_scan`` is 0 and ``ENABLE_CDC`` is 1. It steps the
 candidate dispersion from ``scan_min`` to ``scan_max`` by ``coarse_step`` and, for
 each candidate, drives it on ``scan_disp`` and the scan mask on ``scan_mask`` with
 ``use_scan`` high, waits until cdc reports a bank swap with that pair active (or
-finds it already active), waits ``settle`` clocks, discards the next clock-tone
+finds it already active), waits ``settle`` clocks, read when the wait starts,
+discards the next clock-tone
 metric from tr and scores the one after it. The scan mask is the larger of
 ``|scan_min|`` and ``|scan_max|``, limited to 20,000 ps/nm, and is the same for
 every candidate of a scan (see "Scan accuracy" for the reason). The candidate with the largest metric wins, and the first one wins
@@ -194,7 +196,8 @@ One watchdog counts clocks in the current stage and saturates at 2^20 − 1. It
 expires in the first clock in which the count is at least the ``watchdog`` field,
 so a commit that lowers the field below the count expires it in the next clock.
 A field of 0 disables it. The count restarts at every stage change, every expiry
-and every scan candidate, and is held at zero while LOS is asserted. Each expiry
+and every scan candidate, and is held at zero while LOS is asserted. The count is 0
+in the clock after an expiry, so a constant field W expires every W + 1 clocks. Each expiry
 pulses ``status.acq.watchdog``, which csr counts in CNT_ACQ_WATCHDOG.
 
 The count is held at zero in tracking, so the watchdog never expires there and

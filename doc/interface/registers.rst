@@ -662,8 +662,8 @@ Interrupts
 ~~~~~~~~~~
 
 A source sets its IRQ_STATUS bit in the clock after its event is seen at the csr
-inputs. ``o_irq`` is high while any bit is set in both IRQ_STATUS and IRQ_ENABLE,
-from the clock after the bit is set or enabled. IRQ_ENABLE does not stop a bit
+inputs. ``o_irq`` is high in every clock in which a bit reads 1 in both IRQ_STATUS
+and IRQ_ENABLE. IRQ_ENABLE does not stop a bit
 from being set. Level inputs are turned into events by comparing them with their
 value in the previous clock, which resets to 0.
 
