@@ -1180,7 +1180,9 @@ the same data files, because ``get_coverage()`` returns 0. The step fails when:
 - lines or branches of ``rtl/`` are below 90%,
 - a bin of any covergroup was never hit,
 - a covergroup of the table above is in no data file,
-- an exclusion matches nothing,
+- an exclusion does not name exactly one line or bin, or its line has no point of
+  its kind,
+- an excluded bin was hit,
 - a test of the run left no data (it failed, or was built without coverage),
 - a module of ``rtl/`` has no point in any run.
 
@@ -1225,14 +1227,25 @@ the test.
    * - resets and resets under stall
      - ``top_rst_stall``, ``top_dprst_stall``
 
-Exclusions are kept in ``dv/cover/exclusions.tsv``, one line each with the file,
-the line, the kind of point and the reason. The kind of an excluded bin is
-``bin`` followed by its coverpoint and bin name. A bin is matched by its file and
-name alone, because its line moves with every edit above its covergroup. A module that only
-instantiates others (pdsp_top, pdsp_cdc_block) is listed with the kind ``module``,
-because it has no point to measure. A point is excluded only when it
-cannot be reached by design. Every other point that no test reaches needs a test.
-The points that no test reached are written to ``build/coverage.missed``.
+Exclusions are kept in ``dv/cover/exclusions.tsv``, one row each with the file, the
+kind of point (``line``, ``branch``, ``bin`` or ``module``), a scope, the text and
+the reason. A line or branch row names its line by the whole text of that line,
+without the indentation, and the report finds the line in the RTL as it stands, so
+rows do not drift when code above them moves. Where the text is not unique in the
+file, the scope gives the function that holds it. Every point of that kind on the
+line is excluded. A bin row gives the coverpoint and bin as they appear in the data
+(``cp_corrected.two``, or ``x_reset_stall.none_x_auto_1`` for a cross), with the
+covergroup as its scope. A module that only instantiates others (pdsp_top,
+pdsp_cdc_block) is listed with the kind ``module`` and its ``module`` line, and fails
+the step if any point of it is measured. A point is excluded only when it cannot be
+reached by design. Every other point that no test reaches needs a test. The points
+that no test reached are written to ``build/coverage.missed``.
+
+``make coverage-report`` judges the whole CI set. For a subset of tests,
+``python3 dv/cover/report.py --partial build/tests`` reads the data files of the
+last ``make test`` run and judges only the RTL files that those tests measured. It
+lists the modules and exclusion rows that it left out, applies the 90% limit to the
+files that it read, and is not a coverage result.
 
 Verilator 5.052 never counts a line or branch point whose arm is a ``return``,
 even when the arm runs. A function in ``rtl/`` therefore assigns its result in
@@ -2529,10 +2542,13 @@ slip on a beat boundary, none on a pilot, and erased 2.3% to 2.9%. A slip on a p
 placed in the reacquisition after an LOS would be flagged by the scoreboard's rule,
 as the slip of ``top_random_3`` is, but the ``cover`` test cannot place an LOS yet.
 
-Every unit bin is hit apart from frame's two corrections in one step, which is
-excluded: a correction sets the accepted rotation to the last reference, so the
+Every unit bin is hit apart from frame's two corrections in one step, which that
+run excluded: a correction sets the accepted rotation to the last reference, so the
 next correction needs a reference that differs from it and then one that agrees,
-and a step closes at most two intervals. Two erasures in one step are hit by
+and a step closes at most two intervals. A realignment after a followed move can now
+also count a change, in the second interval of a step after a correction in the
+first, so that reason no longer covers the RTL. The bin is no longer excluded and
+no test reaches it. Two erasures in one step are hit by
 ``frame_patterns_80``, which joined the CI set for that reason, as did
 ``carrier_snr_shift0`` and ``carrier_snr_shift15`` for unwrap's scale step and
 ``ingress_skew_limit`` for the skew register past its range.

@@ -45,16 +45,51 @@ def unit_of(file):
 
 
 def read_exclusions():
-    """File, line and kind of each excluded point, each with its reason."""
-    rows = {}
+    """Rows of the exclusion table: file, kind, scope, text and reason."""
+    rows = []
     for number, text in enumerate(EXCLUSIONS.read_text().splitlines(), 1):
         if not text.strip() or text.startswith(("#", "file\t")):
             continue
         parts = text.split("\t")
-        if len(parts) != 4 or not parts[3].strip():
-            sys.exit(f"{EXCLUSIONS.name} line {number}: want file, line, kind and reason")
-        rows[(parts[0], int(parts[1]), parts[2])] = parts[3]
+        if len(parts) != 5 or not parts[1] or not parts[3].strip() or not parts[4].strip():
+            sys.exit(f"{EXCLUSIONS.name} line {number}: want file, kind, scope, text and reason")
+        file, kind, scope, anchor, reason = parts
+        if kind not in ("line", "branch", "bin", "module"):
+            sys.exit(f"{EXCLUSIONS.name} line {number}: unknown kind {kind}")
+        rows.append({"row": number, "file": file, "kind": kind, "scope": scope,
+                     "text": anchor.strip(), "reason": reason})
     return rows
+
+
+def scope_range(lines, name):
+    """First and last index of the function called name, or None when it is not unique."""
+    starts = [i for i, text in enumerate(lines)
+              if re.match(rf"\s*function\b.*\b{re.escape(name)}\s*\(", text)]
+    if len(starts) != 1:
+        return None
+    for end in range(starts[0], len(lines)):
+        if re.match(r"\s*endfunction\b", lines[end]):
+            return starts[0], end
+    return None
+
+
+def locate(row):
+    """Source line of a line, branch or module row, or the reason it has none."""
+    path = ROOT / row["file"]
+    if not path.exists():
+        return None, f"{row['file']} not found"
+    lines = path.read_text().splitlines()
+    first, last = 0, len(lines) - 1
+    if row["scope"]:
+        found = scope_range(lines, row["scope"])
+        if found is None:
+            return None, f"no single function {row['scope']} in {row['file']}"
+        first, last = found
+    matches = [i + 1 for i in range(first, last + 1) if lines[i].strip() == row["text"]]
+    if len(matches) != 1:
+        where = f" of {row['scope']}" if row["scope"] else ""
+        return None, f"text matches {len(matches)} lines{where}: {row['text']}"
+    return matches[0], None
 
 
 def bin_name(fields):
@@ -85,17 +120,21 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("tests", nargs="+", help="folders holding one folder per test run")
     parser.add_argument("--merged", help="merged data file to write")
+    parser.add_argument("--partial", action="store_true",
+                        help="judge only the units that the data measured, for a subset of tests")
     args = parser.parse_args()
 
     files, missing = data_files(args.tests)
     merged = pathlib.Path(args.merged or pathlib.Path(args.tests[0]).parent / "coverage.dat")
     subprocess.run(["verilator_coverage", "--write", str(merged)] + [str(f) for f in files],
                    check=True, stdout=subprocess.DEVNULL)
+    print(f"coverage: read {len(files)} data files: "
+          + " ".join(sorted(f.parent.name for f in files)))
 
     # Hits per source point and per bin, summed over the instances
     points = collections.defaultdict(int)
     bins = collections.defaultdict(int)
-    bin_lines = {}
+    bin_files = {}
     for fields, count in parse(merged):
         kind = fields.get("t")
         file = fields.get("f", "")
@@ -103,22 +142,67 @@ def main():
             file = file[file.index("dv/"):] if "dv/" in file else file
             key = (unit_of(file), bin_name(fields))
             bins[key] += count
-            bin_lines[key] = (file, int(fields["l"]), f"bin {key[1].split('.', 1)[-1]}")
+            bin_files[key] = file
             continue
         if kind not in ("line", "branch") or not re.search(r"(^|/)rtl/pdsp_\w+\.sv$", file):
             continue
         file = file[file.index("rtl/"):]
         points[(file, int(fields["l"]), kind, fields.get("n"), fields.get("o"))] += count
+    measured = {file for file, *_ in points}
+    status = 1 if missing else 0
 
-    exclusions = read_exclusions()
-    used = set()
+    # EXCLUSIONS
+    # A row names its line by text, so a row whose text is gone, ambiguous or on a line
+    # without a point of its kind fails here rather than excluding whatever moved under it.
+    excluded = set()
+    excluded_bins = set()
+    unchecked = []
+    for row in read_exclusions():
+        label = f"{EXCLUSIONS.name} line {row['row']} ({row['file']} {row['kind']})"
+        if row["kind"] == "bin":
+            names = [key for key, file in bin_files.items() if file == row["file"]
+                     and key[1].split(".", 1)[-1] == row["text"]
+                     and (not row["scope"] or key[1].split(".", 1)[0] == row["scope"])]
+            if len(names) == 1:
+                excluded_bins.add(names[0])
+                if bins[names[0]]:
+                    print(f"coverage: {label}: bin {row['text']} is excluded but was hit")
+                    status = 1
+            elif not names and args.partial and row["file"] not in bin_files.values():
+                unchecked.append(label)
+            else:
+                print(f"coverage: {label}: bin {row['text']} matches {len(names)} bins")
+                status = 1
+            continue
+        line, problem = locate(row)
+        if problem:
+            print(f"coverage: {label}: {problem}")
+            status = 1
+            continue
+        if row["kind"] == "module":
+            if row["file"] in measured:
+                print(f"coverage: {label}: listed as having no point, but has points")
+                status = 1
+            continue
+        if args.partial and row["file"] not in measured:
+            unchecked.append(f"{label} at line {line}")
+            continue
+        keys = [key for key in points if key[:3] == (row["file"], line, row["kind"])]
+        if not keys:
+            print(f"coverage: {label}: line {line} has no {row['kind']} point")
+            status = 1
+        for key in keys:
+            excluded.add(key)
+            if points[key]:
+                print(f"coverage: note: excluded point {row['file']}:{line} {row['kind']} "
+                      f"was hit {points[key]} times")
+
     totals = collections.defaultdict(lambda: [0, 0, 0, 0, 0, 0])
     missed = []
-    for (file, line, kind, _, leg), count in sorted(points.items()):
-        key = (file, line, kind)
-        if key in exclusions:
-            used.add(key)
+    for key, count in sorted(points.items()):
+        if key in excluded:
             continue
+        file, line, kind, _, leg = key
         entry = totals[unit_of(file)]
         index = 0 if kind == "line" else 2
         entry[index + 1] += 1
@@ -126,20 +210,13 @@ def main():
             entry[index] += 1
         else:
             missed.append(f"{file}:{line} {kind}{' ' + leg if kind == 'branch' else ''}")
-    # A bin is matched by its file and name alone, because its line moves with every edit
-    # of the testbench above its covergroup.
-    excluded_bins = {(key[0], key[2]): key for key in exclusions if key[2].startswith("bin ")}
-    for key, count in list(bins.items()):
-        file, _, kind = bin_lines[key]
-        if (file, kind) in excluded_bins:
-            used.add(excluded_bins[(file, kind)])
-            del bins[key]
-            continue
+    for key in excluded_bins:
+        del bins[key]
+    for key, count in bins.items():
         totals[key[0]][5] += 1
         totals[key[0]][4] += count > 0
 
     # FIGURES
-    status = 1 if missing else 0
     share = lambda hit, all: f"{hit:>6}/{all:<6}{100 * hit / all:5.1f}%" if all else f"{'-':>19}"
     print(f"{'unit':<8} {'lines':>19} {'branches':>19} {'bins':>19}")
     overall = [0] * 6
@@ -157,25 +234,26 @@ def main():
 
     # Every module of rtl/ must have been measured, so that a file left out of every build
     # cannot raise the figure.
-    # A module that only instantiates others has no point, and is listed as such.
-    measured = {file for file, *_ in points}
-    structural = {key[0]: key for key in exclusions if key[2] == "module"}
+    structural = {row["file"] for row in read_exclusions() if row["kind"] == "module"}
+    unmeasured = []
     for path in sorted((ROOT / "rtl").glob("pdsp_*.sv")):
         name = f"rtl/{path.name}"
         if not re.search(r"^\s*module\b", path.read_text(), re.M):
             continue
-        if name in structural and name not in measured:
-            used.add(structural[name])
-        elif name not in measured:
+        if name not in measured and name not in structural:
+            unmeasured.append(name)
+    if args.partial and unmeasured:
+        print(f"coverage: not measured: {' '.join(name[4:-3] for name in unmeasured)}")
+    elif unmeasured:
+        for name in unmeasured:
             print(f"coverage: no point of {name} in any run")
-            status = 1
-
-    for key in sorted(set(exclusions) - used):
-        print(f"coverage: exclusion {key[0]}:{key[1]} {key[2]} matches no point")
         status = 1
 
     sampled = {(unit, name.split(".")[0]) for unit, name in bins}
+    measured_units = {unit_of(file) for file in measured} | {unit for unit, _ in bins}
     for unit, groups in sorted(GROUPS.items()):
+        if args.partial and unit not in measured_units:
+            continue
         for group in sorted(groups - {name for u, name in sampled if u == unit}):
             print(f"coverage: covergroup {unit} {group} is in no data file")
             status = 1
@@ -183,12 +261,18 @@ def main():
     unhit = sorted(key for key, count in bins.items() if count == 0)
     for unit, name in unhit:
         print(f"coverage: bin never hit: {unit} {name}")
-    if unhit or not bins:
+    if unhit or (not bins and not args.partial):
         status = 1
 
     report = merged.with_suffix(".missed")
     report.write_text("".join(f"{text}\n" for text in missed))
     print(f"{len(missed)} points not hit, listed in {report}")
+    if args.partial:
+        for label in unchecked:
+            print(f"coverage: not checked against data, file not measured: {label}")
+        print(f"coverage: partial report of {len(measured)} measured RTL files, with "
+              f"{len(unmeasured)} modules and {len(unchecked)} exclusions left out. "
+              "It is not the coverage step.")
     return status
 
 
