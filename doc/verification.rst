@@ -1338,6 +1338,10 @@ the outcome of each row.
   assertions in pdsp_frame, taken from its port table and reset rule.
 - Rows 24 and 31 are waived, the most the rules allow. The other rows were killed
   or proved equivalent in an earlier whole run.
+- Row 11, the one row marked equivalent, runs no test. ``make mutants`` proves it
+  with eqy in the same run, on pdsp_ingress_frac alone at the widths that ingress
+  gives it, and counts it only when that proof passes. A proof that fails, times out
+  or cannot start fails the row.
 
 Test runs
 ---------

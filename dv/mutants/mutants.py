@@ -2,8 +2,9 @@
 """Draws and runs one-line RTL mutants.
 
 draw: tops up each unit to its share with new rows appended to the table.
-run:  applies each row of the listed units to a copy of the tree and runs its tests.
-equiv: proves the rows marked equivalent with eqy.
+run:  applies each row of the listed units to a copy of the tree and runs its tests, or
+      proves it with eqy when the row is marked equivalent.
+equiv: proves the rows marked equivalent with eqy, without running any test.
 The mutants are deliberate test bugs and never enter the product.
 """
 import argparse
@@ -13,6 +14,7 @@ import pathlib
 import re
 import os
 import shutil
+import signal
 import subprocess
 import sys
 
@@ -204,15 +206,34 @@ use sby
 depth 2
 engine smtbmc yices
 """)
-    result = subprocess.run(["eqy", "-f", "equiv.eqy"], cwd=work, capture_output=True, text=True,
-                            env={**os.environ, "TMPDIR": "/tmp"})
-    return "equivalent" if result.returncode == 0 and "DONE (PASS" in result.stdout else "not proved"
+    # eqy starts make and sby below it, so a time-out ends the whole process group
+    limit = int(os.environ.get("EQUIV_TIMEOUT", "900"))
+    try:
+        process = subprocess.Popen(["eqy", "-f", "equiv.eqy"], cwd=work, stdout=subprocess.PIPE,
+                                   stderr=subprocess.STDOUT, text=True, start_new_session=True,
+                                   env={**os.environ, "TMPDIR": "/tmp"})
+    except OSError as error:
+        return f"proof could not run ({error.strerror})"
+    try:
+        output = process.communicate(timeout=limit)[0]
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        process.communicate()
+        return f"proof time-out after {limit} s"
+    (work / "eqy.log").write_text(output)
+    if process.returncode == 0 and "DONE (PASS" in output:
+        return "equivalent"
+    return f"not proved (eqy exit {process.returncode}, log in {work / 'eqy.log'})"
 
 
 def run_one(row, build):
-    """Runs the row's tests in their listed order and stops at the first kill."""
+    """Runs the row's tests in their listed order and stops at the first kill.
+
+    A row marked equivalent counts only when its eqy proof passes in this run.
+    """
     if row["waiver"].startswith("equivalent"):
-        return row, "equivalent, proved by the equiv command"
+        outcome = prove_equivalent(row, build)
+        return row, "equivalent, proved in this run" if outcome == "equivalent" else outcome
     work = build / f"mutant_{row['id']}"
     shutil.rmtree(work, ignore_errors=True)
     work.mkdir(parents=True)

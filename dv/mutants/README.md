@@ -14,8 +14,8 @@ operator list.
   draws only add rows.
 - A row is killed when one of its tests fails, the testbench's cycle watchdog
   included. A build error or a time-out, of CPU or wall time, is no kill.
-- A survivor gets a new test or is proved equivalent (`make mutants-equiv`, with
-  eqy). At most two rows are waived, each with its reason in the row.
+- A survivor gets a new test or is proved equivalent with eqy. At most two rows
+  are waived, each with its reason in the row.
 - Tests were added to rows 7, 10, 15 and 20 after those rows survived. The tests are
   named in the notes below.
 
@@ -24,9 +24,14 @@ operator list.
 `make mutants` runs the rows of every unit whose own tests pass. CI starts it as
 soon as the unit testbenches of `make test` are built, and its outcomes count only
 when `make test` passes. Each row's tests run in the order of the row and stop at
-the first kill. When the designers have moved a line, the row is applied to the
-nearest line that still holds its old text. A row whose old text is found nowhere in
-its file fails as "line gone", which is not a kill.
+the first kill. A row whose waiver starts with "equivalent" runs no test. Its eqy
+proof runs in the same `make mutants`, and the row counts only when that proof
+passes. A proof that fails, runs past `EQUIV_TIMEOUT` seconds of wall time (900 by
+default) or cannot start fails the row. The proof takes the mutated module alone, at
+the parameters named in the waiver or else at its defaults. `make mutants-equiv`
+runs the same proofs without the tests. When the designers have moved a line, the
+row is applied to the nearest line that still holds its old text. A row whose old
+text is found nowhere in its file fails as "line gone", which is not a kill.
 
 `make mutants` passes `COVERAGE` from its environment to the builds of the rows. CI
 sets it as for `make test COVERAGE=1`, because a row then shares its objects with
@@ -43,7 +48,7 @@ took 95.
 | 3 to 6, 8, 9, 12 to 14, 17, 18, 21, 23, 25, 28 to 30 | killed | on this tree's RTL |
 | 7 | killed | by `csr_regs_nomon` on this tree's RTL, added to the row after the row survived `csr_regs` |
 | 10 | killed | by `egress_lanes_80`, added after the row survived the 16-lane tests, where the fill counter wraps at a power of two, killed again on this tree's RTL |
-| 11 | proved equivalent | saturating at equality stores the same value, proved again on this tree's RTL |
+| 11 | proved equivalent | saturating at equality stores the same value. pdsp_ingress_frac has no lane count, and its defaults (IN_W 11, OUT_W 12) are the widths that pdsp_ingress_lane gives it, so the proof runs at the shipped size. It took 30 s of wall time in `make mutants` |
 | 15 | removed | its line left with the timing detector's own CORDIC, which the shared vectoring CORDIC replaced. It had been killed by `tr_det_exact`, added to the row after the row survived. Replaced by row 33 |
 | 16 | removed | its line left when the step size became a registered function of the configuration, replaced by row 34 |
 | 19 | killed | by `carrier_aposteriori` on this tree's RTL |
