@@ -1183,6 +1183,7 @@ the same data files, because ``get_coverage()`` returns 0. The step fails when:
 - an exclusion does not name exactly one line or bin, or its line has no point of
   its kind,
 - an excluded bin was hit,
+- a measured RTL file is newer than the data, so that its lines may have moved,
 - a test of the run left no data (it failed, or was built without coverage),
 - a module of ``rtl/`` has no point in any run.
 

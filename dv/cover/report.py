@@ -151,6 +151,13 @@ def main():
     measured = {file for file, *_ in points}
     status = 1 if missing else 0
 
+    # Rows are found in the RTL as it stands, so the data must come from that RTL
+    oldest = min(data.stat().st_mtime for data in files)
+    for file in sorted(measured):
+        if (ROOT / file).stat().st_mtime > oldest:
+            print(f"coverage: {file} changed after the coverage runs, so its lines may not match")
+            status = 1
+
     # EXCLUSIONS
     # A row names its line by text, so a row whose text is gone, ambiguous or on a line
     # without a point of its kind fails here rather than excluding whatever moved under it.
