@@ -164,12 +164,18 @@ def draw(units, seed):
 
 
 def locate(lines, row):
-    """Index of the mutated line: the recorded one, else the nearest line with the old text."""
+    """Index of the mutated line: the recorded one, else the only line with the old text.
+
+    A text found on several lines but not on the recorded one is not guessed, because the
+    nearest copy can be another statement, so the row then needs its line number updated.
+    """
     index = int(row["line"]) - 1
     if index < len(lines) and row["old"] in lines[index]:
         return index
     matches = [i for i, text in enumerate(lines) if row["old"] in text]
-    return min(matches, key=lambda i: abs(i - index)) if matches else None
+    if len(matches) > 1:
+        return "ambiguous"
+    return matches[0] if matches else None
 
 
 def prove_equivalent(row, build):
@@ -188,6 +194,8 @@ def prove_equivalent(row, build):
     index = locate(lines, row)
     if index is None:
         return "line gone"
+    if index == "ambiguous":
+        return "line moved, old text on several lines"
     gate = work / "gate.sv"
     gate.write_text("".join(lines[:index] + [lines[index].replace(row["old"], row["new"], 1)]
                             + lines[index + 1:]))
@@ -244,6 +252,8 @@ def run_one(row, build):
     index = locate(lines, row)
     if index is None:
         return row, "line gone"
+    if index == "ambiguous":
+        return row, "line moved, old text on several lines"
     lines[index] = lines[index].replace(row["old"], row["new"], 1)
     target.write_text("".join(lines))
     env = {"BUILD": str(work / "build"), "JOBS": "1", "BUILD_THREADS": "1", "KEEP_BUILDS": "1",

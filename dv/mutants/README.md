@@ -30,8 +30,11 @@ passes. A proof that fails, runs past `EQUIV_TIMEOUT` seconds of wall time (900 
 default) or cannot start fails the row. The proof takes the mutated module alone, at
 the parameters named in the waiver or else at its defaults. `make mutants-equiv`
 runs the same proofs without the tests. When the designers have moved a line, the
-row is applied to the nearest line that still holds its old text. A row whose old
-text is found nowhere in its file fails as "line gone", which is not a kill.
+row is applied to the only line that still holds its old text. Where several lines
+hold it, the row fails as "line moved", because the nearest copy can be another
+statement, and its line number must be set again to the statement that was drawn. A
+row whose old text is found nowhere in its file fails as "line gone". Neither is a
+kill.
 
 `make mutants` passes `COVERAGE` from its environment to the builds of the rows. CI
 sets it as for `make test COVERAGE=1`, because a row then shares its objects with
@@ -44,7 +47,7 @@ took 95.
 | id | outcome as last run | note |
 | --- | --- | --- |
 | 1 | removed | its line changed when the scan condition was rewritten, replaced by row 32 |
-| 2 | killed | by `acq_sequence`. Its text appears twice in pdsp_acq since the scan keeps its own range, so its line number was set to the fine pass's clear, where the nearest-line rule applied it before, because that rule now picks the scan start, where the fault changes nothing |
+| 2 | killed | by `acq_sequence`. Its text appears twice in pdsp_acq since the scan keeps its own range, and its line number names the fine pass's clear, where it was drawn. The other copy, at the scan start, is a line where the fault changes nothing |
 | 3 to 6, 8, 9, 12 to 14, 17, 18, 21, 23, 25, 28 to 30 | killed | on this tree's RTL |
 | 7 | killed | by `csr_regs_nomon` on this tree's RTL, added to the row after the row survived `csr_regs` |
 | 10 | killed | by `egress_lanes_80`, added after the row survived the 16-lane tests, where the fill counter wraps at a power of two, killed again on this tree's RTL |
@@ -56,7 +59,7 @@ took 95.
 | 22 | removed | does not build: slang rejects the out-of-range port connection |
 | 24 | waived | see the row |
 | 26 | removed | its line left when frame's step erasure became hold decisions, replaced by row 35 |
-| 27 | killed | by the cycle watchdog of `frame_slips` |
+| 27 | killed | by the cycle watchdog of `frame_slips`, on the reset of frame's output registers where it was drawn. Its recorded line had fallen behind the code, and the nearest copy of its text was the reset of the realignment reach, a different statement, so runs before its line was set again may have mutated that one |
 | 31 | waived | drawn to replace 22. Like row 24 its extra loop iteration writes past the per-lane array, and the elaborated netlists are identical (see the row) |
 | 32 | killed | by `acq_sequence`, drawn with rows 33 to 35 to bring the table back to 30 rows, and committed before it ran |
 | 33 | killed | by `tr_reset` |
