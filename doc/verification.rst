@@ -1232,8 +1232,9 @@ Exclusions are kept in ``dv/cover/exclusions.tsv``, one row each with the file, 
 kind of point (``line``, ``branch``, ``bin`` or ``module``), a scope, the text and
 the reason. A line or branch row names its line by the whole text of that line,
 without the indentation, and the report finds the line in the RTL as it stands, so
-rows do not drift when code above them moves. Where the text is not unique in the
-file, the scope gives the function that holds it. Every point of that kind on the
+rows do not drift when code above them moves. The scope, where given, is the
+function that holds the line, and it is needed where the text is not unique in the
+file. Every point of that kind on the
 line is excluded. A bin row gives the coverpoint and bin as they appear in the data
 (``cp_corrected.two``, or ``x_reset_stall.none_x_auto_1`` for a cross), with the
 covergroup as its scope. A module that only instantiates others (pdsp_top,
