@@ -489,6 +489,11 @@ module pdsp_tr
           metric_valid_r <= 1'b1;
           metric_count_r <= '0;
           metric_acc_r <= '0;
+        end else if (metric_count_r > window_blocks - 27'd1) begin
+          // A commit has shortened the window to no more blocks than are already summed.
+          // The window ends here without a metric, because its sum would read high for the scan.
+          metric_count_r <= '0;
+          metric_acc_r   <= '0;
         end else begin
           metric_count_r <= metric_count_r + 27'd1;
           metric_acc_r   <= metric_total;

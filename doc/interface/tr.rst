@@ -295,6 +295,19 @@ block), saturated to 32 bits, and ``metric_valid`` pulses for one clock. Windows
 run back to back. The norm is squared because the sequencer only compares
 metrics.
 
+Each block is summed with the ``metric_window`` in force in the clock that adds
+it, so a commit acts on the window in progress:
+
+* A window longer than the blocks already summed ends the window in progress at
+  the new length.
+* A window of no more blocks than are already summed ends it at the next block
+  without a metric, and that block is not summed, because the sum would read high
+  against the other metrics of the scan. The next window starts with the block
+  after it.
+
+The first metric after a commit therefore comes at most ``2^W + 16`` valid words
+after it, with ``W`` the new length, plus the latency of the detector.
+
 Reset
 -----
 

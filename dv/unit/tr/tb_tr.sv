@@ -458,8 +458,11 @@ module tb_tr;
   int detector_checked;
   longint metric_acc;
   int metric_blocks;
+  longint norm_q[$];  // block norms waiting for the clock that sums them
   longint metric_q[$];
   int metric_checked;
+  int metric_dropped;
+  int norms_seen;
   bit pending_valid;
   sample_t [N-1:0] pending_x;
   sample_t [N-1:0] pending_y;
@@ -482,6 +485,7 @@ module tb_tr;
     pending_valid = 0;
     metric_acc = 0;
     metric_blocks = 0;
+    norm_q.delete();
     metric_q.delete();
     for (int s = 0; s < 8; s++) block_acc[s] = 0;
     for (int s = 0; s < 8; s++) average_acc[s] = 0;
@@ -576,7 +580,6 @@ module tb_tr;
       end
       begin
         longint entry[8];
-        int window_log;
         entry = '{
             block_acc[0],
             -block_acc[2],
@@ -587,21 +590,44 @@ module tb_tr;
             block_acc[1],
             -block_acc[3]
         };
-        metric_acc += block_norm(entry);
-        if (metric_acc > (longint'(1) << 48) - 1) metric_acc = (longint'(1) << 48) - 1;
-        metric_blocks++;
-        window_log = cfg.metric_window < 4 ? 0 : cfg.metric_window - 4;
-        if (metric_blocks == (1 << window_log)) begin
-          longint mean;
-          mean = metric_acc >> window_log;
-          metric_q.push_back(mean > 64'hffff_ffff ? 64'hffff_ffff : mean);
-          metric_acc = 0;
-          metric_blocks = 0;
-        end
+        norm_q.push_back(block_norm(entry));
       end
       for (int s = 0; s < 8; s++) sums_q.push_back(block_acc[s]);
       for (int s = 0; s < 8; s++) block_acc[s] = 0;
       block_words = 0;
+    end
+  endfunction
+
+  // METRIC WINDOW MODEL
+  // A block's norm joins the window with the length in force in the clock that sums it,
+  // and the strobe of that clock is the only signal taken from inside the design. A window
+  // that a shorter length leaves past its end is dropped at the next block, which is not
+  // summed.
+  function void metric_block();
+    int window_log;
+    longint norm;
+    if (norm_q.size() == 0) begin
+      $error("cycle %0d: block norm summed with no block in the model", cycle);
+      errors++;
+      return;
+    end
+    norm = norm_q.pop_front();
+    window_log = cfg.metric_window < 4 ? 0 : cfg.metric_window - 4;
+    if (metric_blocks > (1 << window_log) - 1) begin
+      metric_acc = 0;
+      metric_blocks = 0;
+      metric_dropped++;
+      return;
+    end
+    metric_acc += norm;
+    if (metric_acc > (longint'(1) << 48) - 1) metric_acc = (longint'(1) << 48) - 1;
+    metric_blocks++;
+    if (metric_blocks == (1 << window_log)) begin
+      longint mean;
+      mean = metric_acc >> window_log;
+      metric_q.push_back(mean > 64'hffff_ffff ? 64'hffff_ffff : mean);
+      metric_acc = 0;
+      metric_blocks = 0;
     end
   endfunction
 
@@ -692,6 +718,10 @@ module tb_tr;
       end
       occupancy = expect_valid ? occupancy + expected_count - N : occupancy + expected_count;
       detector_check();
+      if (u_dut.norm_valid && !restart_edge) begin
+        metric_block();
+        norms_seen++;
+      end
       if (pending_valid) begin
         if (!restart_edge) detector_word();
         history_push();
@@ -933,6 +963,84 @@ module tb_tr;
     run_track();
   endtask
 
+  // METRIC WINDOW CHANGES
+  // The window length changes in a clock without a block, so that the model and the design
+  // sum every block with the same length.
+  task automatic run_blocks(int count);
+    int start;
+    start = norms_seen;
+    while (norms_seen - start < count) clock_cycle(1'b1);
+  endtask
+
+  task automatic change_window(int length);
+    clock_cycle(1'b1);
+    cfg.metric_window = 5'(length);
+  endtask
+
+  // The next metric must come exactly at the given block after the call.
+  task automatic expect_metric(int count, string what);
+    int start_norms;
+    int start_pulses;
+    start_norms  = norms_seen;
+    start_pulses = metric_pulses;
+    while (metric_pulses == start_pulses && norms_seen - start_norms <= count + 1)
+      clock_cycle(1'b1);
+    if (metric_pulses == start_pulses) begin
+      $error("%s: no metric within %0d blocks", what, count + 1);
+      errors++;
+    end else if (norms_seen - start_norms != count) begin
+      $error("%s: metric after %0d blocks, expected %0d", what, norms_seen - start_norms, count);
+      errors++;
+    end else begin
+      $display("%s: metric after %0d blocks", what, count);
+    end
+  endtask
+
+  task automatic run_window();
+    cfg.metric_window = 5'd10;
+    expect_metric(64, "first window of 64 blocks");
+
+    // shortened below the blocks already summed
+    run_blocks(20);
+    change_window(5);
+    expect_metric(3, "window of 2 blocks after 20 of 64");
+    for (int i = 0; i < 3; i++) expect_metric(2, "window of 2 blocks");
+
+    // lengthened at a window boundary
+    change_window(8);
+    expect_metric(16, "window of 16 blocks");
+
+    // shortened above the blocks already summed
+    run_blocks(3);
+    change_window(7);
+    expect_metric(5, "window of 8 blocks after 3 of 16");
+
+    // lengthened inside a window
+    run_blocks(2);
+    change_window(9);
+    expect_metric(30, "window of 32 blocks after 2 of 8");
+
+    // shortened to exactly the blocks already summed, then far below them
+    run_blocks(1);
+    change_window(5);
+    expect_metric(1, "window of 2 blocks after 1 of 32");
+    change_window(9);
+    run_blocks(7);
+    change_window(5);
+    expect_metric(3, "window of 2 blocks after 7 of 32");
+    expect_metric(2, "window of 2 blocks");
+
+    clock_cycle(1'b1);
+    if (metric_q.size() != 0) begin
+      $error("%0d model windows left without a metric", metric_q.size());
+      errors++;
+    end
+    if (metric_dropped != 2) begin
+      $error("%0d windows dropped, the sequence drops 2", metric_dropped);
+      errors++;
+    end
+  endtask
+
   initial begin
     silent = 0;
     if (!$value$plusargs("mode=%s", mode)) mode = "track";
@@ -970,6 +1078,8 @@ module tb_tr;
     detector_errors = 0;
     detector_checked = 0;
     metric_checked = 0;
+    metric_dropped = 0;
+    norms_seen = 0;
     cycle = 0;
     measure = 0;
     err_power = 0.0;
@@ -1000,6 +1110,7 @@ module tb_tr;
       end
       "reset":   run_reset();
       "silence": run_silence();
+      "window":  run_window();
       default: begin
         $error("unknown mode %s", mode);
         errors++;
