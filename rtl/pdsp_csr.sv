@@ -182,7 +182,7 @@ module pdsp_csr
     value.foe.m_fast = 4'd1;
     value.foe.fast_thresh = ANGLE_W'(64);
     value.foe.bound_updates = 8'd16;
-    value.foe.lock_on = ANGLE_W'(40);
+    value.foe.lock_on = ANGLE_W'(52);
     value.foe.lock_off = ANGLE_W'(56);
     value.foe.step_thresh = ANGLE_W'(64);
     value.foe.follow_level = '0;

@@ -82,7 +82,7 @@ REGS = [
         ("APOSTERIORI", 24, 1, 0, "RW"),
     ]),
     ("FOE_THRESH", 0x154, None, [("FAST_THRESH", 0, 10, 64, "RW"), ("STEP_THRESH", 16, 10, 64, "RW")]),
-    ("FOE_LOCK", 0x158, None, [("LOCK_ON", 0, 10, 40, "RW"), ("LOCK_OFF", 16, 10, 56, "RW")]),
+    ("FOE_LOCK", 0x158, None, [("LOCK_ON", 0, 10, 52, "RW"), ("LOCK_OFF", 16, 10, 56, "RW")]),
     ("FOE_FOLLOW", 0x15C, None, [("FOLLOW_LEVEL", 0, 10, 0, "RW")]),
     ("UNWRAP", 0x160, None, [("SNR_SHIFT", 0, 4, 8, "RW"), ("LLR_TARGET", 8, 8, 64, "RW")]),
     ("FRAME", 0x170, None, [

@@ -516,11 +516,51 @@ one-clock lock_lost pulse. A block with A_j at or below that level, a restart an
 bound restart clear the count, and the count stays zero while foe is unlocked. The
 new state shows 6 clocks after the block's last beat leaves foe.
 
-Note that the mean \|δ\| is set by the noise and the linewidth far more than by a
-residual frequency error, so lock_on must sit above its value at the lowest SNR to be
-served and below the 64 of noise alone. For QPSK with the linewidth of the top-level
-tests the mean is about 33 at 12 dB and 26 at 14 dB by calculation, which the reset
-values (40 and 56) clear.
+Note that the mean \|δ\| is set mostly by the noise and the linewidth, so lock_on
+must sit above its value at the lowest SNR to be served and below the 64 of noise
+alone. The table gives the mean for QPSK in white noise with a laser linewidth of
+0.001 of the symbol rate (a Wiener phase of variance 2π·0.001 per symbol), taken
+from the distribution of the folded angle difference by numerical integration,
+and the standard deviation of the block mean with 10-bit angles (from a simulation
+of the same channel).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Es/N0
+     - mean \|δ\|
+     - block deviation, 16 lanes
+     - block deviation, 80 lanes
+   * - 9.8 dB
+     - 43.4
+     - 1.6
+     - 0.7
+   * - 10 dB
+     - 42.5
+     - 1.6
+     - 0.7
+   * - 12 dB
+     - 34.6
+     -
+     -
+   * - 14 dB
+     - 28.1
+     -
+     -
+   * - noise alone
+     - 64.0
+     - 1.6
+     - 0.7
+
+The reset values follow from these figures. lock_on is 52, more than five block
+deviations above the mean at 9.8 dB and seven below noise alone at 16 lanes, so
+the lowest SNR served locks at the first block once the estimate has settled, and
+noise alone does not lock. lock_off is 56, above lock_on and more than four block
+deviations below noise alone at 16 lanes, so a block of noise alone almost always
+counts towards a loss.
+
+A frequency error adds to \|δ\| (at 9.8 dB the mean reaches 52 with an error of about
+39 angle units, 1.15 GHz), so lock can rise while the estimate is still settling.
 
 The eight blocks (128 beats) let foe ride through a burst of unusable input. A step
 of the local oscillator at 20,000 ps/nm moves the compensated signal by three

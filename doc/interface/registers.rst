@@ -391,7 +391,7 @@ field of ``cfg_t``. Signed fields are two's complement.
      - FOE_LOCK
      - 9:0
      - ``foe.lock_on``
-     - 40
+     - 52
    * -
      -
      - 25:16

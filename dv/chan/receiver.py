@@ -33,7 +33,7 @@ FOE_LIMIT = 8191 / 65536 * 2 * np.pi
 FOE_DETECT_LEVEL = 24 * 64 / 65536 * 2 * np.pi  # 24·step_thresh, residual of the step detector
 FOE_DETECT_DELAY = 4  # beats from a window to the beat that it judges
 FOE_BOUND_UPDATES = 16
-FOE_LOCK_ON = 40 * ANGLE  # mean |delta|
+FOE_LOCK_ON = 52 * ANGLE  # mean |delta|
 FOE_LOCK_OFF = 56 * ANGLE
 WEIGHTS = np.array([1, 1, 2, 3, 4, 8, 4, 3, 2, 1, 1], dtype=float)
 

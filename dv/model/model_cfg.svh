@@ -8,7 +8,7 @@ function automatic cfg_t reset_cfg();
   cfg.foe.aposteriori = 1'b0;
   cfg.foe.fast_thresh = 10'd64;
   cfg.foe.step_thresh = 10'd64;
-  cfg.foe.lock_on = 10'd40;
+  cfg.foe.lock_on = 10'd52;
   cfg.foe.lock_off = 10'd56;
   cfg.unwrap.snr_shift = 4'd8;
   cfg.unwrap.llr_target = 8'd64;

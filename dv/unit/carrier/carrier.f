@@ -9,6 +9,7 @@ rtl/pdsp_foe_lock.sv
 rtl/pdsp_foe.sv
 rtl/pdsp_cpe.sv
 rtl/pdsp_unwrap.sv
+rtl/pdsp_csr.sv
 dv/cover/pdsp_unwrap_cover.sv
 dv/cover/bind_unwrap.sv
 dv/unit/carrier/carrier_model.sv

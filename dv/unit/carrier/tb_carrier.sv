@@ -10,6 +10,7 @@ module tb_carrier;
   localparam int REACH = ((LANES + 190) / LANES + 6 > 55 ? (LANES + 190) / LANES + 6 : 55) - 3;
   localparam int FOLLOW_LATENCY = 47;  // beats from a followed step to its flag, a-priori mode
   localparam real TWO_PI = 6.28318530717958647692;
+  localparam real LOWEST_SNR_DB = 9.8;  // lowest Es/N0 that the receiver serves
 
   // CLOCK AND DUT
   logic clk = 1'b0;
@@ -42,6 +43,39 @@ module tb_carrier;
   fb_sym_t [LANES-1:0] fb_x;
   fb_sym_t [LANES-1:0] fb_y;
   unwrap_status_t unwrap_status;
+
+  // REGISTER RESET VALUES
+  // The register file is held in reset, so its configuration stays at the reset values.
+  cfg_t reset_cfg;
+
+  pdsp_csr #(
+      .LANES(LANES)
+  ) u_csr (
+      .i_clk            (clk),
+      .i_rst_n          (1'b0),
+      .i_psel           (1'b0),
+      .i_penable        (1'b0),
+      .i_pwrite         (1'b0),
+      .i_paddr          ('0),
+      .i_pwdata         ('0),
+      .i_pstrb          ('0),
+      .i_pprot          ('0),
+      .o_prdata         (),
+      .o_pready         (),
+      .o_pslverr        (),
+      .o_irq            (),
+      .o_cfg            (reset_cfg),
+      .i_status         ('0),
+      .i_mon            ('0),
+      .o_cap_arm        (),
+      .o_cap_read       (),
+      .o_cap_addr       (),
+      .o_dp_rst_req     (),
+      .o_unit_rst_n     (),
+      .i_egress_rst_done(1'b0),
+      .o_trunc_pending  (),
+      .i_trunc_taken    (1'b0)
+  );
 
   pdsp_foe #(
       .LANES(LANES)
@@ -118,6 +152,7 @@ module tb_carrier;
   int short_reset;  // beat of a one-clock reset taken at feedback block position 15
   int restarts;
   int burst_start;  // noise burst, beats
+  int dark_start;  // the signal is gone from this beat on, 0 never
   int burst_end;
   real burst_noise;
   int settle_beats;
@@ -168,6 +203,11 @@ module tb_carrier;
   int beat_rotation[2];  // majority rotation of the last beat, -1 before the first
   int rotation_changes[3];  // before the step, in its first 400 beats, later
   int checked_foe, checked_cpe, checked_unwrap, checked_fb;
+  int foe_last_beat;  // last beat out of foe
+  int lock_beat;  // last beat out of foe when the lock first rose
+  int lost_beat;  // and when it was first lost
+  bit relocked;
+  int dark_error;  // estimate error in the last beat before the dark
 
   function automatic void fail(input string message);
     errors++;
@@ -219,6 +259,10 @@ module tb_carrier;
         quads[p][l] = 2'(quadrant_of(b1, b0));
         i_val = amplitude * (1 - 2 * b0);
         q_val = amplitude * (1 - 2 * b1);
+        if (dark_start > 0 && beat_number >= dark_start) begin
+          i_val = 0.0;
+          q_val = 0.0;
+        end
         angle = carrier + phase0;
         sigma = beat_number >= burst_start && beat_number < burst_end ? burst_noise : noise;
         re[p][l] = clip(i_val * $cos(angle) - q_val * $sin(angle) + sigma * gauss());
@@ -395,6 +439,9 @@ module tb_carrier;
 
     if (foe_status.bound_restart) bound_pulses++;
     if (foe_status.lock_lost) lock_lost_pulses++;
+    if (foe_status.lock && lock_beat < 0) lock_beat = foe_last_beat;
+    if (foe_status.lock_lost && lost_beat < 0) lost_beat = foe_last_beat;
+    if (foe_status.lock && lost_beat >= 0) relocked = 1'b1;
   endfunction
 
   // ROTATION WATCH
@@ -496,6 +543,11 @@ module tb_carrier;
 
   // STEP FLAG WATCH
   function automatic void watch_step(input int index, input bit flag, input int freq);
+    foe_last_beat = index;
+    if (dark_start > 0 && index == dark_start - 1) begin
+      dark_error = freq - $rtoi(freq_b * 65536.0);
+      if (dark_error < 0) dark_error = -dark_error;
+    end
     if (step_beat > 0 && index < step_beat && index >= flag_settle && flag) step_flags_before++;
     if (step_beat > 0 && index >= step_beat && step_flag_beat < 0 && flag) step_flag_beat = index;
 
@@ -571,16 +623,10 @@ module tb_carrier;
   end
 
   // MAIN
-  // foe fields at their register reset values
+  // foe fields at the register file's reset values
   function automatic void reset_foe_cfg();
     int m_fast;
-    foe_cfg.m = 4'd8;
-    foe_cfg.m_fast = 4'd1;
-    foe_cfg.fast_thresh = 10'd64;
-    foe_cfg.bound_updates = 8'd16;
-    foe_cfg.lock_on = 10'd40;
-    foe_cfg.lock_off = 10'd56;
-    foe_cfg.step_thresh = 10'd64;
+    foe_cfg = reset_cfg.foe;
     if ($value$plusargs("m_fast=%d", m_fast)) foe_cfg.m_fast = 4'(m_fast);
   endfunction
 
@@ -603,6 +649,7 @@ module tb_carrier;
     burst_start = 0;
     burst_end = 0;
     burst_noise = 0.0;
+    dark_start = 0;
     settle_beats = 64;
     flag_settle = 0;
     expected_rotation = 0;
@@ -697,6 +744,21 @@ module tb_carrier;
         noise = amplitude / $pow(10.0, snr_db / 20.0);
         bubble_percent = 0;
         reset_foe_cfg();
+        settle_beats = 1000000;
+        expected_rotation = -1;
+      end
+      "lock_low": begin
+        // value is the offset in cycles per symbol, at the lowest SNR served with every foe
+        // field at its reset value. The last 640 beats carry noise alone.
+        freq_a = value;
+        freq_b = value;
+        linewidth = 1.0e-3;
+        noise = amplitude / $pow(10.0, LOWEST_SNR_DB / 20.0);
+        bubble_percent = 0;
+        reset_foe_cfg();
+        dark_start = beats - 640;
+        if (dark_start <= 0 || dark_start % 16 != 0)
+          $fatal(1, "lock_low needs beats a multiple of 16 above 640");
         settle_beats = 1000000;
         expected_rotation = -1;
       end
@@ -846,6 +908,11 @@ module tb_carrier;
     checked_cpe = 0;
     checked_unwrap = 0;
     checked_fb = 0;
+    foe_last_beat = -1;
+    lock_beat = -1;
+    lost_beat = -1;
+    relocked = 1'b0;
+    dark_error = -1;
     foe_in_cycle.delete();
     cpe_in_cycle.delete();
     unwrap_in_cycle.delete();
@@ -1042,6 +1109,26 @@ module tb_carrier;
         if (bound_pulses != 0) fail("bound restart during capture");
         if (foe_status.lock != 1'b1) fail("foe unlocked at the end");
       end
+      // The lock comes with the first or second block after the estimate settles, and
+      // noise alone unlocks at its eighth block in a row and never locks again.
+      "lock_low": begin
+        int loss;
+        loss = lost_beat - (dark_start + 127);
+        $display("settled from beat %0d, locked at beat %0d, dark from beat %0d, lost at beat %0d (%0d after the eighth dark block), relocked %0b",
+                 settled_beat, lock_beat, dark_start, lost_beat, loss, relocked);
+        if (settled_beat < 0) fail("estimate never settled");
+        if (dark_error < 0 || dark_error > 4 * int'(foe_cfg.fast_thresh))
+          fail("estimate not captured before the dark");
+        if (lock_beat < 0) fail("no lock");
+        else if (lock_beat - settled_beat > 40)
+          fail($sformatf("lock %0d beats after the estimate settled, more than two blocks",
+                         lock_beat - settled_beat));
+        if (lost_beat >= 0 && lost_beat < dark_start) fail("lock lost with the signal present");
+        else if (lost_beat < 0) fail("lock kept on noise alone");
+        else if (loss < 0 || loss > 24) fail("lock not lost at the eighth block of noise alone");
+        if (relocked) fail("lock on noise alone");
+        if (bound_pulses != 0) fail("bound restart during the scenario");
+      end
       "step_large": begin
         int target, error_units;
         target = $rtoi(freq_b * 65536.0);
@@ -1211,6 +1298,10 @@ module tb_carrier;
           values.push_back(-sizes[k] / 30500.0);
         end
       end
+      "lock_low": begin
+        names  = '{"lock_low", "lock_low"};
+        values = '{1000.0 / 30500.0, -700.0 / 30500.0};
+      end
       "step_large": begin
         // above the beat level, between the two levels, and a step across the whole range
         // whose alias lies inside it
@@ -1227,6 +1318,7 @@ module tb_carrier;
     if ((scenario == "step_sweep" || scenario == "step_cost") && stated_latency < 0) $fatal(1, "no stated latency at %0d lanes", LANES);
     errors = 0;
     model  = new(LANES);
+    @(negedge clk);
     foreach (names[k]) begin
       string file;
       dump = 0;
