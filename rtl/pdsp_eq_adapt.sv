@@ -50,9 +50,12 @@ module pdsp_eq_adapt
   localparam int CENTRE_TAP = TAPS / 2;
   localparam logic signed [W_W-1:0] W_ONE = W_W'(1 << (W_W - 2));
   localparam int W_MAX = (1 << (W_W - 1)) - 1;
-  localparam logic [15:0] MOVE_POWER = 16'd32768;  // a quarter of |d|^2, an SNR of 6 dB
   localparam logic [15:0] CALM_POWER = 16'd16384;  // an SNR of 9 dB
+  localparam logic [15:0] HIGH_POWER = 16'd20480;  // an SNR of 8 dB
   localparam logic [15:0] MODULUS_POWER = 16'd8192;  // CMA error of a garbled modulus
+  // Longer blocks are cut to this length. With the step per beat fixed, the step per block
+  // grows with the block, and past it the late update makes a clean link unstable.
+  localparam logic [3:0] BLOCK_SHIFT_MAX = 4'd4;
   localparam int BALANCE_W = TAP_W + 8;
 
   // RE-SEED REQUESTS
@@ -301,6 +304,7 @@ module pdsp_eq_adapt
   logic [14:0] count_r;
   logic [3:0] block_shift_r;
   logic [3:0] block_shift;
+  logic [3:0] block_shift_cfg;
   logic first;
   logic last;
   logic [EACC_W-1:0] err_acc_r;
@@ -308,7 +312,9 @@ module pdsp_eq_adapt
   logic block_dd_r;  // every beat of the block so far had DD errors
 
   assign first = (count_r == '0);
-  assign block_shift = first ? i_cfg.block_shift : block_shift_r;
+  assign block_shift_cfg = (i_cfg.block_shift > BLOCK_SHIFT_MAX) ? BLOCK_SHIFT_MAX
+      : i_cfg.block_shift;
+  assign block_shift = first ? block_shift_cfg : block_shift_r;
   assign last = ({1'b0, count_r} == (16'(1) << block_shift) - 16'(1));
 
   always_ff @(posedge i_clk) begin
@@ -317,7 +323,7 @@ module pdsp_eq_adapt
     end else if (v5_r) begin
       count_r <= last ? '0 : count_r + 15'(1);
     end
-    if (v5_r && first) block_shift_r <= i_cfg.block_shift;
+    if (v5_r && first) block_shift_r <= block_shift_cfg;
     if (v5_r) err_acc_r <= first ? EACC_W'(err_sum) : err_acc_r + EACC_W'(err_sum);
     if (v5_r) mod_acc_r <= first ? EACC_W'(mod_sum) : mod_acc_r + EACC_W'(mod_sum);
     if (v5_r) block_dd_r <= (first || block_dd_r) && dd5_r;
@@ -333,10 +339,9 @@ module pdsp_eq_adapt
   logic [EACC_W-1:0] err_mean;
   logic [EACC_W-1:0] mod_mean;
 
-  function automatic logic [5:0] step_of(input logic [3:0] shift, input logic [4:0] mu);
-    logic [5:0] raw;
-    raw = 6'(shift) + 6'(mu);
-    return (raw > 6'd8) ? raw - 6'd8 : 6'd0;
+  // G sums the block, so a shift that leaves out block_shift keeps the step per beat fixed.
+  function automatic logic [5:0] step_of(input logic [4:0] mu);
+    return (mu > 5'd7) ? 6'(mu - 5'd7) : 6'd0;
   endfunction
 
   // Both steps are registered a clock ahead, so that the configuration port and the mode
@@ -346,8 +351,8 @@ module pdsp_eq_adapt
     else last6_r <= v5_r && last && !reseed;
     shift6_r   <= block_shift;
     tag6_r     <= tag5_r;
-    step_cma_r <= step_of(block_shift, i_cfg.mu_cma_shift);
-    step_dd_r  <= step_of(block_shift, i_cfg.mu_dd_shift);
+    step_cma_r <= step_of(i_cfg.mu_cma_shift);
+    step_dd_r  <= step_of(i_cfg.mu_dd_shift);
   end
 
   assign step_shift = dd_r ? step_dd_r : step_cma_r;
@@ -554,14 +559,25 @@ module pdsp_eq_adapt
   // by two the other way, then back, one trial per two blocks of new beats, and the
   // cycle repeats while the error stays high. Before the calm blocks DD may still be
   // pulling in the phase, so nothing moves.
+  // The high level is 2.5 times the noise of calm blocks and at least HIGH_POWER. A fixed
+  // level that is safe on a 10 dB link misses many garbled blocks of a clean link, which
+  // can read as low as 22,000 after an oscillator step.
   logic [3:0] move_calm_r;
   logic move_ready_r;
   logic move_armed_r;
   logic [1:0] move_trial_r;
   logic move_right_r;
   logic move_high;
+  logic [15:0] move_noise_r;  // smoothed err_power of calm DD blocks
+  logic [16:0] move_noise_diff;
+  logic [17:0] move_level;
+  logic move_calm;
 
-  assign move_high = err_power > MOVE_POWER && mod_power > MODULUS_POWER;
+  assign move_calm = check_dd && err_power < CALM_POWER;
+  assign move_noise_diff = {1'b0, err_power} - {1'b0, move_noise_r};
+  assign move_level = {1'b0, move_noise_r, 1'b0} + 18'(move_noise_r >> 1);
+  assign move_high = 18'(err_power) > move_level && err_power > HIGH_POWER
+      && mod_power > MODULUS_POWER;
   assign move = check_valid && !i_freeze && !diverge && !i_restart && check_dd && move_high
       && move_ready_r && move_armed_r;
 
@@ -581,8 +597,12 @@ module pdsp_eq_adapt
       move_armed_r <= 1'b0;
       move_trial_r <= '0;
       move_right_r <= 1'b0;
+      move_noise_r <= CALM_POWER;
     end else if (check_valid && !i_freeze) begin
-      if (!check_dd || err_power >= CALM_POWER) move_calm_r <= '0;
+      if (move_calm) begin
+        move_noise_r <= 16'($signed({1'b0, move_noise_r}) + ($signed(move_noise_diff) >>> 4));
+      end
+      if (!move_calm) move_calm_r <= '0;
       else if (move_calm_r != '1) move_calm_r <= move_calm_r + 4'd1;
       if (!check_dd) move_ready_r <= 1'b0;
       else if (move_calm_r == '1 && err_power < CALM_POWER) move_ready_r <= 1'b1;

@@ -154,8 +154,8 @@ once, in beat order. For the update lane with output symbol ``k`` and errors
    g_yx(n) = e_y·conj(x(2k+1−n)),  g_yy(n) = e_y·conj(y(2k+1−n))
 
 summed exactly over the U update lanes of the beat. A block is ``2^b``
-consecutive gradient beats, with ``b = block_shift`` latched at the start of the
-block. The block sum ``G`` of every tap is exact (42 bits). The block's error
+consecutive gradient beats, with ``b = min(block_shift, 4)`` latched at the start
+of the block. The block sum ``G`` of every tap is exact (42 bits). The block's error
 power is
 
    err_power = sat\ :sub:`16`\ ( Σ \|e\|² >> (b + ⌈log2 U⌉ + 1) )
@@ -170,16 +170,17 @@ Internally every tap component is held as a 24-bit value ``W`` in Q2.22, and the
 filter uses ``w = W >> 8`` (truncation toward minus infinity). At the end of
 each block, unless ``i_freeze`` is high, every tap is written once:
 
-   s = max(0, b + μ − 8),  μ = ``mu_cma_shift`` in CMA mode, ``mu_dd_shift`` in DD mode
+   s = max(0, μ − 7),  μ = ``mu_cma_shift`` in CMA mode, ``mu_dd_shift`` in DD mode
 
    Δ = sat\ :sub:`24`\ ( round(G / 2^s) )
 
    W ← sat\ :sub:`24`\ ( W − Δ − (W >> leak_shift) )
 
 where the leakage term is zero when ``leak_shift`` is 0. Because ``G`` is a sum
-over the block, the step per beat does not depend on ``block_shift``. The loop
-delay is about 32 beats, so the step is bounded by that delay rather than by the
-block length.
+over the block and ``s`` leaves out ``b``, the step per beat does not depend on
+``block_shift``, and the step per block grows as 2^b. With the update landing up
+to 32 clocks after the block, long blocks then make the loop unstable, so ``b``
+stops at 4 (16 beats).
 
 Centre-spike taps are ``W`` = 2\ :sup:`22` at index ⌊N/2⌋ of XX and YY and zero
 elsewhere. They are loaded at reset, while ``i_restart`` is high and on a
@@ -289,12 +290,20 @@ samples. The move rule shifts every tap of the four filters by whole positions
 until the error falls again. It looks only at DD blocks, blocks whose every
 gradient beat had its error formed in DD mode. For each block it also forms
 ``mod_power``, the same sum as ``err_power`` taken over the CMA errors ``e_CMA`` of
-the block's update lanes, which every beat has in either mode. With fixed levels:
+the block's update lanes, which every beat has in either mode. The levels are:
 
 * a block is calm when ``err_power`` is below 16,384 (an SNR of 9 dB against
   ``|d̂|²``),
-* a block is high when ``err_power`` is above 32,768 (a quarter of ``|d̂|²``, an
-  SNR of 6 dB) and ``mod_power`` is above 8,192.
+* a block is high when ``err_power`` is above 20,480 (an SNR of 8 dB) and above
+  ``2·P_n + ⌊P_n/2⌋``, and ``mod_power`` is above 8,192.
+
+``P_n`` is the noise level of calm DD blocks. It is 16,384 after reset and after
+a restart, and at the end of every calm DD block it becomes
+``P_n + ((err_power − P_n) >> 4)``, after the block has been judged against the
+level of the old ``P_n``. The high level is therefore about 2.5 times the noise,
+about 32,000 on a 10 dB link. On a clean link it is 20,480, so that blocks
+sampled between symbols are taken as high even after LMS has pulled their error
+well below a quarter of ``|d̂|²``.
 
 Outputs sampled between symbols lose their constant modulus, so ``mod_power``
 rises from about 2,000 at 16 dB to 15,000 or more. A wrong carrier phase leaves
@@ -368,10 +377,11 @@ Configuration
      - meaning
      - typical
    * - ``mu_cma_shift``, ``mu_dd_shift``
-     - step μ of the tap update
+     - step μ of the tap update. A step per beat above that of the reset values
+       (``mu_cma_shift`` 8, ``mu_dd_shift`` 9) is not supported.
      - 8, 9
    * - ``block_shift``
-     - 2^b gradient beats per block
+     - 2^b gradient beats per block, with ``b = min(block_shift, 4)``
      - 1
    * - ``leak_shift``
      - leakage 2^−L per block, 0 off
@@ -474,7 +484,8 @@ in a row). Every case checks:
 - the SNR of each output over the last 40% of the run against the known symbols,
   which must be within 0.3 dB of the model's, and distinct transmit
   polarizations on the two outputs in every 4,096-symbol segment from the lock
-  point on.
+  point on,
+- no tap move in a case whose input does not move.
 
 .. list-table::
    :header-rows: 1
@@ -498,7 +509,7 @@ in a row). Every case checks:
      - ``i_dd`` rises late, falls and rises again, and the mode must follow
        within 150 clocks
    * - ``latency``
-     - one beat per block, a restart and a frozen stretch
+     - one beat per block at the reset steps, a restart and a frozen stretch
    * - ``reset``
      - two resets and a restart under traffic, with an input beat in the first
        clock after each reset
@@ -510,8 +521,22 @@ in a row). Every case checks:
    * - ``move``
      - the input moves 3 samples earlier at beat 1,200 and 3 samples later at
        beat 1,800, in DD mode, and each jump must be followed by a tap move within
-       64 clocks and by no high block later than 160 clocks after it (segments
-       checked from 50% of the run)
+       64 clocks and by no block with ``err_power`` above 32,768 later than 160
+       clocks after it (segments checked from 50% of the run)
+   * - ``move_fraction``
+     - no noise, and the input moves 2.6 samples earlier at beat 1,200 and 2.6
+       samples later at beat 1,700, so the output is sampled 0.3 symbols off
+       centre, and each jump must be followed by a tap move within 64 clocks
+       (segments checked from 60% of the run)
+   * - ``blockshift``
+     - ``block_shift`` goes from 1 to 0 at beat 1,500, then to 4, 7 and 15 every
+       800 beats, at the reset steps, and no output symbol may be decided wrong
+       from beat 1,500 on
+   * - ``blockshift_clean``
+     - ``blockshift`` without noise
+   * - ``noise10``
+     - Es/N0 of 10 dB and rotation at 100 krad/s over 12,000 beats, segments
+       checked from 25% of the run
    * - ``lanes80``
      - 80 lanes, rotation at 100 krad/s
    * - ``lanes4``
@@ -523,8 +548,14 @@ lane, and every output beat must carry exactly the mark that the rule under
 Filter gives, or none. It checked 1,393 marks in ``make test``.
 
 Results of ``make test`` and ``make regress`` (the lines ``eq_adapt``,
-``eq_move``, ``eq_lanes80`` and ``eq_lanes4``). In ``move`` the first tap move
-came 49 and 50 clocks after the two jumps, and no block was high after it.
+``eq_move``, ``eq_move_fraction``, ``eq_lanes80``, ``eq_lanes4``, ``eq_block``,
+``eq_block80``, ``eq_block_clean`` and ``eq_noise10``). In ``move`` the first tap move came 49
+and 50 clocks after the two jumps, and no block was above 32,768 after it. In
+``move_fraction`` it came 58 and 50 clocks after the jumps, but after the first
+jump the trials went on for about 230 clocks and the RTL ended 5.1 and 1.1 dB
+below the model, so the case fails. ``blockshift_clean`` fails by 0.4 dB against
+the model with no wrong decision, and the cause is not known. Both lines are
+marked as known failures.
 
 .. list-table::
    :header-rows: 1
@@ -576,6 +607,26 @@ came 49 and 50 clocks after the two jumps, and no block was high after it.
    * - ``move``
      - 15.48, 15.57 dB
      - 15.45, 15.53 dB
+     - 30 clocks
+   * - ``move_fraction``
+     - 28.84, 32.53 dB
+     - 33.94, 33.59 dB
+     - 30 clocks
+   * - ``blockshift``
+     - 15.42, 15.38 dB
+     - 15.28, 15.16 dB
+     - 30 clocks
+   * - ``blockshift`` at 80 lanes
+     - 15.38, 15.39 dB
+     - 15.31, 15.26 dB
+     - 30 clocks
+   * - ``blockshift_clean``
+     - 33.64, 33.63 dB
+     - 34.05, 34.08 dB
+     - 30 clocks
+   * - ``noise10``
+     - 9.61, 9.63 dB
+     - 9.51, 9.49 dB
      - 30 clocks
 
 These runs measure the equalizer alone. The penalty under rotation with DGD

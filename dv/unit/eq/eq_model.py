@@ -21,11 +21,13 @@ INPUT_RMS = 64.0  # per component at the equalizer input
 TAPS = 15
 CENTRE = TAPS // 2
 MODEL_DELAY = 32  # beats from the last beat of a block to the first beat with its taps
-MOVE_POWER = 32768  # DD error power above which the taps are moved
 MOVE_STEPS = (1, -2, 1)  # trials, towards the lighter side first
 CALM_POWER = 16384  # DD error power of a calm block
+HIGH_POWER = 20480  # DD error power of a high block at least
 MODULUS_POWER = 8192  # CMA error power above which the modulus is garbled
 MOVE_CALM = 16  # calm blocks in a row before a move may happen
+MOVE_NOISE_GAIN = 2.5  # a high block is this far above the noise level of calm blocks
+BLOCK_SHIFT_MAX = 4  # longer blocks are cut to 2^4 beats
 
 # Channel, run length and events per case, at 16 lanes unless the case names another. Events
 # are (beat, kind, value). The model follows restart, reset, freeze, dd and pol_same
@@ -41,9 +43,9 @@ CASES = {
                             (1700, "tap_limit", 1000), (1800, "tap_limit", 16384)]),
     "ddswitch": dict(beats=4000, rotation=0.0, dgd_ps=50.0,
                      events=[(1500, "dd", 1), (2200, "dd", 0), (2300, "dd", 1)]),
-    "latency": dict(beats=2400, rotation=0.0, dgd_ps=50.0, block_shift=0, mu_cma_shift=9,
-                    mu_dd_shift=10, events=[(200, "restart", 1), (600, "dd", 1),
-                                            (1600, "freeze", 1), (1700, "freeze", 0)]),
+    "latency": dict(beats=2400, rotation=0.0, dgd_ps=50.0, block_shift=0,
+                    events=[(200, "restart", 1), (600, "dd", 1), (1600, "freeze", 1),
+                            (1700, "freeze", 0)]),
     "reset": dict(beats=4000, rotation=0.0, dgd_ps=50.0,
                   events=[(500, "reset", 5), (900, "reset", 1), (1100, "restart", 1),
                           (1300, "dd", 1)]),
@@ -51,8 +53,18 @@ CASES = {
     "lanes4": dict(beats=5000, rotation=1e5, dgd_ps=50.0, events=[(1500, "dd", 1)]),
     "leak": dict(beats=3000, rotation=0.0, dgd_ps=50.0, leak_shift=10, div_blocks=0,
                  score_end=0.95, events=[(600, "dd", 1), (2900, "mu", 31), (2900, "leak", 3)]),
+    "blockshift": dict(beats=5500, rotation=0.0, dgd_ps=50.0, clean_from=1500,
+                       events=[(600, "dd", 1), (1500, "block", 0), (2300, "block", 4),
+                               (3100, "block", 7), (3900, "block", 15)]),
+    "blockshift_clean": dict(beats=5500, rotation=0.0, dgd_ps=50.0, esn0=None, clean_from=1500,
+                             events=[(600, "dd", 1), (1500, "block", 0), (2300, "block", 4),
+                                     (3100, "block", 7), (3900, "block", 15)]),
     "move": dict(beats=4000, rotation=0.0, dgd_ps=50.0, segment_start=0.5,
                  events=[(600, "dd", 1), (1200, "move", -3), (1800, "move", 3)]),
+    "move_fraction": dict(beats=4000, rotation=0.0, dgd_ps=50.0, esn0=None, segment_start=0.6,
+                          events=[(600, "dd", 1), (1200, "shift", -260), (1700, "shift", 260)]),
+    "noise10": dict(beats=12000, rotation=1e5, dgd_ps=50.0, esn0=10.0, segment_start=0.25,
+                    events=[(1500, "dd", 1)]),
 }
 
 CONFIG = dict(mu_cma_shift=8, mu_dd_shift=9, block_shift=1, leak_shift=0,
@@ -108,7 +120,7 @@ def make_channel(case, lanes, seed):
     rx[0] = c * a[0] - s * np.exp(-1j * phi) * a[1]
     rx[1] = s * np.exp(1j * phi) * a[0] + c * a[1]
 
-    sigma2 = 2.0 / 10 ** (esn0 / 10)
+    sigma2 = 0.0 if esn0 is None else 2.0 / 10 ** (esn0 / 10)
     rx += np.sqrt(sigma2 / 2) * (rng.standard_normal(rx.shape) + 1j * rng.standard_normal(rx.shape))
 
     # a move of the signal by whole samples from a beat on, later samples earlier
@@ -119,6 +131,13 @@ def make_channel(case, lanes, seed):
                 rx = np.concatenate([rx[:, :at], rx[:, at - value:], np.zeros((2, -value), complex)], axis=1)
             else:
                 rx = np.concatenate([rx[:, :at], rx[:, at - value:at], rx[:, at:-value]], axis=1)
+
+        elif kind == "shift":
+            # hundredths of a sample, by a delay in the frequency domain
+            at = beat * 2 * lanes
+            f = np.fft.fftfreq(rx.shape[1])
+            moved = np.fft.ifft(np.fft.fft(rx, axis=1) * np.exp(-2j * np.pi * f * value / 100), axis=1)
+            rx = np.concatenate([rx[:, :at], moved[:, at:]], axis=1)
 
     # scale to the input level of a full-power signal and quantize to 10 bits
     scale = INPUT_RMS / np.sqrt(np.mean(np.abs(tx[0]) ** 2) / 2 + sigma2 / 2)
@@ -155,6 +174,8 @@ class Model:
         self.move_armed = False
         self.move_trial = 0
         self.move_right = True
+        self.move_noise = CALM_POWER
+        self.block = 1
 
     def reseed_all(self):
         self.w = np.zeros((4, TAPS), complex)
@@ -205,6 +226,7 @@ class Model:
             self.move_ready = False
             self.move_armed = False
             self.move_trial = 0
+            self.move_noise = CALM_POWER
             self.reseed_all()
         elif kind == "dd":
             self.dd_allowed = bool(value)
@@ -218,6 +240,8 @@ class Model:
             self.cfg["tap_limit"] = value
         elif kind == "leak":
             self.cfg["leak_shift"] = value
+        elif kind == "block":
+            self.cfg["block_shift"] = value
         elif kind == "mu":
             self.cfg["mu_cma_shift"] = value
             self.cfg["mu_dd_shift"] = value
@@ -243,13 +267,15 @@ class Model:
         self.acc[1] += ex @ vy
         self.acc[2] += ey @ vx
         self.acc[3] += ey @ vy
+        if self.count == 0:
+            self.block = min(self.cfg["block_shift"], BLOCK_SHIFT_MAX)
         self.err_acc += np.sum(np.abs(ex) ** 2 + np.abs(ey) ** 2)
         self.mod_acc += np.sum(np.abs(self.cma_error(ox[sel])) ** 2 + np.abs(self.cma_error(oy[sel])) ** 2)
         self.count += 1
-        b = self.cfg["block_shift"]
+        b = self.block
         if self.count == 1 << b:
             mu = self.cfg["mu_dd_shift"] if self.dd else self.cfg["mu_cma_shift"]
-            shift = b + mu - 8
+            shift = mu - 7
             lanes_log = int(np.ceil(np.log2(self.update_lanes))) if self.update_lanes > 1 else 0
             err_power = self.err_acc / 2 ** (b + lanes_log + 1)
             mod_power = self.mod_acc / 2 ** (b + lanes_log + 1)
@@ -287,6 +313,7 @@ class Model:
             self.move_ready = False
             self.move_armed = False
             self.move_trial = 0
+            self.move_noise = CALM_POWER
             self.reseed_all()
             return
         self.over = self.over + 1 if over else 0
@@ -304,8 +331,12 @@ class Model:
 
     def move(self, err_power, dd_errors, mod_power):
         """Moves every filter by whole taps while DD blocks stay far above the noise."""
-        high = min(err_power, 65535) > MOVE_POWER and min(mod_power, 65535) > MODULUS_POWER
-        if not dd_errors or min(err_power, 65535) >= CALM_POWER:
+        err_power = min(err_power, 65535)
+        level = max(HIGH_POWER, MOVE_NOISE_GAIN * self.move_noise)
+        high = err_power > level and min(mod_power, 65535) > MODULUS_POWER
+        if dd_errors and err_power < CALM_POWER:
+            self.move_noise += (err_power - self.move_noise) / 16
+        if not dd_errors or err_power >= CALM_POWER:
             self.move_calm = 0
         elif self.move_calm < MOVE_CALM - 1:
             self.move_calm += 1
@@ -369,6 +400,17 @@ def snr_db(y, s):
     return 10 * np.log10(abs(gain) ** 2 * np.mean(np.abs(s) ** 2) / np.mean(np.abs(noise) ** 2))
 
 
+def symbol_errors(out, sym, begin, end):
+    """Wrong hard decisions of both outputs over [begin, end), after their gain and phase."""
+    errors = 0
+    for pol in range(2):
+        _, src, lag, _ = identify(out[pol], sym, begin, end)
+        s = sym[src, begin - lag: end - lag]
+        y = out[pol, begin:end] * np.conj(np.vdot(s, out[pol, begin:end]))
+        errors += int(np.sum(np.sign(y.real) != s.real) + np.sum(np.sign(y.imag) != s.imag))
+    return errors
+
+
 def score(out, sym, start, seg_start, segment, n):
     """SNR of each output over [start, n), and the source of every segment in [seg_start, n)."""
     result = {"snr": [], "src": [], "lag": [], "segments": []}
@@ -427,10 +469,12 @@ def main():
         res["singular_events"] = model.singular_events
         res["diverged_events"] = model.diverged_events
         res["move_events"] = model.move_events
+        if "clean_from" in p:
+            res["errors"] = symbol_errors(out, sym, p["clean_from"] * args.lanes, int(out.shape[1] * score_end))
         (d / "model.json").write_text(json.dumps(res))
         print(f"model {args.case}: snr {res['snr'][0]:.2f} {res['snr'][1]:.2f} dB, sources {res['src']}, "
               f"singular {model.singular_events}, diverged {model.diverged_events}, "
-              f"moves {model.move_events}")
+              f"moves {model.move_events}, wrong decisions {res.get('errors', '-')}")
         return 0
 
     sym = np.load(d / "symbols.npy")
@@ -449,6 +493,12 @@ def main():
         if res["snr"][pol] < model["snr"][pol] - args.bound:
             print(f"FAIL output {pol} SNR {res['snr'][pol]:.2f} dB below model {model['snr'][pol]:.2f} dB "
                   f"less {args.bound} dB")
+            ok = False
+    if "clean_from" in p:
+        errors = symbol_errors(out, sym, p["clean_from"] * args.lanes, int(n * score_end))
+        print(f"wrong decisions from beat {p['clean_from']}: rtl {errors}, model {model['errors']}")
+        if errors != 0:
+            print("FAIL wrong decisions on a clean channel")
             ok = False
     for i, seg in enumerate(res["segments"]):
         if seg[0][0] == seg[1][0] or seg[0][1] < 0.9 or seg[1][1] < 0.9:

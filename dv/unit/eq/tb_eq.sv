@@ -9,10 +9,11 @@ module tb_eq;
   localparam int FILTER_LATENCY = 6;
   localparam int UPDATE_BUDGET = 32;
   localparam int DD_SETTLE = 150;  // clocks for a mode change to show in the status
-  localparam int MOVE_POWER = 32768;
+  localparam int RECOVER_POWER = 32768;  // err_power of a block not yet recovered
   localparam int MOVE_STEPS[4] = '{1, -1, 2, -2};
   localparam int MOVE_TIME = 64;  // clocks from a moved input to the first tap move
   localparam int RECOVER_TIME = 160;  // clocks from a moved input to the last high block
+  localparam int BLOCK_SHIFT_MAX = 4;  // longer blocks are cut to this
 
   // DUT
   logic clk = 1'b0;
@@ -242,6 +243,7 @@ module tb_eq;
   bit log_diverged[$];
   bit log_singular[$];
   bit log_move[$];
+  int log_block_shift[$];
   tap_t [3:0][TAPS-1:0] taps_last;
 
   // STIMULUS STATE
@@ -369,10 +371,11 @@ module tb_eq;
           cfg.leak_shift = 5'(value);
           leak_energy = int'(status.tap_energy);
         end
-        "move": begin
+        "move", "shift": begin
           jump_cycles.push_back(cycle);
           move_first = 1'b1;
         end
+        "block":   cfg.block_shift = 4'(value);
         "mu": begin
           cfg.mu_cma_shift = 5'(value);
           cfg.mu_dd_shift  = 5'(value);
@@ -489,6 +492,7 @@ module tb_eq;
       log_diverged.delete();
       log_singular.delete();
       log_move.delete();
+      log_block_shift.delete();
     end
 
     if (running && cycle >= max_cycles) $fatal(1, "cycle watchdog at %0d clocks", cycle);
@@ -508,7 +512,7 @@ module tb_eq;
     // A tap move has no status pulse, so the rule's own signal is read.
     log_move.push_back(dut.u_adapt.move);
     if (dut.u_adapt.move) move_pulses.push_back(cycle);
-    if (dut.u_adapt.check_valid && int'(dut.u_adapt.err_power) > MOVE_POWER)
+    if (dut.u_adapt.check_valid && int'(dut.u_adapt.err_power) > RECOVER_POWER)
       high_cycles.push_back(cycle);
     if (status.diverged) begin
       diverged_pulses.push_back(cycle);
@@ -644,6 +648,7 @@ module tb_eq;
     log_restart.push_back(restart);
     log_freeze.push_back(freeze);
     log_next_tag.push_back(next_tag);
+    log_block_shift.push_back(int'(cfg.block_shift));
     log_in_valid.push_back(in_valid && rst_n);
     if (in_valid && rst_n) begin
       pending_t beat;
@@ -734,7 +739,10 @@ module tb_eq;
 
       if (accum_q.size() > 0 && accum_q[0].accepted == t - 5) begin
         grad_t beat = accum_q.pop_front();
-        if (count == 0) block_len = 1 << cfg.block_shift;
+        if (count == 0) begin
+          int shift = log_block_shift[t];
+          block_len = 1 << ((shift > BLOCK_SHIFT_MAX) ? BLOCK_SHIFT_MAX : shift);
+        end
         if (count == block_len - 1) begin
           write_q.push_back(beat);
           count = 0;
@@ -841,7 +849,7 @@ module tb_eq;
           fail("taps did not leak away");
         end
       end
-      "move": begin
+      "move", "move_fraction": begin
         // Every jump is followed by a move, and blocks stay below the move level soon after.
         foreach (jump_cycles[j]) begin
           int first_move = -1;
@@ -862,9 +870,11 @@ module tb_eq;
             fail($sformatf(
                  "no tap move within %0d clocks of the jump at clock %0d", MOVE_TIME, jump_cycles[j]
                  ));
-          if (last_high - jump_cycles[j] > RECOVER_TIME)
+          // The trials cannot take out a fraction of a sample, which LMS does slowly.
+          if (case_name == "move" && last_high - jump_cycles[j] > RECOVER_TIME)
             fail($sformatf(
-                 "block above the move level %0d clocks after the jump at clock %0d",
+                 "block above %0d error power %0d clocks after the jump at clock %0d",
+                 RECOVER_POWER,
                  last_high - jump_cycles[j],
                  jump_cycles[j]
                  ));
@@ -873,6 +883,12 @@ module tb_eq;
       end
       default: ;
     endcase
+    if (jump_cycles.size() == 0 && move_pulses.size() != 0)
+      fail($sformatf(
+           "%0d tap moves without a moved input, the first at clock %0d",
+           move_pulses.size(),
+           move_pulses[0]
+           ));
 
     rc = $system($sformatf("%s score --case %s --lanes %0d --dir %s", model_cmd, case_name, LANES,
                            case_name));
