@@ -205,7 +205,8 @@ module pdsp_mon
   logic window_end;
   logic signed [AMP_W+1:0] amplitude_next;
 
-  assign window_end = evm_sum_valid && (window_count_r == (32'd1 << i_cfg.accum_shift) - 32'd1);
+  // A commit may shorten the window below the count already reached, which then ends it.
+  assign window_end = evm_sum_valid && (window_count_r >= (32'd1 << i_cfg.accum_shift) - 32'd1);
   assign amplitude_next = $signed({2'b00, amplitude_r}) + (AMP_W + 2)'(dev_sum >>> AMP_SHIFT);
 
   function automatic logic [31:0] saturate_report(input logic [ACC_W-1:0] value);

@@ -46,6 +46,13 @@ saturated to 32 bits, and the accumulators restart. Software forms the EVM SNR a
 ``sig_power / err_power``. The first windows after a reset are taken while A is
 still settling and read low.
 
+A window ends with the first valid beat that brings its count to 2^``accum_shift``
+or more. The beat that reaches the monitor in clock t is judged against the
+``accum_shift`` of clock t + 6, when its sums reach the accumulators. When a commit
+lowers ``accum_shift`` below the count of the window in progress, that window
+therefore ends with the next valid beat, and the windows after it have the new
+length. A raised ``accum_shift`` lengthens the window in progress.
+
 Tap moments
 ~~~~~~~~~~~
 

@@ -130,8 +130,11 @@ module tb_mon;
 
   // EVM ARITHMETIC
   // Bit-exact EVM registers from the monitor section's arithmetic, with the amplitude
-  // update seen by the beats that arrive five clocks or more after its own beat.
+  // update seen by the beats that arrive five clocks or more after its own beat, and the
+  // window length read six clocks after the beat.
   localparam int AMP_UPDATE_DELAY = 5;
+  localparam int WINDOW_DELAY = 6;
+  localparam int REPORT_LATENCY = 3;  // clocks from the window end to the register
   localparam int AMP_SHIFT = $clog2(SYMBOLS) + 4;
   longint amplitude_model;
   longint err_acc_model, sig_acc_model;
@@ -139,10 +142,13 @@ module tb_mon;
   int clock_count;
   int update_clock[$];
   longint update_step[$];
+  int beat_clock[$];
+  longint beat_err[$], beat_sig[$];
   longint expected_err[$], expected_sig[$];
-  int check_clock[$];
+  int expected_clock[$];
   int evm_windows_checked;
   int evm_mismatches;
+  logic [31:0] err_power_last, sig_power_last;
 
   function automatic longint report_of(input longint accumulator);
     longint shifted;
@@ -159,7 +165,10 @@ module tb_mon;
       window_beats_model = 0;
       update_clock.delete();
       update_step.delete();
-      check_clock.delete();
+      beat_clock.delete();
+      beat_err.delete();
+      beat_sig.delete();
+      expected_clock.delete();
       expected_err.delete();
       expected_sig.delete();
     end else begin
@@ -171,8 +180,10 @@ module tb_mon;
       end
 
       if (cpe_valid) begin
-        longint error_sum;
+        longint error_sum, err_sum, sig_sum;
         error_sum = 0;
+        err_sum   = 0;
+        sig_sum   = 0;
         for (int index = 0; index < SYMBOLS; index++) begin
           cpe_sym_t symbol;
           int delta, cosine, sine;
@@ -188,44 +199,98 @@ module tb_mon;
           if (delta < 0) quadrature = -quadrature;
           error = in_phase - amplitude_model;
           error_sum += error;
-          err_acc_model += ((error * error + quadrature * quadrature) >>> 8) & 64'hFF_FFFF;
-          sig_acc_model += ((in_phase * in_phase + quadrature * quadrature) >>> 8) & 64'hFF_FFFF;
+          err_sum += ((error * error + quadrature * quadrature) >>> 8) & 64'hFF_FFFF;
+          sig_sum += ((in_phase * in_phase + quadrature * quadrature) >>> 8) & 64'hFF_FFFF;
         end
         update_clock.push_back(clock_count + AMP_UPDATE_DELAY);
         update_step.push_back(error_sum >>> AMP_SHIFT);
+        beat_clock.push_back(clock_count + WINDOW_DELAY);
+        beat_err.push_back(err_sum);
+        beat_sig.push_back(sig_sum);
+      end
 
+      // window end, with the length in force when the beat's sums arrive
+      while (beat_clock.size() > 0 && beat_clock[0] <= clock_count) begin
+        void'(beat_clock.pop_front());
+        err_acc_model += beat_err.pop_front();
+        sig_acc_model += beat_sig.pop_front();
         window_beats_model++;
-        if (window_beats_model == (1 << cfg.accum_shift)) begin
+        if (window_beats_model >= (1 << cfg.accum_shift)) begin
           expected_err.push_back(report_of(err_acc_model));
           expected_sig.push_back(report_of(sig_acc_model));
-          check_clock.push_back(clock_count + 12);
+          expected_clock.push_back(clock_count);
           err_acc_model = 0;
           sig_acc_model = 0;
           window_beats_model = 0;
         end
       end
 
-      if (check_clock.size() > 0 && check_clock[0] == clock_count) begin
-        longint want_err, want_sig;
-        void'(check_clock.pop_front());
-        want_err = expected_err.pop_front();
-        want_sig = expected_sig.pop_front();
-        evm_windows_checked++;
-        if (longint'(mon.err_power) != want_err || longint'(mon.sig_power) != want_sig) begin
+      // Each window of the model must show in the registers within the latency, and the
+      // registers may not change otherwise. Short windows can repeat a value, so a
+      // report is matched by value rather than by a change.
+      begin
+        bit matched, changed;
+        matched = 1'b0;
+        changed = mon.err_power != err_power_last || mon.sig_power != sig_power_last;
+        if (expected_clock.size() > 0 && clock_count > expected_clock[0]) begin
+          if (longint'(mon.err_power) == expected_err[0] &&
+              longint'(mon.sig_power) == expected_sig[0]) begin
+            matched = 1'b1;
+            evm_windows_checked++;
+          end else if (clock_count - expected_clock[0] >= REPORT_LATENCY) begin
+            evm_mismatches++;
+            if (evm_mismatches <= 5)
+              $error(
+                  "EVM window ended at clock %0d: err_power %0d sig_power %0d, expected %0d and %0d",
+                  expected_clock[0],
+                  mon.err_power,
+                  mon.sig_power,
+                  expected_err[0],
+                  expected_sig[0]
+              );
+            matched = 1'b1;
+          end
+          if (matched) begin
+            void'(expected_clock.pop_front());
+            void'(expected_err.pop_front());
+            void'(expected_sig.pop_front());
+          end
+        end
+        if (changed && !matched) begin
           evm_mismatches++;
           if (evm_mismatches <= 5)
-            $error(
-                "EVM window %0d: err_power %0d sig_power %0d, expected %0d and %0d",
-                evm_windows_checked,
-                mon.err_power,
-                mon.sig_power,
-                want_err,
-                want_sig
-            );
+            $error("EVM registers changed at clock %0d with no window ended", clock_count);
         end
       end
     end
+    err_power_last = rst_n ? mon.err_power : '0;
+    sig_power_last = rst_n ? mon.sig_power : '0;
   end
+
+  // Windows shortened and lengthened while beats arrive, as a commit of MON_CTRL does
+  task automatic check_window_change();
+    int checked_before, windows;
+    checked_before  = evm_windows_checked;
+    cfg.accum_shift = 5'd7;
+    for (int beat = 0; beat < 500; beat++) begin
+      @(negedge clk);
+      if (beat == 200) cfg.accum_shift = 5'd4;
+      if (beat == 350) cfg.accum_shift = 5'd6;
+      cpe_valid = (beat % 4 != 3);
+      for (int lane = 0; lane < LANES; lane++) begin
+        cpe_x[lane] = cpe_symbol(1000 + $urandom_range(40) - 20, $urandom_range(80) - 40);
+        cpe_y[lane] = cpe_symbol(1000 + $urandom_range(40) - 20, $urandom_range(80) - 40);
+      end
+    end
+    @(negedge clk);
+    cpe_valid = 1'b0;
+    repeat (20) @(negedge clk);
+    windows = evm_windows_checked - checked_before;
+    $display("window change: %0d windows reported", windows);
+    // 150 valid beats at 128, then 112 at 16 starting from a count of 22, then 113 at 64
+    check(windows >= 9, $sformatf("window change: %0d windows, expected at least 9", windows));
+    check(expected_clock.size() == 0, "every window after the change reported");
+  endtask
 
   // TAP MOMENTS
   task automatic check_moments();
@@ -413,6 +478,7 @@ module tb_mon;
   // TEST
   initial begin
     real measured, expected;
+    string test_name;
     cfg = '0;
     cfg.accum_shift = 5'd4;
     eq_valid = 1'b0;
@@ -436,25 +502,34 @@ module tb_mon;
     rst_n = 1'b1;
 
     foreach (slips_seen[pol]) slips_seen[pol] = 0;
-    for (int spread = 8; spread <= 40; spread += 16) begin
-      run_evm(spread, measured, expected);
-      $display("EVM spread %0d: measured %f, float %f", spread, measured, expected);
-      check(measured > expected * 0.9 && measured < expected * 1.1, $sformatf(
-            "EVM ratio %f within 10%% of %f", measured, expected));
-    end
-    check(evm_windows_checked > 0 && evm_mismatches == 0, $sformatf(
-          "EVM registers exact in %0d of %0d windows",
-          evm_windows_checked - evm_mismatches,
-          evm_windows_checked
-          ));
+    if (!$value$plusargs("test=%s", test_name)) test_name = "all";
 
-    check_moments();
-    check_moments_moving();
-    check_capture();
-    check_counters();
-    for (int pol = 0; pol < 2; pol++) begin
-      check(int'(mon.slips[pol]) == slips_seen[pol], $sformatf(
-            "slips pol %0d: %0d, expected %0d", pol, mon.slips[pol], slips_seen[pol]));
+    if (test_name inside {"all", "evm"}) begin
+      for (int spread = 8; spread <= 40; spread += 16) begin
+        run_evm(spread, measured, expected);
+        $display("EVM spread %0d: measured %f, float %f", spread, measured, expected);
+        check(measured > expected * 0.9 && measured < expected * 1.1, $sformatf(
+              "EVM ratio %f within 10%% of %f", measured, expected));
+      end
+    end
+    if (test_name inside {"all", "window"}) check_window_change();
+    if (test_name inside {"all", "evm", "window"}) begin
+      check(evm_windows_checked > 0 && evm_mismatches == 0, $sformatf(
+            "EVM registers exact in %0d of %0d windows",
+            evm_windows_checked - evm_mismatches,
+            evm_windows_checked
+            ));
+    end
+
+    if (test_name == "all") begin
+      check_moments();
+      check_moments_moving();
+      check_capture();
+      check_counters();
+      for (int pol = 0; pol < 2; pol++) begin
+        check(int'(mon.slips[pol]) == slips_seen[pol], $sformatf(
+              "slips pol %0d: %0d, expected %0d", pol, mon.slips[pol], slips_seen[pol]));
+      end
     end
 
     // Reset in mid-capture clears the counters and the capture state
