@@ -247,6 +247,11 @@ module pdsp_mon
 
   // TAP MOMENTS
   // One tap per clock is visited, so the moments refresh every 4 * TAPS clocks.
+  localparam int TAP_SUM_W = TAP_W + $clog2(TAPS);
+  localparam int RAMP_SUM_W = TAP_W + $clog2(TAPS * (CENTRE + 1)) + 1;
+  localparam int DELAY_W = TAP_SUM_W + RAMP_SUM_W;
+  localparam int LEVEL_W = 2 * TAP_SUM_W;
+
   logic [TAP_INDEX_W-1:0] tap_index_r;
   logic [1:0] tap_filter_r;
   logic [$clog2(TAPS)-1:0] tap_position_r;
@@ -254,17 +259,14 @@ module pdsp_mon
   tap_t tap_r;
   logic [1:0] filter_r;
   logic signed [4:0] offset_r;
+  logic first_r;  // first tap of a filter
+  logic last_r;  // last tap of a filter
   logic [2*TAP_W:0] energy_r;
-  logic [1:0] filter_d_r;
   logic signed [4:0] offset_d_r;
   logic signed [ACC_W-1:0] energy_acc_r;
-  logic signed [ACC_W-1:0] first_x_acc_r;
-  logic signed [ACC_W-1:0] first_y_acc_r;
   logic signed [ACC_W-1:0] second_acc_r;
   logic signed [31:0] cd_num_r;
   logic [31:0] cd_den_r;
-  logic signed [31:0] dgd_num_r;
-  logic [31:0] dgd_den_r;
   logic sweep_end_r;
   logic signed [ACC_W-1:0] weighted;
   logic signed [ACC_W-1:0] weighted_twice;
@@ -293,13 +295,9 @@ module pdsp_mon
       moment_valid_r <= '0;
       sweep_end_r <= 1'b0;
       energy_acc_r <= '0;
-      first_x_acc_r <= '0;
-      first_y_acc_r <= '0;
       second_acc_r <= '0;
       cd_num_r <= '0;
       cd_den_r <= '0;
-      dgd_num_r <= '0;
-      dgd_den_r <= '0;
     end else begin
       tap_index_r <= (tap_index_r == TAP_INDEX_W'(TAP_COUNT - 1)) ? '0 : tap_index_r + 1'b1;
       if (tap_position_r == $clog2(TAPS)'(TAPS - 1)) begin
@@ -314,17 +312,10 @@ module pdsp_mon
       if (sweep_end_r) begin
         cd_num_r <= narrow(second_acc_r);
         cd_den_r <= 32'(narrow(energy_acc_r));
-        dgd_num_r <= narrow(first_x_acc_r - first_y_acc_r);
-        dgd_den_r <= 32'(narrow(energy_acc_r));
         energy_acc_r <= ACC_W'(energy_r);
-        first_x_acc_r <= (filter_d_r inside {2'(FILTER_XX), 2'(FILTER_XY)}) ? weighted : '0;
-        first_y_acc_r <= (filter_d_r inside {2'(FILTER_YX), 2'(FILTER_YY)}) ? weighted : '0;
         second_acc_r <= weighted_twice;
       end else begin
         energy_acc_r <= energy_acc_r + ACC_W'(energy_r);
-        if (filter_d_r inside {2'(FILTER_XX), 2'(FILTER_XY)})
-          first_x_acc_r <= first_x_acc_r + weighted;
-        else first_y_acc_r <= first_y_acc_r + weighted;
         second_acc_r <= second_acc_r + weighted_twice;
       end
     end
@@ -334,9 +325,93 @@ module pdsp_mon
     tap_r <= i_taps[tap_filter_r][tap_position_r];
     filter_r <= tap_filter_r;
     offset_r <= 5'($signed({1'b0, tap_position_r}) - CENTRE);
+    first_r <= (tap_position_r == '0);
     energy_r <= (2 * TAP_W + 1)'(tap_r.re * tap_r.re) + (2 * TAP_W + 1)'(tap_r.im * tap_r.im);
-    filter_d_r <= filter_r;
     offset_d_r <= offset_r;
+  end
+
+  // BAND-CENTRE DELAY
+  // Re(S1 * conj(S0)) and |S0|^2 of each filter, S0 the sum of its taps and S1 the sum
+  // weighted by tap offset. S1 of output Y's filters is negated ahead of the multiply,
+  // which keeps the sign out of the accumulate and report cycle.
+  logic signed [TAP_SUM_W-1:0] tap_sum_re_r;
+  logic signed [TAP_SUM_W-1:0] tap_sum_im_r;
+  logic signed [RAMP_SUM_W-1:0] ramp_sum_re_r;
+  logic signed [RAMP_SUM_W-1:0] ramp_sum_im_r;
+  logic signed [RAMP_SUM_W-1:0] ramp_re;
+  logic signed [RAMP_SUM_W-1:0] ramp_im;
+  logic signed [RAMP_SUM_W-1:0] signed_ramp_re;
+  logic signed [RAMP_SUM_W-1:0] signed_ramp_im;
+  logic filter_done_r;
+  logic [1:0] filter_sum_id_r;
+  logic product_valid_r;
+  logic [1:0] product_filter_r;
+  logic signed [DELAY_W-1:0] delay_re_r;
+  logic signed [DELAY_W-1:0] delay_im_r;
+  logic [LEVEL_W-1:0] level_re_r;
+  logic [LEVEL_W-1:0] level_im_r;
+  logic signed [ACC_W-1:0] delay_acc_r;
+  logic signed [ACC_W-1:0] level_acc_r;
+  logic signed [ACC_W-1:0] delay_next;
+  logic signed [ACC_W-1:0] level_next;
+  logic signed [31:0] dgd_num_r;
+  logic [31:0] dgd_den_r;
+
+  assign ramp_re = RAMP_SUM_W'(offset_r) * RAMP_SUM_W'(tap_r.re);
+  assign ramp_im = RAMP_SUM_W'(offset_r) * RAMP_SUM_W'(tap_r.im);
+  assign signed_ramp_re = (filter_sum_id_r inside {2'(FILTER_YX), 2'(FILTER_YY)}) ?
+      -ramp_sum_re_r : ramp_sum_re_r;
+  assign signed_ramp_im = (filter_sum_id_r inside {2'(FILTER_YX), 2'(FILTER_YY)}) ?
+      -ramp_sum_im_r : ramp_sum_im_r;
+
+  always_ff @(posedge i_clk) begin
+    if (first_r) begin
+      tap_sum_re_r  <= TAP_SUM_W'(tap_r.re);
+      tap_sum_im_r  <= TAP_SUM_W'(tap_r.im);
+      ramp_sum_re_r <= ramp_re;
+      ramp_sum_im_r <= ramp_im;
+    end else begin
+      tap_sum_re_r  <= tap_sum_re_r + TAP_SUM_W'(tap_r.re);
+      tap_sum_im_r  <= tap_sum_im_r + TAP_SUM_W'(tap_r.im);
+      ramp_sum_re_r <= ramp_sum_re_r + ramp_re;
+      ramp_sum_im_r <= ramp_sum_im_r + ramp_im;
+    end
+    filter_sum_id_r <= filter_r;
+
+    delay_re_r <= DELAY_W'(signed_ramp_re) * DELAY_W'(tap_sum_re_r);
+    delay_im_r <= DELAY_W'(signed_ramp_im) * DELAY_W'(tap_sum_im_r);
+    level_re_r <= LEVEL_W'(tap_sum_re_r * tap_sum_re_r);
+    level_im_r <= LEVEL_W'(tap_sum_im_r * tap_sum_im_r);
+    product_filter_r <= filter_sum_id_r;
+  end
+
+  assign delay_next = ((product_filter_r == 2'(FILTER_XX)) ? '0 : delay_acc_r) +
+      ACC_W'(delay_re_r) + ACC_W'(delay_im_r);
+  assign level_next = ((product_filter_r == 2'(FILTER_XX)) ? '0 : level_acc_r) +
+      ACC_W'(level_re_r) + ACC_W'(level_im_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      last_r <= 1'b0;
+      filter_done_r <= 1'b0;
+      product_valid_r <= 1'b0;
+      delay_acc_r <= '0;
+      level_acc_r <= '0;
+      dgd_num_r <= '0;
+      dgd_den_r <= '0;
+    end else begin
+      last_r <= (tap_position_r == $clog2(TAPS)'(TAPS - 1));
+      filter_done_r <= last_r;
+      product_valid_r <= filter_done_r;
+      if (product_valid_r) begin
+        delay_acc_r <= delay_next;
+        level_acc_r <= level_next;
+        if (product_filter_r == 2'(FILTER_YY)) begin
+          dgd_num_r <= narrow(delay_next);
+          dgd_den_r <= 32'(narrow(level_next));
+        end
+      end
+    end
   end
 
   // COUNTERS
@@ -538,6 +613,10 @@ module pdsp_mon
   a_no_read_during_capture :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       ram_en && !cap_write |-> cap_state_r != CAP_RUN);
+
+  a_reports_together :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      product_valid_r && product_filter_r == 2'(FILTER_YY) |-> sweep_end_r);
 
   a_read_lane_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cap_read |-> 32'(read_lane) < LANES);

@@ -59,22 +59,33 @@ Tap moments
 The monitor visits one equalizer tap per clock, filter by filter (XX, XY, YX, YY)
 and tap n = 0 to TAPS−1 as they appear on the equalizer's tap output. A sweep reads
 tap 0 of XX first and tap TAPS−1 of YY last, on 4·TAPS consecutive clocks. For each
-tap p = re² + im² and o = n − (TAPS−1)/2. Over one sweep:
+tap w = re + j·im, p = re² + im² and o = n − (TAPS−1)/2. Over one sweep:
 
 - E = Σ p over all filters
-- M1X = Σ o·p over XX and XY, M1Y = Σ o·p over YX and YY
 - M2 = Σ o²·p over all filters
+- S0 = Σ w and S1 = Σ o·w over the taps of each filter, as complex sums
+- G = Re(S1)·Re(S0) + Im(S1)·Im(S0) and P = Re(S0)² + Im(S0)² of each filter
+- D = G\ :sub:`XX` + G\ :sub:`XY` − G\ :sub:`YX` − G\ :sub:`YY`, and P\ :sub:`all`
+  the sum of P over all filters
 
-At the end of each sweep ``cd_num`` = M2, ``cd_den`` = E, ``dgd_num`` = M1X − M1Y
-and ``dgd_den`` = E, each shifted right by 16 and saturated to 32 bits (signed for
-the numerators). sqrt(cd_num / cd_den) is the RMS spread of the taps in half-symbol
-units, which grows with residual dispersion. Because E holds both outputs,
-dgd_num / dgd_den is half the difference of the centroids of the filters feeding
-output X and output Y in half-symbol units, that is the difference in symbols. It
-equals the DGD in symbols when the principal states are aligned with the outputs and
-is smaller otherwise. The registers refresh every 4·TAPS clocks. The taps are read
-while the equalizer runs, so a sweep that spans a tap update mixes old and new
-taps, and software that needs a clean figure averages a few reports.
+At the end of each sweep ``cd_num`` = M2, ``cd_den`` = E, ``dgd_num`` = D and
+``dgd_den`` = P\ :sub:`all`, each shifted right by 16 and saturated to 32 bits (signed
+for the numerators). The four registers take the same sweep in the same clock and
+refresh every 4·TAPS clocks.
+
+sqrt(cd_num / cd_den) is the RMS spread of the taps in half-symbol units, which grows
+with residual dispersion.
+
+S0 of a filter is its response at the band centre and Re(S1 / S0) its group delay
+there in taps, because tap n weights input sample 2k+1−n. dgd_num / dgd_den is
+therefore the difference of the group delays of output X and output Y in symbols,
+each filter weighted by its gain at the band centre. An equalizer that undoes a
+rotation and a DGD has a scaled unitary response at the band centre. The figure is
+then the difference of the diagonal entries of the delay operator S1·S0⁻¹, and a
+polarization rotation between the channel and the equalizer leaves it unchanged.
+
+The taps are read while the equalizer runs, so a sweep that spans a tap update mixes
+old and new taps, and software that needs a clean figure averages a few reports.
 
 Accuracy
 ~~~~~~~~
@@ -179,11 +190,31 @@ computed case for what the computation leaves out, such as quantization, the pha
 window's share in the DD error and cdc's mask and taper. These figures were computed,
 not measured.
 
-*DGD.* dgd_num / dgd_den reads n·τ/T, with τ the DGD and n (−1 to 1) the projection
-of the principal state on the axis of the two outputs, which the channel sets. Its
-magnitude stays below τ/T + 0.15 symbols. An integer delay of one equalizer output
-against the other, which pdsp_frame reports as ``skew``, adds to the figure, so the
-bound grows by \|skew\|.
+*DGD.* dgd_num / dgd_den reads n·τ/T + skew, where τ is the DGD, n = |v\ :sub:`Y`|² −
+|v\ :sub:`X`|² for the slow principal state (v\ :sub:`X`, v\ :sub:`Y`) of the channel in
+the transmitter's polarizations, and skew is the X field of FRAME_SKEW. A delay of tx Y
+against tx X therefore has n = 1. With the outputs swapped by frame the figure reads
+−(n·τ/T + skew). The figure leaves out the whole symbols that frame takes as skew,
+because they never reach the taps, so a delay of 1.0 symbol of tx Y against tx X
+reads 0 with a skew of −1.
+
+The mean of 256 consecutive reports lies within ±0.15 symbols of n·τ/T + skew (of
+its negative when swapped) for Es/N0 of 10 to 16 dB, DGD up to 50 ps, a skew of up to
+±2 and any polarization rotation after the DGD. We computed this from the 15-tap Wiener
+equalizer of ``tap_growth.py`` over both tap phases, eight DGD axes and DGD of 0.25 to
+1.525 symbols:
+
+- The figure of the Wiener taps lies within 0.13 symbols of n·τ/T + skew. The worst
+  cases are 50 ps on an axis near 45° with a skew of ±1.
+- On a clean link the band edges stay near the centre-spike start for a long time.
+  The mean LMS taps after 20,000 to 1,000,000 update terms from that start read within
+  0.12 symbols.
+- The LMS noise of the taps at the reset step spreads a single report by 0.12 symbols
+  rms at 10 dB and 0.06 at 16 dB. The noise decorrelates within a few reports, so the
+  mean of 24 reports spreads by 0.03 and 0.015, and the mean of 256 by less than 0.01.
+
+These bounds were computed, not measured. The unit test ``mon_dgd`` checks the figure
+against n·τ/T + skew on the taps of seven such channels from ``dgd_taps.py`` beside it.
 
 *Frequency offset.* FOE_FREQ times the symbol rate over 65,536 is the offset of the
 transmit laser from the local oscillator. In tracking it stays within the fast-mode

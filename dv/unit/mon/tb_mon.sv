@@ -293,78 +293,114 @@ module tb_mon;
   endtask
 
   // TAP MOMENTS
+  // Registers of one sweep of taps, from the monitor section's arithmetic
+  localparam int SWEEP = 4 * TAPS;
+  typedef tap_t sweep_t[SWEEP];
+  typedef struct {
+    longint cd_num;
+    longint cd_den;
+    longint dgd_num;
+    longint dgd_den;
+  } moments_t;
+
+  function automatic longint narrow_model(input longint value);
+    longint shifted;
+    shifted = value >>> 16;
+    if (shifted > 64'sh7FFF_FFFF) return 64'sh7FFF_FFFF;
+    if (shifted < -64'sh8000_0000) return -64'sh8000_0000;
+    return shifted;
+  endfunction
+
+  function automatic moments_t moments_of(input sweep_t sweep);
+    moments_t result;
+    longint energy, second, delay, level;
+    energy = 0;
+    second = 0;
+    delay  = 0;
+    level  = 0;
+    for (int filter = 0; filter < 4; filter++) begin
+      longint sum_re, sum_im, ramp_re, ramp_im;
+      sum_re  = 0;
+      sum_im  = 0;
+      ramp_re = 0;
+      ramp_im = 0;
+      for (int n = 0; n < TAPS; n++) begin
+        longint re, im;
+        int offset;
+        re = longint'($signed(sweep[filter*TAPS+n].re));
+        im = longint'($signed(sweep[filter*TAPS+n].im));
+        offset = n - (TAPS - 1) / 2;
+        energy += re * re + im * im;
+        second += offset * offset * (re * re + im * im);
+        sum_re += re;
+        sum_im += im;
+        ramp_re += offset * re;
+        ramp_im += offset * im;
+      end
+      if (filter < 2) delay += ramp_re * sum_re + ramp_im * sum_im;
+      else delay -= ramp_re * sum_re + ramp_im * sum_im;
+      level += sum_re * sum_re + sum_im * sum_im;
+    end
+    result.cd_num  = narrow_model(second);
+    result.cd_den  = narrow_model(energy);
+    result.dgd_num = narrow_model(delay);
+    result.dgd_den = narrow_model(level);
+    return result;
+  endfunction
+
+  function automatic bit moments_match(input moments_t want);
+    return longint'(mon.cd_num) == want.cd_num && longint'(mon.cd_den) == want.cd_den &&
+        longint'($signed(mon.dgd_num)) == want.dgd_num && longint'(mon.dgd_den) == want.dgd_den;
+  endfunction
+
+  function automatic sweep_t sweep_of_taps();
+    sweep_t sweep;
+    for (int k = 0; k < SWEEP; k++) sweep[k] = taps[k/TAPS][k%TAPS];
+    return sweep;
+  endfunction
+
   task automatic check_moments();
-    longint energy, first_x, first_y, second;
-    int offset;
-    longint power;
+    moments_t want;
     for (int filter = 0; filter < 4; filter++) begin
       for (int n = 0; n < TAPS; n++) begin
         taps[filter][n].re = 16'($urandom_range(20000) - 10000);
         taps[filter][n].im = 16'($urandom_range(20000) - 10000);
       end
     end
-    energy  = 0;
-    first_x = 0;
-    first_y = 0;
-    second  = 0;
-    for (int filter = 0; filter < 4; filter++) begin
-      for (int n = 0; n < TAPS; n++) begin
-        power = longint'($signed(taps[filter][n].re)) * $signed(taps[filter][n].re) +
-            longint'($signed(taps[filter][n].im)) * $signed(taps[filter][n].im);
-        offset = n - (TAPS - 1) / 2;
-        energy += power;
-        if (filter < 2) first_x += offset * power;
-        else first_y += offset * power;
-        second += offset * offset * power;
-      end
-    end
-    repeat (3 * 4 * TAPS) @(posedge clk);
-    check(mon.cd_den == 32'(energy >>> 16), $sformatf(
-          "cd_den %0d, expected %0d", mon.cd_den, energy >>> 16));
-    check(mon.cd_num == 32'(second >>> 16), $sformatf(
-          "cd_num %0d, expected %0d", mon.cd_num, second >>> 16));
-    check($signed(mon.dgd_num) == 32'((first_x - first_y) >>> 16), $sformatf(
-          "dgd_num %0d, expected %0d", $signed(mon.dgd_num), (first_x - first_y) >>> 16));
-    check(mon.dgd_den == mon.cd_den, "dgd_den equals the tap energy");
+    want = moments_of(sweep_of_taps());
+    repeat (3 * SWEEP) @(posedge clk);
+    check(moments_match(want), $sformatf(
+          "moments %0d %0d %0d %0d, expected %0d %0d %0d %0d",
+          mon.cd_num,
+          mon.cd_den,
+          $signed(
+              mon.dgd_num
+          ),
+          mon.dgd_den,
+          want.cd_num,
+          want.cd_den,
+          want.dgd_num,
+          want.dgd_den
+          ));
   endtask
 
   // Taps that change every clock. Each report must hold the moments of one sweep that
   // reads XX tap 0 first and YY tap TAPS-1 last on consecutive clocks, at one latency
   // for every report.
-  localparam int SWEEP = 4 * TAPS;
   localparam int HISTORY = 256;
   localparam int LATENCIES = 16;
-  longint tap_power_history[HISTORY][SWEEP];
+  tap_t tap_history[HISTORY][SWEEP];
   int history_clock;
 
   always @(posedge clk) begin
     history_clock++;
-    for (int filter = 0; filter < 4; filter++) begin
-      for (int n = 0; n < TAPS; n++) begin
-        tap_power_history[history_clock%HISTORY][filter*TAPS+n] =
-            longint'($signed(taps[filter][n].re)) * $signed(taps[filter][n].re) +
-            longint'($signed(taps[filter][n].im)) * $signed(taps[filter][n].im);
-      end
-    end
+    for (int k = 0; k < SWEEP; k++) tap_history[history_clock%HISTORY][k] = taps[k/TAPS][k%TAPS];
   end
 
-  function automatic void sweep_moments(input int last_clock, output longint energy,
-                                        output longint dgd, output longint second);
-    longint first_x, first_y, power;
-    int offset;
-    energy  = 0;
-    first_x = 0;
-    first_y = 0;
-    second  = 0;
-    for (int k = 0; k < SWEEP; k++) begin
-      power  = tap_power_history[(last_clock-SWEEP+1+k)%HISTORY][k];
-      offset = k % TAPS - (TAPS - 1) / 2;
-      energy += power;
-      if (k < 2 * TAPS) first_x += offset * power;
-      else first_y += offset * power;
-      second += offset * offset * power;
-    end
-    dgd = first_x - first_y;
+  function automatic sweep_t sweep_at(input int last_clock);
+    sweep_t sweep;
+    for (int k = 0; k < SWEEP; k++) sweep[k] = tap_history[(last_clock-SWEEP+1+k)%HISTORY][k];
+    return sweep;
   endfunction
 
   task automatic check_moments_moving();
@@ -377,16 +413,12 @@ module tb_mon;
     cd_num_last = mon.cd_num;
     for (int step = 0; step < 12 * SWEEP; step++) begin
       @(negedge clk);
-      taps[$urandom_range(3)][$urandom_range(TAPS-1)] = tap_t'({16'($urandom_range(20000) - 10000),
-                                                              16'($urandom_range(20000) - 10000)});
+      taps[$urandom_range(3)][$urandom_range(TAPS-1)] =
+          tap_t'({16'($urandom_range(20000) - 10000), 16'($urandom_range(20000) - 10000)});
       if (mon.cd_num != cd_num_last && step > 3 * SWEEP) begin
         reports++;
         for (int d = 0; d < LATENCIES; d++) begin
-          longint energy, dgd, second;
-          sweep_moments(history_clock - d, energy, dgd, second);
-          if (mon.cd_num != 32'(second >>> 16) || mon.cd_den != 32'(energy >>> 16) ||
-              $signed(mon.dgd_num) != 32'(dgd >>> 16))
-            latency_ok[d] = 1'b0;
+          if (!moments_match(moments_of(sweep_at(history_clock - d)))) latency_ok[d] = 1'b0;
         end
       end
       cd_num_last = mon.cd_num;
@@ -394,9 +426,55 @@ module tb_mon;
     latency = -1;
     foreach (latency_ok[d]) if (latency_ok[d] && latency < 0) latency = d;
     $display("moving taps: %0d reports, sweep latency %0d clocks", reports, latency);
-    check(reports >= 8 && latency >= 0, $sformatf(
-          "moving taps: %0d reports, no latency of 0 to %0d matches every one", reports,
-          LATENCIES - 1));
+    check(
+        reports >= 8 && latency >= 0, $sformatf(
+        "moving taps: %0d reports, no latency of 0 to %0d matches every one", reports, LATENCIES - 1
+        ));
+  endtask
+
+  // DGD FIGURE
+  // Equalizer taps of channels with a known DGD come from dgd_taps.py. The figure must
+  // read n * tau / T plus the skew within the monitor section's 0.15 symbols.
+  localparam real DGD_BOUND = 0.15;
+
+  task automatic check_dgd_figure();
+    int rc, fd, cases;
+    string name;
+    real expected, figure;
+    moments_t want;
+    rc = $system("python3 \"$root/dv/unit/mon/dgd_taps.py\" dgd_cases.txt");
+    if (rc != 0) $fatal(1, "dgd_taps.py failed (%0d)", rc);
+    fd = $fopen("dgd_cases.txt", "r");
+    if (fd == 0) $fatal(1, "no dgd_cases.txt");
+    cases = 0;
+    while ($fscanf(
+        fd, " case %s %f", name, expected
+    ) == 2) begin
+      for (int k = 0; k < SWEEP; k++) begin
+        int re, im;
+        if ($fscanf(fd, " %d %d", re, im) != 2) $fatal(1, "short tap list in case %s", name);
+        taps[k/TAPS][k%TAPS] = tap_t'({16'(re), 16'(im)});
+      end
+      want = moments_of(sweep_of_taps());
+      repeat (3 * SWEEP) @(negedge clk);
+      figure = real'($signed(mon.dgd_num)) / real'(mon.dgd_den);
+      $display("DGD case %s: figure %0.3f, channel %0.3f", name, figure, expected);
+      check(figure >= expected - DGD_BOUND && figure <= expected + DGD_BOUND, $sformatf(
+            "DGD case %s: figure %0.3f, channel %0.3f", name, figure, expected));
+      check(moments_match(want), $sformatf(
+            "DGD case %s: dgd_num %0d dgd_den %0d, expected %0d %0d",
+            name,
+            $signed(
+                mon.dgd_num
+            ),
+            mon.dgd_den,
+            want.dgd_num,
+            want.dgd_den
+            ));
+      cases++;
+    end
+    $fclose(fd);
+    check(cases == 7, $sformatf("DGD cases read: %0d of 7", cases));
   endtask
 
   // CAPTURE
@@ -521,6 +599,7 @@ module tb_mon;
             ));
     end
 
+    if (test_name inside {"all", "dgd"}) check_dgd_figure();
     if (test_name == "all") begin
       check_moments();
       check_moments_moving();
