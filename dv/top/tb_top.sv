@@ -186,6 +186,7 @@ module tb_top #(
       "cover": set_cover_scenario();
       default:
       if (acq_owns(test_name)) set_acq_scenario();
+      else if (cfg_owns(test_name)) set_cfg_scenario();
       else $fatal(1, "unknown test %s", test_name);
     endcase
     void'($value$plusargs("superframes=%d", sc.superframes));
@@ -538,6 +539,7 @@ module tb_top #(
     apb.write("PDSP_IRQ_ENABLE", apb.addr("PDSP_IRQ_STATUS_OVERFLOW_MASK") | apb.addr(
               "PDSP_IRQ_STATUS_CUT_MASK"));
     acq_configure();
+    cfg_configure();
     apply_register_overrides();
     apb.write("PDSP_CTRL", apb.addr("PDSP_CTRL_COMMIT_MASK"));
   endtask
@@ -996,6 +998,7 @@ module tb_top #(
   else $error("stream beat carries unknown bits");
 
   `include "tb_acq_tests.svh"
+  `include "tb_config_tests.svh"
 
   // FLOAT MODEL REFERENCE
   // A random channel with local-oscillator linewidth at high dispersion carries
@@ -1192,6 +1195,7 @@ module tb_top #(
       default: begin
         mon.mode = READY_RANDOM;
         if (acq_owns(test_name)) acq_run();
+        if (cfg_owns(test_name)) cfg_run();
       end
     endcase
     cov.sample_stream(int'(mon.mode), reset_kind, 0);
