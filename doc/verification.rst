@@ -471,10 +471,11 @@ and scores two superframes.
      - datapath reset in mid-traffic, with and without a stalled beat
      - ID read set up in the first clock after the reset, CNT_CUT or
        IRQ_STATUS.CUT, ``tuser[1]`` on the next superframe
-   * - ``top_eq_block_shift_0``, ``_1``, ``_2``, ``_0_nocdc``, ``_0_80``
+   * - ``top_eq_block_shift_0``, ``_1``, ``_2``, ``_4``, ``_7``, ``_15``,
+       ``_0_nocdc``, ``_0_80``
      - noiseless channel without linewidth, random static rotation, IF within
        ±2 GHz. One superframe after tracking, EQ_STEP takes the reset steps with
-       ``block_shift`` 0, 1 or 2, and a commit
+       the ``block_shift`` of the name, and a commit
      - the superframe in flight and the next three (four at 80 lanes) delivered
        whole, with no erased symbol, no bit error and no slip count
    * - ``top_tr_window_track``, ``_nocdc``, ``_80``
@@ -488,10 +489,11 @@ and scores two superframes.
      - the scan hands over to timing within the old window in progress, eight
        candidates at the new window and the retune to the result
    * - ``top_mon_window_track``, ``_nocdc``, ``_80``
-     - ``accum_shift`` committed from 10 to 4 in tracking (5 at 80 lanes)
+     - ``accum_shift`` committed from 10 to 4 in tracking (5 at 80 lanes), inside
+       a window
      - from the end of the old window, MON_SIG_POWER and MON_ERR_POWER change every
-       2^s beats over 256 windows and read on average 2^(10−s) times less than before, within 10%
-       and one LSB
+       2^s beats over 256 windows and read on average 2^(10−s) times less than
+       before, within 10% and one LSB
    * - ``top_foe_snr_low``, ``_nocdc``, ``_80``
      - registers at reset with the scan skipped, no dispersion, IF within ±1 GHz,
        30.5 MHz on the transmit laser. The channel at 11.75 dB acquires first, then
