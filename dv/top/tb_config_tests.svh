@@ -266,7 +266,7 @@
       else if (cfg_metric_at[i] - cfg_metric_at[i-1] > gap) gap = cfg_metric_at[i] - cfg_metric_at[i-1];
       pulses++;
     end
-    observed = stop_at - first_at;
+    observed = stop_at - (first_at < 0 ? first_bound : first_at);
     expected = int'(real'(observed) * CFG_WORDS_PER_CLOCK / real'(1 << CFG_SHORT_WINDOW));
     $display(
         "tr window: first metric_valid %0d clocks after the commit, %0d pulses in %0d clocks (about %0d expected), longest gap %0d clocks, TR_STATUS.metric_valid read %0d times, TR_METRIC changed %0d times",
@@ -361,6 +361,7 @@
     real tolerance_sig;
     real tolerance_err;
     longint base;
+    longint into_window;
     if (!ENABLE_MON) $fatal(1, "mon_window_track needs the monitor");
     if (!$value$plusargs("accum_shift=%d", shift)) shift = 4;
     wait_tracking();
@@ -387,10 +388,11 @@
     value = cfg_field(value, "PDSP_MON_CTRL_ACCUM_SHIFT", shift);
     apb.write("PDSP_MON_CTRL", value);
     cfg_commit();
-    cfg_record_start();
     base = cfg_beats;
+    into_window = base - cfg_power_beat[4];
+    cfg_record_start();
     $display("mon window: MON_CTRL 0x%08x committed at clock %0d, %0d beats into a window, old windows read %0.1f and %0.1f",
-             value, cycle, base - cfg_power_beat[4], old_sig, old_err);
+             value, cycle, into_window, old_sig, old_err);
 
     // the window in progress, then 256 new windows
     from_beat = base + (1 << CFG_RESET_ACCUM) + 8;
