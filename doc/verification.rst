@@ -491,9 +491,10 @@ and scores two superframes.
    * - ``top_mon_window_track``, ``_nocdc``, ``_80``
      - ``accum_shift`` committed from 10 to 4 in tracking (5 at 80 lanes), inside
        a window
-     - from the end of the old window, MON_SIG_POWER and MON_ERR_POWER change every
-       2^s beats over 256 windows and read on average 2^(10−s) times less than
-       before, within 10% and one LSB
+     - over 256 windows from the end of the old window, MON_SIG_POWER and
+       MON_ERR_POWER change only at multiples of 2^s beats and at least every four
+       windows, and read on average 2^(10−s) times less than before, within 10%
+       and one LSB
    * - ``top_foe_snr_low``, ``_nocdc``, ``_80``
      - registers at reset with the scan skipped, no dispersion, IF within ±1 GHz,
        30.5 MHz on the transmit laser. The channel at 11.75 dB acquires first, then

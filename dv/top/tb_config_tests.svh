@@ -337,8 +337,10 @@
 
   // EVM WINDOW SHORTENED IN TRACKING
   // After a commit of accum_shift s the window in progress ends within 2^10 beats, and from
-  // there every 2^s beats the powers take windows 2^(10-s) times smaller than before. The
-  // mean of the new readings is held to the old within 10% and one new LSB.
+  // there every 2^s beats the powers take windows 2^(10-s) times smaller than before. A
+  // change of the pair may come only at a window end, within one beat, and at most three
+  // windows in a row may repeat it. The mean of the new readings is held to the old
+  // within 10% and one new LSB.
   task automatic cfg_mon_window_track_test();
     int shift;
     bit [31:0] value;
@@ -362,6 +364,8 @@
     real tolerance_err;
     longint base;
     longint into_window;
+    longint step;
+    int off_grid;
     if (!ENABLE_MON) $fatal(1, "mon_window_track needs the monitor");
     if (!$value$plusargs("accum_shift=%d", shift)) shift = 4;
     wait_tracking();
@@ -410,21 +414,27 @@
     end
     cfg_watch = 0;
 
+    // Two windows in a row can read the same pair, so a gap between changes may span
+    // several windows, but it must be a whole number of them.
     changes = 0;
     gap = 0;
+    off_grid = 0;
     new_sig = 0.0;
     new_err = 0.0;
     foreach (cfg_power_beat[i]) begin
       if (cfg_power_beat[i] < from_beat) continue;
-      if (changes > 0 && cfg_power_beat[i] - cfg_power_beat[i-1] > gap)
-        gap = cfg_power_beat[i] - cfg_power_beat[i-1];
+      if (changes > 0) begin
+        step = cfg_power_beat[i] - cfg_power_beat[i-1];
+        if (step > gap) gap = step;
+        if ((step + 1) % (1 << shift) > 2) off_grid++;
+      end
       changes++;
       new_sig += real'(cfg_sig_seen[i]);
       new_err += real'(cfg_err_seen[i]);
     end
     observed = cfg_beats - from_beat;
     windows = int'(observed >> shift);
-    gap_max = 2 * (1 << shift) + 1;
+    gap_max = 4 * (1 << shift) + 1;
     scale = real'(1 << (CFG_RESET_ACCUM - shift));
     if (changes > 0) begin
       new_sig = new_sig / changes * scale;
@@ -433,12 +443,12 @@
     tolerance_sig = 0.1 + scale / (old_sig > 1.0 ? old_sig : 1.0);
     tolerance_err = 0.1 + scale / (old_err > 1.0 ? old_err : 1.0);
     $display(
-        "mon window: %0d changes in %0d beats (%0d windows), longest gap %0d beats, %0d register changes, scaled means %0.1f and %0.1f",
-        changes, observed, windows, gap, register_changes, new_sig, new_err);
-    if (changes < windows - 2 || changes > windows + 1 || gap > gap_max)
+        "mon window: %0d changes in %0d beats (%0d windows), longest gap %0d beats, %0d gaps off the window grid, %0d register changes, scaled means %0.1f and %0.1f",
+        changes, observed, windows, gap, off_grid, register_changes, new_sig, new_err);
+    if (changes < windows / 2 || changes > windows + 1 || gap > gap_max || off_grid != 0)
       cfg_fail($sformatf(
-          "accum_shift %0d: expected MON_SIG_POWER and MON_ERR_POWER to change every %0d beats (%0d windows), saw %0d changes, longest gap %0d beats",
-          shift, 1 << shift, windows, changes, gap));
+          "accum_shift %0d: expected MON_SIG_POWER and MON_ERR_POWER to change at multiples of %0d beats (%0d windows), saw %0d changes, longest gap %0d beats, %0d gaps off the grid",
+          shift, 1 << shift, windows, changes, gap, off_grid));
     else if (new_sig < old_sig * (1.0 - tolerance_sig) || new_sig > old_sig * (1.0 + tolerance_sig) ||
              new_err < old_err * (1.0 - tolerance_err) || new_err > old_err * (1.0 + tolerance_err))
       cfg_fail($sformatf(
