@@ -471,6 +471,31 @@ and scores two superframes.
      - datapath reset in mid-traffic, with and without a stalled beat
      - ID read set up in the first clock after the reset, CNT_CUT or
        IRQ_STATUS.CUT, ``tuser[1]`` on the next superframe
+   * - ``top_mon_dgd_half``, ``top_mon_dgd_quarter``, ``top_mon_dgd_one``, the same
+       three with ``_nocdc``, and ``top_mon_dgd_half_80``
+     - clean link (no noise, linewidth, dispersion or rotation), Y delayed by 0.5,
+       0.25 or 1 symbol at its two converters, IF within ±1 GHz. The ``_nocdc``
+       tests use ``ENABLE_CDC`` 0 and ``_80`` runs at 80 lanes. On this link a
+       delay at the converters differs from a transmit delay only by a constant phase
+     - the mean of 24 readings of MON_DGD_NUM / MON_DGD_DEN, taken about 40 clocks
+       apart one superframe after tracking, has a magnitude within 0.15 symbols of
+       \|d + s\|, with d the delay and s the X field of FRAME_SKEW, which must not
+       change during the readings. The figure is the centroid of output X less that
+       of output Y (the monitor section, "Tap moments"), and frame's skew of tx X is
+       its header end less that of tx Y, so the two differ by d
+   * - ``top_lo_step_80_p300_cdp``, ``top_lo_step_80_m300_cdp``,
+       ``top_lo_step_80_p300_cdm``, ``top_lo_step_80_m300_cdm``
+     - 80 lanes, no noise or linewidth (``+clean``), IF −1,077 MHz, oscillator step
+       of ±300 MHz at ±20,000 ps/nm in superframe 12, which is 4 plus twice the
+       superframes that the carrier measurement adds at 80 lanes
+     - as ``top_lo_step_<s><size>_cd<p|m>`` with T of 15,936 symbols, computed from
+       the section's formula, and no payload symbol erased or missing after T.
+       Tracking must be reached before the step
+   * - ``top_lo_step_p300_nocdc``, ``top_lo_step_m300_nocdc``
+     - ``ENABLE_CDC`` 0, CD 0, no noise or linewidth, IF −1,077 MHz, oscillator
+       step of ±300 MHz in superframe 4
+     - as above with T of 4,416 symbols. The section's T holds for moves of up to
+       5 symbols, and a step at zero dispersion moves none
 
 Sequencer and monitor tests
 ---------------------------

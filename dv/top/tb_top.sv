@@ -136,16 +136,24 @@ module tb_top #(
         sc.lo_step_symbol.push_back(STEP_SUPERFRAME * SF_LEN + 30000);
         sc.lo_step_mhz.push_back((test_name == "lo_step_pos") ? 300 : -300);
       end
-      // an oscillator step of any size at either dispersion, from an offset of half the step
-      // on one side to half of it on the other
+      // An oscillator step of any size at either dispersion, from an offset of half the step
+      // on one side to half of it on the other, or from +if_mhz. +clean removes the noise
+      // and the linewidth. The step moves by twice the superframes that the carrier
+      // measurement adds at wide lane counts, to land in tracking at 80 lanes, and
+      // arm_step checks that it does.
       "lo_step": begin
         if (!$value$plusargs("step_mhz=%d", value)) $fatal(1, "lo_step needs +step_mhz");
         if (!$value$plusargs("cd=%d", sc.cd_ps_nm)) $fatal(1, "lo_step needs +cd");
         sc.linewidth_khz = 30500;
         sc.lo_share_percent = 0;
         sc.if_mhz = value / 2;
-        sc.superframes = 12;
-        sc.lo_step_symbol.push_back(STEP_SUPERFRAME * SF_LEN + 30000);
+        void'($value$plusargs("if_mhz=%d", sc.if_mhz));
+        if ($test$plusargs("clean")) begin
+          sc.linewidth_khz = 0;
+          sc.extra = "--noiseless";
+        end
+        sc.superframes = 12 + 2 * sc.acq_extra;
+        sc.lo_step_symbol.push_back((STEP_SUPERFRAME + 2 * sc.acq_extra) * SF_LEN + 30000);
         sc.lo_step_mhz.push_back(value);
       end
 
@@ -186,6 +194,7 @@ module tb_top #(
       "cover": set_cover_scenario();
       default:
       if (acq_owns(test_name)) set_acq_scenario();
+      else if (dgd_owns(test_name)) set_dgd_scenario();
       else $fatal(1, "unknown test %s", test_name);
     endcase
     void'($value$plusargs("superframes=%d", sc.superframes));
@@ -740,6 +749,9 @@ module tb_top #(
         sc.lo_step_symbol[0] - lo_step_lead();
     wait_superframes(1);
     wait_tracking();
+    if (test_name == "lo_step" && input_symbol() >= step_symbol)
+      $error("tracking reached at symbol %0d, after the step reached the converters at %0d",
+             input_symbol(), step_symbol);
     arm_foe_events();
     sb.rotation_free_from = step_symbol;
   endtask
@@ -827,16 +839,34 @@ module tb_top #(
   // headers up to frame's relock.
   localparam int MISS_LIMIT = 3;  // reset frame miss_limit
 
+  // Flag length L_f of a followed step, from foe's reset gains
+  localparam real FOE_STEP_LEVEL_MHZ = 179.0;  // innovation's step level
+  localparam real FOE_SETTLE_MHZ = 59.6;  // half of fast_thresh
+  localparam int FOE_FAST_SHIFT = 1;  // m_fast
+
+  function automatic int flag_beats(int magnitude);
+    real ratio;
+    int updates;
+    if (real'(magnitude) < FOE_STEP_LEVEL_MHZ) return 0;
+    ratio = 2.0 ** FOE_FAST_SHIFT / (2.0 ** FOE_FAST_SHIFT - 1.0);
+    updates = int'($ceil($ln(real'(magnitude) / FOE_SETTLE_MHZ) / $ln(ratio)));
+    return 47 + 16 * (updates + 1);
+  endfunction
+
+  function automatic longint followed_recovery(int flag);
+    return longint'(64 + flag) * LANES + 1024 + 5 * LANES + 512;
+  endfunction
+
+  // Steps up to 300 MHz take L_f from its formula, larger ones from the table.
   function automatic longint stated_recovery(int step_mhz, output bit followed);
     int magnitude;
     magnitude = (step_mhz < 0) ? -step_mhz : step_mhz;
     followed  = magnitude <= 1000;
+    if (magnitude <= 300) return followed_recovery(flag_beats(magnitude));
     if (LANES != 16 && LANES != 80) return -1;
     case (magnitude)
-      100: return (LANES == 16) ? 2640 : 7056;
-      300: return (LANES == 16) ? 4416 : 15936;
-      500: return (LANES == 16) ? 5072 : 17936;
-      1000: return (LANES == 16) ? 5088 : 19216;
+      500: return followed_recovery((LANES == 16) ? 152 : 136);
+      1000: return followed_recovery((LANES == 16) ? 153 : 152);
       2000, 3500: return 64 * LANES + longint'(MISS_LIMIT + 2) * SF_LEN;
       default: return -1;
     endcase
@@ -853,7 +883,10 @@ module tb_top #(
     bit followed;
     step = sc.lo_step_symbol[0];
     recovery = stated_recovery(sc.lo_step_mhz[0], followed);
-    if (recovery < 0 || (sc.cd_ps_nm != 20000 && sc.cd_ps_nm != -20000)) begin
+    // A followed step moves the symbols by at most 5 positions within the range of cdc, so
+    // its time holds at any dispersion there, the no-cdc build's zero among them.
+    if (recovery < 0 || sc.cd_ps_nm > 20000 || sc.cd_ps_nm < -20000 ||
+        (!followed && sc.cd_ps_nm != 20000 && sc.cd_ps_nm != -20000)) begin
       $error("no recovery time is stated for an oscillator step of %0d MHz at %0d ps/nm and %0d lanes",
              sc.lo_step_mhz[0], sc.cd_ps_nm, LANES);
       return;
@@ -877,6 +910,9 @@ module tb_top #(
     if (payload == 0) $error("no superframe was scored after the recovery time");
     else if (50 * lost > payload)
       $error("%0d of %0d payload symbols lost after the recovery time", lost, payload);
+    else if ($test$plusargs("clean") && lost != 0)
+      $error("%0d of %0d payload symbols erased or absent on a clean channel after the recovery time of %0d symbols (symbol %0d)",
+             lost, payload, recovery, bound);
   endfunction
 
   // The link must be back after a step, and the last superframe scored whole again:
@@ -996,6 +1032,7 @@ module tb_top #(
   else $error("stream beat carries unknown bits");
 
   `include "tb_acq_tests.svh"
+  `include "tb_dgd_tests.svh"
 
   // FLOAT MODEL REFERENCE
   // A random channel with local-oscillator linewidth at high dispersion carries
@@ -1192,6 +1229,7 @@ module tb_top #(
       default: begin
         mon.mode = READY_RANDOM;
         if (acq_owns(test_name)) acq_run();
+        else if (dgd_owns(test_name)) dgd_run();
       end
     endcase
     cov.sample_stream(int'(mon.mode), reset_kind, 0);
