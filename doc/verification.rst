@@ -496,6 +496,10 @@ and scores two superframes.
        step of ±300 MHz in superframe 4
      - as above with T of 4,416 symbols. The section's T holds for moves of up to
        5 symbols, and a step at zero dispersion moves none
+   * - ``top_lo_step_clean_p300_cdp``, ``top_lo_step_clean_m300_cdp``,
+       ``top_lo_step_clean_p300_cdm``, ``top_lo_step_clean_m300_cdm``
+     - the channel of the 80-lane tests above at 16 lanes, step in superframe 4
+     - as above with T of 4,416 symbols
 
 Sequencer and monitor tests
 ---------------------------
