@@ -282,7 +282,8 @@ def curves(args, sim, name, extra, float_model, share=0):
                     continue
                 for seed in args.seeds:
                     # the first seed keeps the folder name of a run on one seed, so --reuse finds it
-                    folder = f"{args.build}/{name}_{channel_name(cd, if_mhz)}_{int(round(snr * 100))}"
+                    folder = (f"{args.build}/lanes{args.lanes}/{name}_{channel_name(cd, if_mhz)}_"
+                              f"{int(round(snr * 100))}")
                     folder += "" if seed == args.seeds[0] else f"_seed{seed}"
                     jobs.append((key + (seed,), folder,
                                  channel_plusargs(seed, args, cd, if_mhz, share, snr) + extra, float_model))
@@ -386,7 +387,8 @@ def split(args, sim, results):
             print(f"information: split share not run on CD {channel[0]:+d}, no float crossing")
             continue
         snr = round(snr, 2)
-        folder = f"{args.build}/split{args.split_share}_{channel_name(*channel)}_{int(round(snr * 100))}"
+        folder = (f"{args.build}/lanes{args.lanes}/split{args.split_share}_{channel_name(*channel)}_"
+                  f"{int(round(snr * 100))}")
         jobs.append((channel + (snr,), folder, channel_plusargs(args.seeds[0], args, *channel, args.split_share, snr),
                      True))
     for (cd, if_mhz, snr), r in run_points(args, sim, jobs).items():
@@ -459,7 +461,8 @@ def target2(args, sim):
     snr = args.snr
     if snr is None:
         with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-            jobs = {s: pool.submit(float_only, args, f"{args.build}/target2_float_{int(s * 100)}", s, if_mhz)
+            jobs = {s: pool.submit(float_only, args, f"{args.build}/lanes{args.lanes}/target2_float_{int(s * 100)}",
+                                   s, if_mhz)
                     for s in args.snrs}
         bers = {s: job.result() for s, job in jobs.items()}
         for s, ber in bers.items():
