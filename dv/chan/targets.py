@@ -475,9 +475,11 @@ def target2(args, sim):
     with concurrent.futures.ThreadPoolExecutor(max_workers=min(args.jobs, args.shards)) as pool:
         shards = [job.result() for job in [pool.submit(target2_shard, args, sim, k, snr) for k in range(args.shards)]]
 
-    # Oscillator steps are a class of their own, printed beside the figure and kept out of it.
+    # Outcomes, oscillator steps in the figure
     counts = {outcome: 0 for outcome in OUTCOMES}
+    slips_and_transmit = {outcome: 0 for outcome in OUTCOMES}
     oscillator = {outcome: 0 for outcome in OUTCOMES}
+    placed = {}
     classes = {}
     receiver = [0, 0]
     garbled = 0
@@ -486,8 +488,11 @@ def target2(args, sim):
         seen = {outcome: 0 for outcome in OUTCOMES}
         for kind, symbol, outcome in r["events"]:
             seen[outcome] += 1
-            (oscillator if kind.startswith("lo step") else counts)[outcome] += 1
+            counts[outcome] += 1
+            (oscillator if kind.startswith("lo step") else slips_and_transmit)[outcome] += 1
             classes.setdefault(event_class(kind), {o: 0 for o in OUTCOMES})[outcome] += 1
+            family = "slip" if event_class(kind).startswith("slip") else event_class(kind)
+            placed[family] = placed.get(family, 0) + 1
         if r["receiver"]:
             receiver = [a + b for a, b in zip(receiver, r["receiver"])]
         garbled += r["garbled"] or 0
@@ -513,19 +518,33 @@ def target2(args, sim):
           f"slips the receiver corrected leave nothing in the stream and are not counted")
     print(f"  garbled intervals: {garbled}")
 
-    delivered = counts["corrected"] + counts["flagged"] + counts["missed"]
-    print(f"  oscillator steps, outside the figure: {oscillator['corrected']} corrected, {oscillator['flagged']} "
-          f"flagged, {oscillator['missed']} missed, {oscillator['not delivered']} not delivered")
-    if not delivered:
+    def delivered(tally):
+        return tally["corrected"] + tally["flagged"] + tally["missed"]
+
+    def summary(tally):
+        share = f" ({100 * tally['corrected'] / delivered(tally):.1f}%)" if delivered(tally) else ""
+        return (f"{tally['corrected']} of {delivered(tally)} delivered corrected{share}, {tally['flagged']} flagged, "
+                f"{tally['missed']} missed, {tally['not delivered']} not delivered")
+
+    print(f"  slips and transmit laser steps: {summary(slips_and_transmit)}")
+    print(f"  oscillator steps: {summary(oscillator)}")
+    if not delivered(counts):
         print("target 2: no injected event was delivered: FAIL")
         return False
-    fraction = counts["corrected"] / delivered
-    ok = fraction >= LIMITS[2] and not counts["missed"] and not oscillator["missed"] and complete
-    print(f"target 2: {counts['corrected']} of {delivered} delivered slips and transmit laser steps corrected by the "
-          f"second pilot ({100 * fraction:.1f}%), {counts['flagged']} flagged, {counts['missed']} missed, "
-          f"{counts['not delivered']} not delivered, in {args.shards} simulations at {args.lanes} lanes and "
-          f"{snr:.2f} dB{f' with {args.reg}' if args.reg else ''}{'' if complete else ', a simulation failed'}, "
-          f"target at least 99% and no miss: "
+    families = {"slip": "slip", "tx step": "transmit laser step", "lo step": "oscillator step"}
+    absent = [name for family, name in families.items() if not placed.get(family)]
+    if absent:
+        print(f"target 2: no {' or '.join(absent)} was placed, while the requirement counts slips and frequency "
+              f"steps of both lasers: FAIL")
+        return False
+
+    fraction = counts["corrected"] / delivered(counts)
+    ok = fraction >= LIMITS[2] and not counts["missed"] and complete
+    print(f"target 2: {counts['corrected']} of {delivered(counts)} delivered slips and frequency steps, oscillator "
+          f"steps included, corrected by the second pilot ({100 * fraction:.1f}%), {counts['flagged']} flagged, "
+          f"{counts['missed']} missed, {counts['not delivered']} not delivered, in {args.shards} simulations at "
+          f"{args.lanes} lanes and {snr:.2f} dB{f' with {args.reg}' if args.reg else ''}"
+          f"{'' if complete else ', a simulation failed'}, target at least 99% and no miss: "
           f"{'PASS' if ok else 'FAIL'}")
     return ok
 
@@ -570,7 +589,7 @@ def main():
     parser.add_argument("--slips", type=int, default=42, help="slips of each target 2 simulation")
     parser.add_argument("--steps", type=int, default=10, help="transmit laser steps of each target 2 simulation")
     parser.add_argument("--lo-steps", type=int, default=1,
-                        help="oscillator steps of each target 2 simulation, a class outside the figure")
+                        help="oscillator steps of each target 2 simulation")
     parser.add_argument("--shards", type=int, default=6, help="target 2 simulations")
     parser.add_argument("--reg", default="",
                         help="registers of the target 2 simulations as NAME:HEX,..., written before the commit")
