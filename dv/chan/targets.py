@@ -365,7 +365,7 @@ def target1(args, sim):
     if args.rtl_only:
         print("target 1: float model not run (--rtl-only), no penalty: FAIL")
         ok = False
-    elif any(p is None for p in penalties) or CHANNELS != ALL_CHANNELS:
+    elif any(p is None for p in penalties) or set(CHANNELS) != set(ALL_CHANNELS):
         print(f"target 1: fixed-point penalty not measured on every channel, target at most {LIMITS[1]} dB: FAIL")
         ok = False
     else:
@@ -565,7 +565,7 @@ def target3(args, sim):
               f"{'none' if base is None else f'{base:.2f} dB'} static, "
               f"{'none' if turned is None else f'{turned:.2f} dB'} at 100 krad/s and 50 ps, added "
               f"{'none' if added[-1] is None else f'{added[-1]:+.2f} dB'}")
-    if any(a is None for a in added) or CHANNELS != ALL_CHANNELS:
+    if any(a is None for a in added) or set(CHANNELS) != set(ALL_CHANNELS):
         print(f"target 3: added penalty not measured on every channel, target at most {LIMITS[3]} dB: FAIL")
         return False
     worst = max(added)
