@@ -396,12 +396,17 @@ def split(args, sim, results):
               f"at {snr:.2f} dB: float {describe(float_figures(r), r)}, RTL {describe(rtl_figures(r), r)}")
 
 
+def acquisition_extra(lanes):
+    """Superframes beyond two that the carrier measurement of 4,122 clocks adds to acquisition."""
+    return max(0, (4122 * lanes + 65535) // 65536 - 2)
+
+
 def float_only(args, folder, snr, if_mhz):
     """BER of the float model alone, from the generator, for the scenario of the target test.
 
     The superframes grow with those that the carrier measurement adds at wide lane counts.
     """
-    superframes = 8 + max(0, (4122 * args.lanes + 65535) // 65536 - 2)
+    superframes = 8 + acquisition_extra(args.lanes)
     command = [sys.executable, "-B", os.path.join(ROOT, "dv", "chan", "run.py"), "--out", folder,
                "--lanes", str(args.lanes), "--superframes", str(superframes), "--seed", str(args.seed), "--start-symbol", "20000",
                "--snr-db", f"{snr:.2f}", "--tx-mhz", str(if_mhz), "--linewidth-khz", "30500", "--cd", "20000",
@@ -597,7 +602,9 @@ def main():
     parser.add_argument("--split-share", type=int, default=50,
                         help="LO percent of the information point of target 1, 0 to skip it")
     parser.add_argument("--jobs", type=int, default=2)
-    parser.add_argument("--superframes", type=int, default=12, help="superframes per run of targets 1 and 3")
+    parser.add_argument("--superframes", type=int, default=None,
+                        help="superframes per run of targets 1 and 3, 12 plus those that acquisition adds at wide "
+                             "lane counts (16 at 80 lanes) by default")
     parser.add_argument("--reuse", action="store_true", help="take the RTL and float results of a point that has already run")
     parser.add_argument("--timeout", type=int, default=0,
                         help="wall-clock seconds of each simulation from its own start, 0 for none, as the "
@@ -613,6 +620,8 @@ def main():
     args.seeds = args.seeds or [args.seed]
     if args.lanes is None:
         args.lanes = 80 if args.target == 2 else 16
+    if args.superframes is None:
+        args.superframes = 12 + acquisition_extra(args.lanes)
     if args.snrs is None:
         args.snrs = [9.0, 10.0, 11.0, 12.0, 13.0] if args.target == 2 else [11.0, 12.0, 13.0]
     sim = build(f"{args.build}/lanes{args.lanes}", args.lanes)
