@@ -282,7 +282,8 @@ def curves(args, sim, name, extra, float_model, share=0):
                     continue
                 for seed in args.seeds:
                     # the first seed keeps the folder name of a run on one seed, so --reuse finds it
-                    folder = f"{args.build}/{name}_{channel_name(cd, if_mhz)}_{int(round(snr * 100))}"
+                    folder = (f"{args.build}/lanes{args.lanes}/{name}_{channel_name(cd, if_mhz)}_"
+                              f"{int(round(snr * 100))}")
                     folder += "" if seed == args.seeds[0] else f"_seed{seed}"
                     jobs.append((key + (seed,), folder,
                                  channel_plusargs(seed, args, cd, if_mhz, share, snr) + extra, float_model))
@@ -364,7 +365,7 @@ def target1(args, sim):
     if args.rtl_only:
         print("target 1: float model not run (--rtl-only), no penalty: FAIL")
         ok = False
-    elif any(p is None for p in penalties) or CHANNELS != ALL_CHANNELS:
+    elif any(p is None for p in penalties) or set(CHANNELS) != set(ALL_CHANNELS):
         print(f"target 1: fixed-point penalty not measured on every channel, target at most {LIMITS[1]} dB: FAIL")
         ok = False
     else:
@@ -386,7 +387,8 @@ def split(args, sim, results):
             print(f"information: split share not run on CD {channel[0]:+d}, no float crossing")
             continue
         snr = round(snr, 2)
-        folder = f"{args.build}/split{args.split_share}_{channel_name(*channel)}_{int(round(snr * 100))}"
+        folder = (f"{args.build}/lanes{args.lanes}/split{args.split_share}_{channel_name(*channel)}_"
+                  f"{int(round(snr * 100))}")
         jobs.append((channel + (snr,), folder, channel_plusargs(args.seeds[0], args, *channel, args.split_share, snr),
                      True))
     for (cd, if_mhz, snr), r in run_points(args, sim, jobs).items():
@@ -394,12 +396,17 @@ def split(args, sim, results):
               f"at {snr:.2f} dB: float {describe(float_figures(r), r)}, RTL {describe(rtl_figures(r), r)}")
 
 
+def acquisition_extra(lanes):
+    """Superframes beyond two that the carrier measurement of 4,122 clocks adds to acquisition."""
+    return max(0, (4122 * lanes + 65535) // 65536 - 2)
+
+
 def float_only(args, folder, snr, if_mhz):
     """BER of the float model alone, from the generator, for the scenario of the target test.
 
     The superframes grow with those that the carrier measurement adds at wide lane counts.
     """
-    superframes = 8 + max(0, (4122 * args.lanes + 65535) // 65536 - 2)
+    superframes = 8 + acquisition_extra(args.lanes)
     command = [sys.executable, "-B", os.path.join(ROOT, "dv", "chan", "run.py"), "--out", folder,
                "--lanes", str(args.lanes), "--superframes", str(superframes), "--seed", str(args.seed), "--start-symbol", "20000",
                "--snr-db", f"{snr:.2f}", "--tx-mhz", str(if_mhz), "--linewidth-khz", "30500", "--cd", "20000",
@@ -459,7 +466,8 @@ def target2(args, sim):
     snr = args.snr
     if snr is None:
         with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-            jobs = {s: pool.submit(float_only, args, f"{args.build}/target2_float_{int(s * 100)}", s, if_mhz)
+            jobs = {s: pool.submit(float_only, args, f"{args.build}/lanes{args.lanes}/target2_float_{int(s * 100)}",
+                                   s, if_mhz)
                     for s in args.snrs}
         bers = {s: job.result() for s, job in jobs.items()}
         for s, ber in bers.items():
@@ -472,9 +480,11 @@ def target2(args, sim):
     with concurrent.futures.ThreadPoolExecutor(max_workers=min(args.jobs, args.shards)) as pool:
         shards = [job.result() for job in [pool.submit(target2_shard, args, sim, k, snr) for k in range(args.shards)]]
 
-    # Oscillator steps are a class of their own, printed beside the figure and kept out of it.
+    # Outcomes, oscillator steps in the figure
     counts = {outcome: 0 for outcome in OUTCOMES}
+    slips_and_transmit = {outcome: 0 for outcome in OUTCOMES}
     oscillator = {outcome: 0 for outcome in OUTCOMES}
+    placed = {}
     classes = {}
     receiver = [0, 0]
     garbled = 0
@@ -483,8 +493,11 @@ def target2(args, sim):
         seen = {outcome: 0 for outcome in OUTCOMES}
         for kind, symbol, outcome in r["events"]:
             seen[outcome] += 1
-            (oscillator if kind.startswith("lo step") else counts)[outcome] += 1
+            counts[outcome] += 1
+            (oscillator if kind.startswith("lo step") else slips_and_transmit)[outcome] += 1
             classes.setdefault(event_class(kind), {o: 0 for o in OUTCOMES})[outcome] += 1
+            family = "slip" if event_class(kind).startswith("slip") else event_class(kind)
+            placed[family] = placed.get(family, 0) + 1
         if r["receiver"]:
             receiver = [a + b for a, b in zip(receiver, r["receiver"])]
         garbled += r["garbled"] or 0
@@ -510,19 +523,33 @@ def target2(args, sim):
           f"slips the receiver corrected leave nothing in the stream and are not counted")
     print(f"  garbled intervals: {garbled}")
 
-    delivered = counts["corrected"] + counts["flagged"] + counts["missed"]
-    print(f"  oscillator steps, outside the figure: {oscillator['corrected']} corrected, {oscillator['flagged']} "
-          f"flagged, {oscillator['missed']} missed, {oscillator['not delivered']} not delivered")
-    if not delivered:
+    def delivered(tally):
+        return tally["corrected"] + tally["flagged"] + tally["missed"]
+
+    def summary(tally):
+        share = f" ({100 * tally['corrected'] / delivered(tally):.1f}%)" if delivered(tally) else ""
+        return (f"{tally['corrected']} of {delivered(tally)} delivered corrected{share}, {tally['flagged']} flagged, "
+                f"{tally['missed']} missed, {tally['not delivered']} not delivered")
+
+    print(f"  slips and transmit laser steps: {summary(slips_and_transmit)}")
+    print(f"  oscillator steps: {summary(oscillator)}")
+    if not delivered(counts):
         print("target 2: no injected event was delivered: FAIL")
         return False
-    fraction = counts["corrected"] / delivered
-    ok = fraction >= LIMITS[2] and not counts["missed"] and not oscillator["missed"] and complete
-    print(f"target 2: {counts['corrected']} of {delivered} delivered slips and transmit laser steps corrected by the "
-          f"second pilot ({100 * fraction:.1f}%), {counts['flagged']} flagged, {counts['missed']} missed, "
-          f"{counts['not delivered']} not delivered, in {args.shards} simulations at {args.lanes} lanes and "
-          f"{snr:.2f} dB{f' with {args.reg}' if args.reg else ''}{'' if complete else ', a simulation failed'}, "
-          f"target at least 99% and no miss: "
+    families = {"slip": "slip", "tx step": "transmit laser step", "lo step": "oscillator step"}
+    absent = [name for family, name in families.items() if not placed.get(family)]
+    if absent:
+        print(f"target 2: no {' or '.join(absent)} was placed, while the requirement counts slips and frequency "
+              f"steps of both lasers: FAIL")
+        return False
+
+    fraction = counts["corrected"] / delivered(counts)
+    ok = fraction >= LIMITS[2] and not counts["missed"] and complete
+    print(f"target 2: {counts['corrected']} of {delivered(counts)} delivered slips and frequency steps, oscillator "
+          f"steps included, corrected by the second pilot ({100 * fraction:.1f}%), {counts['flagged']} flagged, "
+          f"{counts['missed']} missed, {counts['not delivered']} not delivered, in {args.shards} simulations at "
+          f"{args.lanes} lanes and {snr:.2f} dB{f' with {args.reg}' if args.reg else ''}"
+          f"{'' if complete else ', a simulation failed'}, target at least 99% and no miss: "
           f"{'PASS' if ok else 'FAIL'}")
     return ok
 
@@ -543,7 +570,7 @@ def target3(args, sim):
               f"{'none' if base is None else f'{base:.2f} dB'} static, "
               f"{'none' if turned is None else f'{turned:.2f} dB'} at 100 krad/s and 50 ps, added "
               f"{'none' if added[-1] is None else f'{added[-1]:+.2f} dB'}")
-    if any(a is None for a in added) or CHANNELS != ALL_CHANNELS:
+    if any(a is None for a in added) or set(CHANNELS) != set(ALL_CHANNELS):
         print(f"target 3: added penalty not measured on every channel, target at most {LIMITS[3]} dB: FAIL")
         return False
     worst = max(added)
@@ -567,7 +594,7 @@ def main():
     parser.add_argument("--slips", type=int, default=42, help="slips of each target 2 simulation")
     parser.add_argument("--steps", type=int, default=10, help="transmit laser steps of each target 2 simulation")
     parser.add_argument("--lo-steps", type=int, default=1,
-                        help="oscillator steps of each target 2 simulation, a class outside the figure")
+                        help="oscillator steps of each target 2 simulation")
     parser.add_argument("--shards", type=int, default=6, help="target 2 simulations")
     parser.add_argument("--reg", default="",
                         help="registers of the target 2 simulations as NAME:HEX,..., written before the commit")
@@ -575,7 +602,9 @@ def main():
     parser.add_argument("--split-share", type=int, default=50,
                         help="LO percent of the information point of target 1, 0 to skip it")
     parser.add_argument("--jobs", type=int, default=2)
-    parser.add_argument("--superframes", type=int, default=12, help="superframes per run of targets 1 and 3")
+    parser.add_argument("--superframes", type=int, default=None,
+                        help="superframes per run of targets 1 and 3, 12 plus those that acquisition adds at wide "
+                             "lane counts (16 at 80 lanes) by default")
     parser.add_argument("--reuse", action="store_true", help="take the RTL and float results of a point that has already run")
     parser.add_argument("--timeout", type=int, default=0,
                         help="wall-clock seconds of each simulation from its own start, 0 for none, as the "
@@ -591,6 +620,8 @@ def main():
     args.seeds = args.seeds or [args.seed]
     if args.lanes is None:
         args.lanes = 80 if args.target == 2 else 16
+    if args.superframes is None:
+        args.superframes = 12 + acquisition_extra(args.lanes)
     if args.snrs is None:
         args.snrs = [9.0, 10.0, 11.0, 12.0, 13.0] if args.target == 2 else [11.0, 12.0, 13.0]
     sim = build(f"{args.build}/lanes{args.lanes}", args.lanes)
