@@ -79,6 +79,7 @@ module tb_top #(
   // CHANNEL
   function automatic void set_scenario();
     int value;
+    int step_superframe;
     case (test_name)
       "basic":   ;
       "ppm_pos": sc.ppm = 100;
@@ -152,8 +153,11 @@ module tb_top #(
           sc.linewidth_khz = 0;
           sc.extra = "--noiseless";
         end
-        sc.superframes = 12 + 2 * sc.acq_extra;
-        sc.lo_step_symbol.push_back((STEP_SUPERFRAME + 2 * sc.acq_extra) * SF_LEN + 30000);
+        // +step_superframe places the step later, for a channel that acquires slowly
+        step_superframe = STEP_SUPERFRAME + 2 * sc.acq_extra;
+        void'($value$plusargs("step_superframe=%d", step_superframe));
+        sc.superframes = 8 + step_superframe;
+        sc.lo_step_symbol.push_back(step_superframe * SF_LEN + 30000);
         sc.lo_step_mhz.push_back(value);
       end
 
