@@ -2714,14 +2714,114 @@ ingress have landed, and only the tests named below have run again.
 Targets
 ~~~~~~~
 
+``make target1`` and ``make target3`` ran on the RTL of commit 9029495 at 16 lanes,
+the script's default, on all six channels with three seeds per point, as "Status"
+gives in full. The largest fixed-point penalty there is +0.12 dB against 0.3 dB,
+with the float model of commit b4920cd, and the largest added penalty at 100 krad/s
+and 50 ps DGD is +0.21 dB against 0.5 dB. One seed alone scatters either figure by
+about ±0.2 dB.
+
+``make target1 TARGET_ARGS="--lanes 80 --jobs 2 --snrs 12,13 --seeds 7,8,9"`` ran
+at 80 lanes, the shipped size, on commit ed81aa1 and printed FAIL, because the
+penalty could not be measured on three of the six channels. Each simulation ran
+12 superframes, the default of that commit. At 80 lanes acquisition takes four
+superframes more than at 16, so the RTL scored only superframes 8 to 10 of each
+run and a point holds 6 or 7 superframes over its three seeds, against 21 at
+16 lanes. The RTL delivered every point, but the 12 dB simulation of seed 7 on
++20,000 ps/nm at IF 0 stopped with one of its two needed superframes scored.
+
+.. list-table::
+   :header-rows: 1
+
+   * - channel
+     - BER 1e-3, RTL and float
+     - penalty
+   * - +20,000 ps/nm, IF −3.5 GHz
+     - 12.31 dB, none
+     - none
+   * - +20,000 ps/nm, IF 0
+     - 12.21 dB, 11.97 dB
+     - +0.24 dB
+   * - +20,000 ps/nm, IF +3.5 GHz
+     - 12.46 dB, 12.50 dB
+     - −0.03 dB
+   * - −20,000 ps/nm, IF −3.5 GHz
+     - 12.29 dB, none
+     - none
+   * - −20,000 ps/nm, IF 0
+     - 12.51 dB, 12.31 dB
+     - +0.20 dB
+   * - −20,000 ps/nm, IF +3.5 GHz
+     - none, none
+     - none
+
+The missing crossings come from the float model. For seed 8 it delivered no
+superframe on +20,000 ps/nm at IF −3.5 GHz from 13 dB up and on −20,000 ps/nm at IF
+−3.5 GHz from 14 dB up, so those points count it as wholly erased (BER 0.21 and
+0.29 up to 15 dB). For seed 9 on −20,000 ps/nm at IF ±3.5 GHz it delivered
+superframes 3 to 6 with most symbols erased, mixed with lines for a superframe 0,
+and none after them, so at 13 and 14 dB on IF +3.5 GHz its superframes and the
+RTL's share no span and the point has no figure. Where both sides crossed, the
+penalties of +0.24 and +0.20 dB are within the 0.3 dB of the target, but with a
+third of the superframes of the 16-lane runs their scatter is larger than the
+±0.1 dB given there. The RTL crossed at 12.21 to 12.51 dB, against 12.27 to 12.52 dB
+at 16 lanes. The script now runs 16
+superframes per simulation at 80 lanes, and target 1 has not run with that
+length.
+
+``make target3 TARGET_ARGS="--lanes 80 --jobs 2 --snrs 12,13 --seeds 7,8,9 --reuse"``
+then ran on commit ed81aa1 in the same build folder, with ``--channels`` listing the
+six channels worst first by their 16-lane figures, and took target 1's RTL points
+above as its static curve. That commit's script compared the channel list in its
+default order and printed FAIL although all six were measured, so the same command
+without ``--channels`` was run again on the finished points, which it took as they
+were, and printed PASS. The largest added penalty is +0.44 dB (+20,000 ps/nm, IF
+−3.5 GHz) against 0.5 dB. The runs have the same 12 superframes and thin span as
+target 1 above (6 to 9 superframes per point), and the static point at 12 dB on
++20,000 ps/nm at IF 0 includes the simulation of seed 7 that stopped with one of
+its two needed superframes scored.
+
+.. list-table::
+   :header-rows: 1
+
+   * - channel
+     - BER 1e-3, static and moving
+     - added
+   * - +20,000 ps/nm, IF −3.5 GHz
+     - 12.31 dB, 12.75 dB
+     - +0.44 dB
+   * - +20,000 ps/nm, IF 0
+     - 12.30 dB, 12.32 dB
+     - +0.03 dB
+   * - +20,000 ps/nm, IF +3.5 GHz
+     - 12.66 dB, 13.02 dB
+     - +0.36 dB
+   * - −20,000 ps/nm, IF −3.5 GHz
+     - 12.48 dB, 12.66 dB
+     - +0.18 dB
+   * - −20,000 ps/nm, IF 0
+     - 12.51 dB, 12.41 dB
+     - −0.10 dB
+   * - −20,000 ps/nm, IF +3.5 GHz
+     - 12.45 dB, 12.24 dB
+     - −0.21 dB
+
+The moving curve on +20,000 ps/nm at IF +3.5 GHz needed a point at 14 dB. At
+16 lanes the largest added penalty was +0.21 dB, so the slower loops at 80 lanes
+may cost part of the difference, but with this scatter the run does not show how
+much. Target 3 has not run with the 16 superframes that the script now uses at
+80 lanes.
+
 ``make target2`` ran on commit 9029495 at 16 lanes and on commit ed56b26 at 80
-lanes, with foe's flag on the lag kept and dropped, and ``make target1`` and
-``make target3`` ran on the RTL of commit 9029495 on all six channels with three
-seeds per point, as "Status" gives in full. Target 2 is not met (75.3% at 16
-lanes, 57.7% and 69.0% at 80 lanes). The largest fixed-point penalty is +0.12 dB
-against 0.3 dB, with the float model of commit b4920cd, and the largest added
-penalty at 100 krad/s and 50 ps DGD is +0.21 dB against 0.5 dB. One seed alone
-scatters either figure by about ±0.2 dB.
+lanes, with foe's flag on the lag kept and dropped, as "Status" gives in full. Those
+runs put the slips and transmit laser steps alone in the figure (75.3% at 16 lanes,
+57.7% and 69.0% at 80 lanes) and printed the oscillator steps beside it. The
+requirement counts frequency steps of both lasers, and none of the 18 oscillator
+steps of the three runs was corrected by the second pilot (17 flagged, one missed).
+With them in the figure the same outcomes give 73.9% (235 of 318) at 16 lanes and
+56.5% (169 of 299) and 67.7% (214 of 316) at 80 lanes. Target 2 is not met in any of
+them. ``make target2`` now counts every slip and frequency step in its figure and
+fails a run that places no oscillator step, and it has not run since that change.
 
 Frame and carrier steps
 ~~~~~~~~~~~~~~~~~~~~~~~
