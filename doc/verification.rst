@@ -110,7 +110,7 @@ From the carrier measurement on it follows the unit sections step by step:
   effective step, as in the RTL (by about 8% at 20,000 ps/nm and 11 dB).
 - Frequency estimator. 16-beat blocks, the update of block j taken at the first
   beat of block j+2, gain 2^−8 and fast gain 2^−4 above ``fast_thresh``, the bound
-  and its restart after 16 updates, the lock detector with ``lock_on`` 40 and
+  and its restart after 16 updates, the lock detector with ``lock_on`` 52 and
   ``lock_off`` 56 (lost after eight blocks in a row above ``lock_off``), and a
   restart of foe when lock is lost, as the sequencer does in
   tracking. The step flag is raised on a beat by its own mean difference, at the
@@ -1883,7 +1883,9 @@ The targets run outside CI. Each prints one line with the figure and the limit a
 exits non-zero when the limit is missed or the measurement could not be made.
 Targets 1 and 3 run at 16 lanes and target 2 at 80 lanes by default, all at the
 operating point of the requirements (linewidth-to-symbol
-rate ratio 0.001, CD 20,000 ps/nm, IF within ±3.5 GHz). A target run scores every
+rate ratio 0.001, CD 20,000 ps/nm, IF within ±3.5 GHz). ``--lanes`` sets the lane
+count, and each simulation of targets 1 and 3 runs 12 superframes plus those that
+acquisition adds at wide lane counts (16 at 80 lanes). A target run scores every
 superframe that ends before the samples do, and the 2% erasure bound of the CI
 tests does not fail it.
 
@@ -1981,9 +1983,11 @@ counts 252 slips and 60 steps:
   symbols long (3,406 to 73,127 after the transmit steps of the 16-lane run below).
 
 Every event is scored by the rule of "Wrong runs and event outcomes". The figure is
-the corrected share of the delivered slips and transmit laser steps, and it needs
-at least 99% with no miss. The oscillator steps are a class of their own, printed
-beside the figure, and each of them must be corrected or flagged, never missed.
+the corrected share of every delivered slip and frequency step, oscillator steps
+included, as the requirements count them, and it needs at least 99% with no miss.
+The share of the slips and transmit laser steps alone and the oscillator class are
+printed beside it, and a run that delivers no slip, no transmit step or no
+oscillator step fails.
 ``make target2`` prints each simulation's figures, every miss with its position and
 cause, the outcome per class of event, the receiver slips outside every span
 (missed and erased stretches, as the scoreboard counts them), the garbled intervals
