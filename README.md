@@ -91,12 +91,13 @@ plan's "Results and run notes" says how.
 | mutant table | 28 of 30 rows killed or proved equivalent, rows 24 and 31 waived | `make mutants` | 47fd282 |
 | elastic buffer depth under the FEC stall contract, worst case | 70 beats at 80 lanes and 75 at 16 lanes, against the default of 80 | `dv/unit/egress/egress_depth.py` | f3638ea |
 | SymbiYosys proofs of unwrap equivalence (4 lanes), egress buffer bounds and symbol order, gearbox order, csr commit, frame lock progress and acq watchdogs | 7 of 7 proved (8 proof tasks), egress order to a depth of 16 clocks, the others unbounded | `make formal` | 47fd282 |
-| pdsp_csr and pdsp_egress netlists at 4 lanes, reset from unknown state | every control output known after reset, identity read returns the block ID | `make gatesim` | f3638ea |
-| target 1, fixed-point penalty at BER 1e-3 (at most 0.3 dB) | +0.12 dB, the largest over the six channels (±20,000 ps/nm, IF −3.5, 0 and +3.5 GHz), each point over three seeds, RTL of 9029495 against the float model with the frame section's near-reference rule | `make target1 TARGET_ARGS="--jobs 2 --snrs 12,13 --seeds 7,8,9"` | 9029495 (RTL), b4920cd (float model) |
-| target 2, slips and laser steps corrected by the second pilot (at least 99%), 16 lanes | 75.3% (235 of 312), 75 flagged, 2 missed, oscillator class 5 flagged and 1 missed | `make target2 TARGET_ARGS="--lanes 16 --jobs 2"` | 9029495 |
-| target 2 at 80 lanes, the shipped size | 57.7% (169 of 293 delivered), 117 flagged, 7 missed, 19 not delivered, oscillator class 6 flagged | `make target2 TARGET_ARGS="--jobs 2 --snr 10.78"` | ed56b26 |
-| target 2 at 80 lanes with foe's flag on the lag dropped (FOE_FOLLOW of 192) | 69.0% (214 of 310 delivered), 90 flagged, 6 missed, 2 not delivered, oscillator class 6 flagged | `make target2 TARGET_ARGS="--jobs 2 --snr 10.78 --reg PDSP_FOE_FOLLOW:C0"` | ed56b26 |
-| target 3, added penalty at 100 krad/s and 50 ps DGD (at most 0.5 dB) | +0.21 dB, the largest over the same six channels, each point over three seeds | `make target3 TARGET_ARGS="--jobs 2 --snrs 12,13 --seeds 7,8,9"` | 9029495 |
+| pdsp_csr and pdsp_egress netlists at 4 lanes, reset from unknown state | every control output known after reset, identity read returns the block ID | `make gatesim` | 25fc8e8 |
+| target 1, fixed-point penalty at BER 1e-3 (at most 0.3 dB), 16 lanes | +0.12 dB, the largest over the six channels (±20,000 ps/nm, IF −3.5, 0 and +3.5 GHz), each point over three seeds, RTL of 9029495 against the float model with the frame section's near-reference rule | `make target1 TARGET_ARGS="--jobs 2 --snrs 12,13 --seeds 7,8,9"` | 9029495 (RTL), b4920cd (float model) |
+| target 2, slips and laser steps corrected by the second pilot (at least 99%), 16 lanes | 75.3% (235 of 312) of the slips and transmit laser steps alone, oscillator steps left out, 75 flagged, 2 missed, oscillator class 5 flagged and 1 missed (73.9%, 235 of 318, with them counted) | `make target2 TARGET_ARGS="--lanes 16 --jobs 2"` | 9029495 |
+| target 2 at 80 lanes, the shipped size | 57.7% (169 of 293 delivered) of the slips and transmit laser steps alone, oscillator steps left out, 117 flagged, 7 missed, 19 not delivered, oscillator class 6 flagged (56.5%, 169 of 299, with them counted) | `make target2 TARGET_ARGS="--jobs 2 --snr 10.78"` | ed56b26 |
+| target 2 at 80 lanes with foe's flag on the lag dropped (FOE_FOLLOW of 192) | 69.0% (214 of 310 delivered) of the slips and transmit laser steps alone, oscillator steps left out, 90 flagged, 6 missed, 2 not delivered, oscillator class 6 flagged (67.7%, 214 of 316, with them counted) | `make target2 TARGET_ARGS="--jobs 2 --snr 10.78 --reg PDSP_FOE_FOLLOW:C0"` | ed56b26 |
+| target 3, added penalty at 100 krad/s and 50 ps DGD (at most 0.5 dB), 16 lanes | +0.21 dB, the largest over the same six channels, each point over three seeds | `make target3 TARGET_ARGS="--jobs 2 --snrs 12,13 --seeds 7,8,9"` | 9029495 |
+| target 3 at 80 lanes, the shipped size | +0.44 dB (+20,000 ps/nm, IF −3.5 GHz), the largest over the six channels, each point over three seeds of 12 superframes, 6 to 9 of them scored | `make target3 TARGET_ARGS="--lanes 80 --jobs 2 --snrs 12,13 --seeds 7,8,9 --reuse"` | ed81aa1 |
 | every test of the list | 243 pass, 18 known failures, no other failure (the test plan's results table) | `make regress` | 9029495 |
 | oscillator steps at 16 lanes, nothing wrong left unflagged | 17 of the 26 pass, and none of the 20 that reached their scoring left a wrong run, but ±0.3 GHz at +20,000 ps/nm and +0.3 GHz at −20,000 ps/nm miss the stated recovery time, ±2 and −3.5 GHz relock late or never (no time stated) | `make regress` (`top_lo_step_*`) | b00a75e |
 
@@ -128,7 +129,7 @@ violation and no negative setup or hold slack at the slow (WC) or fast (BC) corn
 | `make pnr-cdc_sincos` | pdsp_sincos_reg, 16-bit angle, 14-bit output | 5,721 | 640 | setup +118.2 ps WC and +1,408.1 ps BC, hold +30.8 ps WC and +24.5 ps BC | passed |
 | `make pnr-eq_slice_product` | pdsp_eq_slice_product, one tap of one filter | 4,267 | 520 | setup +614.0 ps WC and +1,248.8 ps BC, hold +54.6 ps WC and +62.4 ps BC | passed |
 | `make pnr-eq_check_square` | pdsp_eq_check_square, one tap | 3,674 | 430 | setup +537.3 ps WC and +1,215.6 ps BC, hold +51.1 ps WC and +56.9 ps BC | passed |
-| `make pnr-eq_check_energy` | pdsp_adder_tree, tap energy of pdsp_eq_check (120 terms, 32 to 40 bits) | 21,657 | 3,054 | WC setup +414 ps after synthesis | failed at pin placement (3,881 pins against 3,660 places), the rerun with a core utilization of 34% not started |
+| `make pnr-eq_check_energy` | pdsp_adder_tree, tap energy of pdsp_eq_check (120 terms, 32 to 40 bits) | 21,657 | 3,054 | setup +207.8 ps WC and +1,066.7 ps BC, hold +71.7 ps WC and +16.1 ps BC | passed at the second attempt, with a core utilization of 34% for its 3,881 pins (ed81aa1) |
 | `make pnr-eq_check_dc` | pdsp_adder_tree, a DC gain of pdsp_eq_check (15 terms, 16 to 20 bits) | 1,416 | 196 | setup +1,033.9 ps WC and +1,434.2 ps BC, hold +41.5 ps WC and +19.5 ps BC | passed |
 | `make pnr-eq_slice_sum` | pdsp_adder_tree, an output sum of pdsp_eq_slice (60 terms, 26 to 32 bits) | 8,536 | 1,215 | setup +696.9 ps WC and +1,286.3 ps BC, hold +44.9 ps WC and +19.5 ps BC | passed |
 | `make pnr-cdc_sdf_lane_fft0` | pdsp_cdc_sdf_lane, delay 2, DIF, forward | 1,010 | 146 | setup +1,233.9 ps WC and +1,529.1 ps BC, hold +28.2 ps WC and +17.8 ps BC | passed |
@@ -168,7 +169,7 @@ its size. A row that names an earlier tree or change ran on an earlier version o
 
 | unit or module | size | cells | area (µm²) | worst setup slack | measured by |
 | --- | --- | --- | --- | --- | --- |
-| pdsp_csr | LANES 80 | 10,161 | 1,422 | +455 ps | `make synth-csr SYNTH_PARAMS="LANES 80"` |
+| pdsp_csr | LANES 80 | 10,200 | 1,432 | +482 ps | `make synth-csr SYNTH_PARAMS="LANES 80"` (3c3f979) |
 | pdsp_acq | full | 2,546 | 311 | +970 ps | `make synth-acq` (earlier tree) |
 | pdsp_eq | LANES 2, EQ_TAPS 3 | 360,590 | 46,016 | +646 ps | `make synth-eq` (earlier tree, first step of a layout run) |
 | pdsp_eq_tap | 8 update lanes | 35,495 | 4,343 | +358 ps | `make synth-eq_tap` (first step of `make pnr-eq_tap`) |
@@ -203,7 +204,7 @@ its size. A row that names an earlier tree or change ran on an earlier version o
 | pdsp_unwrap | LANES 8 | 88,088 | 10,979 | +396 ps | `make synth-unwrap` |
 | pdsp_adder_tree (deviation sum of pdsp_unwrap) | LANES 80, 320 terms | 29,243 | 3,955 | +672 ps | `make synth-unwrap_dev_sum` |
 | pdsp_cpe | LANES 2 | 65,144 | 7,931 | +899 ps | `make synth-cpe SYNTH_PARAMS="LANES 2"` |
-| pdsp_mon | LANES 2 | 47,114 | 13,894 | +180 ps | `make synth-mon SYNTH_PARAMS="LANES 2"` |
+| pdsp_mon | LANES 2 | 61,355 | 15,625 | +269 ps | `make synth-mon SYNTH_PARAMS="LANES 2"` (3c3f979, with the DGD figure of the band-centre group delay) |
 | pdsp_tr_gearbox | LANES 80 | 169,864 | 19,896 | +1,211 ps | `make synth-tr_gearbox SYNTH_PARAMS="LANES 80"` |
 | pdsp_egress_compact | LANES 80 | 33,147 | 3,261 | −373 ps | `make synth-egress_compact SYNTH_PARAMS="LANES 80"` |
 | pdsp_egress | LANES 80, DEPTH 80 | 139,194 | 28,653 | +413 ps | `make synth-egress SYNTH_PARAMS="LANES 80"` |
@@ -266,7 +267,7 @@ plan's "Results and run notes" gives the runs behind these lines.
 - That LOS erases the dark stretch in every build is worked out from the unit latencies, not measured at the top level.
 - `ingress_frozen_clean` passes with a thin margin (−25.4 dB against −25 dB) on one seed.
 - pdsp_egress supports at most 80 lanes, and `ENABLE_CDC` of 0 forces zero dispersion rather than a bit-exact delay.
-- `make coverage` is not in CI, because no test of the CI set flags a slip on a pilot (one of 251 bins), although lines (97.9%) and branches (96.5%) pass over the CI set, read from three runs rather than one `make coverage`.
+- `make coverage` is not in CI and does not pass. No test of the CI set flags a slip on a pilot (one of 251 bins), and no test reaches two points whose exclusions were found false: the default arm of pdsp_acq's scan case, reached when a commit clears `skip_scan` while the sequencer settles on the carrier bank, and frame's bin of two corrections in one step, which a realignment can now count. The exclusions name their code by its text since then, and the line (97.9%) and branch (96.5%) figures of 9029495, read over three runs with exclusions keyed by line number, several of them on the wrong lines, have not been read again.
 - Built for coverage, the 80-lane top-level testbench takes 6.8 GB in Verilator, beyond the 3 GB per job that `.ci/run` allows, and a cold `.ci/run` with coverage is estimated at 30 to 35 minutes on eight cores, over the aim.
 - `top_cover_low_poslow_snr_low` (known) erases 16% of its payload against 2% at 11.5 dB with six slips, because the first superframe that frame delivers is 93% erased, and the cause is not traced.
 - `carrier_step_cost` passes without coverage (foe's step flag 11 beats after a ±700 MHz step, against the stated 12) and fails when built with coverage (21 beats after −700 MHz), so its outcome depends on the build's random initial state or stimulus and its margin is one beat. `make coverage` fails on it until that is traced.
@@ -276,7 +277,7 @@ plan's "Results and run notes" gives the runs behind these lines.
 - The egress order proof is bounded, the per-superframe count is checked in simulation only, the frame lock proof leaves moves out, and the acq proof holds its limits below 16.
 - Mutant rows 24 and 31 are waived, because their extra loop iteration writes past a per-lane array and the elaborated netlists are identical.
 - `make gatesim` checks only the pdsp_csr and pdsp_egress netlists, outside CI, because the top does not synthesize here at its smallest size.
-- `make pnr` does not pass, because `eq_tap` was killed for memory in detailed routing, `eq_check_energy` failed at pin placement and its rerun with a lower core utilization has not started, `cdc_coef` has no run, pdsp_cdc_carrier (114,966 cells) is past 40,000 cells with most of its logic its own, and the parents' own logic has no run, because the flow here cannot lay out a parent around its children without macros of their layouts.
+- `make pnr` does not pass, because `eq_tap` was killed for memory in detailed routing, `cdc_coef` has no run, pdsp_cdc_carrier (114,966 cells) is past 40,000 cells with most of its logic its own, and the parents' own logic has no run, because the flow here cannot lay out a parent around its children without macros of their layouts. The equalizer's step per beat and its move level sit in that own logic of pdsp_eq_adapt, so no layout run covers them, and no module with a layout run changed with them. The new 18-bit add and compare of the move level is not timed.
 - The full-size design has no synthesis figure, because pdsp_eq and pdsp_cdc at full size do not finish synthesis in 23 GB.
 - pdsp_frame_slip at 80 lanes and 128 records misses 384 MHz by 770 ps with the realignment of moves, on its decision path from the search state through the bound of a realigned move to the records. Its best figure is +286 ps, on the RTL with the records read a step ahead and before the realignment. pdsp_frame whole at 80 lanes does not finish synthesis here, so the delivery flag and index select in front of the lookup are timed only through the input delay of the slip run.
 - pdsp_foe, pdsp_unwrap, pdsp_cpe and pdsp_mon do not fit this machine at 80 lanes, and their LANES-deep sums are timed alone. pdsp_tr (about 5,000 variable multiplies) and pdsp_ingress (about 6,700) at 80 lanes are estimated too large, their 8-lane runs have not run, and tr's band-edge prefilter, its skew shift and DC sum over 128 elements and its tap selection are not timed alone. pdsp_tr_det, pdsp_ingress_frac and pdsp_ingress_orth have no synthesis run.
