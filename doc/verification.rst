@@ -1459,273 +1459,292 @@ seconds. The builds are set up for that:
 ===============================  =============  ========
 test                             result         commit
 ===============================  =============  ========
-acq_sequence                     pass           9029495
-acq_sequence_nocdc               pass           9029495
-mon_unit                         pass           9029495
-mon_unit_80                      pass           9029495
-csr_regs                         pass           9029495
-csr_regs_nocdc                   pass           9029495
-csr_regs_nomon                   pass           9029495
-top_basic_nocdc                  pass           9029495
-top_basic                        pass           9029495
-top_ppm_pos                      pass           9029495
-top_ppm_neg                      pass           9029495
-top_random_1                     pass           9029495
-top_random_2                     pass           9029495
-top_random_3                     pass           9029495
-top_lanes80                      pass           9029495
-top_nocdc                        pass           9029495
-top_nomon                        pass           9029495
-top_if_pos                       pass           9029495
-top_if_neg                       pass           9029495
-top_if_pos_cd                    pass           9029495
-top_if_neg_cd                    pass           9029495
-top_freq_step                    pass           9029495
-top_slip_pilot                   pass           9029495
-top_y_onto_x                     pass           9029495
-top_stall_wrap                   pass           9029495
-top_overflow                     pass           9029495
-top_rst                          pass           9029495
-top_rst_stall                    pass           9029495
-top_dprst                        pass           9029495
-top_dprst_stall                  pass           9029495
-top_scoreboard                   pass           9029495
-egress_lanes_16                  pass           9029495
-frame_slips                      pass           ecf3bd1
-frame_events                     pass           ecf3bd1
-frame_start_lanes                pass           ecf3bd1
-frame_lanes80                    pass           ecf3bd1
-frame_patterns                   pass           ecf3bd1
-frame_patterns_80                pass           ecf3bd1
-frame_moves                      pass           ecf3bd1
-frame_moves_80                   pass           ecf3bd1
-frame_moves_wide                 pass           ecf3bd1
-frame_moves_wide_80              pass           ecf3bd1
-frame_doubt                      pass           ecf3bd1
-frame_doubt_80                   pass           ecf3bd1
-frame_cdc_moves                  pass           ecf3bd1
-frame_cdc_moves_80               pass           ecf3bd1
-frame_pilot_slip                 pass           ecf3bd1
-frame_pilot_slip_80              pass           ecf3bd1
-frame_seeds                      pass           ecf3bd1
-frame_reach                      pass           ecf3bd1
-frame_reach_80                   pass           ecf3bd1
-egress_lanes_80                  pass           9029495
-egress_stall_limit               pass           9029495
-egress_overflow                  pass           9029495
-egress_resets                    pass           9029495
-eq_adapt                         pass           9029495
-eq_move                          pass           9029495
-eq_mark                          pass           9029495
-eq_lanes80                       pass           9029495
-ingress_impair                   pass           9029495
-ingress_lanes80                  pass           9029495
-tr_ppm_pos                       pass           9029495
-tr_ppm_neg                       pass           9029495
-tr_dgd                           pass           9029495
-tr_reset                         pass           9029495
-tr_silence                       pass           9029495
-tr_move                          pass           9029495
-tr_move_reset                    pass           9029495
-tr_lanes80                       pass           9029495
-cdc_transform_16                 pass           9029495
-cdc_coef_16                      pass           9029495
-cdc_carrier_16                   pass           9029495
-cdc_unit_16                      pass           9029495
-cdc_unit_carrier_16              pass           9029495
-cdc_unit_recentre_16             pass           9029495
-cdc_unit_80                      pass           9029495
-cdc_transform_4_p64              pass           9029495
-cdc_coef_4_p64                   pass           9029495
-cdc_unit_4_p64                   pass           9029495
-cdc_unit_2_p64                   pass           9029495
-cdc_unit_carrier_2_p64           pass           9029495
-cdc_unit_1_p64                   pass           9029495
-carrier_phases                   pass           9029495
-carrier_if                       pass           9029495
-carrier_step                     pass           9029495
-carrier_fast                     pass           9029495
-carrier_aposteriori              pass           9029495
-carrier_aposteriori_reset        pass           9029495
-carrier_reset                    pass           9029495
-carrier_lanes80                  pass           9029495
-carrier_lanes4_phases            pass           9029495
-carrier_lanes4_reset             pass           9029495
-carrier_restart_flag             pass           9029495
-carrier_aposteriori_reset_short  pass           9029495
-carrier_slips                    pass           9029495
-carrier_snr_shift8               pass           9029495
-carrier_snr_shift0               pass           9029495
-carrier_snr_shift15              pass           9029495
-carrier_step_small               pass           9029495
-carrier_step_burst               pass           9029495
-carrier_step_small_80            pass           9029495
-carrier_capture                  pass           9029495
-carrier_capture_80               pass           9029495
-carrier_step_large               pass           9029495
-carrier_step_large_80            pass           9029495
-carrier_step_sweep               pass           9029495
-carrier_step_sweep_80            pass           9029495
-carrier_slip_probe               pass           9029495
-carrier_step_cost                pass           9029495
-carrier_step_cost_80             known failure  9029495
-unwrap_prefix_4                  pass           9029495
-unwrap_prefix_16                 pass           9029495
-unwrap_prefix_80                 pass           9029495
-eq_lanes4                        pass           9029495
-ingress_frozen_clean             pass           9029495
-ingress_skew_limit               pass           9029495
-ingress_limits                   pass           9029495
-egress_lanes_2                   pass           9029495
-ram_behavioural                  pass           9029495
-ram_macros                       pass           9029495
-sincos_default                   pass           9029495
-sincos_wide                      pass           9029495
-chain_basic                      pass           ecf3bd1
-chain_if_pos                     pass           ecf3bd1
-chain_basic_80                   pass           ecf3bd1
-chain_depth_72                   pass           ecf3bd1
-chain_step_iso                   pass           ecf3bd1
-chain_slip_pilot_iso             pass           ecf3bd1
-chain_slip_end_iso               pass           ecf3bd1
-chain_lock_loss_iso              pass           ecf3bd1
-chain_reset_iso                  pass           ecf3bd1
-chain_if_neg_iso                 pass           ecf3bd1
-chain_phase_0                    pass           ecf3bd1
-chain_phase_pos                  pass           ecf3bd1
-chain_phase_neg                  pass           ecf3bd1
-chain_phase_quarter              pass           ecf3bd1
-chain_fast                       pass           ecf3bd1
-chain_aposteriori                pass           ecf3bd1
-chain_slip_beat_iso              pass           ecf3bd1
-chain_slip_back_iso              known failure  ecf3bd1
-chain_slip_weak                  pass           ecf3bd1
-chain_slip_late                  pass           ecf3bd1
-chain_slip_back_weak             pass           ecf3bd1
-chain_pilot_errors_iso           pass           ecf3bd1
-chain_swap_iso                   pass           ecf3bd1
-chain_skew_pos_iso               pass           ecf3bd1
-chain_skew_neg_iso               pass           ecf3bd1
-chain_los_iso                    pass           ecf3bd1
-chain_reset_stall_iso            pass           ecf3bd1
-chain_phase_quarter_80           pass           ecf3bd1
-chain_slip_pilot_80_iso          pass           ecf3bd1
-chain_slip_beat_80_iso           pass           ecf3bd1
-chain_reset_80_iso               pass           ecf3bd1
-chain_model_truth                pass           ecf3bd1
-chain_freq_step_pos              pass           ecf3bd1
-chain_freq_step_neg              pass           ecf3bd1
-chain_shift_pos1                 pass           ecf3bd1
-chain_shift_neg1                 pass           ecf3bd1
-chain_shift_pos2                 pass           ecf3bd1
-chain_shift_neg2                 pass           ecf3bd1
-chain_header_miss                pass           ecf3bd1
-chain_slip_two_80                pass           ecf3bd1
-chain_step_sweep                 pass           ecf3bd1
-chain_step_sweep_80              pass           ecf3bd1
-chain_slip_pilots                pass           ecf3bd1
-chain_slip_near_pilots           pass           ecf3bd1
-chain_shift_pos3                 pass           ecf3bd1
-chain_shift_neg3                 pass           ecf3bd1
-chain_shift_pos4                 pass           ecf3bd1
-chain_shift_neg4                 pass           ecf3bd1
-chain_shift_pos5                 pass           ecf3bd1
-chain_shift_neg5                 pass           ecf3bd1
-chain_shift_pos6                 pass           ecf3bd1
-chain_shift_neg6                 pass           ecf3bd1
-chain_move_pos1                  pass           ecf3bd1
-chain_move_neg1                  pass           ecf3bd1
-chain_move_pos4                  pass           ecf3bd1
-chain_move_neg4                  pass           ecf3bd1
-chain_move_pos7                  pass           ecf3bd1
-chain_move_neg8                  pass           ecf3bd1
-chain_move_twice_pos7            pass           ecf3bd1
-chain_move_twice_skew            pass           ecf3bd1
-chain_realign                    pass           ecf3bd1
-chain_realign_announce           pass           ecf3bd1
-chain_realign_80                 pass           ecf3bd1
-chain_realign_announce_80        pass           ecf3bd1
-top_acq_scan_pos                 pass           caed221
-top_acq_scan_pos_tx              pass           caed221
-top_acq_los                      pass           9029495
-top_acq_diverge                  pass           9029495
-top_acq_frame_loss               pass           9029495
-top_acq_cma_watchdog             pass           9029495
-top_acq_alias                    pass           9029495
-top_mon_capture                  pass           9029495
-top_acq_scan_neg                 pass           caed221
-top_acq_scan_neg_tx              pass           caed221
-top_acq_scan_sweep_m20000        pass           caed221
-top_acq_scan_sweep_m12000        pass           caed221
-top_acq_scan_sweep_0             pass           caed221
-top_acq_scan_sweep_p7000         pass           caed221
-top_acq_scan_sweep_p20000        pass           caed221
-top_acq_timing_watchdog          pass           9029495
-top_acq_freq_watchdog            pass           9029495
-top_acq_dd_watchdog              pass           9029495
-top_acq_cma_escalation           pass           9029495
-top_acq_frame_escalation         pass           9029495
-top_acq_scan_hold                pass           9029495
-top_acq_los_skip                 pass           9029495
-top_acq_commit                   pass           9029495
-top_mon_figures                  pass           caed221
-top_mon_figures_1                pass           caed221
-top_mon_figures_2                pass           caed221
-tr_det_exact                     pass           9029495
-tr_det_average                   pass           9029495
-csr_regs_16                      pass           9029495
-csr_regs_4                       pass           9029495
-tr_channel_pos                   pass           9029495
-tr_channel_neg                   pass           9029495
-tr_channel_if_pos                pass           9029495
-tr_channel_if_neg                pass           9029495
-tr_lanes80_rolloff_pos           pass           9029495
-tr_lanes80_rolloff_neg           pass           9029495
-tr_lanes80_rc_pos                pass           9029495
-tr_lanes80_rc_neg                pass           9029495
-top_random_far_4                 pass           9029495
-top_random_far_5                 known failure  9029495
-top_random_far_6                 pass           9029495
-top_random_far_7                 pass           9029495
-top_random_far_80                pass           9029495
-top_random_4                     pass           9029495
-top_random_far_9                 pass           9029495
-top_random_80_10                 pass           9029495
-top_random_far_80_11             pass           9029495
-top_foe_restart                  pass           9029495
-top_foe_alias                    pass           9029495
-top_lo_step_pos                  pass           9044891
-top_lo_step_neg                  pass           9044891
-top_tx_step_cd                   pass           9044891
-top_lo_step_p100_cdp             pass           9044891
-top_lo_step_m100_cdp             pass           9044891
-top_lo_step_p300_cdp             pass           9044891
-top_lo_step_m300_cdp             pass           9044891
-top_lo_step_p500_cdp             pass           9044891
-top_lo_step_m500_cdp             pass           9044891
-top_lo_step_p1000_cdp            pass           9044891
-top_lo_step_m1000_cdp            pass           9044891
-top_lo_step_p2000_cdp            known failure  caed221
-top_lo_step_m2000_cdp            fail           caed221
-top_lo_step_p3500_cdp            known failure  caed221
-top_lo_step_m3500_cdp            known failure  caed221
-top_lo_step_p100_cdm             pass           9044891
-top_lo_step_m100_cdm             pass           9044891
-top_lo_step_p300_cdm             pass           9044891
-top_lo_step_m300_cdm             pass           9044891
-top_lo_step_p500_cdm             pass           9044891
-top_lo_step_m500_cdm             pass           9044891
-top_lo_step_p1000_cdm            pass           9044891
-top_lo_step_m1000_cdm            pass           9044891
-top_lo_step_p2000_cdm            known failure  caed221
-top_lo_step_m2000_cdm            known failure  caed221
-top_lo_step_p3500_cdm            fail           caed221
-top_lo_step_m3500_cdm            known failure  caed221
-top_lo_step_80_p1000             known failure  9029495
-top_lo_step_80_m1000             known failure  9029495
-top_tx_step_far_cd               pass           9044891
-frame_realign                    pass           ecf3bd1
-frame_realign_80                 pass           ecf3bd1
+acq_sequence                     pass           ed81aa1
+acq_sequence_nocdc               pass           ed81aa1
+mon_unit                         pass           ed81aa1
+mon_unit_80                      pass           ed81aa1
+csr_regs                         pass           ed81aa1
+csr_regs_nocdc                   pass           ed81aa1
+csr_regs_nomon                   pass           ed81aa1
+top_basic_nocdc                  pass           ed81aa1
+top_basic                        pass           ed81aa1
+top_ppm_pos                      pass           ed81aa1
+top_ppm_neg                      pass           ed81aa1
+top_random_1                     pass           ed81aa1
+top_random_2                     pass           ed81aa1
+top_random_3                     pass           ed81aa1
+top_lanes80                      pass           ed81aa1
+top_nocdc                        pass           ed81aa1
+top_nomon                        pass           ed81aa1
+top_if_pos                       pass           ed81aa1
+top_if_neg                       pass           ed81aa1
+top_if_pos_cd                    pass           ed81aa1
+top_if_neg_cd                    pass           ed81aa1
+top_freq_step                    pass           ed81aa1
+top_slip_pilot                   pass           ed81aa1
+top_y_onto_x                     pass           ed81aa1
+top_stall_wrap                   pass           ed81aa1
+top_overflow                     pass           ed81aa1
+top_rst                          pass           ed81aa1
+top_rst_stall                    pass           ed81aa1
+top_dprst                        pass           ed81aa1
+top_dprst_stall                  pass           ed81aa1
+top_cover_midneg_zero            pass           ed81aa1
+top_cover_midneg_neg             pass           ed81aa1
+top_cover_midneg_poslow          pass           ed81aa1
+top_cover_midneg_poshigh         pass           ed81aa1
+top_cover_midpos_zero            pass           ed81aa1
+top_cover_midpos_neg             pass           ed81aa1
+top_cover_midpos_poslow          pass           ed81aa1
+top_cover_midpos_poshigh         pass           ed81aa1
+top_cover_low_neg                pass           ed81aa1
+top_cover_low_poslow             pass           ed81aa1
+top_cover_low_poslow_snr_low     known failure  ed81aa1
+top_cover_step_small             pass           ed81aa1
+top_cover_low_poshigh            pass           ed81aa1
+top_cover_edgeneg_neg            pass           ed81aa1
+top_cover_edgeneg_poslow         pass           ed81aa1
+top_cover_edgepos_neg            pass           ed81aa1
+top_cover_edgepos_poslow         pass           ed81aa1
+top_scoreboard                   pass           ed81aa1
+egress_lanes_16                  pass           ed81aa1
+frame_slips                      pass           ed81aa1
+frame_events                     pass           ed81aa1
+frame_start_lanes                pass           ed81aa1
+frame_lanes80                    pass           ed81aa1
+frame_patterns                   pass           ed81aa1
+frame_patterns_80                pass           ed81aa1
+frame_moves                      pass           ed81aa1
+frame_moves_80                   pass           ed81aa1
+frame_moves_wide                 pass           ed81aa1
+frame_moves_wide_80              pass           ed81aa1
+frame_doubt                      pass           ed81aa1
+frame_doubt_80                   pass           ed81aa1
+frame_cdc_moves                  pass           ed81aa1
+frame_cdc_moves_80               pass           ed81aa1
+frame_pilot_slip                 pass           ed81aa1
+frame_pilot_slip_80              pass           ed81aa1
+frame_seeds                      pass           ed81aa1
+frame_reach                      pass           ed81aa1
+frame_reach_80                   pass           ed81aa1
+egress_lanes_80                  pass           ed81aa1
+egress_stall_limit               pass           ed81aa1
+egress_overflow                  pass           ed81aa1
+egress_resets                    pass           ed81aa1
+eq_adapt                         pass           ed81aa1
+eq_move                          pass           ed81aa1
+eq_mark                          pass           ed81aa1
+eq_lanes80                       pass           ed81aa1
+ingress_impair                   pass           ed81aa1
+ingress_lanes80                  pass           ed81aa1
+tr_ppm_pos                       pass           ed81aa1
+tr_ppm_neg                       pass           ed81aa1
+tr_dgd                           pass           ed81aa1
+tr_reset                         pass           ed81aa1
+tr_silence                       pass           ed81aa1
+tr_move                          pass           ed81aa1
+tr_move_reset                    pass           ed81aa1
+tr_lanes80                       pass           ed81aa1
+cdc_transform_16                 pass           ed81aa1
+cdc_coef_16                      pass           ed81aa1
+cdc_carrier_16                   pass           ed81aa1
+cdc_unit_16                      pass           ed81aa1
+cdc_unit_carrier_16              pass           ed81aa1
+cdc_unit_recentre_16             pass           ed81aa1
+cdc_unit_recentre_far_16         pass           ed81aa1
+cdc_unit_80                      pass           ed81aa1
+cdc_transform_4_p64              pass           ed81aa1
+cdc_coef_4_p64                   pass           ed81aa1
+cdc_unit_4_p64                   pass           ed81aa1
+cdc_unit_2_p64                   pass           ed81aa1
+cdc_unit_carrier_2_p64           pass           ed81aa1
+cdc_unit_1_p64                   pass           ed81aa1
+carrier_phases                   pass           ed81aa1
+carrier_if                       pass           ed81aa1
+carrier_step                     pass           ed81aa1
+carrier_fast                     pass           ed81aa1
+carrier_aposteriori              pass           ed81aa1
+carrier_aposteriori_reset        pass           ed81aa1
+carrier_reset                    pass           ed81aa1
+carrier_lanes80                  pass           ed81aa1
+carrier_lanes4_phases            pass           ed81aa1
+carrier_lanes4_reset             pass           ed81aa1
+carrier_restart_flag             pass           ed81aa1
+carrier_aposteriori_reset_short  pass           ed81aa1
+carrier_slips                    pass           ed81aa1
+carrier_snr_shift8               pass           ed81aa1
+carrier_snr_shift0               pass           ed81aa1
+carrier_snr_shift15              pass           ed81aa1
+carrier_step_small               pass           ed81aa1
+carrier_step_burst               pass           ed81aa1
+carrier_step_quiet               pass           ed81aa1
+carrier_step_small_80            pass           ed81aa1
+carrier_capture                  pass           ed81aa1
+carrier_capture_80               pass           ed81aa1
+carrier_step_large               pass           ed81aa1
+carrier_step_large_80            pass           ed81aa1
+carrier_step_sweep               pass           ed81aa1
+carrier_step_sweep_80            pass           ed81aa1
+carrier_slip_probe               pass           ed81aa1
+carrier_step_cost                pass           ed81aa1
+carrier_step_cost_80             known failure  ed81aa1
+unwrap_prefix_4                  pass           ed81aa1
+unwrap_prefix_16                 pass           ed81aa1
+unwrap_prefix_80                 pass           ed81aa1
+eq_lanes4                        pass           ed81aa1
+ingress_frozen_clean             pass           ed81aa1
+ingress_skew_limit               pass           ed81aa1
+ingress_limits                   pass           ed81aa1
+egress_lanes_2                   pass           ed81aa1
+ram_behavioural                  pass           ed81aa1
+ram_macros                       pass           ed81aa1
+sincos_default                   pass           ed81aa1
+sincos_wide                      pass           ed81aa1
+chain_basic                      pass           ed81aa1
+chain_if_pos                     pass           ed81aa1
+chain_basic_80                   pass           ed81aa1
+chain_depth_72                   pass           ed81aa1
+chain_step_iso                   pass           ed81aa1
+chain_slip_pilot_iso             pass           ed81aa1
+chain_slip_end_iso               pass           ed81aa1
+chain_lock_loss_iso              pass           ed81aa1
+chain_reset_iso                  pass           ed81aa1
+chain_if_neg_iso                 pass           ed81aa1
+chain_phase_0                    pass           ed81aa1
+chain_phase_pos                  pass           ed81aa1
+chain_phase_neg                  pass           ed81aa1
+chain_phase_quarter              pass           ed81aa1
+chain_fast                       pass           ed81aa1
+chain_aposteriori                pass           ed81aa1
+chain_slip_beat_iso              pass           ed81aa1
+chain_slip_back_iso              known failure  ed81aa1
+chain_slip_weak                  pass           ed81aa1
+chain_slip_late                  pass           ed81aa1
+chain_slip_back_weak             pass           ed81aa1
+chain_pilot_errors_iso           pass           ed81aa1
+chain_swap_iso                   pass           ed81aa1
+chain_skew_pos_iso               pass           ed81aa1
+chain_skew_neg_iso               pass           ed81aa1
+chain_los_iso                    pass           ed81aa1
+chain_reset_stall_iso            pass           ed81aa1
+chain_phase_quarter_80           pass           ed81aa1
+chain_slip_pilot_80_iso          pass           ed81aa1
+chain_slip_beat_80_iso           pass           ed81aa1
+chain_reset_80_iso               pass           ed81aa1
+chain_model_truth                pass           ed81aa1
+chain_freq_step_pos              pass           ed81aa1
+chain_freq_step_neg              pass           ed81aa1
+chain_shift_pos1                 pass           ed81aa1
+chain_shift_neg1                 pass           ed81aa1
+chain_shift_pos2                 pass           ed81aa1
+chain_shift_neg2                 pass           ed81aa1
+chain_header_miss                pass           ed81aa1
+chain_slip_two_80                pass           ed81aa1
+chain_step_sweep                 pass           ed81aa1
+chain_step_sweep_80              pass           ed81aa1
+chain_slip_pilots                pass           ed81aa1
+chain_slip_near_pilots           pass           ed81aa1
+chain_shift_pos3                 pass           ed81aa1
+chain_shift_neg3                 pass           ed81aa1
+chain_shift_pos4                 pass           ed81aa1
+chain_shift_neg4                 pass           ed81aa1
+chain_shift_pos5                 pass           ed81aa1
+chain_shift_neg5                 pass           ed81aa1
+chain_shift_pos6                 pass           ed81aa1
+chain_shift_neg6                 pass           ed81aa1
+chain_move_pos1                  pass           ed81aa1
+chain_move_neg1                  pass           ed81aa1
+chain_move_pos4                  pass           ed81aa1
+chain_move_neg4                  pass           ed81aa1
+chain_move_pos7                  pass           ed81aa1
+chain_move_neg8                  pass           ed81aa1
+chain_move_twice_pos7            pass           ed81aa1
+chain_move_twice_skew            pass           ed81aa1
+chain_realign                    pass           ed81aa1
+chain_realign_announce           pass           ed81aa1
+chain_realign_80                 pass           ed81aa1
+chain_realign_announce_80        pass           ed81aa1
+top_acq_scan_pos                 pass           ed81aa1
+top_acq_scan_pos_tx              pass           ed81aa1
+top_acq_los                      pass           ed81aa1
+top_acq_diverge                  pass           ed81aa1
+top_acq_frame_loss               pass           ed81aa1
+top_acq_cma_watchdog             pass           ed81aa1
+top_acq_alias                    pass           ed81aa1
+top_mon_capture                  pass           ed81aa1
+top_acq_scan_neg                 pass           ed81aa1
+top_acq_scan_neg_tx              pass           ed81aa1
+top_acq_scan_sweep_m20000        pass           ed81aa1
+top_acq_scan_sweep_m12000        pass           ed81aa1
+top_acq_scan_sweep_0             pass           ed81aa1
+top_acq_scan_sweep_p7000         pass           ed81aa1
+top_acq_scan_sweep_p20000        pass           ed81aa1
+top_acq_timing_watchdog          pass           ed81aa1
+top_acq_freq_watchdog            pass           ed81aa1
+top_acq_dd_watchdog              pass           ed81aa1
+top_acq_cma_escalation           pass           ed81aa1
+top_acq_frame_escalation         pass           ed81aa1
+top_acq_scan_hold                pass           ed81aa1
+top_acq_los_skip                 pass           ed81aa1
+top_acq_commit                   pass           ed81aa1
+top_mon_figures                  pass           ed81aa1
+top_mon_figures_1                pass           ed81aa1
+top_mon_figures_2                pass           ed81aa1
+tr_det_exact                     pass           ed81aa1
+tr_det_average                   pass           ed81aa1
+csr_regs_16                      pass           ed81aa1
+csr_regs_4                       pass           ed81aa1
+tr_channel_pos                   pass           ed81aa1
+tr_channel_neg                   pass           ed81aa1
+tr_channel_if_pos                pass           ed81aa1
+tr_channel_if_neg                pass           ed81aa1
+tr_lanes80_rolloff_pos           pass           ed81aa1
+tr_lanes80_rolloff_neg           pass           ed81aa1
+tr_lanes80_rc_pos                pass           ed81aa1
+tr_lanes80_rc_neg                pass           ed81aa1
+top_random_far_4                 pass           ed81aa1
+top_random_far_5                 known failure  ed81aa1
+top_random_far_6                 pass           ed81aa1
+top_random_far_7                 pass           ed81aa1
+top_random_far_80                pass           ed81aa1
+top_random_4                     pass           ed81aa1
+top_random_far_9                 pass           ed81aa1
+top_random_80_10                 pass           ed81aa1
+top_random_far_80_11             pass           ed81aa1
+top_foe_restart                  pass           ed81aa1
+top_foe_alias                    pass           ed81aa1
+top_lo_step_pos                  pass           ed81aa1
+top_lo_step_neg                  pass           ed81aa1
+top_tx_step_cd                   pass           ed81aa1
+top_lo_step_p100_cdp             pass           ed81aa1
+top_lo_step_m100_cdp             pass           ed81aa1
+top_lo_step_p300_cdp             pass           ed81aa1
+top_lo_step_m300_cdp             pass           ed81aa1
+top_lo_step_p500_cdp             pass           ed81aa1
+top_lo_step_m500_cdp             pass           ed81aa1
+top_lo_step_p1000_cdp            pass           ed81aa1
+top_lo_step_m1000_cdp            pass           ed81aa1
+top_lo_step_p2000_cdp            known failure  ed81aa1
+top_lo_step_m2000_cdp            known failure  ed81aa1
+top_lo_step_p3500_cdp            known failure  ed81aa1
+top_lo_step_m3500_cdp            known failure  ed81aa1
+top_lo_step_p100_cdm             pass           ed81aa1
+top_lo_step_m100_cdm             pass           ed81aa1
+top_lo_step_p300_cdm             pass           ed81aa1
+top_lo_step_m300_cdm             pass           ed81aa1
+top_lo_step_p500_cdm             pass           ed81aa1
+top_lo_step_m500_cdm             pass           ed81aa1
+top_lo_step_p1000_cdm            pass           ed81aa1
+top_lo_step_m1000_cdm            pass           ed81aa1
+top_lo_step_p2000_cdm            known failure  ed81aa1
+top_lo_step_m2000_cdm            known failure  ed81aa1
+top_lo_step_p3500_cdm            known failure  ed81aa1
+top_lo_step_m3500_cdm            known failure  ed81aa1
+top_lo_step_80_p1000             known failure  ed81aa1
+top_lo_step_80_m1000             known failure  ed81aa1
+top_tx_step_far_cd               pass           ed81aa1
+frame_realign                    pass           ed81aa1
+frame_realign_80                 pass           ed81aa1
 ===============================  =============  ========
 
 .. results table end
@@ -2708,6 +2727,18 @@ reached its order check at step 6. ``make gatesim`` passed there too (below). Th
 worst-case analysis of the elastic buffer
 (``dv/unit/egress/egress_depth.py 80`` and ``16``) gives a smallest depth of 70
 beats at 80 lanes and 75 at 16 lanes, under the default of 80.
+
+Regression of ed81aa1
+~~~~~~~~~~~~~~~~~~~~~
+
+``make regress`` ran every line of the list on commit ed81aa1, two jobs at a time,
+in about two hours. 272 tests passed, 14 known tests failed as known, and no other
+test failed. The known failures are the eight oscillator steps of 2 and 3.5 GHz,
+``top_lo_step_80_p1000`` and ``_m1000``, ``top_cover_low_poslow_snr_low``,
+``carrier_step_cost_80``, ``chain_slip_back_iso`` and ``top_random_far_5``.
+``top_acq_scan_pos``, marked known for its rare lone pilot error, passed. The
+results table holds the outcome of each test. The tests added after ed81aa1 and the
+tests whose lines changed since ran on later commits, as the table says.
 
 Top-level tests outside the CI set
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -98,7 +98,7 @@ plan's "Results and run notes" says how.
 | target 2 at 80 lanes with foe's flag on the lag dropped (FOE_FOLLOW of 192) | 69.0% (214 of 310 delivered) of the slips and transmit laser steps alone, oscillator steps left out, 90 flagged, 6 missed, 2 not delivered, oscillator class 6 flagged (67.7%, 214 of 316, with them counted) | `make target2 TARGET_ARGS="--jobs 2 --snr 10.78 --reg PDSP_FOE_FOLLOW:C0"` | ed56b26 |
 | target 3, added penalty at 100 krad/s and 50 ps DGD (at most 0.5 dB), 16 lanes | +0.21 dB, the largest over the same six channels, each point over three seeds | `make target3 TARGET_ARGS="--jobs 2 --snrs 12,13 --seeds 7,8,9"` | 9029495 |
 | target 3 at 80 lanes, the shipped size | +0.44 dB (+20,000 ps/nm, IF −3.5 GHz), the largest over the six channels, each point over three seeds of 12 superframes, 6 to 9 of them scored | `make target3 TARGET_ARGS="--lanes 80 --jobs 2 --snrs 12,13 --seeds 7,8,9 --reuse"` | ed81aa1 |
-| every test of the list | 243 pass, 18 known failures, no other failure (the test plan's results table) | `make regress` | 9029495 |
+| every test of the list | 272 pass, 14 known failures, no other failure (the test plan's results table) | `make regress` | ed81aa1 |
 | oscillator steps at 16 lanes, nothing wrong left unflagged | 17 of the 26 pass, and none of the 20 that reached their scoring left a wrong run, but ±0.3 GHz at +20,000 ps/nm and +0.3 GHz at −20,000 ps/nm miss the stated recovery time, ±2 and −3.5 GHz relock late or never (no time stated) | `make regress` (`top_lo_step_*`) | b00a75e |
 
 ## Synthesis and layout
