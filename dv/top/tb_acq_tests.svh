@@ -52,6 +52,8 @@
   localparam real MON_CD_HIGH = 0.3;  // relative, above it, with no skew
   localparam real MON_CD_HIGH_SKEW = 0.5;  // with a skew of 1 or 2 symbols
   localparam real MON_DGD_TOLERANCE = 0.15;  // symbols
+  localparam int MON_DGD_REPORTS = 256;  // reports in the mean that the tolerance bounds
+  localparam int MON_WINDOW_DELAY = 6;  // clocks from a beat to the accum_shift that judges it
 
   // EVENT LOG
   int acq_stage_seen[$];  // stages in order of entry
@@ -1414,21 +1416,32 @@
   longint mon_win_err[$];
   longint mon_win_sig[$];
   longint mon_win_at[$];
+  longint mon_beat_err[$];  // beat sums not yet in the accumulators
+  longint mon_beat_sig[$];
+  longint mon_beat_at[$];
   int mon_evm_matched;
   int mon_evm_unmatched;
   logic [31:0] mon_err_last;
   logic [31:0] mon_sig_last;
 
-  longint mon_tap_power[MON_HISTORY][MON_SWEEP];
+  longint mon_tap_re[MON_HISTORY][MON_SWEEP];
+  longint mon_tap_im[MON_HISTORY][MON_SWEEP];
   longint mon_sweep_cd[MON_HISTORY];
   longint mon_sweep_den[MON_HISTORY];
   longint mon_sweep_dgd[MON_HISTORY];
+  longint mon_sweep_dgd_den[MON_HISTORY];
   bit mon_latency_ok[MON_LATENCY];
-  int mon_field_hits[MON_LATENCY][3];  // reports whose cd_num, cd_den or dgd_num match
+  int mon_field_hits[MON_LATENCY][4];  // reports whose cd_num, cd_den, dgd_num or dgd_den match
   int mon_tap_events;
   logic [31:0] mon_cd_last;
   logic [31:0] mon_den_last;
   logic [31:0] mon_dgd_last;
+  logic [31:0] mon_dgd_den_last;
+
+  // DGD figure over consecutive reports
+  bit mon_dgd_collect;
+  int mon_dgd_count;
+  real mon_dgd_sum;
 
   localparam int MON_COUNT_HISTORY = 256;
   longint mon_slip_count[2];
@@ -1476,7 +1489,11 @@
     longint in_phase;
     longint quadrature;
     longint e;
+    longint beat_err;
+    longint beat_sig;
     sum_e = 0;
+    beat_err = 0;
+    beat_sig = 0;
     while (mon_amp_at.size() != 0 && mon_amp_at[0] <= cycle - MON_AMP_DELAY) begin
       mon_amp += mon_amp_step.pop_front();
       void'(mon_amp_at.pop_front());
@@ -1493,57 +1510,92 @@
         quadrature = (longint'(symbol.mag) * mon_sin[magnitude]) >>> 4;
         if (delta < 0) quadrature = -quadrature;
         e = in_phase - mon_amp;
-        mon_err_acc += mon_term((e * e + quadrature * quadrature) >>> 8);
-        mon_sig_acc += mon_term((in_phase * in_phase + quadrature * quadrature) >>> 8);
+        beat_err += mon_term((e * e + quadrature * quadrature) >>> 8);
+        beat_sig += mon_term((in_phase * in_phase + quadrature * quadrature) >>> 8);
         sum_e += e;
       end
     end
     mon_amp_step.push_back(int'(sum_e >>> MON_EVM_SHIFT));
     mon_amp_at.push_back(cycle);
-    mon_beats++;
-    if (mon_beats == 1 << int'(dut.cfg.mon.accum_shift)) begin
-      mon_win_err.push_back(mon_shift_usat(mon_err_acc));
-      mon_win_sig.push_back(mon_shift_usat(mon_sig_acc));
-      mon_win_at.push_back(cycle);
-      mon_err_acc = 0;
-      mon_sig_acc = 0;
-      mon_beats = 0;
+    mon_beat_err.push_back(beat_err);
+    mon_beat_sig.push_back(beat_sig);
+    mon_beat_at.push_back(cycle);
+  endfunction
+
+  // Window accounting of the beats that reached the monitor MON_WINDOW_DELAY clocks ago,
+  // against the accum_shift of this clock
+  function automatic void mon_evm_window();
+    while (mon_beat_at.size() != 0 && mon_beat_at[0] <= cycle - MON_WINDOW_DELAY) begin
+      mon_err_acc += mon_beat_err.pop_front();
+      mon_sig_acc += mon_beat_sig.pop_front();
+      void'(mon_beat_at.pop_front());
+      mon_beats++;
+      if (mon_beats >= 1 << int'(dut.cfg.mon.accum_shift)) begin
+        mon_win_err.push_back(mon_shift_usat(mon_err_acc));
+        mon_win_sig.push_back(mon_shift_usat(mon_sig_acc));
+        mon_win_at.push_back(cycle);
+        mon_err_acc = 0;
+        mon_sig_acc = 0;
+        mon_beats = 0;
+      end
     end
   endfunction
 
-  // Tap moments of the sweep whose last tap is read in this clock.
+  // Tap moments of the sweep whose last tap is read in this clock. Tap k of the sweep
+  // is read k + 1 - MON_SWEEP clocks from now, so each clock's taps are kept.
   function automatic void mon_tap_sweep();
     int slot;
-    int k;
     int offset;
+    longint re;
+    longint im;
     longint energy;
-    longint m1x;
-    longint m1y;
     longint m2;
+    longint s0_re[4];
+    longint s0_im[4];
+    longint s1_re[4];
+    longint s1_im[4];
+    longint delay;
+    longint gain;
     slot = int'(cycle % MON_HISTORY);
     for (int f = 0; f < 4; f++) begin
       for (int n = 0; n < MON_TAPS; n++) begin
-        mon_tap_power[slot][f*MON_TAPS+n] =
-            longint'(dut.eq_taps[f][n].re) * longint'(dut.eq_taps[f][n].re) +
-            longint'(dut.eq_taps[f][n].im) * longint'(dut.eq_taps[f][n].im);
+        mon_tap_re[slot][f*MON_TAPS+n] = longint'(dut.eq_taps[f][n].re);
+        mon_tap_im[slot][f*MON_TAPS+n] = longint'(dut.eq_taps[f][n].im);
       end
     end
+
     energy = 0;
-    m1x = 0;
-    m1y = 0;
     m2 = 0;
-    for (k = 0; k < MON_SWEEP; k++) begin
-      longint p;
-      p = mon_tap_power[int'((cycle - MON_SWEEP + 1 + k) % MON_HISTORY)][k];
+    s0_re = '{4{0}};
+    s0_im = '{4{0}};
+    s1_re = '{4{0}};
+    s1_im = '{4{0}};
+    for (int k = 0; k < MON_SWEEP; k++) begin
+      int f;
+      re = mon_tap_re[int'((cycle - MON_SWEEP + 1 + k) % MON_HISTORY)][k];
+      im = mon_tap_im[int'((cycle - MON_SWEEP + 1 + k) % MON_HISTORY)][k];
+      f = k / MON_TAPS;
       offset = k % MON_TAPS - (MON_TAPS - 1) / 2;
-      energy += p;
-      if (k < 2 * MON_TAPS) m1x += offset * p;
-      else m1y += offset * p;
-      m2 += offset * offset * p;
+      energy += re * re + im * im;
+      m2 += offset * offset * (re * re + im * im);
+      s0_re[f] += re;
+      s0_im[f] += im;
+      s1_re[f] += offset * re;
+      s1_im[f] += offset * im;
+    end
+
+    // filters XX and XY feed output X, YX and YY output Y
+    delay = 0;
+    gain  = 0;
+    for (int f = 0; f < 4; f++) begin
+      if (f < 2) delay += s1_re[f] * s0_re[f] + s1_im[f] * s0_im[f];
+      else delay -= s1_re[f] * s0_re[f] + s1_im[f] * s0_im[f];
+      gain += s0_re[f] * s0_re[f] + s0_im[f] * s0_im[f];
     end
     mon_sweep_cd[slot] = mon_shift_sat(m2);
     mon_sweep_den[slot] = mon_shift_usat(energy);
-    mon_sweep_dgd[slot] = mon_shift_sat(m1x - m1y);
+    mon_sweep_dgd[slot] = mon_shift_sat(delay);
+    mon_sweep_dgd_den[slot] = mon_shift_usat(gain);
   endfunction
 
   // A register change must equal a model value of the last few clocks, and the tap
@@ -1568,18 +1620,24 @@
       end
     end
     if (cycle > MON_HISTORY && (dut.mon_status.cd_num !== mon_cd_last ||
-        dut.mon_status.cd_den !== mon_den_last || dut.mon_status.dgd_num !== mon_dgd_last)) begin
+        dut.mon_status.cd_den !== mon_den_last || dut.mon_status.dgd_num !== mon_dgd_last ||
+        dut.mon_status.dgd_den !== mon_dgd_den_last)) begin
       mon_tap_events++;
       for (int d = 0; d < MON_LATENCY; d++) begin
         slot = int'((cycle - d) % MON_HISTORY);
         mon_field_hits[d][0] += int'(mon_sweep_cd[slot] == longint'(dut.mon_status.cd_num));
         mon_field_hits[d][1] += int'(mon_sweep_den[slot] == longint'(dut.mon_status.cd_den));
-        mon_field_hits[d][2] += int'(mon_sweep_dgd[slot] == longint'(dut.mon_status.dgd_num));
+        mon_field_hits[d][2] += int'(mon_sweep_dgd[slot] == longint'(signed'(dut.mon_status.dgd_num)));
+        mon_field_hits[d][3] += int'(mon_sweep_dgd_den[slot] == longint'(dut.mon_status.dgd_den));
         if (mon_sweep_cd[slot] != longint'(dut.mon_status.cd_num) ||
             mon_sweep_den[slot] != longint'(dut.mon_status.cd_den) ||
-            mon_sweep_dgd[slot] != longint'(dut.mon_status.dgd_num) ||
-            dut.mon_status.dgd_den !== dut.mon_status.cd_den)
+            mon_sweep_dgd[slot] != longint'(signed'(dut.mon_status.dgd_num)) ||
+            mon_sweep_dgd_den[slot] != longint'(dut.mon_status.dgd_den))
           mon_latency_ok[d] = 0;
+      end
+      if (mon_dgd_collect && mon_dgd_count < MON_DGD_REPORTS && dut.mon_status.dgd_den != 0) begin
+        mon_dgd_sum += real'(signed'(dut.mon_status.dgd_num)) / real'(dut.mon_status.dgd_den);
+        mon_dgd_count++;
       end
     end
     mon_err_last = dut.mon_status.err_power;
@@ -1587,6 +1645,7 @@
     mon_cd_last  = dut.mon_status.cd_num;
     mon_den_last = dut.mon_status.cd_den;
     mon_dgd_last = dut.mon_status.dgd_num;
+    mon_dgd_den_last = dut.mon_status.dgd_den;
   endfunction
 
   always @(posedge clk) begin
@@ -1598,11 +1657,15 @@
         mon_beats = 0;
         mon_err_acc = 0;
         mon_sig_acc = 0;
+        mon_beat_err.delete();
+        mon_beat_sig.delete();
+        mon_beat_at.delete();
         mon_slip_count = '{0, 0};
         mon_erased_count = 0;
         mon_err_last = dut.mon_status.err_power;
         mon_sig_last = dut.mon_status.sig_power;
       end else begin
+        mon_evm_window();
         mon_compare();
         if (dut.cpe_valid) mon_evm_beat();
         mon_tap_sweep();
@@ -1703,6 +1766,7 @@
     bit [31:0] num;
     bit [31:0] den;
     bit [31:0] dgd_num;
+    bit [31:0] dgd_den;
     cd_spread = 0;
     dgd = 0;
     for (int i = 0; i < reports; i++) begin
@@ -1710,17 +1774,53 @@
       apb.read("PDSP_MON_CD_NUM", num);
       apb.read("PDSP_MON_CD_DEN", den);
       apb.read("PDSP_MON_DGD_NUM", dgd_num);
-      if (den == 0) begin
-        sb.fail("MON_CD_DEN reads 0");
+      apb.read("PDSP_MON_DGD_DEN", dgd_den);
+      if (den == 0 || dgd_den == 0) begin
+        sb.fail("MON_CD_DEN or MON_DGD_DEN reads 0");
         return;
       end
       cd_spread += real'(num) / real'(den) / reports;
-      dgd += real'(signed'(dgd_num)) / real'(den) / reports;
+      dgd += real'(signed'(dgd_num)) / real'(dgd_den) / reports;
       $display("mon: report %0d: cd %0.3f dgd %0.3f", i, real'(num) / real'(den),
-               real'(signed'(dgd_num)) / real'(den));
+               real'(signed'(dgd_num)) / real'(dgd_den));
       mon_filter_moments(reports);
     end
   endtask
+
+  // Mean of dgd_num / dgd_den over the next MON_DGD_REPORTS reports, taken at each
+  // register update.
+  task automatic mon_dgd_mean(output real dgd);
+    mon_dgd_sum = 0;
+    mon_dgd_count = 0;
+    mon_dgd_collect = 1;
+    while (mon_dgd_count < MON_DGD_REPORTS && !adc.exhausted) @(negedge clk);
+    mon_dgd_collect = 0;
+    dgd = mon_dgd_count == 0 ? 0.0 : mon_dgd_sum / mon_dgd_count;
+    if (mon_dgd_count < MON_DGD_REPORTS)
+      sb.fail($sformatf("DGD figure: the samples ran out after %0d of %0d reports", mon_dgd_count,
+                        MON_DGD_REPORTS));
+  endtask
+
+  // Slow principal state n = |vY|^2 - |vX|^2 of the channel's DGD, as the channel
+  // generator records it in its summary. Returns 0 when the summary has no such line.
+  function automatic bit mon_principal_state(output real state);
+    int fd;
+    string key;
+    string value;
+    bit found;
+    found = 0;
+    state = 0.0;
+    fd = $fopen({sc.folder, "/meta.txt"}, "r");
+    if (fd == 0) return 0;
+    while ($fscanf(fd, "%s %s", key, value) == 2) begin
+      if (key == "dgd_state") begin
+        state = value.atoreal();
+        found = 1;
+      end
+    end
+    $fclose(fd);
+    return found;
+  endfunction
 
   // Energy, centroid and spread about the centroid of each filter's taps, in half-symbols,
   // averaged over the reports of mon_read_taps. Printed beside the figures only.
@@ -1770,8 +1870,8 @@
              dut.mon_status.cd_den, dut.mon_status.dgd_num, dut.mon_status.dgd_den);
     for (int d = 0; d < 4; d++) begin
       slot = int'((cycle - d) % MON_HISTORY);
-      $display("mon: model %0d clocks back: %0d %0d %0d", d, mon_sweep_cd[slot],
-               mon_sweep_den[slot], mon_sweep_dgd[slot]);
+      $display("mon: model %0d clocks back: %0d %0d %0d %0d", d, mon_sweep_cd[slot],
+               mon_sweep_den[slot], mon_sweep_dgd[slot], mon_sweep_dgd_den[slot]);
     end
   endfunction
 
@@ -1876,7 +1976,13 @@
     real evm_expected;
     real cd_growth;
     real cd_high;
-    real dgd_bound;
+    real dgd_reads;
+    real dgd_expected;
+    real dgd_symbols;
+    real principal;
+    bit [31:0] skew_word;
+    bit [31:0] frame_status;
+    bit swapped;
     int skew;
     longint err_power;
     longint sig_power;
@@ -1893,9 +1999,18 @@
     acq_wait_stage(STAGE_TRACK, 200000);
     acq_wait_scored(1);
 
-    // tap spread at the programmed dispersion, then with a residual
-    mon_read_taps(8, cd_before, dgd);
+    // tap spread and DGD figure at the programmed dispersion, then with a residual
+    mon_read_taps(8, cd_before, dgd_reads);
     mon_filter_report("before");
+    apb.read("PDSP_FRAME_SKEW", skew_word);
+    apb.read("PDSP_FRAME_STATUS", frame_status);
+    mon_dgd_mean(dgd);
+    apb.read("PDSP_FRAME_SKEW", value);
+    if (value != skew_word)
+      sb.fail($sformatf("FRAME_SKEW changed from 0x%08x to 0x%08x during the DGD reports",
+                        skew_word, value));
+    $display("mon: DGD figure %0.3f over %0d reports, %0.3f over 8 APB reads", dgd,
+             mon_dgd_count, dgd_reads);
     // the residual points towards zero, so the programmed value stays inside ±20,000 ps/nm
     apb.write("PDSP_CDC", cdc_word(sc.cd_ps_nm + (sc.cd_ps_nm > 0 ? -MON_RETUNE : MON_RETUNE)));
     acq_commit();
@@ -1909,13 +2024,24 @@
     mon_filter_report("after");
     $display("mon: tap spread %0.3f before and %0.3f after a residual of %0d ps/nm", cd_before,
              cd_after, MON_RETUNE);
-    skew = int'($signed(dut.status.frame.skew[0]));
-    dgd_bound = sc.dgd_ps * 30.5e-3 + (skew < 0 ? -skew : skew) + MON_DGD_TOLERANCE;
-    $display("mon: DGD figure %0.3f and %0.3f symbols, channel %0d ps (%0.3f symbols), skew %0d",
-             dgd, dgd_after, sc.dgd_ps, sc.dgd_ps * 30.5e-3, skew);
-    if (dgd * dgd > dgd_bound * dgd_bound || dgd_after * dgd_after > dgd_bound * dgd_bound)
-      sb.fail($sformatf("DGD figure %0.3f and %0.3f symbols beyond %0.3f", dgd, dgd_after,
-                        dgd_bound));
+    skew = int'(signed'(skew_word[7:0]));
+    swapped = frame_status[3];
+
+    // The channel's DGD is drawn about a random axis, so n comes from the generator.
+    dgd_symbols = sc.dgd_ps * 1.0e-12 * 30.5e9 * (1.0 + sc.ppm * 1.0e-6);
+    principal = 0.0;
+    if (sc.dgd_ps != 0 && !mon_principal_state(principal))
+      sb.fail("the channel summary gives no principal state of the DGD");
+    dgd_expected = principal * dgd_symbols + skew;
+    if (swapped) dgd_expected = -dgd_expected;
+    $display("mon: DGD figure %0.3f symbols after the retune over 8 APB reads, not checked",
+             dgd_after);
+    $display(
+        "mon: DGD figure %0.3f symbols, %0.3f expected (n %0.3f, %0.3f symbols, skew %0d, swap %0d)",
+        dgd, dgd_expected, principal, dgd_symbols, skew, swapped);
+    if ((dgd - dgd_expected) ** 2 > MON_DGD_TOLERANCE ** 2)
+      sb.fail($sformatf("DGD figure %0.3f symbols, %0.3f expected within %0.2f", dgd,
+                        dgd_expected, MON_DGD_TOLERANCE));
     cd_growth = mon_cd_expected(MON_RETUNE);
     cd_high = (skew == 0) ? MON_CD_HIGH : MON_CD_HIGH_SKEW;
     $display("mon: tap spread grew by %0.3f, %0.3f expected for %0d ps/nm, %0.3f to %0.3f allowed",
@@ -1940,9 +2066,11 @@
     $display("mon: %0d tap reports, model latency %0d clocks", mon_tap_events, latency);
     if (latency < 0) begin
       for (int d = 0; d < MON_LATENCY; d++)
-      if (mon_field_hits[d][0] + mon_field_hits[d][1] + mon_field_hits[d][2] != 0)
-        $display("mon: latency %0d matches cd_num %0d, cd_den %0d, dgd_num %0d times", d,
-                 mon_field_hits[d][0], mon_field_hits[d][1], mon_field_hits[d][2]);
+      if (mon_field_hits[d][0] + mon_field_hits[d][1] + mon_field_hits[d][2] +
+          mon_field_hits[d][3] != 0)
+        $display("mon: latency %0d matches cd_num %0d, cd_den %0d, dgd_num %0d, dgd_den %0d times",
+                 d, mon_field_hits[d][0], mon_field_hits[d][1], mon_field_hits[d][2],
+                 mon_field_hits[d][3]);
       mon_slot_debug();
     end
     if (mon_evm_unmatched != 0 || mon_evm_matched < 10)
