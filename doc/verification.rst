@@ -669,10 +669,11 @@ and the loss of lock.
        erases them (see the run notes)
      - err_power and sig_power equal the testbench's own arithmetic of the
        monitor section, with the 5-clock delay of the amplitude update, in every
-       window, cd_num, cd_den and dgd_num equal its tap moments at one fixed
-       latency, and against the channel's own values: the EVM SNR (with the
+       window, cd_num, cd_den, dgd_num and dgd_den equal its tap moments at one
+       fixed latency, and against the channel's own values: the EVM SNR (with the
        oscillator's term), the growth of the tap spread with the residual and the
-       DGD figure lie within the monitor section's accuracy, FOE_FREQ lies within
+       mean DGD figure of 256 consecutive reports before the retune lie within the
+       monitor section's accuracy, FOE_FREQ lies within
        4·fast_thresh of the channel's offset or of its alias a quarter turn away
        (16,384 steps), MON_SLIPS and CNT_SLIP_X/Y equal
        frame's slip decisions, and MON_ERASED equals the count of erased symbols
@@ -698,10 +699,22 @@ The monitor tests take every expected figure from the formulas of the monitor
 section's "Accuracy" and its bounds as written: the EVM SNR from 1.0 dB below to
 0.3 dB above the expected reading, the growth of ``cd_num / cd_den`` within −30% and
 +30% of the formula for 300 ps/nm (+50% with a skew of ±1 or ±2, and a failure with a
-larger skew, for which the section gives no figure), the DGD figure within
-τ/T + 0.15 + \|skew\| symbols and FOE_FREQ within 4·``fast_thresh`` of the offset or
-its alias. The EVM model applies the amplitude update to the errors of beats that
-reach the monitor 5 clocks or more after it, as the section states.
+larger skew, for which the section gives no figure), the DGD figure within ±0.15
+symbols of n·τ/T + skew and FOE_FREQ within 4·``fast_thresh`` of the offset or its
+alias. The EVM model applies the amplitude update to the errors of beats that reach
+the monitor 5 clocks or more after it, and it closes a window on the first valid beat
+whose count reaches 2^``accum_shift`` or more, with the ``accum_shift`` of 6 clocks
+after that beat reached the monitor.
+
+The DGD figure is checked as the mean of 256 consecutive reports, taken at the
+register updates before the retune, because the section bounds that mean and no
+single report. The residual of 300 ps/nm after the retune lies outside the conditions
+of the section's DGD figure, so the figure read after it is printed and not checked.
+The expected value is n·τ/T + skew, negated when FRAME_STATUS.SWAPPED is set, with
+skew the X field of FRAME_SKEW read before and after the reports. The channel draws
+its DGD axis at random, so the testbench reads n = \|basis[0,1]\|² − \|basis[0,0]\|²
+of the generator's DGD basis from a ``dgd_state`` line of the channel summary. A
+channel with DGD and no such line fails the check.
 
 The monitor tests judge the BER bound of the CI tests (ideal QPSK 2 dB below the
 channel's Es/N0) by the count of bit errors. Read as a ratio, a bound fails a
@@ -722,28 +735,48 @@ the dispersion and the phase walk cost about 1 dB of the 2 dB at the third point
 0.0003 beside 0.079). The other CI tests still read the bound as a ratio, with the
 same weakness where a run expects less than one error.
 
-On commit 9029495 ``top_mon_figures`` and ``top_mon_figures_1`` pass and
-``top_mon_figures_2`` fails on the BER ratio alone, with 1 bit error in 1,543,752
-bits (superframe 4, before the retune), as it did on commit f3638ea. FOE_FREQ reads
-430, −3,214 and 5,372 at the three points against 429.7, −3,223.1 and 5,371.8 for
-the offset itself, the EVM SNR reads 14.66, 11.74 and 15.97 dB against 15.08, 11.54
-and 15.91 dB, and the DGD figure reads −0.01, 0.03 and −1.12 symbols against bounds
-of 0.15, 0.64 and 2.37 (skew 1 at the third point). The tap spread grows by 1.97,
-2.15 and 1.96 against 1.68, that is +18%, +28% and +17%, where the section's
-computation gives +3% to +5%, −3% to −1% and +10% to +28% for skews of 0, 0 and 1.
-At the first two points the growth lies 13% and 29% above the computed range, and at
-the second point the taps before the retune are narrower than the Wiener solution
-(``cd_num / cd_den`` of 0.92 against 1.56). Neither is traced. The second point
-passes its +30% with 1% to spare, and on commit f3638ea it grew by 1.91. On an
-earlier tree the third point grew by 2.20 (+31%) with a skew of 2, which failed the
-±30% of that time and lies inside the +50% that the section now gives with a skew.
-The DGD orientation is drawn at random by the channel generator, so the DGD check is
-a bound only.
+On commit 4d5f58c ``top_mon_figures`` passes and ``top_mon_figures_1`` and
+``top_mon_figures_2`` fail. At all three points err_power and sig_power equal the
+model in all 38 windows, and the four tap-moment registers equal the model at a
+latency of 4 clocks in every one of 594, 564 and 562 reports. The figures against the
+channel are:
 
-With the count rule and the bounds of the section as they now stand, the three tests
-pass on commit 70af79a with the same figures. The third point allows 3 errors in its
-1,543,752 bits and makes 1, and its tap spread grows by 1.96 against a limit of 2.52
-with its skew of 1.
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - first point
+     - second point
+     - third point
+   * - EVM SNR (expected)
+     - 14.66 dB (15.08)
+     - 11.73 dB (11.54)
+     - 15.97 dB (15.91)
+   * - FOE_FREQ (offset)
+     - 417 (429.7)
+     - −3,220 (−3,223.1)
+     - 5,372 (5,371.8)
+   * - mean DGD figure, skew, swap
+     - −0.006, 0, no
+     - 0.068, 0, no
+     - −1.180, 1, yes
+   * - growth of the tap spread (formula 1.68)
+     - 1.71 (+2%)
+     - 2.39 (+42%)
+     - 1.63 (−3%)
+
+The DGD check passes at the first point, where there is no DGD and the expected value
+is the skew of 0. The channel generator does not yet write the ``dgd_state`` line, so
+the DGD check fails at the second and third points for want of n. The figures there
+would need n = 0.14 and n = 0.15, which were not checked against the channel.
+
+The second point also fails the growth of the tap spread, at +42% against +30%. The
+256 reports take about 15,400 clocks, so the retune now comes in superframe 7, next to
+the slips of superframes 7 and 8, where it came in superframe 4 before, and the whole
+of superframe 8 leaves frame erased. In a run of commit 4d5f58c with the 256 reports
+taken out, which puts the retune back in superframe 4, the same point grew by 2.09
+(+25%) and passed that check. Why the later retune grows the spread more has not been
+traced.
 
 Run options
 -----------
