@@ -773,10 +773,17 @@ would need n = 0.14 and n = 0.15, which were not checked against the channel.
 The second point also fails the growth of the tap spread, at +42% against +30%. The
 256 reports take about 15,400 clocks, so the retune now comes in superframe 7, next to
 the slips of superframes 7 and 8, where it came in superframe 4 before, and the whole
-of superframe 8 leaves frame erased. In a run of commit 4d5f58c with the 256 reports
-taken out, which puts the retune back in superframe 4, the same point grew by 2.09
-(+25%) and passed that check. Why the later retune grows the spread more has not been
-traced.
+of superframe 8 leaves frame erased. Two further runs of this point on commit 4d5f58c
+were made with the test changed and not committed:
+
+- With the 256 reports taken out, which puts the retune back in superframe 4, the
+  spread grew by 2.09 (+25%) and passed that check.
+- With the slips moved to superframes 11 and 12 and 17 superframes, the retune still
+  in superframe 7 and no superframe wholly erased, it grew by 2.40 (+43%).
+
+The growth therefore depends on when the retune comes and not on the slips. The
+spread before the retune (0.91 to 0.96) lies below the Wiener solution of the section,
+which suggests taps that have not settled, but this has not been traced.
 
 Run options
 -----------
