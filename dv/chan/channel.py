@@ -178,9 +178,12 @@ class Channel:
 
         # DGD about a random axis, then CD
         spectrum = np.fft.fft(field, axis=1)
+        # n of the monitor's DGD figure, |v_Y|^2 - |v_X|^2 of the slow state v = conj(basis[0])
+        self.dgd_state = 0.0
         if sc.dgd != 0:
             axis = self.random_axis()
             basis = jones_rotation(self.rng.uniform(0, 2 * np.pi), axis)
+            self.dgd_state = float(abs(basis[0, 1]) ** 2 - abs(basis[0, 0]) ** 2)
             spectrum = np.einsum("ij,jn->in", basis, spectrum)
             spectrum[0] *= np.exp(-1j * np.pi * freq * sc.dgd)
             spectrum[1] *= np.exp(1j * np.pi * freq * sc.dgd)

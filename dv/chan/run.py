@@ -156,6 +156,7 @@ def generate(args):
         handle.write(f"clip_ppm {int(chan.clipped * 1e6)}\n")
         handle.write(f"ber_theory {qpsk_ber(args.snr_db):.6e}\n")
         handle.write(f"ber_bound {qpsk_ber(args.snr_db - args.penalty_db):.6e}\n")
+        handle.write(f"dgd_state {chan.dgd_state:.6f}\n")
     if args.float_model:
         errors, bits, erased, superframes = receiver.run(chan.codes, scenario, chan, args.lanes,
                                                          f"{args.out}/float_sf.txt")
