@@ -233,11 +233,24 @@ check not built, or a weakness, with its reason. Tests marked `known` in
 plan's "Results and run notes" gives the runs behind these lines.
 
 - Target 1 on this tree crosses BER 1e-3 0.10 to 0.33 dB later than before on every channel, and the part of that at IF 0 is not traced.
+- Targets 1 and 3 at 80 lanes ran on ed81aa1, before the equalizer step, the move level and foe's reset lock_on changed, and have not run since. Their points rest on 6 to 9 scored superframes, a third of the 16-lane runs, so their scatter is larger than ±0.1 dB, and a target point is used even when its simulation failed, which is only printed.
+- The float model at 80 lanes prints superframe numbers out of order, with lines of superframe 0 whose every symbol is erased (seed 9, −20,000 ps/nm, IF ±3.5 GHz), and delivered nothing at some points of seed 8. Not traced.
+- Target 2's recorded figures (75.3%, 57.7% and 69.0%) leave the oscillator steps out, while the requirements count every frequency step. None of the 18 oscillator steps of those runs was corrected by its second pilot (17 flagged, 1 missed), so the requirement is not met for them. `make target2` now counts them in its figure and has not run since.
 - Target 2 is not met (75.3% at 16 lanes). 57 of the 60 transmit steps are flagged, because foe flags a followed step until its estimate settles and a step's span also takes in the receiver's own erasures until the estimate holds within 30 MHz, and one slip was corrected ahead of its pilot and one 21 symbols late.
 - By the plan's rule the 80-lane measurement favours dropping foe's flag on the lag of a followed step (69.0% against 57.7%, five transmit steps missed against six, from one run of six seeds each way), but the reset value of FOE_FOLLOW still keeps it, because the bit-true model does not yet know the field.
 - Target 2 at 80 lanes is 57.7%, with six transmit steps missed on rotated runs of 8 to 26 symbols in the lag of foe's estimate, one pilot slip corrected 32 symbols early, and 19 events not delivered because frame locked late in one simulation.
 - The eight oscillator steps of 2 and 3.5 GHz at ±20,000 ps/nm (known) are back within the 328,704 symbols that the sequencer section states (after 297,808 symbols, or 166,736 for `top_lo_step_m3500_cdp` and `_p3500_cdm`). Six leave no wrong run and fail only because that outage erases 51% of the five superframes that the test scores, above the scoreboard's 50% bound, and the other two stop before their scoring because the run ends before a superframe after the stated time is scored, so the tests are too short to check the erasure after the recovery time.
 - `top_lo_step_80_p1000` and `_m1000` (known) leave no wrong run but the sequencer reacquires after the step (232,272 symbols of outage on commit b64e187, against the 19,216 now stated), and the partly delivered superframes around it carry 58 and 135 bit errors, above the BER bound of the test. They have not run against the stated time.
+- `eq_move_fraction` (known) moves the taps within 64 clocks of a jump that is not a whole number of samples, but makes six moves where the model makes two, so its trials run on for about 230 clocks and it ends 5.1 and 1.1 dB below the model. The trial cycle has no limit for such a jump.
+- `eq_block_clean` (known) ends 0.4 dB below the model on a clean channel at the block lengths of the sweep, with no wrong decision. Not traced.
+- The block sum and count of pdsp_eq_adapt are still sized for 2^15 beats, although a block now ends at 16 beats.
+- At 10 dB the CMA error power of noise alone (about 10,000, a NumPy estimate) is above the 8,192 of the move rule's modulus level, so a carrier fault at that SNR can be taken for a move. The rate of false moves at 10 dB under the noise-following level is estimated from block statistics, and `eq_noise10` sees none in 12,000 beats.
+- With `lock_on` at 52, foe locks while its estimate is still up to about 1.15 GHz off at 9.8 dB and 1.5 GHz at high SNR, so the sequencer can enter DD before the estimate has settled.
+- At 10 dB and 16 lanes the receiver reaches tracking in 1.0 to 1.7 times the clocks of 11.5 to 12 dB, but the cover scoreboard erased 8.6% and 9.4% of the payload against its 2% bound. Those two runs had `lock_off` at 58, a value not kept.
+- The float model's foe loses lock on one block above `lock_off`, where the RTL and the test plan take eight.
+- The top-level tests of the metric window check the first metric within 2^12 words of the commit, as the fault was stated, and not the tighter 2^W + 16 words plus the detector latency of the tr section.
+- The DGD tests (`top_mon_dgd_*`) average 24 reports, while the monitor section bounds the mean of 256, and their worst computed bias of 0.13 symbols leaves little room under 0.15. They read NUM and DEN in separate accesses, so a pair can come from two sweeps, and `top_mon_dgd_one` cannot see a scale fault because its expected figure is 0.
+- pdsp_ingress does not reset `los_window_r`.
 - The specification states no recovery time for a transmit laser step, so `top_tx_step_cd` and `top_tx_step_far_cd` print their outage without a bound.
 - A chain of re-centres can move the output by up to 36 symbols, beyond frame's delay room, so frame then restarts, and at 80 lanes the second chain after a large carrier step can come after frame has relocked.
 - The sequencer restarts timing on a frame loss only while timing lock is also lost, and a timing loss while frame stays locked is not acted on.
