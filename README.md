@@ -269,7 +269,7 @@ plan's "Results and run notes" gives the runs behind these lines.
 - The random tests under strong oscillator linewidth leave 7 to 24 short receiver slips (rotated runs of 6 to 46 symbols) that turn back inside one interval, which the invariant of two intervals allows but target 2 would count as missed.
 - The random tests at 80 lanes (`top_random_far_80`, `top_random_80_10`, `top_random_far_80_11`) run one seed each.
 - `top_acq_scan_pos` (known) passed on 9029495 but asks for no erasure after the commit, stricter than the sequencer section, while half of its linewidth in the oscillator makes a lone pilot error erase two intervals in about one run in nine. The `_tx` variants check the commit on the targets' channel.
-- The RTL's tap spread grows by 18% and 28% at the first two monitor points, 13 and 29 points above the section's computation, and passes the second point's +30% by about 1%. With a skew of 1 or 2 the section allows +50%, a bound taken from the computation with its margin, not from a measurement of the equalizer.
+- The RTL's tap spread grows by 18% and 28% at the first two monitor points, 13 and 29 points above the section's computation, and passed the second point's +30% by about 1% while its retune came in superframe 4. Since the DGD check reads 256 reports first, the retune comes in superframe 7, and `top_mon_figures_1` (known) then grows by a factor of 2.39 against the computed 1.68 and the 1.17 to 2.18 allowed (+42%), with a spread before the retune of 0.91 to 0.96 against the 1.56 the section computes, as if the taps had not settled. Not traced. With a skew of 1 or 2 the section allows +50%, a bound taken from the computation with its margin, not from a measurement of the equalizer.
 - The BER bound of the CI tests other than the monitor tests is read as a ratio, which at fewer than one expected error fails a receiver exactly at the bound in about a third of its runs.
 - A 300 ps/nm retune in tracking raises foe's step flag for 8 to 44 clocks about 120 clocks after cdc takes the new bank, with no carrier move, and frame then erases 1,356 to 2,343 symbols per output (`top_mon_figures +trace`). Whether the beat's mean or the step detector flags it is not traced, and the test leaves those two superframes out of its figures.
 - With half of the linewidth in the local oscillator, equalization-enhanced phase noise at 20,000 ps/nm leaves the float model at BER 0.24 to 0.26 with half of the symbols erased, a limit of the architecture, so the targets put the whole linewidth on the transmit laser.
