@@ -1499,99 +1499,104 @@ seconds. The builds are set up for that:
 ===============================  =============  ========
 test                             result         commit
 ===============================  =============  ========
-acq_sequence                     pass           ed81aa1
-acq_sequence_nocdc               pass           ed81aa1
-mon_unit                         pass           ed81aa1
+acq_sequence                     pass           68b7a97
+acq_sequence_nocdc               pass           68b7a97
+mon_unit                         pass           68b7a97
 mon_unit_80                      pass           ed81aa1
-csr_regs                         pass           ed81aa1
-csr_regs_nocdc                   pass           ed81aa1
-csr_regs_nomon                   pass           ed81aa1
-top_basic_nocdc                  pass           ed81aa1
-top_basic                        pass           ed81aa1
-top_ppm_pos                      pass           ed81aa1
-top_ppm_neg                      pass           ed81aa1
+mon_window                       pass           68b7a97
+mon_dgd                          pass           68b7a97
+csr_regs                         pass           68b7a97
+csr_regs_nocdc                   pass           68b7a97
+csr_regs_nomon                   pass           68b7a97
+top_basic_nocdc                  pass           68b7a97
+top_basic                        pass           68b7a97
+top_ppm_pos                      pass           68b7a97
+top_ppm_neg                      pass           68b7a97
 top_random_1                     pass           ed81aa1
 top_random_2                     pass           ed81aa1
-top_random_3                     pass           ed81aa1
-top_lanes80                      pass           ed81aa1
+top_random_3                     pass           68b7a97
+top_lanes80                      pass           68b7a97
 top_nocdc                        pass           ed81aa1
 top_nomon                        pass           ed81aa1
-top_if_pos                       pass           ed81aa1
-top_if_neg                       pass           ed81aa1
-top_if_pos_cd                    pass           ed81aa1
-top_if_neg_cd                    pass           ed81aa1
+top_if_pos                       pass           68b7a97
+top_if_neg                       pass           68b7a97
+top_if_pos_cd                    pass           68b7a97
+top_if_neg_cd                    pass           68b7a97
 top_freq_step                    pass           ed81aa1
 top_slip_pilot                   pass           ed81aa1
 top_y_onto_x                     pass           ed81aa1
-top_stall_wrap                   pass           ed81aa1
-top_overflow                     pass           ed81aa1
+top_stall_wrap                   pass           68b7a97
+top_overflow                     pass           68b7a97
 top_rst                          pass           ed81aa1
-top_rst_stall                    pass           ed81aa1
+top_rst_stall                    pass           68b7a97
 top_dprst                        pass           ed81aa1
-top_dprst_stall                  pass           ed81aa1
-top_cover_midneg_zero            pass           ed81aa1
-top_cover_midneg_neg             pass           ed81aa1
-top_cover_midneg_poslow          pass           ed81aa1
-top_cover_midneg_poshigh         pass           ed81aa1
-top_cover_midpos_zero            pass           ed81aa1
-top_cover_midpos_neg             pass           ed81aa1
-top_cover_midpos_poslow          pass           ed81aa1
-top_cover_midpos_poshigh         pass           ed81aa1
-top_cover_low_neg                pass           ed81aa1
-top_cover_low_poslow             pass           ed81aa1
+top_dprst_stall                  pass           68b7a97
+top_cover_midneg_zero            pass           68b7a97
+top_cover_midneg_neg             pass           68b7a97
+top_cover_midneg_poslow          pass           68b7a97
+top_cover_midneg_poshigh         pass           68b7a97
+top_cover_midpos_zero            pass           68b7a97
+top_cover_midpos_neg             pass           68b7a97
+top_cover_midpos_poslow          pass           68b7a97
+top_cover_midpos_poshigh         pass           68b7a97
+top_cover_low_neg                pass           68b7a97
+top_cover_low_poslow             pass           68b7a97
 top_cover_low_poslow_snr_low     known failure  ed81aa1
-top_cover_step_small             pass           ed81aa1
-top_cover_low_poshigh            pass           ed81aa1
-top_cover_edgeneg_neg            pass           ed81aa1
-top_cover_edgeneg_poslow         pass           ed81aa1
-top_cover_edgepos_neg            pass           ed81aa1
-top_cover_edgepos_poslow         pass           ed81aa1
-top_scoreboard                   pass           ed81aa1
-egress_lanes_16                  pass           ed81aa1
-frame_slips                      pass           ed81aa1
-frame_events                     pass           ed81aa1
-frame_start_lanes                pass           ed81aa1
+top_cover_step_small             pass           68b7a97
+top_cover_low_poshigh            pass           68b7a97
+top_cover_edgeneg_neg            pass           68b7a97
+top_cover_edgeneg_poslow         pass           68b7a97
+top_cover_edgepos_neg            pass           68b7a97
+top_cover_edgepos_poslow         pass           68b7a97
+top_scoreboard                   pass           68b7a97
+egress_lanes_16                  pass           68b7a97
+frame_slips                      pass           68b7a97
+frame_events                     pass           68b7a97
+frame_start_lanes                pass           68b7a97
 frame_lanes80                    pass           ed81aa1
-frame_patterns                   pass           ed81aa1
-frame_patterns_80                pass           ed81aa1
-frame_moves                      pass           ed81aa1
+frame_patterns                   pass           68b7a97
+frame_patterns_80                pass           68b7a97
+frame_moves                      pass           68b7a97
 frame_moves_80                   pass           ed81aa1
-frame_moves_wide                 pass           ed81aa1
+frame_moves_wide                 pass           68b7a97
 frame_moves_wide_80              pass           ed81aa1
-frame_doubt                      pass           ed81aa1
+frame_doubt                      pass           68b7a97
 frame_doubt_80                   pass           ed81aa1
-frame_cdc_moves                  pass           ed81aa1
+frame_cdc_moves                  pass           68b7a97
 frame_cdc_moves_80               pass           ed81aa1
-frame_pilot_slip                 pass           ed81aa1
+frame_pilot_slip                 pass           68b7a97
 frame_pilot_slip_80              pass           ed81aa1
-frame_seeds                      pass           ed81aa1
-frame_reach                      pass           ed81aa1
+frame_seeds                      pass           68b7a97
+frame_reach                      pass           68b7a97
 frame_reach_80                   pass           ed81aa1
-egress_lanes_80                  pass           ed81aa1
-egress_stall_limit               pass           ed81aa1
-egress_overflow                  pass           ed81aa1
-egress_resets                    pass           ed81aa1
-eq_adapt                         pass           ed81aa1
-eq_move                          pass           ed81aa1
-eq_mark                          pass           ed81aa1
+egress_lanes_80                  pass           68b7a97
+egress_stall_limit               pass           68b7a97
+egress_overflow                  pass           68b7a97
+egress_resets                    pass           68b7a97
+eq_adapt                         pass           68b7a97
+eq_move                          pass           68b7a97
+eq_mark                          pass           68b7a97
 eq_lanes80                       pass           ed81aa1
-ingress_impair                   pass           ed81aa1
+eq_block                         pass           68b7a97
+eq_noise10                       pass           68b7a97
+ingress_impair                   pass           68b7a97
 ingress_lanes80                  pass           ed81aa1
-tr_ppm_pos                       pass           ed81aa1
-tr_ppm_neg                       pass           ed81aa1
-tr_dgd                           pass           ed81aa1
-tr_reset                         pass           ed81aa1
-tr_silence                       pass           ed81aa1
-tr_move                          pass           ed81aa1
-tr_move_reset                    pass           ed81aa1
+tr_ppm_pos                       pass           68b7a97
+tr_ppm_neg                       pass           68b7a97
+tr_dgd                           pass           68b7a97
+tr_reset                         pass           68b7a97
+tr_silence                       pass           68b7a97
+tr_move                          pass           68b7a97
+tr_move_reset                    pass           68b7a97
 tr_lanes80                       pass           ed81aa1
-cdc_transform_16                 pass           ed81aa1
-cdc_coef_16                      pass           ed81aa1
-cdc_carrier_16                   pass           ed81aa1
-cdc_unit_16                      pass           ed81aa1
-cdc_unit_carrier_16              pass           ed81aa1
-cdc_unit_recentre_16             pass           ed81aa1
-cdc_unit_recentre_far_16         pass           ed81aa1
+tr_window                        pass           68b7a97
+cdc_transform_16                 pass           68b7a97
+cdc_coef_16                      pass           68b7a97
+cdc_carrier_16                   pass           68b7a97
+cdc_unit_16                      pass           68b7a97
+cdc_unit_carrier_16              pass           68b7a97
+cdc_unit_recentre_16             pass           68b7a97
+cdc_unit_recentre_far_16         pass           68b7a97
 cdc_unit_80                      pass           ed81aa1
 cdc_transform_4_p64              pass           ed81aa1
 cdc_coef_4_p64                   pass           ed81aa1
@@ -1599,109 +1604,110 @@ cdc_unit_4_p64                   pass           ed81aa1
 cdc_unit_2_p64                   pass           ed81aa1
 cdc_unit_carrier_2_p64           pass           ed81aa1
 cdc_unit_1_p64                   pass           ed81aa1
-carrier_phases                   pass           ed81aa1
-carrier_if                       pass           ed81aa1
-carrier_step                     pass           ed81aa1
-carrier_fast                     pass           ed81aa1
-carrier_aposteriori              pass           ed81aa1
-carrier_aposteriori_reset        pass           ed81aa1
-carrier_reset                    pass           ed81aa1
+carrier_phases                   pass           68b7a97
+carrier_if                       pass           68b7a97
+carrier_step                     pass           68b7a97
+carrier_fast                     pass           68b7a97
+carrier_aposteriori              pass           68b7a97
+carrier_aposteriori_reset        pass           68b7a97
+carrier_reset                    pass           68b7a97
 carrier_lanes80                  pass           ed81aa1
 carrier_lanes4_phases            pass           ed81aa1
 carrier_lanes4_reset             pass           ed81aa1
-carrier_restart_flag             pass           ed81aa1
-carrier_aposteriori_reset_short  pass           ed81aa1
-carrier_slips                    pass           ed81aa1
-carrier_snr_shift8               pass           ed81aa1
-carrier_snr_shift0               pass           ed81aa1
-carrier_snr_shift15              pass           ed81aa1
-carrier_step_small               pass           ed81aa1
-carrier_step_burst               pass           ed81aa1
-carrier_step_quiet               pass           ed81aa1
+carrier_restart_flag             pass           68b7a97
+carrier_aposteriori_reset_short  pass           68b7a97
+carrier_slips                    pass           68b7a97
+carrier_snr_shift8               pass           68b7a97
+carrier_snr_shift0               pass           68b7a97
+carrier_snr_shift15              pass           68b7a97
+carrier_step_small               pass           68b7a97
+carrier_step_burst               pass           68b7a97
+carrier_step_quiet               pass           68b7a97
 carrier_step_small_80            pass           ed81aa1
-carrier_capture                  pass           ed81aa1
+carrier_capture                  pass           68b7a97
 carrier_capture_80               pass           ed81aa1
-carrier_step_large               pass           ed81aa1
+carrier_lock_low                 pass           68b7a97
+carrier_step_large               pass           68b7a97
 carrier_step_large_80            pass           ed81aa1
-carrier_step_sweep               pass           ed81aa1
+carrier_step_sweep               pass           68b7a97
 carrier_step_sweep_80            pass           ed81aa1
-carrier_slip_probe               pass           ed81aa1
-carrier_step_cost                pass           ed81aa1
+carrier_slip_probe               pass           68b7a97
+carrier_step_cost                pass           68b7a97
 carrier_step_cost_80             known failure  ed81aa1
 unwrap_prefix_4                  pass           ed81aa1
-unwrap_prefix_16                 pass           ed81aa1
+unwrap_prefix_16                 pass           68b7a97
 unwrap_prefix_80                 pass           ed81aa1
 eq_lanes4                        pass           ed81aa1
-ingress_frozen_clean             pass           ed81aa1
-ingress_skew_limit               pass           ed81aa1
-ingress_limits                   pass           ed81aa1
+ingress_frozen_clean             pass           68b7a97
+ingress_skew_limit               pass           68b7a97
+ingress_limits                   pass           68b7a97
 egress_lanes_2                   pass           ed81aa1
-ram_behavioural                  pass           ed81aa1
-ram_macros                       pass           ed81aa1
-sincos_default                   pass           ed81aa1
-sincos_wide                      pass           ed81aa1
-chain_basic                      pass           ed81aa1
-chain_if_pos                     pass           ed81aa1
+ram_behavioural                  pass           68b7a97
+ram_macros                       pass           68b7a97
+sincos_default                   pass           68b7a97
+sincos_wide                      pass           68b7a97
+chain_basic                      pass           68b7a97
+chain_if_pos                     pass           68b7a97
 chain_basic_80                   pass           ed81aa1
-chain_depth_72                   pass           ed81aa1
-chain_step_iso                   pass           ed81aa1
-chain_slip_pilot_iso             pass           ed81aa1
-chain_slip_end_iso               pass           ed81aa1
-chain_lock_loss_iso              pass           ed81aa1
-chain_reset_iso                  pass           ed81aa1
-chain_if_neg_iso                 pass           ed81aa1
-chain_phase_0                    pass           ed81aa1
-chain_phase_pos                  pass           ed81aa1
-chain_phase_neg                  pass           ed81aa1
-chain_phase_quarter              pass           ed81aa1
-chain_fast                       pass           ed81aa1
-chain_aposteriori                pass           ed81aa1
-chain_slip_beat_iso              pass           ed81aa1
+chain_depth_72                   pass           68b7a97
+chain_step_iso                   pass           68b7a97
+chain_slip_pilot_iso             pass           68b7a97
+chain_slip_end_iso               pass           68b7a97
+chain_lock_loss_iso              pass           68b7a97
+chain_reset_iso                  pass           68b7a97
+chain_if_neg_iso                 pass           68b7a97
+chain_phase_0                    pass           68b7a97
+chain_phase_pos                  pass           68b7a97
+chain_phase_neg                  pass           68b7a97
+chain_phase_quarter              pass           68b7a97
+chain_fast                       pass           68b7a97
+chain_aposteriori                pass           68b7a97
+chain_slip_beat_iso              pass           68b7a97
 chain_slip_back_iso              known failure  ed81aa1
-chain_slip_weak                  pass           ed81aa1
-chain_slip_late                  pass           ed81aa1
-chain_slip_back_weak             pass           ed81aa1
-chain_pilot_errors_iso           pass           ed81aa1
-chain_swap_iso                   pass           ed81aa1
-chain_skew_pos_iso               pass           ed81aa1
-chain_skew_neg_iso               pass           ed81aa1
-chain_los_iso                    pass           ed81aa1
-chain_reset_stall_iso            pass           ed81aa1
+chain_slip_weak                  pass           68b7a97
+chain_slip_late                  pass           68b7a97
+chain_slip_back_weak             pass           68b7a97
+chain_pilot_errors_iso           pass           68b7a97
+chain_swap_iso                   pass           68b7a97
+chain_skew_pos_iso               pass           68b7a97
+chain_skew_neg_iso               pass           68b7a97
+chain_los_iso                    pass           68b7a97
+chain_reset_stall_iso            pass           68b7a97
 chain_phase_quarter_80           pass           ed81aa1
 chain_slip_pilot_80_iso          pass           ed81aa1
 chain_slip_beat_80_iso           pass           ed81aa1
 chain_reset_80_iso               pass           ed81aa1
-chain_model_truth                pass           ed81aa1
-chain_freq_step_pos              pass           ed81aa1
-chain_freq_step_neg              pass           ed81aa1
-chain_shift_pos1                 pass           ed81aa1
-chain_shift_neg1                 pass           ed81aa1
-chain_shift_pos2                 pass           ed81aa1
-chain_shift_neg2                 pass           ed81aa1
-chain_header_miss                pass           ed81aa1
+chain_model_truth                pass           68b7a97
+chain_freq_step_pos              pass           68b7a97
+chain_freq_step_neg              pass           68b7a97
+chain_shift_pos1                 pass           68b7a97
+chain_shift_neg1                 pass           68b7a97
+chain_shift_pos2                 pass           68b7a97
+chain_shift_neg2                 pass           68b7a97
+chain_header_miss                pass           68b7a97
 chain_slip_two_80                pass           ed81aa1
-chain_step_sweep                 pass           ed81aa1
+chain_step_sweep                 pass           68b7a97
 chain_step_sweep_80              pass           ed81aa1
-chain_slip_pilots                pass           ed81aa1
-chain_slip_near_pilots           pass           ed81aa1
-chain_shift_pos3                 pass           ed81aa1
-chain_shift_neg3                 pass           ed81aa1
-chain_shift_pos4                 pass           ed81aa1
-chain_shift_neg4                 pass           ed81aa1
-chain_shift_pos5                 pass           ed81aa1
-chain_shift_neg5                 pass           ed81aa1
-chain_shift_pos6                 pass           ed81aa1
-chain_shift_neg6                 pass           ed81aa1
-chain_move_pos1                  pass           ed81aa1
-chain_move_neg1                  pass           ed81aa1
-chain_move_pos4                  pass           ed81aa1
-chain_move_neg4                  pass           ed81aa1
-chain_move_pos7                  pass           ed81aa1
-chain_move_neg8                  pass           ed81aa1
-chain_move_twice_pos7            pass           ed81aa1
-chain_move_twice_skew            pass           ed81aa1
-chain_realign                    pass           ed81aa1
-chain_realign_announce           pass           ed81aa1
+chain_slip_pilots                pass           68b7a97
+chain_slip_near_pilots           pass           68b7a97
+chain_shift_pos3                 pass           68b7a97
+chain_shift_neg3                 pass           68b7a97
+chain_shift_pos4                 pass           68b7a97
+chain_shift_neg4                 pass           68b7a97
+chain_shift_pos5                 pass           68b7a97
+chain_shift_neg5                 pass           68b7a97
+chain_shift_pos6                 pass           68b7a97
+chain_shift_neg6                 pass           68b7a97
+chain_move_pos1                  pass           68b7a97
+chain_move_neg1                  pass           68b7a97
+chain_move_pos4                  pass           68b7a97
+chain_move_neg4                  pass           68b7a97
+chain_move_pos7                  pass           68b7a97
+chain_move_neg8                  pass           68b7a97
+chain_move_twice_pos7            pass           68b7a97
+chain_move_twice_skew            pass           68b7a97
+chain_realign                    pass           68b7a97
+chain_realign_announce           pass           68b7a97
 chain_realign_80                 pass           ed81aa1
 chain_realign_announce_80        pass           ed81aa1
 top_acq_scan_pos                 pass           ed81aa1
@@ -1727,17 +1733,17 @@ top_acq_frame_escalation         pass           ed81aa1
 top_acq_scan_hold                pass           ed81aa1
 top_acq_los_skip                 pass           ed81aa1
 top_acq_commit                   pass           ed81aa1
-top_mon_figures                  pass           ed81aa1
-top_mon_figures_1                pass           ed81aa1
-top_mon_figures_2                pass           ed81aa1
-tr_det_exact                     pass           ed81aa1
-tr_det_average                   pass           ed81aa1
-csr_regs_16                      pass           ed81aa1
+top_mon_figures                  pass           d220a6e
+top_mon_figures_1                fail           d220a6e
+top_mon_figures_2                pass           d220a6e
+tr_det_exact                     pass           68b7a97
+tr_det_average                   pass           68b7a97
+csr_regs_16                      pass           68b7a97
 csr_regs_4                       pass           ed81aa1
-tr_channel_pos                   pass           ed81aa1
-tr_channel_neg                   pass           ed81aa1
-tr_channel_if_pos                pass           ed81aa1
-tr_channel_if_neg                pass           ed81aa1
+tr_channel_pos                   pass           68b7a97
+tr_channel_neg                   pass           68b7a97
+tr_channel_if_pos                pass           68b7a97
+tr_channel_if_neg                pass           68b7a97
 tr_lanes80_rolloff_pos           pass           ed81aa1
 tr_lanes80_rolloff_neg           pass           ed81aa1
 tr_lanes80_rc_pos                pass           ed81aa1
@@ -1783,8 +1789,30 @@ top_lo_step_m3500_cdm            known failure  ed81aa1
 top_lo_step_80_p1000             known failure  ed81aa1
 top_lo_step_80_m1000             known failure  ed81aa1
 top_tx_step_far_cd               pass           ed81aa1
-frame_realign                    pass           ed81aa1
+top_mon_dgd_half                 pass           68b7a97
+top_mon_dgd_quarter              pass           68b7a97
+top_mon_dgd_one                  pass           68b7a97
+top_mon_dgd_half_nocdc           pass           68b7a97
+top_mon_dgd_quarter_nocdc        pass           68b7a97
+top_mon_dgd_one_nocdc            pass           68b7a97
+top_lo_step_p300_nocdc           pass           68b7a97
+top_lo_step_m300_nocdc           pass           68b7a97
+top_lo_step_clean_p300_cdp       pass           68b7a97
+top_lo_step_clean_m300_cdp       pass           68b7a97
+top_lo_step_clean_p300_cdm       pass           68b7a97
+top_lo_step_clean_m300_cdm       pass           68b7a97
+frame_realign                    pass           68b7a97
 frame_realign_80                 pass           ed81aa1
+top_eq_block_shift_0             pass           68b7a97
+top_eq_block_shift_0_nocdc       pass           68b7a97
+top_eq_block_shift_1             pass           68b7a97
+top_tr_window_track              pass           68b7a97
+top_tr_window_track_nocdc        pass           68b7a97
+top_tr_window_scan               pass           68b7a97
+top_mon_window_track             pass           68b7a97
+top_mon_window_track_nocdc       pass           68b7a97
+top_foe_snr_low                  pass           68b7a97
+top_foe_snr_low_nocdc            pass           68b7a97
 ===============================  =============  ========
 
 .. results table end

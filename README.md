@@ -88,6 +88,11 @@ plan's "Results and run notes" says how.
 | end to end at ±100 ppm, 16 lanes | 1 and 1 bit errors in 515,088, no erasure | `make test` (`top_ppm_pos`, `top_ppm_neg`) | 47fd282 |
 | end to end at IF ±3.507 GHz (±0.115 of the symbol rate), 16 lanes | 1 and 1 bit errors in 515,088, no erasure | `make test` (`top_if_pos`, `top_if_neg`) | 47fd282 |
 | end to end at IF ±3.507 GHz and 20,000 ps/nm, 16 lanes | 10 and 11 bit errors in 515,088 (limit 17.7), no erasure | `make test` (`top_if_pos_cd`, `top_if_neg_cd`) | 47fd282 |
+| equalizer step per beat at block_shift 0 and 1, clean link, 16 lanes, with and without cdc | no erased symbol and no bit error in the three superframes after the commit | `make test` (`top_eq_block_shift_0`, `_1`, `_0_nocdc`) | 68b7a97 |
+| clock-tone metric and EVM windows shortened by a commit, 16 lanes | first metric 36 clocks after the commit, then every 2^5 words; in the scan, timing entered 1,353 clocks after the commit; EVM windows of 16 beats from the window in progress on | `make test` (`top_tr_window_track`, `top_tr_window_scan`, `top_mon_window_track`) | 68b7a97 |
+| acquisition at 10 dB with 30.5 MHz on the transmit laser, every register at reset, 16 lanes | tracking 11,323 clocks after reset with cdc and 7,057 without, the same as at 11.75 dB | `make test` (`top_foe_snr_low`, `_nocdc`) | 68b7a97 |
+| DGD figure on a clean link with Y delayed by 0.5, 0.25 and 1.0 symbol, mean of 24 reports, 16 lanes | 0.420, −0.662 and −0.006 against 0.5, −0.75 and 0 (FRAME_SKEW X 0, −1, −1), and without cdc −0.426 and 0.187 against −0.5 and 0.25 | `make test` (`top_mon_dgd_*`) | 68b7a97 |
+| ±300 MHz oscillator step at ±20,000 ps/nm from IF −1,077 MHz, clean channel, 16 lanes | delivered again 2,256 to 2,512 symbols after the step, nothing erased after the stated 4,416, and 1,616 symbols without cdc | `make test` (`top_lo_step_clean_*`, `top_lo_step_*300_nocdc`) | 68b7a97 |
 | mutant table | 28 of 30 rows killed or proved equivalent, rows 24 and 31 waived | `make mutants` | 47fd282 |
 | elastic buffer depth under the FEC stall contract, worst case | 70 beats at 80 lanes and 75 at 16 lanes, against the default of 80 | `dv/unit/egress/egress_depth.py` | f3638ea |
 | SymbiYosys proofs of unwrap equivalence (4 lanes), egress buffer bounds and symbol order, gearbox order, csr commit, frame lock progress and acq watchdogs | 7 of 7 proved (8 proof tasks), egress order to a depth of 16 clocks, the others unbounded | `make formal` | 47fd282 |
