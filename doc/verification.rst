@@ -1733,9 +1733,9 @@ top_acq_frame_escalation         pass           ed81aa1
 top_acq_scan_hold                pass           ed81aa1
 top_acq_los_skip                 pass           ed81aa1
 top_acq_commit                   pass           ed81aa1
-top_mon_figures                  pass           d220a6e
-top_mon_figures_1                fail           d220a6e
-top_mon_figures_2                pass           d220a6e
+top_mon_figures                  pass           02750ef
+top_mon_figures_1                fail           02750ef
+top_mon_figures_2                pass           02750ef
 tr_det_exact                     pass           68b7a97
 tr_det_average                   pass           68b7a97
 csr_regs_16                      pass           68b7a97
