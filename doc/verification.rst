@@ -2949,9 +2949,41 @@ RTL's share no span and the point has no figure. Where both sides crossed, the
 penalties of +0.24 and +0.20 dB are within the 0.3 dB of the target, but with a
 third of the superframes of the 16-lane runs their scatter is larger than the
 ±0.1 dB given there. The RTL crossed at 12.21 to 12.51 dB, against 12.27 to 12.52 dB
-at 16 lanes. The script now runs 16
-superframes per simulation at 80 lanes, and target 1 has not run with that
-length.
+at 16 lanes.
+
+The same command then ran again with the script of commit f869a6e, which runs 16
+superframes per simulation at 80 lanes, on a new build folder and the same 80-lane
+testbench, built from the RTL of ed81aa1. Every point of the six channels was
+measured, each over 18 or 19 scored superframes of its three seeds, and the script
+printed PASS with a largest penalty of +0.11 dB:
+
+.. list-table::
+   :header-rows: 1
+
+   * - channel
+     - BER 1e-3, float and RTL
+     - penalty
+   * - +20,000 ps/nm, IF −3.5 GHz
+     - 12.48 dB, 12.49 dB
+     - +0.01 dB
+   * - +20,000 ps/nm, IF 0
+     - 12.21 dB, 12.32 dB
+     - +0.11 dB
+   * - +20,000 ps/nm, IF +3.5 GHz
+     - 12.44 dB, 12.36 dB
+     - −0.08 dB
+   * - −20,000 ps/nm, IF −3.5 GHz
+     - 12.59 dB, 12.71 dB
+     - +0.11 dB
+   * - −20,000 ps/nm, IF 0
+     - 12.17 dB, 12.22 dB
+     - +0.05 dB
+   * - −20,000 ps/nm, IF +3.5 GHz
+     - 12.50 dB, 12.53 dB
+     - +0.04 dB
+
+Its information points with half of the linewidth in the oscillator erased 51% and
+100% of the float model's symbols and 84% and 76% of the RTL's, as at 16 lanes.
 
 ``make target3 TARGET_ARGS="--lanes 80 --jobs 2 --snrs 12,13 --seeds 7,8,9 --reuse"``
 then ran on commit ed81aa1 in the same build folder, with ``--channels`` listing the
