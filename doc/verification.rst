@@ -1575,9 +1575,12 @@ egress_overflow                  pass           68b7a97
 egress_resets                    pass           68b7a97
 eq_adapt                         pass           68b7a97
 eq_move                          pass           68b7a97
+eq_move_fraction                 known failure  68b7a97
 eq_mark                          pass           68b7a97
 eq_lanes80                       pass           ed81aa1
 eq_block                         pass           68b7a97
+eq_block80                       pass           68b7a97
+eq_block_clean                   known failure  68b7a97
 eq_noise10                       pass           68b7a97
 ingress_impair                   pass           68b7a97
 ingress_lanes80                  pass           ed81aa1
@@ -1627,6 +1630,7 @@ carrier_step_small_80            pass           ed81aa1
 carrier_capture                  pass           68b7a97
 carrier_capture_80               pass           ed81aa1
 carrier_lock_low                 pass           68b7a97
+carrier_lock_low_80              pass           68b7a97
 carrier_step_large               pass           68b7a97
 carrier_step_large_80            pass           ed81aa1
 carrier_step_sweep               pass           68b7a97
@@ -1759,35 +1763,35 @@ top_random_80_10                 pass           ed81aa1
 top_random_far_80_11             pass           ed81aa1
 top_foe_restart                  pass           ed81aa1
 top_foe_alias                    pass           ed81aa1
-top_lo_step_pos                  pass           ed81aa1
-top_lo_step_neg                  pass           ed81aa1
+top_lo_step_pos                  pass           68b7a97
+top_lo_step_neg                  pass           68b7a97
 top_tx_step_cd                   pass           ed81aa1
-top_lo_step_p100_cdp             pass           ed81aa1
-top_lo_step_m100_cdp             pass           ed81aa1
-top_lo_step_p300_cdp             pass           ed81aa1
-top_lo_step_m300_cdp             pass           ed81aa1
-top_lo_step_p500_cdp             pass           ed81aa1
-top_lo_step_m500_cdp             pass           ed81aa1
-top_lo_step_p1000_cdp            pass           ed81aa1
-top_lo_step_m1000_cdp            pass           ed81aa1
+top_lo_step_p100_cdp             pass           68b7a97
+top_lo_step_m100_cdp             pass           68b7a97
+top_lo_step_p300_cdp             pass           68b7a97
+top_lo_step_m300_cdp             pass           68b7a97
+top_lo_step_p500_cdp             pass           68b7a97
+top_lo_step_m500_cdp             pass           68b7a97
+top_lo_step_p1000_cdp            pass           68b7a97
+top_lo_step_m1000_cdp            pass           68b7a97
 top_lo_step_p2000_cdp            known failure  ed81aa1
 top_lo_step_m2000_cdp            known failure  ed81aa1
 top_lo_step_p3500_cdp            known failure  ed81aa1
 top_lo_step_m3500_cdp            known failure  ed81aa1
-top_lo_step_p100_cdm             pass           ed81aa1
-top_lo_step_m100_cdm             pass           ed81aa1
-top_lo_step_p300_cdm             pass           ed81aa1
-top_lo_step_m300_cdm             pass           ed81aa1
-top_lo_step_p500_cdm             pass           ed81aa1
-top_lo_step_m500_cdm             pass           ed81aa1
-top_lo_step_p1000_cdm            pass           ed81aa1
-top_lo_step_m1000_cdm            pass           ed81aa1
+top_lo_step_p100_cdm             pass           68b7a97
+top_lo_step_m100_cdm             pass           68b7a97
+top_lo_step_p300_cdm             pass           68b7a97
+top_lo_step_m300_cdm             pass           68b7a97
+top_lo_step_p500_cdm             pass           68b7a97
+top_lo_step_m500_cdm             pass           68b7a97
+top_lo_step_p1000_cdm            pass           68b7a97
+top_lo_step_m1000_cdm            pass           68b7a97
 top_lo_step_p2000_cdm            known failure  ed81aa1
 top_lo_step_m2000_cdm            known failure  ed81aa1
 top_lo_step_p3500_cdm            known failure  ed81aa1
 top_lo_step_m3500_cdm            known failure  ed81aa1
-top_lo_step_80_p1000             known failure  ed81aa1
-top_lo_step_80_m1000             known failure  ed81aa1
+top_lo_step_80_p1000             pass           68b7a97
+top_lo_step_80_m1000             pass           68b7a97
 top_tx_step_far_cd               pass           ed81aa1
 top_mon_dgd_half                 pass           68b7a97
 top_mon_dgd_quarter              pass           68b7a97
@@ -1795,6 +1799,11 @@ top_mon_dgd_one                  pass           68b7a97
 top_mon_dgd_half_nocdc           pass           68b7a97
 top_mon_dgd_quarter_nocdc        pass           68b7a97
 top_mon_dgd_one_nocdc            pass           68b7a97
+top_mon_dgd_half_80              pass           68b7a97
+top_lo_step_80_p300_cdp          pass           68b7a97
+top_lo_step_80_m300_cdp          pass           68b7a97
+top_lo_step_80_p300_cdm          pass           68b7a97
+top_lo_step_80_m300_cdm          pass           68b7a97
 top_lo_step_p300_nocdc           pass           68b7a97
 top_lo_step_m300_nocdc           pass           68b7a97
 top_lo_step_clean_p300_cdp       pass           68b7a97
@@ -1806,13 +1815,22 @@ frame_realign_80                 pass           ed81aa1
 top_eq_block_shift_0             pass           68b7a97
 top_eq_block_shift_0_nocdc       pass           68b7a97
 top_eq_block_shift_1             pass           68b7a97
+top_eq_block_shift_2             pass           68b7a97
+top_eq_block_shift_4             pass           68b7a97
+top_eq_block_shift_7             pass           68b7a97
+top_eq_block_shift_15            pass           68b7a97
+top_eq_block_shift_0_80          pass           68b7a97
 top_tr_window_track              pass           68b7a97
 top_tr_window_track_nocdc        pass           68b7a97
+top_tr_window_track_80           pass           68b7a97
 top_tr_window_scan               pass           68b7a97
+top_tr_window_scan_80            pass           68b7a97
 top_mon_window_track             pass           68b7a97
 top_mon_window_track_nocdc       pass           68b7a97
+top_mon_window_track_80          pass           68b7a97
 top_foe_snr_low                  pass           68b7a97
 top_foe_snr_low_nocdc            pass           68b7a97
+top_foe_snr_low_80               pass           68b7a97
 ===============================  =============  ========
 
 .. results table end

@@ -105,7 +105,9 @@ plan's "Results and run notes" says how.
 | target 1 at 80 lanes, the shipped size | +0.11 dB (+20,000 ps/nm, IF 0, and −20,000 ps/nm, IF −3.5 GHz), the largest over the six channels, each point over three seeds of 16 superframes, 18 or 19 of them scored | `make target1 TARGET_ARGS="--lanes 80 --jobs 2 --snrs 12,13 --seeds 7,8,9"` | ed81aa1 (RTL), f869a6e (script) |
 | target 3 at 80 lanes, the shipped size | +0.44 dB (+20,000 ps/nm, IF −3.5 GHz), the largest over the six channels, each point over three seeds of 12 superframes, 6 to 9 of them scored | `make target3 TARGET_ARGS="--lanes 80 --jobs 2 --snrs 12,13 --seeds 7,8,9 --reuse"` | ed81aa1 |
 | every test of the list | 272 pass, 14 known failures, no other failure (the test plan's results table) | `make regress` | ed81aa1 |
-| oscillator steps at 16 lanes, nothing wrong left unflagged | 17 of the 26 pass, and none of the 20 that reached their scoring left a wrong run, but ±0.3 GHz at +20,000 ps/nm and +0.3 GHz at −20,000 ps/nm miss the stated recovery time, ±2 and −3.5 GHz relock late or never (no time stated) | `make regress` (`top_lo_step_*`) | b00a75e |
+| oscillator steps of ±100 MHz to ±1 GHz at ±20,000 ps/nm, 16 lanes | the 16 steps and `top_lo_step_pos`, `_neg` pass, back within the stated recovery time with nothing wrong unflagged | `make regress` (`top_lo_step_*`) | 68b7a97 |
+| oscillator steps of ±300 MHz at ±20,000 ps/nm from IF −1,077 MHz, clean channel, and of ±1 GHz at +20,000 ps/nm, 80 lanes | delivered again 10,512 to 11,792 symbols after the step, nothing erased after the stated 15,936 (19,216 for ±1 GHz) | `make regress` (`top_lo_step_80_*`) | 68b7a97 |
+| the tests of the mended faults at 80 lanes (block_shift 0, the shortened windows, 10 dB acquisition, the DGD figure at 0.5 symbol) | pass | `make regress` (`top_*_80`) | 68b7a97 |
 
 ## Synthesis and layout
 
@@ -246,7 +248,6 @@ plan's "Results and run notes" gives the runs behind these lines.
 - By the plan's rule the 80-lane measurement favours dropping foe's flag on the lag of a followed step (69.0% against 57.7%, five transmit steps missed against six, from one run of six seeds each way), but the reset value of FOE_FOLLOW still keeps it, because the bit-true model does not yet know the field.
 - Target 2 at 80 lanes is 57.7%, with six transmit steps missed on rotated runs of 8 to 26 symbols in the lag of foe's estimate, one pilot slip corrected 32 symbols early, and 19 events not delivered because frame locked late in one simulation.
 - The eight oscillator steps of 2 and 3.5 GHz at ±20,000 ps/nm (known) are back within the 328,704 symbols that the sequencer section states (after 297,808 symbols, or 166,736 for `top_lo_step_m3500_cdp` and `_p3500_cdm`). Six leave no wrong run and fail only because that outage erases 51% of the five superframes that the test scores, above the scoreboard's 50% bound, and the other two stop before their scoring because the run ends before a superframe after the stated time is scored, so the tests are too short to check the erasure after the recovery time.
-- `top_lo_step_80_p1000` and `_m1000` (known) leave no wrong run but the sequencer reacquires after the step (232,272 symbols of outage on commit b64e187, against the 19,216 now stated), and the partly delivered superframes around it carry 58 and 135 bit errors, above the BER bound of the test. They have not run against the stated time.
 - `eq_move_fraction` (known) moves the taps within 64 clocks of a jump that is not a whole number of samples, but makes six moves where the model makes two, so its trials run on for about 230 clocks and it ends 5.1 and 1.1 dB below the model. The trial cycle has no limit for such a jump.
 - `eq_block_clean` (known) ends 0.4 dB below the model on a clean channel at the block lengths of the sweep, with no wrong decision. Not traced.
 - The block sum and count of pdsp_eq_adapt are still sized for 2^15 beats, although a block now ends at 16 beats.
