@@ -3003,6 +3003,13 @@ printed PASS with a largest penalty of +0.11 dB:
 Its information points with half of the linewidth in the oscillator erased 51% and
 100% of the float model's symbols and 84% and 76% of the RTL's, as at 16 lanes.
 
+``make target3`` with the same arguments and ``--reuse`` then ran in that folder
+and took the RTL points of this target 1 run as its static curve. Each point holds
+18 to 20 scored superframes over its three seeds, and the script printed PASS with
+a largest added penalty of +0.24 dB (+20,000 ps/nm, IF 0). The other channels added
+−0.08, +0.06, −0.22, +0.05 and +0.04 dB. The figure of +0.44 dB below comes from the
+first run, of 12 superframes per simulation.
+
 ``make target3 TARGET_ARGS="--lanes 80 --jobs 2 --snrs 12,13 --seeds 7,8,9 --reuse"``
 then ran on commit ed81aa1 in the same build folder, with ``--channels`` listing the
 six channels worst first by their 16-lane figures, and took target 1's RTL points

@@ -103,7 +103,7 @@ plan's "Results and run notes" says how.
 | target 2 at 80 lanes with foe's flag on the lag dropped (FOE_FOLLOW of 192) | 69.0% (214 of 310 delivered) of the slips and transmit laser steps alone, oscillator steps left out, 90 flagged, 6 missed, 2 not delivered, oscillator class 6 flagged (67.7%, 214 of 316, with them counted) | `make target2 TARGET_ARGS="--jobs 2 --snr 10.78 --reg PDSP_FOE_FOLLOW:C0"` | ed56b26 |
 | target 3, added penalty at 100 krad/s and 50 ps DGD (at most 0.5 dB), 16 lanes | +0.21 dB, the largest over the same six channels, each point over three seeds | `make target3 TARGET_ARGS="--jobs 2 --snrs 12,13 --seeds 7,8,9"` | 9029495 |
 | target 1 at 80 lanes, the shipped size | +0.11 dB (+20,000 ps/nm, IF 0, and −20,000 ps/nm, IF −3.5 GHz), the largest over the six channels, each point over three seeds of 16 superframes, 18 or 19 of them scored | `make target1 TARGET_ARGS="--lanes 80 --jobs 2 --snrs 12,13 --seeds 7,8,9"` | ed81aa1 (RTL), f869a6e (script) |
-| target 3 at 80 lanes, the shipped size | +0.44 dB (+20,000 ps/nm, IF −3.5 GHz), the largest over the six channels, each point over three seeds of 12 superframes, 6 to 9 of them scored | `make target3 TARGET_ARGS="--lanes 80 --jobs 2 --snrs 12,13 --seeds 7,8,9 --reuse"` | ed81aa1 |
+| target 3 at 80 lanes, the shipped size | +0.24 dB (+20,000 ps/nm, IF 0), the largest over the six channels, each point over three seeds of 16 superframes, 18 to 20 of them scored | `make target3 TARGET_ARGS="--lanes 80 --jobs 2 --snrs 12,13 --seeds 7,8,9 --reuse"` after target 1 | ed81aa1 (RTL), f869a6e (script) |
 | every test of the list | 272 pass, 14 known failures, no other failure (the test plan's results table) | `make regress` | ed81aa1 |
 | oscillator steps of ±100 MHz to ±1 GHz at ±20,000 ps/nm, 16 lanes | the 16 steps and `top_lo_step_pos`, `_neg` pass, back within the stated recovery time with nothing wrong unflagged | `make regress` (`top_lo_step_*`) | 68b7a97 |
 | oscillator steps of ±300 MHz at ±20,000 ps/nm from IF −1,077 MHz, clean channel, and of ±1 GHz at +20,000 ps/nm, 80 lanes | delivered again 10,512 to 11,792 symbols after the step, nothing erased after the stated 15,936 (19,216 for ±1 GHz) | `make regress` (`top_lo_step_80_*`) | 68b7a97 |
@@ -241,7 +241,7 @@ check not built, or a weakness, with its reason. Tests marked `known` in
 plan's "Results and run notes" gives the runs behind these lines.
 
 - Target 1 on this tree crosses BER 1e-3 0.10 to 0.33 dB later than before on every channel, and the part of that at IF 0 is not traced.
-- Targets 1 and 3 at 80 lanes ran on the RTL of ed81aa1, before the equalizer step, the move level and foe's reset lock_on changed, and have not run since. Target 3's points rest on 6 to 9 scored superframes over three seeds, from runs of 12 superframes, so its scatter is larger than ±0.1 dB. A first target 1 run of 12 superframes per simulation found no crossing on three channels, and the figure comes from the second run of 16. A target point is used even when its simulation failed, which is only printed.
+- Targets 1 and 3 at 80 lanes ran on the RTL of ed81aa1, before the equalizer step, the move level and foe's reset lock_on changed, and have not run since. First runs of 12 superframes per simulation found no float crossing on three channels for target 1 and gave target 3 +0.44 dB on 6 to 9 scored superframes per point, and the figures come from second runs of 16. A target point is used even when its simulation failed, which is only printed.
 - The float model at 80 lanes prints superframe numbers out of order, with lines of superframe 0 whose every symbol is erased (seed 9, −20,000 ps/nm, IF ±3.5 GHz), and delivered nothing at some points of seed 8. Not traced.
 - Target 2's recorded figures (75.3%, 57.7% and 69.0%) leave the oscillator steps out, while the requirements count every frequency step. None of the 18 oscillator steps of those runs was corrected by its second pilot (17 flagged, 1 missed), so the requirement is not met for them. `make target2` now counts them in its figure and has not run since.
 - Target 2 is not met (75.3% at 16 lanes). 57 of the 60 transmit steps are flagged, because foe flags a followed step until its estimate settles and a step's span also takes in the receiver's own erasures until the estimate holds within 30 MHz, and one slip was corrected ahead of its pilot and one 21 symbols late.
