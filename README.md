@@ -82,7 +82,7 @@ plan's "Results and run notes" says how.
 
 | result | figure | measured by | commit |
 | --- | --- | --- | --- |
-| unit, chain and top-level tests of the CI set | 163 of 163 pass | `make test` | 47fd282 |
+| unit, chain and top-level tests of the CI set | 191 of 191 pass | `make test` | 29bb6b2 |
 | end to end, 16 lanes, CD 0, 14 dB, IF 200 MHz, 3.05 MHz linewidth | 1 bit error in 515,088 with cdc and 1 without, no erasure | `make test` (`top_basic`, `top_basic_nocdc`) | 47fd282 |
 | end to end, 80 lanes, every register at reset | 4 bit errors in 515,088, no erasure | `make test` (`top_lanes80`) | 47fd282 |
 | end to end at ±100 ppm, 16 lanes | 1 and 1 bit errors in 515,088, no erasure | `make test` (`top_ppm_pos`, `top_ppm_neg`) | 47fd282 |
@@ -93,9 +93,9 @@ plan's "Results and run notes" says how.
 | acquisition at 10 dB with 30.5 MHz on the transmit laser, every register at reset, 16 lanes | tracking 11,323 clocks after reset with cdc and 7,057 without, the same as at 11.75 dB | `make test` (`top_foe_snr_low`, `_nocdc`) | 68b7a97 |
 | DGD figure on a clean link with Y delayed by 0.5, 0.25 and 1.0 symbol, mean of 24 reports, 16 lanes | 0.420, −0.662 and −0.006 against 0.5, −0.75 and 0 (FRAME_SKEW X 0, −1, −1), and without cdc −0.426 and 0.187 against −0.5 and 0.25 | `make test` (`top_mon_dgd_*`) | 68b7a97 |
 | ±300 MHz oscillator step at ±20,000 ps/nm from IF −1,077 MHz, clean channel, 16 lanes | delivered again 2,256 to 2,512 symbols after the step, nothing erased after the stated 4,416, and 1,616 symbols without cdc | `make test` (`top_lo_step_clean_*`, `top_lo_step_*300_nocdc`) | 68b7a97 |
-| mutant table | 28 of 30 rows killed or proved equivalent, rows 24 and 31 waived | `make mutants` | 47fd282 |
+| mutant table | 28 of 30 rows killed or proved equivalent, rows 24 and 31 waived, row 11 proved equivalent by eqy in the same run | `make mutants` | 29bb6b2 |
 | elastic buffer depth under the FEC stall contract, worst case | 70 beats at 80 lanes and 75 at 16 lanes, against the default of 80 | `dv/unit/egress/egress_depth.py` | f3638ea |
-| SymbiYosys proofs of unwrap equivalence (4 lanes), egress buffer bounds and symbol order, gearbox order, csr commit, frame lock progress and acq watchdogs | 7 of 7 proved (8 proof tasks), egress order to a depth of 16 clocks, the others unbounded | `make formal` | 47fd282 |
+| SymbiYosys proofs of unwrap equivalence (4 lanes), egress buffer bounds and symbol order, gearbox order, csr commit, frame lock progress and acq watchdogs | 7 of 7 proved (8 proof tasks), egress order to a depth of 16 clocks, the others unbounded | `make formal` | 29bb6b2 |
 | pdsp_csr and pdsp_egress netlists at 4 lanes, reset from unknown state | every control output known after reset, identity read returns the block ID | `make gatesim` | 25fc8e8 |
 | target 1, fixed-point penalty at BER 1e-3 (at most 0.3 dB), 16 lanes | +0.12 dB, the largest over the six channels (±20,000 ps/nm, IF −3.5, 0 and +3.5 GHz), each point over three seeds, RTL of 9029495 against the float model with the frame section's near-reference rule | `make target1 TARGET_ARGS="--jobs 2 --snrs 12,13 --seeds 7,8,9"` | 9029495 (RTL), b4920cd (float model) |
 | target 2, slips and laser steps corrected by the second pilot (at least 99%), 16 lanes | 75.3% (235 of 312) of the slips and transmit laser steps alone, oscillator steps left out, 75 flagged, 2 missed, oscillator class 5 flagged and 1 missed (73.9%, 235 of 318, with them counted) | `make target2 TARGET_ARGS="--lanes 16 --jobs 2"` | 9029495 |
@@ -292,7 +292,7 @@ plan's "Results and run notes" gives the runs behind these lines.
 - `top_cover_low_poslow_snr_low` (known) erases 16% of its payload against 2% at 11.5 dB with six slips, because the first superframe that frame delivers is 93% erased, and the cause is not traced.
 - `carrier_step_cost` passes without coverage (foe's step flag 11 beats after a ±700 MHz step, against the stated 12) and fails when built with coverage (21 beats after −700 MHz), so its outcome depends on the build's random initial state or stimulus and its margin is one beat. `make coverage` fails on it until that is traced.
 - The saturation arms of the cdc functions and of tr's loop clamp still end in `return`, which Verilator never counts, so their coverage is unknown.
-- `.ci/run` on c4ef216 took about 10 minutes on eight cores (`make test` 551 s, lint and elab 461 s beside it, formal 213 s, mutants 159 s) from a warm compiler cache, and 22 minutes on 47fd282 with other runs on the machine. A cold run of this tree was not measured, and with `make coverage` in place of `make test` it is estimated at 30 to 35 minutes.
+- `.ci/run` on a clean clone of 29bb6b2 with an empty HOME took about 41 minutes on eight cores with `JOBS=4` from a cold compiler cache, with a target run beside it (`make test` 1,985 s, lint and elab 715 s and formal 317 s beside it, mutants 337 s after the unit builds), over the aim of 30. The unit testbench of pdsp_tr is built last and alone takes about 550 s, which holds back the mutants.
 - `make elab` reads the whole builds at 4 lanes and 64 points only, pdsp_cpe (5.7 GB) is left out of `ELAB_UNITS`, and pdsp_eq and pdsp_cdc are not read alone at full size, all for memory.
 - The egress order proof is bounded, the per-superframe count is checked in simulation only, the frame lock proof leaves moves out, and the acq proof holds its limits below 16.
 - Mutant rows 24 and 31 are waived, because their extra loop iteration writes past a per-lane array and the elaborated netlists are identical.
