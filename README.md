@@ -288,7 +288,7 @@ plan's "Results and run notes" gives the runs behind these lines.
 - `ingress_frozen_clean` passes with a thin margin (−25.4 dB against −25 dB) on one seed.
 - pdsp_egress supports at most 80 lanes, and `ENABLE_CDC` of 0 forces zero dispersion rather than a bit-exact delay.
 - `make coverage` is not in CI and does not pass. No test of the CI set flags a slip on a pilot (one of 251 bins), and no test reaches two points whose exclusions were found false: the default arm of pdsp_acq's scan case, reached when a commit clears `skip_scan` while the sequencer settles on the carrier bank, and frame's bin of two corrections in one step, which a realignment can now count. The exclusions name their code by its text since then, and the line (97.9%) and branch (96.5%) figures of 9029495, read over three runs with exclusions keyed by line number, several of them on the wrong lines, have not been read again.
-- Built for coverage, the 80-lane top-level testbench takes 6.8 GB in Verilator, beyond the 3 GB per job that `.ci/run` allows, and a cold `.ci/run` with coverage is estimated at 30 to 35 minutes on eight cores, over the aim.
+- Built for coverage, the 80-lane top-level testbench takes 6.8 GB in Verilator, beyond the 3 GB per job that `.ci/run` allows, and a cold `.ci/run` with coverage would take longer than the 41 minutes measured without it.
 - `top_cover_low_poslow_snr_low` (known) erases 16% of its payload against 2% at 11.5 dB with six slips, because the first superframe that frame delivers is 93% erased, and the cause is not traced.
 - `carrier_step_cost` passes without coverage (foe's step flag 11 beats after a ±700 MHz step, against the stated 12) and fails when built with coverage (21 beats after −700 MHz), so its outcome depends on the build's random initial state or stimulus and its margin is one beat. `make coverage` fails on it until that is traced.
 - The saturation arms of the cdc functions and of tr's loop clamp still end in `return`, which Verilator never counts, so their coverage is unknown.
