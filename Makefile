@@ -64,7 +64,7 @@ elab-units:
 elab-unit-%:
 	@mkdir -p $(BUILD)
 	ulimit -v $(ELAB_MEMORY_KB); yosys -q -l $(BUILD)/elab_unit_$*.log -p "read_slang \
-	  --ignore-assertions $(call UNIT_FILES,$*,$*) --top pdsp_$*; hierarchy -check -top pdsp_$*; \
+	  --ignore-assertions $(call UNIT_FILES,$*) --top pdsp_$*; hierarchy -check -top pdsp_$*; \
 	  proc; opt_clean; select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
 	  check -assert"
 
@@ -109,35 +109,11 @@ coverage-report:
 # 15 taps, 1,024 points). A module past 40,000 cells is taken through its children.
 FLOW_WORK ?= $(TMPDIR)/pdsp-flow
 FLOW_CORES ?= 4
-# Files of module $(1) taken by run $(2)
-UNIT_FILES = rtl/pdsp_pkg.sv rtl/pdsp_ram_1r1w.sv rtl/pdsp_ram_1p.sv $(SHARED_$(2)) \
-  $(filter-out rtl/pdsp_pkg.sv $(SHARED_$(2)),$(wildcard rtl/pdsp_$(1).sv rtl/pdsp_$(1)_*.sv))
-
-# Shared blocks and packages that a unit or module instantiates
-SHARED_eq := rtl/pdsp_adder_tree.sv
-SHARED_cdc := rtl/pdsp_sincos_reg.sv rtl/pdsp_sincos.sv rtl/pdsp_cos_table.sv rtl/pdsp_cordic_vec.sv
-SHARED_cdc_carrier := rtl/pdsp_cordic_vec.sv rtl/pdsp_adder_tree.sv
-SHARED_foe := rtl/pdsp_adder_tree.sv rtl/pdsp_cordic_vec.sv
-SHARED_cpe := rtl/pdsp_cordic_vec.sv rtl/pdsp_sincos.sv rtl/pdsp_cos_table.sv
-SHARED_unwrap := rtl/pdsp_adder_tree.sv rtl/pdsp_sincos.sv rtl/pdsp_cos_table.sv
-SHARED_mon := rtl/pdsp_adder_tree.sv rtl/pdsp_sincos.sv rtl/pdsp_cos_table.sv
-SHARED_tr := rtl/pdsp_cordic_vec.sv rtl/pdsp_adder_tree.sv
-SHARED_tr_det := rtl/pdsp_tr_ted.sv rtl/pdsp_cordic_vec.sv rtl/pdsp_adder_tree.sv
-SHARED_tr_ted := rtl/pdsp_adder_tree.sv
-SHARED_eq_slice := rtl/pdsp_adder_tree.sv
-SHARED_eq_tap := rtl/pdsp_adder_tree.sv
-SHARED_eq_check := rtl/pdsp_adder_tree.sv
-SHARED_eq_adapt := rtl/pdsp_adder_tree.sv rtl/pdsp_eq_tap.sv rtl/pdsp_eq_cma.sv \
-  rtl/pdsp_eq_ref_rom.sv rtl/pdsp_eq_check.sv rtl/pdsp_eq_check_square.sv
-CDC_PKG := rtl/pdsp_cdc_pkg.sv
-$(foreach m,cdc_cmul cdc_cmul_coef cdc_bank_lane cdc_bank cdc_block cdc_block_window \
-  cdc_block_feed cdc_outbuf cdc_outbuf_round cdc_outbuf_lane cdc_spatial_lane_45 cdc_recentre,$(eval SHARED_$(m) := $(CDC_PKG)))
-SHARED_cdc_spatial_stage := $(CDC_PKG) rtl/pdsp_cdc_spatial_lane.sv
-$(foreach s,fft0 fft1 ifft0 ifft1,$(eval SHARED_cdc_sdf_$(s) := $(CDC_PKG) rtl/pdsp_cdc_cmul.sv))
-$(foreach s,fft0 fft1 ifft0 ifft1,$(eval SHARED_cdc_sdf_lane_$(s) := $(CDC_PKG) rtl/pdsp_cdc_cmul.sv))
-SHARED_cdc_coef := $(CDC_PKG) rtl/pdsp_sincos_reg.sv rtl/pdsp_sincos.sv rtl/pdsp_cos_table.sv
-SHARED_cdc_sincos := rtl/pdsp_sincos.sv rtl/pdsp_cos_table.sv
-SHARED_ingress_lane := rtl/pdsp_ingress_frac.sv rtl/pdsp_ingress_frac_table.sv
+# Files that module $(1) elaborates with parameters $(2) (pairs of name and value), in
+# the order that slang sorts them
+UNIT_FILES = $(shell slang -q -f rtl/pdsp.f --top pdsp_$(1) \
+  $(shell echo $(2) | xargs -r -n 2 printf -- '-G %s=%s ') --Mmodule /dev/stdout \
+  --depfile-trim 2>/dev/null | awk '/^rtl\/.*\.sv$$/ && !seen[$$0]++')
 
 # A run named after a module variant sets MODULE_<run> to the module it takes.
 MODULE_cdc_cmul_coef := cdc_cmul
@@ -216,7 +192,7 @@ define flow_run
 	mkdir -p $(FLOW_WORK)/$(1)
 	cd $(FLOW_WORK)/$(1) && $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
 	  DESIGN_NAME=pdsp_$(call module_of,$(2)) PDSP_ROOT=$(abspath .) \
-	  PDSP_FILES="$(abspath $(call UNIT_FILES,$(call module_of,$(2)),$(2)))" \
+	  PDSP_FILES="$(abspath $(call UNIT_FILES,$(call module_of,$(2)),$(3)))" \
 	  PDSP_PARAMS="$(3)" WORK_HOME=$(FLOW_WORK)/$(1) NUM_CORES=$(FLOW_CORES) $(4)
 endef
 
