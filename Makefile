@@ -109,6 +109,15 @@ coverage-report:
 # 15 taps, 1,024 points). A module past 40,000 cells is taken through its children.
 FLOW_WORK ?= $(TMPDIR)/pdsp-flow
 FLOW_CORES ?= 4
+# Layouts of PNR_SMALL (under 15,000 cells, up to 5 GB) and syntheses run side by side,
+# as many as the cores allow, and no more than one per 6 GB of memory for layouts and
+# 3 GB for syntheses. PNR_LARGE runs one at a time, because 30,000 cells take about
+# 10 GB in detailed routing.
+MEMORY_GB := $(shell awk '/MemTotal/ {print int($$2 / 1048576)}' /proc/meminfo)
+CORES := $(shell nproc)
+min = $(shell echo $$(( $(1) < $(2) ? $(1) : $(2) )) | awk '{print ($$1 < 1) ? 1 : $$1}')
+PNR_JOBS ?= $(call min,$(CORES) / $(FLOW_CORES),$(MEMORY_GB) / 6)
+SYNTH_JOBS ?= $(call min,$(CORES) / 2,$(MEMORY_GB) / 3)
 # Files that module $(1) elaborates with parameters $(2) (pairs of name and value), in
 # the order that slang sorts them
 UNIT_FILES = $(shell slang -q -f rtl/pdsp.f --top pdsp_$(1) \
@@ -177,16 +186,16 @@ PARAMS_cdc_sdf_lane_ifft1 := DELAY 2 DIT 1 INVERSE 1 SHIFT 1
 PARAMS_cdc_spatial_stage := PAR 256 STAGE 0 SHIFT 0 INVERSE 0
 PARAMS_cdc_spatial_lane_45 := LOWER 1 SHIFT 0 W_RE 11585 W_IM -11585
 
-# Layout runs, smallest first by synthesized size, then those not yet sized. pdsp_eq,
-# pdsp_eq_adapt, pdsp_eq_slice, pdsp_eq_check, pdsp_cdc_bank, the transforms and their
-# stages, pdsp_cdc_block and pdsp_cdc_outbuf are taken through their children, so they
-# have no run of their own. A lane-network lane takes its twiddle as a constant, and its
-# run stands for every lane with a full multiply (twiddle at 45 degrees).
-PNR_MODULES := cdc_cos_table eq_ref_rom eq_err_sum eq_cma cdc_sincos cdc_cmul_coef cdc_cmul \
-  eq_tap eq_slice_sum eq_slice_product eq_check_square eq_check_energy eq_check_dc \
-  cdc_bank_lane cdc_recentre cdc_coef cdc_carrier cdc_sdf_lane_fft0 cdc_sdf_lane_fft1 cdc_sdf_lane_ifft0 \
-  cdc_sdf_lane_ifft1 cdc_spatial_lane_45 cdc_block_window cdc_block_feed cdc_outbuf_round \
-  cdc_outbuf_lane
+# Layout runs. pdsp_eq, pdsp_eq_adapt, pdsp_eq_slice, pdsp_eq_check, pdsp_cdc_bank, the
+# transforms and their stages, pdsp_cdc_block and pdsp_cdc_outbuf are taken through their
+# children, so they have no run of their own. A lane-network lane takes its twiddle as a
+# constant, and its run stands for every lane with a full multiply (twiddle at 45 degrees).
+PNR_LARGE := eq_check_energy eq_tap cdc_coef cdc_carrier
+PNR_SMALL := cdc_cos_table eq_ref_rom eq_err_sum eq_cma cdc_sincos cdc_cmul_coef cdc_cmul \
+  eq_slice_sum eq_slice_product eq_check_square eq_check_dc cdc_bank_lane cdc_recentre \
+  cdc_sdf_lane_fft0 cdc_sdf_lane_fft1 cdc_sdf_lane_ifft0 cdc_sdf_lane_ifft1 \
+  cdc_spatial_lane_45 cdc_block_window cdc_block_feed cdc_outbuf_round cdc_outbuf_lane
+PNR_MODULES := $(PNR_LARGE) $(PNR_SMALL)
 
 define flow_run
 	mkdir -p $(FLOW_WORK)/$(1)
@@ -196,7 +205,10 @@ define flow_run
 	  PDSP_PARAMS="$(3)" WORK_HOME=$(FLOW_WORK)/$(1) NUM_CORES=$(FLOW_CORES) $(4)
 endef
 
-pnr: $(PNR_MODULES:%=pnr-%)
+# Every run is tried, and make fails at the end if any of them failed.
+pnr:
+	$(MAKE) --no-print-directory -k $(PNR_LARGE:%=pnr-%); large=$$?; \
+	  $(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(PNR_SMALL:%=pnr-%) || exit 1; exit $$large
 
 # The 3,881 pins of the tap energy sum do not fit the die perimeter at the default
 # utilization of 40% (3,660 places), so its core is made larger.
@@ -231,12 +243,16 @@ SYNTH_PARTS := eq_slice cdc_spatial_stage tr_gearbox tr_nco tr_farrow tr_ted_sum
 SYNTH_SIZE_eq_slice := TAPS 15
 SYNTH_SIZE_cdc_spatial_stage := $(PARAMS_cdc_spatial_stage)
 
-synth: $(SYNTH_UNITS:%=synth-%) $(SYNTH_PARTS:%=synth-%)
+synth:
+	$(MAKE) --no-print-directory -k -j$(SYNTH_JOBS) $(SYNTH_UNITS:%=synth-%) $(SYNTH_PARTS:%=synth-%)
 
 # SYNTH_PARAMS (for example LANES 8) overrides a unit's size.
 synth-%:
 	$(call flow_run,synth_$*,$*,$(or $(SYNTH_PARAMS),$(SYNTH_SIZE_$*),$(PARAMS_$*)),synth $(FLOW_ARGS_$*))
 	head -4 $(FLOW_WORK)/synth_$*/reports/asap7/pdsp_$(call module_of,$*)/base/1_synth_timing.rpt
+	awk '$$1 == "WC" && $$2 == "setup_data" { seen = 1; if ($$3 !~ /^-?[0-9.]+$$/ || $$3 < 0) bad = 1 } \
+	  END { if (!seen || bad) print "FAIL: setup slack on data paths at WC"; exit !seen || bad }' \
+	  $(FLOW_WORK)/synth_$*/reports/asap7/pdsp_$(call module_of,$*)/base/1_synth_timing.rpt
 
 # GATE LEVEL
 # The top does not synthesize here at its smallest size, so the reset check from unknown
