@@ -197,9 +197,11 @@ PNR_SMALL := cdc_cos_table eq_ref_rom eq_err_sum eq_cma cdc_sincos cdc_cmul_coef
   cdc_spatial_lane_45 cdc_block_window cdc_block_feed cdc_outbuf_round cdc_outbuf_lane
 PNR_MODULES := $(PNR_LARGE) $(PNR_SMALL)
 
+# The flow's own make takes one step at a time and stops at its first failure, whatever
+# jobs and -k the calling make was given, because its steps are not safe side by side.
 define flow_run
 	mkdir -p $(FLOW_WORK)/$(1)
-	cd $(FLOW_WORK)/$(1) && $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
+	cd $(FLOW_WORK)/$(1) && $(MAKE) -j1 -S -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
 	  DESIGN_NAME=pdsp_$(call module_of,$(2)) PDSP_ROOT=$(abspath .) \
 	  PDSP_FILES="$(abspath $(call UNIT_FILES,$(call module_of,$(2)),$(3)))" \
 	  PDSP_PARAMS="$(3)" WORK_HOME=$(FLOW_WORK)/$(1) NUM_CORES=$(FLOW_CORES) $(4)
