@@ -104,7 +104,7 @@ plan's "Results and run notes" says how.
 | target 3, added penalty at 100 krad/s and 50 ps DGD (at most 0.5 dB), 16 lanes | +0.21 dB, the largest over the same six channels, each point over three seeds | `make target3 TARGET_ARGS="--jobs 2 --snrs 12,13 --seeds 7,8,9"` | 9029495 |
 | target 1 at 80 lanes, the shipped size | +0.11 dB (+20,000 ps/nm, IF 0, and −20,000 ps/nm, IF −3.5 GHz), the largest over the six channels, each point over three seeds of 16 superframes, 18 or 19 of them scored | `make target1 TARGET_ARGS="--lanes 80 --jobs 2 --snrs 12,13 --seeds 7,8,9"` | ed81aa1 (RTL), f869a6e (script) |
 | target 3 at 80 lanes, the shipped size | +0.24 dB (+20,000 ps/nm, IF 0), the largest over the six channels, each point over three seeds of 16 superframes, 18 to 20 of them scored | `make target3 TARGET_ARGS="--lanes 80 --jobs 2 --snrs 12,13 --seeds 7,8,9 --reuse"` after target 1 | ed81aa1 (RTL), f869a6e (script) |
-| every test of the list | 272 pass, 14 known failures, no other failure (the test plan's results table) | `make regress` | ed81aa1 |
+| every test of the list | 317 pass, 13 known failures, and `top_random_2` and `top_random_far_4` failed (now marked known) (the test plan's results table) | `make regress` | ba906a3 |
 | oscillator steps of ±100 MHz to ±1 GHz at ±20,000 ps/nm, 16 lanes | the 16 steps and `top_lo_step_pos`, `_neg` pass, back within the stated recovery time with nothing wrong unflagged | `make regress` (`top_lo_step_*`) | 68b7a97 |
 | oscillator steps of ±300 MHz at ±20,000 ps/nm from IF −1,077 MHz, clean channel, and of ±1 GHz at +20,000 ps/nm, 80 lanes | delivered again 10,512 to 11,792 symbols after the step, nothing erased after the stated 15,936 (19,216 for ±1 GHz) | `make regress` (`top_lo_step_80_*`) | 68b7a97 |
 | the tests of the mended faults at 80 lanes (block_shift 0, the shortened windows, 10 dB acquisition, the DGD figure at 0.5 symbol) | pass | `make regress` (`top_*_80`) | 68b7a97 |
@@ -271,7 +271,8 @@ plan's "Results and run notes" gives the runs behind these lines.
 - `frame_slips` erases 9.77% of its random superframes against its 10% criterion, a thin margin.
 - `carrier_step_cost_80` (known) finds 1 to 6 beats off their rotation and unflagged later than the detector's stated latency after steps of ±500 and ±700 MHz, all inside frame's reach, so its check is stricter than the foe section.
 - In a-posteriori mode foe's step flag comes up to 79 beats after a followed step, beyond frame's reach of 52 beats.
-- `top_random_2` passed in the regression of 9029495, after earlier runs erased 58.3% of its payload against its bound of 50% because foe restarts under equalization-enhanced phase noise, so its margin is thin.
+- `top_random_2` (known) passed in the regression of 9029495, after earlier runs erased 58.3% of its payload against its bound of 50% because foe restarts under equalization-enhanced phase noise, and in the regression of ba906a3 it ran out of samples before either of its two superframes was scored.
+- `top_random_far_4` (known) erased 40.5% of its payload against its float bound of 33.5% in the regression of ba906a3, with ten receiver slips outside every span. Not traced.
 - `top_random_far_5` (known) fails because the RTL and the float model deliver no superframe in common after its LOS, and its log shows nine unflagged receiver slips under 16 MHz of oscillator linewidth at 17,981 ps/nm.
 - The random tests under strong oscillator linewidth leave 7 to 24 short receiver slips (rotated runs of 6 to 46 symbols) that turn back inside one interval, which the invariant of two intervals allows but target 2 would count as missed.
 - The random tests at 80 lanes (`top_random_far_80`, `top_random_80_10`, `top_random_far_80_11`) run one seed each.
