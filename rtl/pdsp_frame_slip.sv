@@ -470,7 +470,8 @@ module pdsp_frame_slip
 
   // The search results and the live thresholds of a beat wait two steps for its trees.
   search_t [1:0][SEGS-1:0] search_r;
-  logic [1:0][REF_W-1:0] search_ref_r;
+  logic [REF_W-1:0] search_ref_r;
+  logic [SEGS-1:0][REF_W-1:0] ref_num_r;  // reference that closes each segment
   rel_t [1:0] rel_thresh_r;
   rel_t [1:0] loc_margin_r;
 
@@ -484,7 +485,8 @@ module pdsp_frame_slip
 
   always_ff @(posedge i_clk) begin
     if (i_step) begin
-      search_ref_r <= {search_ref_r[0], first_ref_r};
+      search_ref_r <= first_ref_r;
+      for (int g = 0; g < SEGS; g++) ref_num_r[g] <= search_ref_r + REF_W'(g) - 1'b1;
       rel_thresh_r <= {rel_thresh_r[0], i_rel_thresh};
       loc_margin_r <= {loc_margin_r[0], i_loc_margin};
     end
@@ -525,7 +527,37 @@ module pdsp_frame_slip
   logic [SEGS-1:0][REF_W-1:0] bypass_trust_nxt, bypass_trust_r;
   logic [SEGS-1:0][REF_W-1:0] bypass_top_nxt, bypass_top_r;
 
+  // RECORD DISTANCES
+  // The ranges that a decision erases or rewrites end at its own reference, at the bound of
+  // a move or at the trusted reference, so every record is placed by its distance back from
+  // each segment's reference, from registered values beside the decisions. A decision then
+  // picks among ready comparisons rather than subtracting from a trusted reference that an
+  // earlier segment of the same step may have just moved.
+  localparam int BACK_W = $clog2(BOUND_REFS + SEGS);
+  logic [SEGS-1:0][RECORDS-1:0][REF_W-1:0] distance;
+  logic [SEGS-1:0][REF_W-1:0] trust_reach;  // back from the segment to the registered trust
+  logic [SEGS-1:0][RECORDS-1:0] within_trust;  // after the registered trust
+
   always_comb begin
+    for (int g = 0; g < SEGS; g++) begin
+      trust_reach[g] = ref_num_r[g] - trust_r;
+      for (int r = 0; r < RECORDS; r++) begin
+        distance[g][r] = ref_num_r[g] - record_r[r].ref_num;
+        for (int e = 0; e <= g; e++) begin
+          if (search_r[1][e].present && search_r[1][e].closed &&
+              ref_num_r[e][REC_W-1:0] == REC_W'(r))
+            distance[g][r] = REF_W'(g - e);
+        end
+        within_trust[g][r] = distance[g][r] < trust_reach[g];
+      end
+    end
+  end
+
+  always_comb begin
+    logic trust_moved;  // an earlier segment of this step moved the trusted reference
+    logic [BACK_W-1:0] trust_back;  // and this is its distance back from the segment
+    trust_moved = 1'b0;
+    trust_back = '0;
     accepted_nxt = accepted_r;
     last_err_nxt = last_err_r;
     erase_next_nxt = erase_next_r;
@@ -575,8 +607,11 @@ module pdsp_frame_slip
       logic released;
       logic realign;
       logic bounded;
+      logic [BACK_W-1:0] back;  // distance of the bound back from the segment's reference
       logic [REF_W-1:0] bound;
-      logic [REF_W-1:0] erase_count;  // intervals after the trusted one that a realignment erases
+      logic [REF_W-1:0] room;  // intervals after the trusted one that a realignment erases
+      logic erase_room;
+      logic behind;  // the record lies after the trusted reference
       logic done_held;
       record_t rec;
       found = search_r[1][g];
@@ -598,13 +633,16 @@ module pdsp_frame_slip
       released = 1'b0;
       realign = 1'b0;
       bounded = 1'b0;
+      back = '0;
       bound = '0;
-      erase_count = '0;
+      room = '0;
+      erase_room = 1'b0;
+      behind = 1'b0;
       done_held = 1'b0;
       rec = '0;
 
       if (found.present && found.closed) begin
-        rec.ref_num = search_ref_r[1] + REF_W'(g) - 1'b1;
+        rec.ref_num = ref_num_r[g];
         stepping = realign_nxt;
         if (stepping && found.skipped) err = found.err_move;
         has_weak = done_nxt.key[KEY_W-1:1] < rel_thresh_r[1];
@@ -616,18 +654,18 @@ module pdsp_frame_slip
         // a step mark after it.
         if (found.move && taken_nxt && i_realign_room) begin
           for (int j = 0; j < BOUND_REFS; j++) begin
-            if (!bounded && home_nxt[BOUND_REFS-1-j] != found.err_move) begin
+            if (home_nxt[j] != found.err_move) begin
               bounded = 1'b1;
-              bound   = rec.ref_num - REF_W'(BOUND_REFS - 1 - j);
+              back = BACK_W'(j);
             end
           end
           for (int j = BOUND_REFS - 2; j >= 0; j--) begin
-            if (marked_nxt[j] && REF_W'(rec.ref_num - REF_W'(j + 1) - bound) < REF_W'(BOUND_REFS))
-              bound = rec.ref_num - REF_W'(j + 1);
+            if (marked_nxt[j] && int'(back) > j) back = BACK_W'(j + 1);
           end
-          if (done_nxt.mark) bound = rec.ref_num;
+          if (done_nxt.mark) back = '0;
           realign = bounded;
         end
+        bound = rec.ref_num - REF_W'(back);
         done_held = held_mark(done_nxt.mark, done_nxt.move_mark, realigned_nxt || realign);
 
         if (!stepping) begin
@@ -678,16 +716,18 @@ module pdsp_frame_slip
 
         // Doubt and a move erase every interval after the trusted reference that is still
         // held. Records of intervals that have already left are rewritten harmlessly.
+        // A realignment erases only a range of fewer than half the references.
+        room = trust_reach[g] - REF_W'(back);
+        erase_room = trust_moved ? trust_back > back : room != '0 && !room[REF_W-1];
         if (realign) begin
-          erase_count = bound - trust_nxt;
-          if (erase_count[REF_W-1]) erase_count = '0;
-          bypass_range_nxt[g] = erase_count != '0;
+          bypass_range_nxt[g] = erase_room;
           bypass_trust_nxt[g] = trust_nxt;
           bypass_top_nxt[g]   = bound;
           for (int r = 0; r < RECORDS; r++) begin
-            if (record_nxt[r].ref_num - trust_nxt - 1'b1 < erase_count) begin
+            behind = trust_moved ? distance[g][r] < REF_W'(trust_back) : within_trust[g][r];
+            if (erase_room && behind && distance[g][r] >= REF_W'(back)) begin
               record_nxt[r].all = 1'b1;
-            end else if (record_nxt[r].ref_num - bound - 1'b1 < rec.ref_num - bound) begin
+            end else if (distance[g][r] < REF_W'(back)) begin
               record_nxt[r] = '{
                   ref_num: record_nxt[r].ref_num,
                   old_rot: found.err_move,
@@ -700,15 +740,18 @@ module pdsp_frame_slip
           end
         end else if (trigger || found.move) begin
           for (int r = 0; r < RECORDS; r++) begin
-            if (record_nxt[r].ref_num - trust_nxt - 1'b1 < rec.ref_num - trust_nxt)
-              record_nxt[r].all = 1'b1;
+            behind = trust_moved ? distance[g][r] < REF_W'(trust_back) : within_trust[g][r];
+            if (behind) record_nxt[r].all = 1'b1;
           end
           bypass_range_nxt[g] = 1'b1;
           bypass_trust_nxt[g] = trust_nxt;
           bypass_top_nxt[g]   = rec.ref_num;
         end
-        if (!hold && !stepping && on_home && probation_nxt == '0)
-          trust_nxt = rec.ref_num - REF_W'(TRUST_RUN - 1);
+        if (!hold && !stepping && on_home && probation_nxt == '0) begin
+          trust_nxt   = rec.ref_num - REF_W'(TRUST_RUN - 1);
+          trust_moved = 1'b1;
+          trust_back  = BACK_W'(TRUST_RUN - 1);
+        end
         if (!hold && !stepping && probation_nxt != '0) probation_nxt = probation_nxt - 1'b1;
         if (settled && (doubt_nxt || trigger)) probation_nxt = 4'(PROBATION);
         if (found.move) doubt_nxt = 1'b0;
@@ -723,6 +766,8 @@ module pdsp_frame_slip
           slip_nxt = slip_nxt + 2'(found.err_move != accepted_nxt);
           accepted_nxt = found.err_move;
           trust_nxt = bound;
+          trust_moved = 1'b1;
+          trust_back = back;
           realign_nxt = 1'b1;
           hold_nxt = 1'b0;
           doubt_nxt = 1'b0;
@@ -757,6 +802,9 @@ module pdsp_frame_slip
       end else if (found.present) begin
         open_nxt = whole;
       end
+
+      // the next segment's reference is one further on
+      if (trust_moved) trust_back = trust_back + 1'b1;
     end
   end
 
