@@ -198,6 +198,26 @@ endef
 
 pnr: $(PNR_MODULES:%=pnr-%)
 
+# pdsp_frame is past 40,000 cells at any lane count (79,163 at 2 lanes), so it goes through
+# as its children. Its own logic sits in pdsp_frame_align and pdsp_frame_out, and what is
+# left in pdsp_frame is wiring. A child past about 30,000 cells at 80 lanes runs at the
+# largest lane count below that, with the records that pdsp_frame gives it there.
+MODULE_frame_corr_lanes4 := frame_corr
+MODULE_frame_slip_lanes32 := frame_slip
+MODULE_frame_align_lanes2 := frame_align
+MODULE_frame_out_lanes16 := frame_out
+MODULE_frame_delay := ram_1r1w
+PARAMS_frame_lock := LANES 80
+PARAMS_frame_corr_lanes4 := LANES 4
+PARAMS_frame_slip_lanes32 := LANES 32 RECORDS 32
+PARAMS_frame_align_lanes2 := LANES 2
+PARAMS_frame_out_lanes16 := LANES 16
+# The delay line of pdsp_frame at 16 lanes, 55 lines of 730 bits in 12 macros. At 80 lanes
+# (2,906 bits, 46 macros) the write data could not cross the die from its port in time.
+PARAMS_frame_delay := WIDTH 730 DEPTH 55
+PNR_MODULES += frame_lock frame_corr_lanes4 frame_slip_lanes32 frame_align_lanes2 \
+  frame_out_lanes16 frame_delay
+
 # The 3,881 pins of the tap energy sum do not fit the die perimeter at the default
 # utilization of 40% (3,660 places), so its core is made larger.
 FLOW_ARGS_eq_check_energy := CORE_UTILIZATION=34
@@ -225,9 +245,15 @@ SYNTH_SIZE_unwrap := LANES 8
 SYNTH_SIZE_tr := LANES 8
 SYNTH_SIZE_ingress := LANES 8
 SYNTH_SIZE_unwrap_prefix := LANES 80
+# pdsp_frame at 80 lanes did not finish (ABC on 600,000 gates of each header correlator),
+# so it runs at 2 lanes, with the slip decisions alone at 80 lanes and the 128 records that
+# pdsp_frame gives them there.
+SYNTH_SIZE_frame := LANES 2
+SYNTH_SIZE_frame_slip := LANES 80 RECORDS 128
+SYNTH_SIZE_frame_lock := LANES 80
 SYNTH_PARTS := eq_slice cdc_spatial_stage tr_gearbox tr_nco tr_farrow tr_ted_sum tr_det \
   ingress_frac ingress_orth foe_cordic foe_delta_sum foe_coarse_sum foe_step_sum mon_evm_sum \
-  mon_dev_sum unwrap_prefix unwrap_dev_sum
+  mon_dev_sum unwrap_prefix unwrap_dev_sum frame_slip frame_lock
 SYNTH_SIZE_eq_slice := TAPS 15
 SYNTH_SIZE_cdc_spatial_stage := $(PARAMS_cdc_spatial_stage)
 

@@ -1436,7 +1436,8 @@ the outcome of each row.
   table was committed before they ran.
 - Rows 32, 33 and 34 were killed by their tests. Row 35 (frame's output valid set
   in reset) survived the three frame tests and is now killed through two
-  assertions in pdsp_frame, taken from its port table and reset rule.
+  assertions in pdsp_frame_out, frame's output stage, taken from its port table and
+  reset rule.
 - Rows 24 and 31 are waived, the most the rules allow. The other rows were killed
   or proved equivalent in an earlier whole run.
 - Row 11, the one row marked equivalent, runs no test. ``make mutants`` proves it

@@ -4,7 +4,7 @@
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pdsp_csr.sv" -match "*'i_pprot'*"
 // The frame unit uses only the step flag of the beat side data, the tag and frequency
 // estimate are consumed upstream.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/pdsp_frame.sv" -match "*'i_side'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/pdsp_frame_align.sv" -match "*'i_side'*"
 // The NCO adds at full 32-bit fraction so that lane positions agree exactly with the
 // output count, and only the upper fraction bits leave as the interpolator phase.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pdsp_tr_nco.sv" -match "*'position'*"

@@ -106,21 +106,28 @@ module pdsp_frame_corr
   // LANE BEST
   cand_t [LANES-1:0] lane_nxt, lane_r;
 
+  // The group sums and the choice among the eight candidates run as balanced trees. On a
+  // tie the earlier candidate (tx X before Y, rotation 0 first) is kept.
   for (genvar i = 0; i < LANES; i++) begin : g_lane
     always_comb begin
-      lane_nxt[i] = '{score: SCORE_MIN, pol: 1'b0, lane: LANE_W'(i)};
+      cand_t cand[8];
       for (int q = 0; q < 2; q++) begin
-        for (int r = 0; r < 4; r++) begin
-          logic signed [SCORE_W-1:0] sum;
-          sum = '0;
-          for (int g = 0; g < GROUPS; g++) sum = sum + SCORE_W'($signed(part_r[i][q][r%2][g]));
-          if (r >= 2) sum = -sum;
-          if (sum > lane_nxt[i].score) begin
-            lane_nxt[i].score = sum;
-            lane_nxt[i].pol   = q[0];
+        for (int r = 0; r < 2; r++) begin
+          logic signed [SCORE_W-1:0] level[GROUPS];
+          for (int g = 0; g < GROUPS; g++) level[g] = SCORE_W'($signed(part_r[i][q][r][g]));
+          for (int width = GROUPS / 2; width >= 1; width = width / 2) begin
+            for (int j = 0; j < width; j++) level[j] = level[2*j] + level[2*j+1];
           end
+          cand[4*q+r]   = '{score: level[0], pol: q[0], lane: LANE_W'(i)};
+          cand[4*q+r+2] = '{score: -level[0], pol: q[0], lane: LANE_W'(i)};
         end
       end
+      for (int width = 4; width >= 1; width = width / 2) begin
+        for (int j = 0; j < width; j++) begin
+          cand[j] = (cand[2*j+1].score > cand[2*j].score) ? cand[2*j+1] : cand[2*j];
+        end
+      end
+      lane_nxt[i] = cand[0];
     end
   end
 

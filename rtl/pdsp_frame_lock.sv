@@ -201,11 +201,16 @@ module pdsp_frame_lock
     end
     if (state_r != HUNT && |i_cdc_apply) late_y_nxt = $signed(expect_nxt[1] - expect_nxt[0]) > 0;
 
+    // A locked machine holds its delays through the pairing, so whether a move is taken is
+    // worked out from the registered delays and not from the pairing of this step's hits.
     for (int k = 0; k < 2; k++) begin
       logic p;
+      logic signed [DELAY_W+1:0] held;
       logic signed [DELAY_W+1:0] moved;
       p = k[0] ^ pol_x_r;
-      moved = $signed({2'b00, delay_nxt[k]}) - (DELAY_W + 2)'(i_shift[k]);
+      held = $signed({2'b00, o_delay[k]});
+      if (i_cdc_apply[k]) held = $signed({2'b00, DELAY_W'(held - (DELAY_W + 2)'(i_cdc_shift))});
+      moved = held - (DELAY_W + 2)'(i_shift[k]);
       if (state_r == LOCKED && i_move[k] && int'(moved) >= 0 && int'(moved) <= DELAY_MAX) begin
         taken[k] = 1'b1;
         delay_nxt[k] = DELAY_W'(moved);

@@ -35,6 +35,8 @@ rtl/pdsp_unwrap.sv
 rtl/pdsp_frame_corr.sv
 rtl/pdsp_frame_lock.sv
 rtl/pdsp_frame_slip.sv
+rtl/pdsp_frame_align.sv
+rtl/pdsp_frame_out.sv
 rtl/pdsp_frame.sv
 rtl/pdsp_egress_compact.sv
 rtl/pdsp_egress.sv

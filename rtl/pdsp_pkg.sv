@@ -208,6 +208,22 @@ package pdsp_pkg;
   typedef logic signed [3:0] frame_shift_t;
   typedef logic [4:0] frame_delay_t;  // alignment delay, 0 to FRAME_DELAY_MAX symbols
 
+  // symbol of frame's delay line
+  typedef struct packed {
+    llr_t llr0;
+    llr_t llr1;
+    logic cut;   // inside the window of a response move
+  } frame_held_t;
+
+  // Beats from frame's alignment to its output. The delay also sets the reach of a rising
+  // step mark, which must cover the 47 beats that foe takes to flag a step it follows, so
+  // it never falls below 55.
+  function automatic int frame_delay(input int lanes);
+    int slip_delay;
+    slip_delay = (lanes + HDR_LEN + PILOT_PERIOD - 2) / lanes + 6;
+    return (slip_delay > 55) ? slip_delay : 55;
+  endfunction
+
   typedef struct packed {
     logic [2:0] llr_shift;  // internal to stream LLR shift
   } egress_cfg_t;

@@ -3,6 +3,8 @@ rtl/pdsp_ram_1r1w.sv
 rtl/pdsp_frame_corr.sv
 rtl/pdsp_frame_lock.sv
 rtl/pdsp_frame_slip.sv
+rtl/pdsp_frame_align.sv
+rtl/pdsp_frame_out.sv
 rtl/pdsp_frame.sv
 dv/formal/pdsp_frame_lock_props.sv
 dv/formal/bind_frame_lock.sv

@@ -686,7 +686,7 @@ module tb_frame;
           dut.hit_pos[1],
           dut.hit_pol,
           dut.u_lock.state_r,
-          dut.raw_pos_r
+          dut.raw_pos
       );
     if (verbose && (dut.realign != 2'b00))
       $display(
@@ -695,9 +695,9 @@ module tb_frame;
           dut.realign,
           dut.realign_from[0],
           dut.realign_from[1],
-          dut.switch_index_r[0],
-          dut.switch_index_r[1],
-          dut.out_index
+          dut.switch_index[0],
+          dut.switch_index[1],
+          dut.u_out.out_index
       );
     if (status.lock_lost) lost_pulses++;
     if (status.lock_found) found_pulses++;

@@ -64,4 +64,4 @@ took 95.
 | 32 | killed | by `acq_sequence`, drawn with rows 33 to 35 to bring the table back to 30 rows, and committed before it ran |
 | 33 | killed | by `tr_reset` |
 | 34 | killed | by `eq_adapt` |
-| 35 | killed | by `frame_slips`, through the assertion `a_valid_after_reset` of pdsp_frame, added after the row survived `frame_slips`, `frame_events` and `frame_start_lanes`, because no check looked at the output valid in reset |
+| 35 | killed | by `frame_slips`, through the assertion `a_valid_after_reset` of pdsp_frame_out, added after the row survived `frame_slips`, `frame_events` and `frame_start_lanes`, because no check looked at the output valid in reset |
