@@ -198,10 +198,11 @@ endef
 
 pnr: $(PNR_MODULES:%=pnr-%)
 
-# pdsp_frame is past 40,000 cells at any lane count (79,163 at 2 lanes), so it goes through
+# pdsp_frame is past 40,000 cells at any lane count (76,885 at 2 lanes), so it goes through
 # as its children. Its own logic sits in pdsp_frame_align and pdsp_frame_out, and what is
-# left in pdsp_frame is wiring. A child past about 30,000 cells at 80 lanes runs at the
-# largest lane count below that, with the records that pdsp_frame gives it there.
+# left in pdsp_frame is wiring and the status word (45 cells at 2 lanes), which has no run.
+# A child past about 30,000 cells at 80 lanes runs at the largest lane count below that,
+# with the records that pdsp_frame gives it there.
 MODULE_frame_corr_lanes4 := frame_corr
 MODULE_frame_slip_lanes32 := frame_slip
 MODULE_frame_align_lanes2 := frame_align
@@ -213,7 +214,8 @@ PARAMS_frame_slip_lanes32 := LANES 32 RECORDS 32
 PARAMS_frame_align_lanes2 := LANES 2
 PARAMS_frame_out_lanes16 := LANES 16
 # The delay line of pdsp_frame at 16 lanes, 55 lines of 730 bits in 12 macros. At 80 lanes
-# (2,906 bits, 46 macros) the write data could not cross the die from its port in time.
+# (2,906 bits, 46 macros) the layout stopped in clock tree synthesis, with the write data
+# from its port 322 ps late at the far macros and the timing repair out of buffers.
 PARAMS_frame_delay := WIDTH 730 DEPTH 55
 PNR_MODULES += frame_lock frame_corr_lanes4 frame_slip_lanes32 frame_align_lanes2 \
   frame_out_lanes16 frame_delay

@@ -207,6 +207,12 @@ its size. A row that names an earlier tree or change ran on an earlier version o
 | pdsp_frame_slip | LANES 80, RECORDS 128 | 72,222 | 8,293 | −409 ps | `make synth-frame_slip SYNTH_PARAMS="LANES 80 RECORDS 128"` (before the five-symbol search) |
 | pdsp_frame_slip | LANES 80, RECORDS 128 | 100,421 | 11,397 | +286 ps | `make synth-frame_slip SYNTH_PARAMS="LANES 80 RECORDS 128"` (records read a step ahead, commit acdd663, before the realignment) |
 | pdsp_frame_slip | LANES 80, RECORDS 128 | 126,337 | 14,293 | −770 ps | `make synth-frame_slip SYNTH_PARAMS="LANES 80 RECORDS 128"` (with the realignment of moves, commit ecf3bd1) |
+| pdsp_frame_slip | LANES 32, RECORDS 32 | 28,765 | 3,379 | +660 ps | `make synth-frame_slip SYNTH_PARAMS="LANES 32 RECORDS 32"` (records placed by distance, cf77f64) |
+| pdsp_frame | LANES 2 | 76,885 | 10,935 | +327 ps | `make synth-frame` (cf77f64, own logic in pdsp_frame_align and pdsp_frame_out) |
+| pdsp_frame_align | LANES 2 | 20,321 | 2,420 | +409 ps | `make synth-frame_align SYNTH_PARAMS="LANES 2"` (cf77f64) |
+| pdsp_frame_out | LANES 16 | 28,840 | 3,232 | +391 ps | `make synth-frame_out SYNTH_PARAMS="LANES 16"` (cf77f64) |
+| pdsp_frame_corr | LANES 4 | 31,294 | 3,966 | +754 ps | `make synth-frame_corr SYNTH_PARAMS="LANES 4"` (cf77f64) |
+| pdsp_frame_lock | LANES 80 | 3,006 | 348 | +64 ps | `make synth-frame_lock` (cf77f64) |
 | pdsp_adder_tree (output sum of pdsp_eq_slice) | 60 terms | 8,536 | 1,215 | +662 ps | `make synth-eq_slice_sum` (first step of `make pnr-eq_slice_sum`) |
 | pdsp_cdc_bank_lane | 4 slots, 8 writers | 3,812 | 446 | +1,249 ps | `make synth-cdc_bank_lane` (first step of `make pnr-cdc_bank_lane`) |
 | pdsp_unwrap | LANES 8 | 88,088 | 10,979 | +396 ps | `make synth-unwrap` |
@@ -227,7 +233,8 @@ its size. A row that names an earlier tree or change ran on an earlier version o
 | pdsp_cdc_recentre | 1,024 points | 4,491 | 559 | +504 ps | `make synth-cdc_recentre` (first step of `make pnr-cdc_recentre`) |
 | pdsp_cdc_carrier | LANES 80 | 114,966 | 13,765 | +236 ps | `make synth-cdc_carrier` (first step of `make pnr-cdc_carrier`) |
 
-- pdsp_frame gives pdsp_frame_slip 128 records per polarization at 80 lanes. With the records read a step ahead, the output lookup met the clock (+286 ps, from the next output index through 18 fanout buffers into the record select), and with the realignment the worst path runs from the search state through the decisions of the segments and the bound of a realigned move into the records (−770 ps). pdsp_frame whole at 80 lanes did not finish synthesis (ABC on 570,000 gates of the top and 600,000 of each header correlator, 9.6 GB, stopped after 64 minutes).
+- pdsp_frame gives pdsp_frame_slip 128 records per polarization at 80 lanes. With the records read a step ahead, the output lookup met the clock (+286 ps, from the next output index through 18 fanout buffers into the record select), and with the realignment the worst path ran from the search state through the decisions of the segments and the bound of a realigned move into the records (−770 ps). The records are now placed by their distance back from each segment's reference, from registers beside the decisions, and the 80-lane run has not been repeated on that RTL. pdsp_frame whole at 80 lanes did not finish synthesis (ABC on 570,000 gates of the top and 600,000 of each header correlator, 9.6 GB, stopped after 64 minutes).
+- pdsp_frame's own logic sits in pdsp_frame_align and pdsp_frame_out, and pdsp_frame itself holds 45 cells at 2 lanes (the status word and wiring).
 - pdsp_unwrap, pdsp_cpe, pdsp_mon and pdsp_foe do not fit this machine at 80 lanes (about 0.9, 1.9, 1.3 and 1.0 million generic gates by the slope of smaller runs, mostly the multiplies of each lane), so they ran at reduced lane counts with their LANES-deep sums alone at 80 lanes where such a run exists.
 - The area of pdsp_mon includes its capture RAM macros.
 - pdsp_egress_compact is combinational and carries both port budgets alone, while inside pdsp_egress it sits between registers that meet timing.
@@ -299,5 +306,7 @@ plan's "Results and run notes" gives the runs behind these lines.
 - `make gatesim` checks only the pdsp_csr and pdsp_egress netlists, outside CI, because the top does not synthesize here at its smallest size.
 - `make pnr` does not pass, because `eq_tap` was killed for memory in detailed routing, `cdc_coef` has no run, pdsp_cdc_carrier (114,966 cells) is past 40,000 cells with most of its logic its own, and the parents' own logic has no run, because the flow here cannot lay out a parent around its children without macros of their layouts. The equalizer's step per beat and its move level sit in that own logic of pdsp_eq_adapt, so no layout run covers them, and no module with a layout run changed with them. The new 18-bit add and compare of the move level is not timed.
 - The full-size design has no synthesis figure, because pdsp_eq and pdsp_cdc at full size do not finish synthesis in 23 GB.
-- pdsp_frame_slip at 80 lanes and 128 records misses 384 MHz by 770 ps with the realignment of moves, on its decision path from the search state through the bound of a realigned move to the records. Its best figure is +286 ps, on the RTL with the records read a step ahead and before the realignment. pdsp_frame whole at 80 lanes does not finish synthesis here, so the delivery flag and index select in front of the lookup are timed only through the input delay of the slip run.
+- pdsp_frame_slip at 80 lanes and 128 records missed 384 MHz by 770 ps with the realignment of moves (ecf3bd1). Its records are now placed by distance, which gives +660 ps at 32 lanes and 32 records and +327 ps for pdsp_frame whole at 2 lanes, but `make synth-frame_slip` at 80 lanes and 128 records has not been run on that RTL, so the 80-lane slack is not known. pdsp_frame whole at 80 lanes does not finish synthesis here, so the delivery flag and index select in front of the lookup are timed at 80 lanes only across the ports of pdsp_frame_out and pdsp_frame_slip.
+- The delay line of pdsp_frame at 80 lanes (2,906 bits in 46 register-file macros) stopped in clock tree synthesis of `make pnr-frame_delay`, with its write data 322 ps late at the far macros from the input port and the timing repair out of buffers, so that run lays out the delay line at 16 lanes (730 bits, 12 macros). Inside pdsp_frame the write data comes from registers of pdsp_frame_align.
+- pdsp_frame's status word (45 cells at 2 lanes) has no layout run.
 - pdsp_foe, pdsp_unwrap, pdsp_cpe and pdsp_mon do not fit this machine at 80 lanes, and their LANES-deep sums are timed alone. pdsp_tr (about 5,000 variable multiplies) and pdsp_ingress (about 6,700) at 80 lanes are estimated too large, their 8-lane runs have not run, and tr's band-edge prefilter, its skew shift and DC sum over 128 elements and its tap selection are not timed alone. pdsp_tr_det, pdsp_ingress_frac and pdsp_ingress_orth have no synthesis run.
