@@ -130,6 +130,7 @@ MODULE_foe_step_sum := adder_tree
 MODULE_mon_evm_sum := adder_tree
 MODULE_mon_dev_sum := adder_tree
 MODULE_tr_ted_sum := adder_tree
+MODULE_cdc_carrier_sum := adder_tree
 MODULE_foe_cordic := cordic_vec
 MODULE_cdc_spatial_lane_45 := cdc_spatial_lane
 $(foreach s,fft0 fft1 ifft0 ifft1,$(eval MODULE_cdc_sdf_$(s) := cdc_sdf))
@@ -158,6 +159,10 @@ PARAMS_cdc_sincos := ANGLE_W 16 OUT_W 14
 PARAMS_cdc_cos_table := VALUE_W 13
 PARAMS_cdc_coef := PAR 256 POINTS 1024
 PARAMS_cdc_carrier := LANES 80 POINTS 1024
+# pdsp_cdc_carrier holds 32 lag products of about 3,500 cells each, so it goes through
+# its children, one product, the sum of a component and the measurement.
+PARAMS_cdc_carrier_sum := N 32 IN_W 21 OUT_W 26 GROUP 8 STAGES 2
+PARAMS_cdc_carrier_bin := POINTS 1024 SUM_W 26 DELAY 4
 PARAMS_cdc_recentre := POINTS 1024
 PARAMS_cdc_bank_lane := PAR 256 SLOTS 4 WRITERS 8
 PARAMS_cdc_bank := PAR 256 SLOTS 4 WRITERS 8
@@ -179,14 +184,14 @@ PARAMS_cdc_spatial_lane_45 := LOWER 1 SHIFT 0 W_RE 11585 W_IM -11585
 
 # Layout runs, smallest first by synthesized size, then those not yet sized. pdsp_eq,
 # pdsp_eq_adapt, pdsp_eq_slice, pdsp_eq_check, pdsp_cdc_bank, the transforms and their
-# stages, pdsp_cdc_block and pdsp_cdc_outbuf are taken through their children, so they
-# have no run of their own. A lane-network lane takes its twiddle as a constant, and its
+# stages, pdsp_cdc_block, pdsp_cdc_outbuf and pdsp_cdc_carrier are taken through their
+# children, so they have no run of their own. A lane-network lane takes its twiddle as a constant, and its
 # run stands for every lane with a full multiply (twiddle at 45 degrees).
 PNR_MODULES := cdc_cos_table eq_ref_rom eq_err_sum eq_cma cdc_sincos cdc_cmul_coef cdc_cmul \
   eq_tap eq_slice_sum eq_slice_product eq_check_square eq_check_energy eq_check_dc \
-  cdc_bank_lane cdc_recentre cdc_coef cdc_carrier cdc_sdf_lane_fft0 cdc_sdf_lane_fft1 cdc_sdf_lane_ifft0 \
-  cdc_sdf_lane_ifft1 cdc_spatial_lane_45 cdc_block_window cdc_block_feed cdc_outbuf_round \
-  cdc_outbuf_lane
+  cdc_bank_lane cdc_recentre cdc_coef cdc_carrier_product cdc_carrier_sum cdc_carrier_bin \
+  cdc_sdf_lane_fft0 cdc_sdf_lane_fft1 cdc_sdf_lane_ifft0 cdc_sdf_lane_ifft1 cdc_spatial_lane_45 \
+  cdc_block_window cdc_block_feed cdc_outbuf_round cdc_outbuf_lane
 
 define flow_run
 	mkdir -p $(FLOW_WORK)/$(1)

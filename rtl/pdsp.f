@@ -17,6 +17,8 @@ rtl/pdsp_cdc_spatial.sv
 rtl/pdsp_cdc_fft.sv
 rtl/pdsp_cdc_ifft.sv
 rtl/pdsp_cdc_coef.sv
+rtl/pdsp_cdc_carrier_product.sv
+rtl/pdsp_cdc_carrier_bin.sv
 rtl/pdsp_cdc_carrier.sv
 rtl/pdsp_cdc_recentre.sv
 rtl/pdsp_cdc_bank_lane.sv

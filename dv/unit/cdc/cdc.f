@@ -12,6 +12,8 @@ rtl/pdsp_cos_table.sv
 rtl/pdsp_sincos.sv
 rtl/pdsp_sincos_reg.sv
 rtl/pdsp_cdc_coef.sv
+rtl/pdsp_cdc_carrier_product.sv
+rtl/pdsp_cdc_carrier_bin.sv
 rtl/pdsp_cdc_carrier.sv
 rtl/pdsp_cdc_recentre.sv
 rtl/pdsp_cordic_vec.sv
