@@ -139,6 +139,7 @@ MODULE_foe_step_sum := adder_tree
 MODULE_mon_evm_sum := adder_tree
 MODULE_mon_dev_sum := adder_tree
 MODULE_tr_ted_sum := adder_tree
+MODULE_cdc_carrier_sum := adder_tree
 MODULE_foe_cordic := cordic_vec
 MODULE_cdc_spatial_lane_45 := cdc_spatial_lane
 $(foreach s,fft0 fft1 ifft0 ifft1,$(eval MODULE_cdc_sdf_$(s) := cdc_sdf))
@@ -167,6 +168,10 @@ PARAMS_cdc_sincos := ANGLE_W 16 OUT_W 14
 PARAMS_cdc_cos_table := VALUE_W 13
 PARAMS_cdc_coef := PAR 256 POINTS 1024
 PARAMS_cdc_carrier := LANES 80 POINTS 1024
+# pdsp_cdc_carrier holds 32 lag products of about 3,500 cells each, so it goes through
+# its children, one product, the sum of a component and the measurement.
+PARAMS_cdc_carrier_sum := N 32 IN_W 21 OUT_W 26 GROUP 8 STAGES 2
+PARAMS_cdc_carrier_bin := POINTS 1024 SUM_W 26 DELAY 4
 PARAMS_cdc_recentre := POINTS 1024
 PARAMS_cdc_bank_lane := PAR 256 SLOTS 4 WRITERS 8
 PARAMS_cdc_bank := PAR 256 SLOTS 4 WRITERS 8
