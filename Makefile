@@ -132,6 +132,8 @@ MODULE_mon_dev_sum := adder_tree
 MODULE_tr_ted_sum := adder_tree
 MODULE_foe_cordic := cordic_vec
 MODULE_tr_cordic := cordic_vec
+MODULE_tr_ted_1 := tr_ted
+MODULE_ingress_lane_1 := ingress_lane
 MODULE_cdc_spatial_lane_45 := cdc_spatial_lane
 $(foreach s,fft0 fft1 ifft0 ifft1,$(eval MODULE_cdc_sdf_$(s) := cdc_sdf))
 $(foreach s,fft0 fft1 ifft0 ifft1,$(eval MODULE_cdc_sdf_lane_$(s) := cdc_sdf_lane))
@@ -152,6 +154,10 @@ PARAMS_mon_evm_sum := N 160 IN_W 25 OUT_W 33 GROUP 8 STAGES 3
 PARAMS_mon_dev_sum := N 160 IN_W 18 OUT_W 26 GROUP 8 STAGES 3
 PARAMS_tr_ted := DETECT 128 BLOCK 16 SUM_W 33 HISTORY 5
 PARAMS_tr_det := SUM_W 33 ERR_W 12 NORM_W 34 AVERAGE 1
+PARAMS_tr_det_angle := SUM_W 33 ERR_W 12 AVERAGE 1
+PARAMS_tr_det_norm := M_W 34 NORM_W 34
+PARAMS_tr_ted_1 := DETECT 1 BLOCK 16 SUM_W 33 HISTORY 5
+PARAMS_ingress_lane_1 := LANES 1
 PARAMS_tr_ted_sum := N 129 IN_W 22 OUT_W 33 GROUP 8 STAGES 3
 PARAMS_foe_cordic := IN_W 12
 PARAMS_tr_cordic := IN_W 34
@@ -191,7 +197,8 @@ PNR_MODULES := cdc_cos_table eq_ref_rom eq_err_sum eq_cma cdc_sincos cdc_cmul_co
   eq_tap eq_slice_sum eq_slice_product eq_check_square eq_check_energy eq_check_dc \
   cdc_bank_lane cdc_recentre cdc_coef cdc_carrier cdc_sdf_lane_fft0 cdc_sdf_lane_fft1 cdc_sdf_lane_ifft0 \
   cdc_sdf_lane_ifft1 cdc_spatial_lane_45 cdc_block_window cdc_block_feed cdc_outbuf_round \
-  cdc_outbuf_lane tr_farrow tr_cordic tr_gearbox tr_nco ingress_frac ingress_orth
+  cdc_outbuf_lane tr_farrow tr_cordic tr_gearbox tr_nco ingress_frac ingress_orth \
+  tr_det_angle tr_det_norm tr_ted_element tr_ted_sum tr_ted_1 ingress_lane_1
 
 define flow_run
 	mkdir -p $(FLOW_WORK)/$(1)

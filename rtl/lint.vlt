@@ -25,5 +25,5 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/pdsp_top.sv" -match "*'cap_*'*"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/pdsp_cdc_carrier.sv" -match "*'o_coarse_angle'*"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/pdsp_cdc_carrier.sv" -match "*'o_mag'*"
 // The timing detector needs only the angle of its CORDIC.
-lint_off -rule PINCONNECTEMPTY -file "*rtl/pdsp_tr_det.sv" -match "*'o_coarse_angle'*"
-lint_off -rule PINCONNECTEMPTY -file "*rtl/pdsp_tr_det.sv" -match "*'o_mag'*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/pdsp_tr_det_angle.sv" -match "*'o_coarse_angle'*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/pdsp_tr_det_angle.sv" -match "*'o_mag'*"

@@ -31,7 +31,10 @@ rtl/pdsp_cdc.sv
 rtl/pdsp_tr_nco.sv
 rtl/pdsp_tr_farrow.sv
 rtl/pdsp_tr_gearbox.sv
+rtl/pdsp_tr_ted_element.sv
 rtl/pdsp_tr_ted.sv
+rtl/pdsp_tr_det_angle.sv
+rtl/pdsp_tr_det_norm.sv
 rtl/pdsp_tr_det.sv
 rtl/pdsp_tr.sv
 rtl/pdsp_eq_slice_product.sv

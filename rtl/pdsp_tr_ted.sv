@@ -23,22 +23,13 @@ module pdsp_tr_ted
   localparam int TREE_STAGES = 3;
   localparam int BLOCK_W = $clog2(BLOCK);
 
-  // Sum indices
-  localparam int A_XX = 0;
-  localparam int A_YY = 1;
+  // Lag sum indices, in the part order of pdsp_tr_ted_element
   localparam int L_XX = 2;
   localparam int L_YY = 3;
-  localparam int Z_RE = 4;
-  localparam int Z_IM = 5;
   localparam int L_RE = 6;
   localparam int L_IM = 7;
 
   typedef logic signed [PROD_W-1:0] prod_t;
-
-  function automatic prod_t mul(input logic signed [SAMPLE_W-1:0] a,
-                                input logic signed [SAMPLE_W-1:0] b);
-    return PROD_W'(a * b);
-  endfunction
 
   // BAND-EDGE PREFILTER
   // The clock tone comes only from the roll-off band, so the detector first weights the
@@ -101,28 +92,17 @@ module pdsp_tr_ted
 
   // PRODUCTS
   logic valid1_r;
-  prod_t [DETECT-1:0][PARTS-1:0] prod_r;
+  prod_t [DETECT-1:0][PARTS-1:0] products;
 
-  always_ff @(posedge i_clk) begin
-    for (int m = 0; m < DETECT; m++) begin
-      sample_t x;
-      sample_t y;
-      sample_t ax;
-      sample_t ay;
-      x  = filtered_r[m+1][0];
-      y  = filtered_r[m+1][1];
-      ax = filtered_r[m][0];
-      ay = filtered_r[m][1];
-      prod_r[m][A_XX] <= (mul(x.re, x.re) + mul(x.im, x.im)) <<< 1;
-      prod_r[m][A_YY] <= (mul(y.re, y.re) + mul(y.im, y.im)) <<< 1;
-      prod_r[m][Z_RE] <= (mul(x.re, y.re) + mul(x.im, y.im)) <<< 1;
-      prod_r[m][Z_IM] <= (mul(x.im, y.re) - mul(x.re, y.im)) <<< 1;
-      // pair (m-1, m): a is the earlier sample, x the later
-      prod_r[m][L_XX] <= (mul(ax.re, x.re) + mul(ax.im, x.im)) <<< 1;
-      prod_r[m][L_YY] <= (mul(ay.re, y.re) + mul(ay.im, y.im)) <<< 1;
-      prod_r[m][L_RE] <= mul(ax.re, y.re) + mul(ax.im, y.im) + mul(x.re, ay.re) + mul(x.im, ay.im);
-      prod_r[m][L_IM] <= mul(ax.im, y.re) - mul(ax.re, y.im) + mul(x.im, ay.re) - mul(x.re, ay.im);
-    end
+  for (genvar m = 0; m < DETECT; m++) begin : g_element
+    pdsp_tr_ted_element #(
+        .PROD_W(PROD_W)
+    ) u_element (
+        .i_clk     (i_clk),
+        .i_sample  (filtered_r[m+1]),
+        .i_earlier (filtered_r[m]),
+        .o_products(products[m])
+    );
   end
 
   // ALTERNATING SUMS
@@ -147,7 +127,8 @@ module pdsp_tr_ted
     prod_t [DETECT:0] terms;
 
     always_comb begin
-      for (int m = 0; m < DETECT; m++) terms[m] = is_negative(m, s) ? ~prod_r[m][s] : prod_r[m][s];
+      for (int m = 0; m < DETECT; m++)
+      terms[m] = is_negative(m, s) ? ~products[m][s] : products[m][s];
       terms[DETECT] = PROD_W'(negatives(s));
     end
 
