@@ -27,3 +27,5 @@ lint_off -rule PINCONNECTEMPTY -file "*rtl/pdsp_cdc_carrier.sv" -match "*'o_mag'
 // The timing detector needs only the angle of its CORDIC.
 lint_off -rule PINCONNECTEMPTY -file "*rtl/pdsp_tr_det_angle.sv" -match "*'o_coarse_angle'*"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/pdsp_tr_det_angle.sv" -match "*'o_mag'*"
+// The skew and DC fields of the ingress configuration go to the converter lanes.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/pdsp_ingress_loops.sv" -match "*'i_cfg'*"

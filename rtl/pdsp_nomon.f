@@ -6,6 +6,7 @@ rtl/pdsp_ingress_frac_table.sv
 rtl/pdsp_ingress_frac.sv
 rtl/pdsp_ingress_orth.sv
 rtl/pdsp_ingress_lane.sv
+rtl/pdsp_ingress_loops.sv
 rtl/pdsp_ingress.sv
 rtl/pdsp_cdc_pkg.sv
 rtl/pdsp_cdc_cmul.sv
