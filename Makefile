@@ -134,6 +134,8 @@ MODULE_foe_cordic := cordic_vec
 MODULE_tr_cordic := cordic_vec
 MODULE_tr_ted_1 := tr_ted
 MODULE_ingress_lane_1 := ingress_lane
+MODULE_ingress_loops_2 := ingress_loops
+MODULE_tr_select_8 := tr_select
 MODULE_cdc_spatial_lane_45 := cdc_spatial_lane
 $(foreach s,fft0 fft1 ifft0 ifft1,$(eval MODULE_cdc_sdf_$(s) := cdc_sdf))
 $(foreach s,fft0 fft1 ifft0 ifft1,$(eval MODULE_cdc_sdf_lane_$(s) := cdc_sdf_lane))
@@ -158,6 +160,8 @@ PARAMS_tr_det_angle := SUM_W 33 ERR_W 12 AVERAGE 1
 PARAMS_tr_det_norm := M_W 34 NORM_W 34
 PARAMS_tr_ted_1 := DETECT 1 BLOCK 16 SUM_W 33 HISTORY 5
 PARAMS_ingress_lane_1 := LANES 1
+PARAMS_ingress_loops_2 := LANES 2
+PARAMS_tr_select_8 := LANES 8
 PARAMS_tr_ted_sum := N 129 IN_W 22 OUT_W 33 GROUP 8 STAGES 3
 PARAMS_foe_cordic := IN_W 12
 PARAMS_tr_cordic := IN_W 34
@@ -198,7 +202,8 @@ PNR_MODULES := cdc_cos_table eq_ref_rom eq_err_sum eq_cma cdc_sincos cdc_cmul_co
   cdc_bank_lane cdc_recentre cdc_coef cdc_carrier cdc_sdf_lane_fft0 cdc_sdf_lane_fft1 cdc_sdf_lane_ifft0 \
   cdc_sdf_lane_ifft1 cdc_spatial_lane_45 cdc_block_window cdc_block_feed cdc_outbuf_round \
   cdc_outbuf_lane tr_farrow tr_cordic tr_gearbox tr_nco ingress_frac ingress_orth \
-  tr_det_angle tr_det_norm tr_ted_element tr_ted_sum tr_ted_1 ingress_lane_1
+  tr_det_angle tr_det_norm tr_ted_element tr_ted_sum tr_ted_1 ingress_lane_1 tr_loop tr_select_8 \
+  ingress_loops_2
 
 define flow_run
 	mkdir -p $(FLOW_WORK)/$(1)
@@ -232,14 +237,19 @@ SYNTH_SIZE_cdc := LANES 2 POINTS 64
 SYNTH_SIZE_unwrap := LANES 8
 # At 80 lanes pdsp_tr holds about 5,000 variable multiplies (640 Farrow interpolators,
 # 3,072 detector products) and pdsp_ingress about 6,700 (640 nine-tap filters), more
-# than pdsp_unwrap, which did not finish at 80 lanes. Both run at 8 lanes, with their
-# lane modules at full width and the 80-lane structures of pdsp_tr as parts.
-SYNTH_SIZE_tr := LANES 8
-SYNTH_SIZE_ingress := LANES 8
+# than pdsp_unwrap, which did not finish at 80 lanes. At 2 lanes each took over 20
+# minutes, so both run at one lane, with their lane modules at full width and their
+# structures that grow with the lane count as parts at 80 lanes.
+SYNTH_SIZE_tr := LANES 1
+SYNTH_SIZE_ingress := LANES 1
+SYNTH_SIZE_tr_gearbox := LANES 80
+SYNTH_SIZE_tr_nco := LANES 80
+SYNTH_SIZE_tr_select := LANES 80
+SYNTH_SIZE_ingress_loops := LANES 80
 SYNTH_SIZE_unwrap_prefix := LANES 80
-SYNTH_PARTS := eq_slice cdc_spatial_stage tr_gearbox tr_nco tr_farrow tr_ted_sum tr_det \
-  ingress_frac ingress_orth foe_cordic foe_delta_sum foe_coarse_sum foe_step_sum mon_evm_sum \
-  mon_dev_sum unwrap_prefix unwrap_dev_sum
+SYNTH_PARTS := eq_slice cdc_spatial_stage tr_gearbox tr_nco tr_select tr_loop tr_farrow tr_ted_sum \
+  tr_ted_element tr_det ingress_frac ingress_orth ingress_loops foe_cordic foe_delta_sum \
+  foe_coarse_sum foe_step_sum mon_evm_sum mon_dev_sum unwrap_prefix unwrap_dev_sum
 SYNTH_SIZE_eq_slice := TAPS 15
 SYNTH_SIZE_cdc_spatial_stage := $(PARAMS_cdc_spatial_stage)
 

@@ -37,6 +37,8 @@ rtl/pdsp_tr_ted.sv
 rtl/pdsp_tr_det_angle.sv
 rtl/pdsp_tr_det_norm.sv
 rtl/pdsp_tr_det.sv
+rtl/pdsp_tr_select.sv
+rtl/pdsp_tr_loop.sv
 rtl/pdsp_tr.sv
 rtl/pdsp_eq_slice_product.sv
 rtl/pdsp_eq_slice.sv

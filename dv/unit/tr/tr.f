@@ -9,6 +9,8 @@ rtl/pdsp_cordic_vec.sv
 rtl/pdsp_tr_det_angle.sv
 rtl/pdsp_tr_det_norm.sv
 rtl/pdsp_tr_det.sv
+rtl/pdsp_tr_select.sv
+rtl/pdsp_tr_loop.sv
 rtl/pdsp_tr.sv
 dv/formal/pdsp_tr_gearbox_props.sv
 dv/formal/bind_tr_gearbox.sv
