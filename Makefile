@@ -141,6 +141,11 @@ MODULE_mon_dev_sum := adder_tree
 MODULE_tr_ted_sum := adder_tree
 MODULE_cdc_carrier_sum := adder_tree
 MODULE_foe_cordic := cordic_vec
+MODULE_tr_cordic := cordic_vec
+MODULE_tr_ted_1 := tr_ted
+MODULE_ingress_lane_1 := ingress_lane
+MODULE_ingress_loops_2 := ingress_loops
+MODULE_tr_select_8 := tr_select
 MODULE_cdc_spatial_lane_45 := cdc_spatial_lane
 $(foreach s,fft0 fft1 ifft0 ifft1,$(eval MODULE_cdc_sdf_$(s) := cdc_sdf))
 $(foreach s,fft0 fft1 ifft0 ifft1,$(eval MODULE_cdc_sdf_lane_$(s) := cdc_sdf_lane))
@@ -161,8 +166,18 @@ PARAMS_mon_evm_sum := N 160 IN_W 25 OUT_W 33 GROUP 8 STAGES 3
 PARAMS_mon_dev_sum := N 160 IN_W 18 OUT_W 26 GROUP 8 STAGES 3
 PARAMS_tr_ted := DETECT 128 BLOCK 16 SUM_W 33 HISTORY 5
 PARAMS_tr_det := SUM_W 33 ERR_W 12 NORM_W 34 AVERAGE 1
+PARAMS_tr_det_angle := SUM_W 33 ERR_W 12 AVERAGE 1
+PARAMS_tr_det_norm := M_W 34 NORM_W 34
+PARAMS_tr_ted_1 := DETECT 1 BLOCK 16 SUM_W 33 HISTORY 5
+PARAMS_ingress_lane_1 := LANES 1
+PARAMS_ingress_loops_2 := LANES 2
+PARAMS_tr_select_8 := LANES 8
 PARAMS_tr_ted_sum := N 129 IN_W 22 OUT_W 33 GROUP 8 STAGES 3
 PARAMS_foe_cordic := IN_W 12
+PARAMS_tr_cordic := IN_W 34
+PARAMS_tr_gearbox := LANES 16
+PARAMS_tr_nco := LANES 48
+PARAMS_ingress_orth := IN_W 12 RHO_W 16 GAIN_W 16 OUT_W 10
 PARAMS_cdc_cmul_coef := B_W 12 SHIFT 11
 PARAMS_cdc_sincos := ANGLE_W 16 OUT_W 14
 PARAMS_cdc_cos_table := VALUE_W 13
@@ -261,10 +276,15 @@ SYNTH_SIZE_cdc := LANES 2 POINTS 64
 SYNTH_SIZE_unwrap := LANES 8
 # At 80 lanes pdsp_tr holds about 5,000 variable multiplies (640 Farrow interpolators,
 # 3,072 detector products) and pdsp_ingress about 6,700 (640 nine-tap filters), more
-# than pdsp_unwrap, which did not finish at 80 lanes. Both run at 8 lanes, with their
-# lane modules at full width and the 80-lane structures of pdsp_tr as parts.
-SYNTH_SIZE_tr := LANES 8
-SYNTH_SIZE_ingress := LANES 8
+# than pdsp_unwrap, which did not finish at 80 lanes. At 2 lanes each took over 20
+# minutes, so both run at one lane, with their lane modules at full width and their
+# structures that grow with the lane count as parts at 80 lanes.
+SYNTH_SIZE_tr := LANES 1
+SYNTH_SIZE_ingress := LANES 1
+SYNTH_SIZE_tr_gearbox := LANES 80
+SYNTH_SIZE_tr_nco := LANES 80
+SYNTH_SIZE_tr_select := LANES 80
+SYNTH_SIZE_ingress_loops := LANES 80
 SYNTH_SIZE_unwrap_prefix := LANES 80
 # pdsp_frame at 80 lanes did not finish (ABC on 600,000 gates of each header correlator),
 # so it runs at 2 lanes, with the slip decisions alone at 80 lanes and the 128 records that

@@ -6,12 +6,18 @@ rtl/pdsp_ingress_frac_table.sv
 rtl/pdsp_ingress_frac.sv
 rtl/pdsp_ingress_orth.sv
 rtl/pdsp_ingress_lane.sv
+rtl/pdsp_ingress_loops.sv
 rtl/pdsp_ingress.sv
 rtl/pdsp_tr_nco.sv
 rtl/pdsp_tr_farrow.sv
 rtl/pdsp_tr_gearbox.sv
+rtl/pdsp_tr_ted_element.sv
 rtl/pdsp_tr_ted.sv
+rtl/pdsp_tr_det_angle.sv
+rtl/pdsp_tr_det_norm.sv
 rtl/pdsp_tr_det.sv
+rtl/pdsp_tr_select.sv
+rtl/pdsp_tr_loop.sv
 rtl/pdsp_tr.sv
 rtl/pdsp_eq_slice_product.sv
 rtl/pdsp_eq_slice.sv
