@@ -176,6 +176,9 @@ PARAMS_cdc_sdf_lane_ifft0 := DELAY 1 DIT 1 INVERSE 1 SHIFT 0
 PARAMS_cdc_sdf_lane_ifft1 := DELAY 2 DIT 1 INVERSE 1 SHIFT 1
 PARAMS_cdc_spatial_stage := PAR 256 STAGE 0 SHIFT 0 INVERSE 0
 PARAMS_cdc_spatial_lane_45 := LOWER 1 SHIFT 0 W_RE 11585 W_IM -11585
+PARAMS_cpe_lane := HALF 5 COEF_W 8
+PARAMS_mon_evm := AMP_FRAC 4 TERM_W 24
+PARAMS_mon_taps := TAPS 15 ACC_W 48 ACC_SHIFT 16
 
 # Layout runs, smallest first by synthesized size, then those not yet sized. pdsp_eq,
 # pdsp_eq_adapt, pdsp_eq_slice, pdsp_eq_check, pdsp_cdc_bank, the transforms and their
@@ -186,7 +189,7 @@ PNR_MODULES := cdc_cos_table eq_ref_rom eq_err_sum eq_cma cdc_sincos cdc_cmul_co
   eq_tap eq_slice_sum eq_slice_product eq_check_square eq_check_energy eq_check_dc \
   cdc_bank_lane cdc_recentre cdc_coef cdc_carrier cdc_sdf_lane_fft0 cdc_sdf_lane_fft1 cdc_sdf_lane_ifft0 \
   cdc_sdf_lane_ifft1 cdc_spatial_lane_45 cdc_block_window cdc_block_feed cdc_outbuf_round \
-  cdc_outbuf_lane
+  cdc_outbuf_lane mon_evm cpe_lane mon_taps
 
 define flow_run
 	mkdir -p $(FLOW_WORK)/$(1)

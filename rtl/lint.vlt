@@ -9,8 +9,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/pdsp_frame.sv" -match "*'i_side'*"
 // output count, and only the upper fraction bits leave as the interpolator phase.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pdsp_tr_nco.sv" -match "*'position'*"
 // The phase estimator needs only the angle of its CORDIC, not the coarse angle or magnitude.
-lint_off -rule PINCONNECTEMPTY -file "*rtl/pdsp_cpe.sv" -match "*'o_coarse_angle'*"
-lint_off -rule PINCONNECTEMPTY -file "*rtl/pdsp_cpe.sv" -match "*'o_mag'*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/pdsp_cpe_lane.sv" -match "*'o_coarse_angle'*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/pdsp_cpe_lane.sv" -match "*'o_mag'*"
 // Package constants also serve the testbench and the register header, so not every
 // build reads all of them.
 lint_off -rule UNUSEDPARAM -file "*rtl/pdsp_pkg.sv"

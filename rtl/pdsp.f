@@ -52,6 +52,7 @@ rtl/pdsp_unwrap_prefix.sv
 rtl/pdsp_foe_step.sv
 rtl/pdsp_foe_lock.sv
 rtl/pdsp_foe.sv
+rtl/pdsp_cpe_lane.sv
 rtl/pdsp_cpe.sv
 rtl/pdsp_unwrap.sv
 rtl/pdsp_frame_corr.sv
@@ -61,5 +62,8 @@ rtl/pdsp_frame.sv
 rtl/pdsp_egress_compact.sv
 rtl/pdsp_egress.sv
 rtl/pdsp_acq.sv
+rtl/pdsp_square.sv
+rtl/pdsp_mon_evm.sv
+rtl/pdsp_mon_taps.sv
 rtl/pdsp_mon.sv
 rtl/pdsp_top.sv

@@ -24,9 +24,6 @@ module pdsp_cpe
   localparam int HISTORY = 2 * AHEAD;  // beats held, centre beat at AHEAD
   localparam int WINDOW = (HISTORY + 1) * LANES;
   localparam int LATENCY = 9;
-  localparam int TRIG_W = 9;
-  localparam int PAIR_W = TRIG_W + 1;
-  localparam int SUM_W = 14;
   localparam int Z_W = 14;
   localparam int COEF_W = 8;
 
@@ -96,87 +93,25 @@ module pdsp_cpe
     end
   end
 
-  // TABLE LOOKUP
-  logic signed [1:0][LANES-1:0][TAPS-1:0][TRIG_W-1:0] cos_tap;
-  logic signed [1:0][LANES-1:0][TAPS-1:0][TRIG_W-1:0] sin_tap;
+  // LANES
+  logic [1:0][LANES-1:0][Z_W-1:0] angle;
 
   for (genvar p = 0; p < 2; p++) begin : g_pol
     for (genvar l = 0; l < LANES; l++) begin : g_lane
+      logic [TAPS-1:0][COEF_W-1:0] taps;
+
       for (genvar k = 0; k < TAPS; k++) begin : g_tap
-        logic [COEF_W-1:0] rotated;
-
-        assign rotated = window[p][AHEAD*LANES+l+k-HALF][COEF_W-1:0] - coef_r[AHEAD][k];
-
-        pdsp_sincos u_sincos (
-            .i_angle({rotated, 2'b00}),
-            .o_cos  (cos_tap[p][l][k]),
-            .o_sin  (sin_tap[p][l][k])
-        );
+        assign taps[k] = window[p][AHEAD*LANES+l+k-HALF][COEF_W-1:0];
       end
-    end
-  end
 
-  logic signed [1:0][LANES-1:0][TAPS-1:0][TRIG_W-1:0] cos_r;
-  logic signed [1:0][LANES-1:0][TAPS-1:0][TRIG_W-1:0] sin_r;
-
-  always_ff @(posedge i_clk) begin
-    cos_r <= cos_tap;
-    sin_r <= sin_tap;
-  end
-
-  // WEIGHTED SUM
-  typedef logic signed [HALF:0][PAIR_W-1:0] pairs_t;
-
-  function automatic pairs_t pair_up(input logic signed [TAPS-1:0][TRIG_W-1:0] taps);
-    pairs_t pairs;
-    pairs[0] = PAIR_W'($signed(taps[HALF]));
-    for (int d = 1; d <= HALF; d++) begin
-      pairs[d] = PAIR_W'($signed(taps[HALF-d])) + PAIR_W'($signed(taps[HALF+d]));
-    end
-    return pairs;
-  endfunction
-
-  function automatic logic signed [SUM_W-1:0] weigh(input pairs_t pairs);
-    logic signed [SUM_W-1:0] p0, p1, p2, p3, p4, p5;
-    p0 = SUM_W'($signed(pairs[0]));
-    p1 = SUM_W'($signed(pairs[1]));
-    p2 = SUM_W'($signed(pairs[2]));
-    p3 = SUM_W'($signed(pairs[3]));
-    p4 = SUM_W'($signed(pairs[4]));
-    p5 = SUM_W'($signed(pairs[5]));
-    return (p0 <<< 3) + (p1 <<< 2) + (p2 <<< 1) + p2 + (p3 <<< 1) + p4 + p5;
-  endfunction
-
-  pairs_t [1:0][LANES-1:0] cos_pairs_r;
-  pairs_t [1:0][LANES-1:0] sin_pairs_r;
-  logic signed [1:0][LANES-1:0][SUM_W-1:0] neg_cos_r;
-  logic signed [1:0][LANES-1:0][SUM_W-1:0] neg_sin_r;
-
-  always_ff @(posedge i_clk) begin
-    for (int p = 0; p < 2; p++) begin
-      for (int l = 0; l < LANES; l++) begin
-        cos_pairs_r[p][l] <= pair_up(cos_r[p][l]);
-        sin_pairs_r[p][l] <= pair_up(sin_r[p][l]);
-        neg_cos_r[p][l]   <= -weigh(cos_pairs_r[p][l]);
-        neg_sin_r[p][l]   <= -weigh(sin_pairs_r[p][l]);
-      end
-    end
-  end
-
-  // ARGUMENT OF THE NEGATED SUM
-  logic [1:0][LANES-1:0][Z_W-1:0] angle;
-
-  for (genvar p = 0; p < 2; p++) begin : g_arg_pol
-    for (genvar l = 0; l < LANES; l++) begin : g_arg_lane
-      pdsp_cordic_vec #(
-          .IN_W(SUM_W)
-      ) u_cordic (
-          .i_clk         (i_clk),
-          .i_re          (neg_cos_r[p][l]),
-          .i_im          (neg_sin_r[p][l]),
-          .o_coarse_angle(),
-          .o_angle       (angle[p][l]),
-          .o_mag         ()
+      pdsp_cpe_lane #(
+          .HALF  (HALF),
+          .COEF_W(COEF_W)
+      ) u_lane (
+          .i_clk  (i_clk),
+          .i_angle(taps),
+          .i_coef (coef_r[AHEAD]),
+          .o_angle(angle[p][l])
       );
     end
   end

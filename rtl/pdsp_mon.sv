@@ -49,92 +49,38 @@ module pdsp_mon
   localparam int ACC_W = 48;
   localparam int ACC_SHIFT = 16;
   localparam int AMP_FRAC = 4;  // fraction bits of the running amplitude
-  localparam int TRIG_W = 8;  // quarter-wave table entries, 255 at zero angle
   localparam int AMP_W = MAG_W + AMP_FRAC;
   localparam int DEV_W = AMP_W + 2;
   localparam int DEV_SUM_W = DEV_W + $clog2(SYMBOLS);
   localparam int AMP_SHIFT = $clog2(SYMBOLS) + 4;
   localparam int ERASE_SUM_W = $clog2(SYMBOLS + 1) + 1;
   localparam int SUM_STAGES = 3;  // adder tree depth, groups of eight per stage
-  localparam int TAP_COUNT = 4 * TAPS;
-  localparam int TAP_INDEX_W = $clog2(TAP_COUNT);
-  localparam int CENTRE = (TAPS - 1) / 2;
   // Index to beat: beat = (index * RECIPROCAL) >> RECIPROCAL_SHIFT is exact for index < 4,096.
   localparam int RECIPROCAL_SHIFT = 20;
   localparam int RECIPROCAL = ((1 << RECIPROCAL_SHIFT) + LANES - 1) / LANES;
 
   // EVM PER SYMBOL
-  // The angle of a symbol from its nearest constellation point is taken from the
-  // cpe output, psi - phi - pi/4 folded into [-pi/4, pi/4).
   cpe_sym_t [SYMBOLS-1:0] evm_in;
   logic [2:0] evm_valid_r;
-  logic [SYMBOLS-1:0][TRIG_W-1:0] cos_r;
-  logic [SYMBOLS-1:0][TRIG_W-1:0] sin_r;
-  logic [SYMBOLS-1:0] negative_r;
-  mag_t [SYMBOLS-1:0] mag_r;
-  logic signed [SYMBOLS-1:0][DEV_W-1:0] in_phase_r;
-  logic signed [SYMBOLS-1:0][DEV_W-1:0] quadrature_r;
-  logic [SYMBOLS-1:0][EVM_TERM_W-1:0] err_term_r;
-  logic [SYMBOLS-1:0][EVM_TERM_W-1:0] sig_term_r;
-  logic signed [SYMBOLS-1:0][DEV_W-1:0] dev_term_r;
+  logic [SYMBOLS-1:0][EVM_TERM_W-1:0] err_term;
+  logic [SYMBOLS-1:0][EVM_TERM_W-1:0] sig_term;
+  logic signed [SYMBOLS-1:0][DEV_W-1:0] dev_term;
   logic [AMP_W-1:0] amplitude_r;
 
   assign evm_in = {i_cpe_y, i_cpe_x};
 
   for (genvar s = 0; s < SYMBOLS; s++) begin : g_evm
-    logic [7:0] offset;
-    logic signed [7:0] folded;
-    logic [7:0] magnitude;
-    /* verilator lint_off UNUSEDSIGNAL */  // the sign bits are zero in the first octant
-    logic signed [TRIG_W:0] cos_value;
-    logic signed [TRIG_W:0] sin_value;
-    /* verilator lint_on UNUSEDSIGNAL */
-    logic signed [DEV_W-1:0] error_in_phase;
-
-    assign offset = evm_in[s].psi[7:0] - evm_in[s].phi - 8'(ANGLE_QUARTER_PI);
-    assign folded = $signed(offset);
-    assign magnitude = folded[7] ? 8'(-folded) : 8'(folded);
-
-    pdsp_sincos u_trig (
-        .i_angle({2'b00, magnitude}),
-        .o_cos  (cos_value),
-        .o_sin  (sin_value)
+    pdsp_mon_evm #(
+        .AMP_FRAC(AMP_FRAC),
+        .TERM_W  (EVM_TERM_W)
+    ) u_evm (
+        .i_clk      (i_clk),
+        .i_sym      (evm_in[s]),
+        .i_amplitude(amplitude_r),
+        .o_err_term (err_term[s]),
+        .o_sig_term (sig_term[s]),
+        .o_dev_term (dev_term[s])
     );
-
-    assign error_in_phase = $signed(in_phase_r[s]) - $signed(DEV_W'(amplitude_r));
-
-    logic [MAG_W+TRIG_W-1:0] in_phase_product;
-    logic [MAG_W+TRIG_W-1:0] quadrature_product;
-    logic signed [DEV_W-1:0] quadrature;
-    logic signed [2*DEV_W:0] error_power;
-    logic signed [2*DEV_W:0] signal_power;
-
-    assign in_phase_product = (MAG_W + TRIG_W)'(mag_r[s]) * (MAG_W + TRIG_W)'(cos_r[s]);
-    assign quadrature_product = (MAG_W + TRIG_W)'(mag_r[s]) * (MAG_W + TRIG_W)'(sin_r[s]);
-    assign quadrature = $signed(quadrature_r[s]);
-    assign error_power = (2 * DEV_W + 1)'(error_in_phase * error_in_phase) +
-        (2 * DEV_W + 1)'(quadrature * quadrature);
-    assign signal_power = (2 * DEV_W + 1)'($signed(
-        in_phase_r[s]
-    ) * $signed(
-        in_phase_r[s]
-    )) + (2 * DEV_W + 1)'(quadrature * quadrature);
-
-    always_ff @(posedge i_clk) begin
-      cos_r[s] <= cos_value[TRIG_W-1:0];
-      sin_r[s] <= sin_value[TRIG_W-1:0];
-      negative_r[s] <= folded[7];
-      mag_r[s] <= evm_in[s].mag;
-
-      // projection on the decided point, amplitude with AMP_FRAC fraction bits
-      in_phase_r[s] <= DEV_W'(in_phase_product >> (TRIG_W - AMP_FRAC));
-      quadrature_r[s] <= negative_r[s] ? -DEV_W'(quadrature_product >> (TRIG_W - AMP_FRAC)) :
-          DEV_W'(quadrature_product >> (TRIG_W - AMP_FRAC));
-
-      err_term_r[s] <= EVM_TERM_W'(error_power >>> (2 * AMP_FRAC));
-      sig_term_r[s] <= EVM_TERM_W'(signal_power >>> (2 * AMP_FRAC));
-      dev_term_r[s] <= error_in_phase;
-    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -163,7 +109,7 @@ module pdsp_mon
       .STAGES(SUM_STAGES)
   ) u_err_sum (
       .i_clk  (i_clk),
-      .i_terms(zero_extend(err_term_r)),
+      .i_terms(zero_extend(err_term)),
       .o_sum  (err_sum)
   );
 
@@ -174,7 +120,7 @@ module pdsp_mon
       .STAGES(SUM_STAGES)
   ) u_sig_sum (
       .i_clk  (i_clk),
-      .i_terms(zero_extend(sig_term_r)),
+      .i_terms(zero_extend(sig_term)),
       .o_sum  (sig_sum)
   );
 
@@ -185,7 +131,7 @@ module pdsp_mon
       .STAGES(SUM_STAGES)
   ) u_dev_sum (
       .i_clk  (i_clk),
-      .i_terms(dev_term_r),
+      .i_terms(dev_term),
       .o_sum  (dev_sum)
   );
 
@@ -246,173 +192,24 @@ module pdsp_mon
   end
 
   // TAP MOMENTS
-  // One tap per clock is visited, so the moments refresh every 4 * TAPS clocks.
-  localparam int TAP_SUM_W = TAP_W + $clog2(TAPS);
-  localparam int RAMP_SUM_W = TAP_W + $clog2(TAPS * (CENTRE + 1)) + 1;
-  localparam int DELAY_W = TAP_SUM_W + RAMP_SUM_W;
-  localparam int LEVEL_W = 2 * TAP_SUM_W;
+  logic signed [31:0] cd_num;
+  logic [31:0] cd_den;
+  logic signed [31:0] dgd_num;
+  logic [31:0] dgd_den;
 
-  logic [TAP_INDEX_W-1:0] tap_index_r;
-  logic [1:0] tap_filter_r;
-  logic [$clog2(TAPS)-1:0] tap_position_r;
-  logic [1:0] moment_valid_r;
-  tap_t tap_r;
-  logic [1:0] filter_r;
-  logic signed [4:0] offset_r;
-  logic first_r;  // first tap of a filter
-  logic last_r;  // last tap of a filter
-  logic [2*TAP_W:0] energy_r;
-  logic signed [4:0] offset_d_r;
-  logic signed [ACC_W-1:0] energy_acc_r;
-  logic signed [ACC_W-1:0] second_acc_r;
-  logic signed [31:0] cd_num_r;
-  logic [31:0] cd_den_r;
-  logic sweep_end_r;
-  logic signed [ACC_W-1:0] weighted;
-  logic signed [ACC_W-1:0] weighted_twice;
-
-  localparam logic signed [ACC_W-1:0] NARROW_MAX = ACC_W'(64'sd2147483647);
-  localparam logic signed [ACC_W-1:0] NARROW_MIN = ACC_W'(-64'sd2147483648);
-
-  assign weighted = ACC_W'(offset_d_r) * $signed(ACC_W'({1'b0, energy_r}));
-  assign weighted_twice = ACC_W'(offset_d_r) * weighted;
-
-  function automatic logic signed [31:0] narrow(input logic signed [ACC_W-1:0] value);
-    logic signed [ACC_W-1:0] shifted;
-    logic signed [31:0] result;
-    shifted = value >>> ACC_SHIFT;
-    if (shifted > NARROW_MAX) result = 32'sh7FFF_FFFF;
-    else if (shifted < NARROW_MIN) result = 32'sh8000_0000;
-    else result = shifted[31:0];
-    return result;
-  endfunction
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      tap_index_r <= '0;
-      tap_filter_r <= '0;
-      tap_position_r <= '0;
-      moment_valid_r <= '0;
-      sweep_end_r <= 1'b0;
-      energy_acc_r <= '0;
-      second_acc_r <= '0;
-      cd_num_r <= '0;
-      cd_den_r <= '0;
-    end else begin
-      tap_index_r <= (tap_index_r == TAP_INDEX_W'(TAP_COUNT - 1)) ? '0 : tap_index_r + 1'b1;
-      if (tap_position_r == $clog2(TAPS)'(TAPS - 1)) begin
-        tap_position_r <= '0;
-        tap_filter_r   <= tap_filter_r + 2'd1;
-      end else begin
-        tap_position_r <= tap_position_r + 1'b1;
-      end
-      moment_valid_r <= {moment_valid_r[0], tap_index_r == TAP_INDEX_W'(TAP_COUNT - 1)};
-      sweep_end_r <= moment_valid_r[1];
-
-      if (sweep_end_r) begin
-        cd_num_r <= narrow(second_acc_r);
-        cd_den_r <= 32'(narrow(energy_acc_r));
-        energy_acc_r <= ACC_W'(energy_r);
-        second_acc_r <= weighted_twice;
-      end else begin
-        energy_acc_r <= energy_acc_r + ACC_W'(energy_r);
-        second_acc_r <= second_acc_r + weighted_twice;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    tap_r <= i_taps[tap_filter_r][tap_position_r];
-    filter_r <= tap_filter_r;
-    offset_r <= 5'($signed({1'b0, tap_position_r}) - CENTRE);
-    first_r <= (tap_position_r == '0);
-    energy_r <= (2 * TAP_W + 1)'(tap_r.re * tap_r.re) + (2 * TAP_W + 1)'(tap_r.im * tap_r.im);
-    offset_d_r <= offset_r;
-  end
-
-  // BAND-CENTRE DELAY
-  // Re(S1 * conj(S0)) and |S0|^2 of each filter, S0 the sum of its taps and S1 the sum
-  // weighted by tap offset. S1 of output Y's filters is negated ahead of the multiply,
-  // which keeps the sign out of the accumulate and report cycle.
-  logic signed [TAP_SUM_W-1:0] tap_sum_re_r;
-  logic signed [TAP_SUM_W-1:0] tap_sum_im_r;
-  logic signed [RAMP_SUM_W-1:0] ramp_sum_re_r;
-  logic signed [RAMP_SUM_W-1:0] ramp_sum_im_r;
-  logic signed [RAMP_SUM_W-1:0] ramp_re;
-  logic signed [RAMP_SUM_W-1:0] ramp_im;
-  logic signed [RAMP_SUM_W-1:0] signed_ramp_re;
-  logic signed [RAMP_SUM_W-1:0] signed_ramp_im;
-  logic filter_done_r;
-  logic [1:0] filter_sum_id_r;
-  logic product_valid_r;
-  logic [1:0] product_filter_r;
-  logic signed [DELAY_W-1:0] delay_re_r;
-  logic signed [DELAY_W-1:0] delay_im_r;
-  logic [LEVEL_W-1:0] level_re_r;
-  logic [LEVEL_W-1:0] level_im_r;
-  logic signed [ACC_W-1:0] delay_acc_r;
-  logic signed [ACC_W-1:0] level_acc_r;
-  logic signed [ACC_W-1:0] delay_next;
-  logic signed [ACC_W-1:0] level_next;
-  logic signed [31:0] dgd_num_r;
-  logic [31:0] dgd_den_r;
-
-  assign ramp_re = RAMP_SUM_W'(offset_r) * RAMP_SUM_W'(tap_r.re);
-  assign ramp_im = RAMP_SUM_W'(offset_r) * RAMP_SUM_W'(tap_r.im);
-  assign signed_ramp_re = (filter_sum_id_r inside {2'(FILTER_YX), 2'(FILTER_YY)}) ?
-      -ramp_sum_re_r : ramp_sum_re_r;
-  assign signed_ramp_im = (filter_sum_id_r inside {2'(FILTER_YX), 2'(FILTER_YY)}) ?
-      -ramp_sum_im_r : ramp_sum_im_r;
-
-  always_ff @(posedge i_clk) begin
-    if (first_r) begin
-      tap_sum_re_r  <= TAP_SUM_W'(tap_r.re);
-      tap_sum_im_r  <= TAP_SUM_W'(tap_r.im);
-      ramp_sum_re_r <= ramp_re;
-      ramp_sum_im_r <= ramp_im;
-    end else begin
-      tap_sum_re_r  <= tap_sum_re_r + TAP_SUM_W'(tap_r.re);
-      tap_sum_im_r  <= tap_sum_im_r + TAP_SUM_W'(tap_r.im);
-      ramp_sum_re_r <= ramp_sum_re_r + ramp_re;
-      ramp_sum_im_r <= ramp_sum_im_r + ramp_im;
-    end
-    filter_sum_id_r <= filter_r;
-
-    delay_re_r <= DELAY_W'(signed_ramp_re) * DELAY_W'(tap_sum_re_r);
-    delay_im_r <= DELAY_W'(signed_ramp_im) * DELAY_W'(tap_sum_im_r);
-    level_re_r <= LEVEL_W'(tap_sum_re_r * tap_sum_re_r);
-    level_im_r <= LEVEL_W'(tap_sum_im_r * tap_sum_im_r);
-    product_filter_r <= filter_sum_id_r;
-  end
-
-  assign delay_next = ((product_filter_r == 2'(FILTER_XX)) ? '0 : delay_acc_r) +
-      ACC_W'(delay_re_r) + ACC_W'(delay_im_r);
-  assign level_next = ((product_filter_r == 2'(FILTER_XX)) ? '0 : level_acc_r) +
-      ACC_W'(level_re_r) + ACC_W'(level_im_r);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      last_r <= 1'b0;
-      filter_done_r <= 1'b0;
-      product_valid_r <= 1'b0;
-      delay_acc_r <= '0;
-      level_acc_r <= '0;
-      dgd_num_r <= '0;
-      dgd_den_r <= '0;
-    end else begin
-      last_r <= (tap_position_r == $clog2(TAPS)'(TAPS - 1));
-      filter_done_r <= last_r;
-      product_valid_r <= filter_done_r;
-      if (product_valid_r) begin
-        delay_acc_r <= delay_next;
-        level_acc_r <= level_next;
-        if (product_filter_r == 2'(FILTER_YY)) begin
-          dgd_num_r <= narrow(delay_next);
-          dgd_den_r <= 32'(narrow(level_next));
-        end
-      end
-    end
-  end
+  pdsp_mon_taps #(
+      .TAPS     (TAPS),
+      .ACC_W    (ACC_W),
+      .ACC_SHIFT(ACC_SHIFT)
+  ) u_taps (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_taps   (i_taps),
+      .o_cd_num (cd_num),
+      .o_cd_den (cd_den),
+      .o_dgd_num(dgd_num),
+      .o_dgd_den(dgd_den)
+  );
 
   // COUNTERS
   logic [1:0][15:0] slips_r;
@@ -594,10 +391,10 @@ module pdsp_mon
   // OUTPUTS
   assign o_status.err_power = err_power_r;
   assign o_status.sig_power = sig_power_r;
-  assign o_status.cd_num = cd_num_r;
-  assign o_status.cd_den = cd_den_r;
-  assign o_status.dgd_num = dgd_num_r;
-  assign o_status.dgd_den = dgd_den_r;
+  assign o_status.cd_num = cd_num;
+  assign o_status.cd_den = cd_den;
+  assign o_status.dgd_num = dgd_num;
+  assign o_status.dgd_den = dgd_den;
   assign o_status.slips = slips_r;
   assign o_status.erased = erased_r;
   assign o_status.cap_done = (cap_state_r == CAP_DONE);
@@ -613,10 +410,6 @@ module pdsp_mon
   a_no_read_during_capture :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       ram_en && !cap_write |-> cap_state_r != CAP_RUN);
-
-  a_reports_together :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      product_valid_r && product_filter_r == 2'(FILTER_YY) |-> sweep_end_r);
 
   a_read_lane_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cap_read |-> 32'(read_lane) < LANES);

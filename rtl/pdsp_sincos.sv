@@ -9,29 +9,32 @@ module pdsp_sincos #(
 );
 
   localparam int VALUE_W = OUT_W - 1;
-  localparam int FRAC_W = ANGLE_W - 10;  // angle bits below one table step
+  localparam int TABLE_W = (ANGLE_W < 10) ? ANGLE_W - 2 : 8;  // log2 of table steps per quadrant
+  localparam int FRAC_W = ANGLE_W - 2 - TABLE_W;  // angle bits below one table step
 
   logic [1:0] quadrant;
-  logic [8:0] offset;
+  logic [TABLE_W:0] offset;
   logic [VALUE_W-1:0] near;  // T(i)
   logic [VALUE_W-1:0] far;  // T(256 - i)
   logic [VALUE_W-1:0] cos_part;  // within the quadrant
   logic [VALUE_W-1:0] sin_part;
 
   assign quadrant = i_angle[ANGLE_W-1-:2];
-  assign offset   = {1'b0, i_angle[ANGLE_W-3-:8]};
+  assign offset   = {1'b0, i_angle[ANGLE_W-3-:TABLE_W]};
 
   pdsp_cos_table #(
-      .VALUE_W(VALUE_W)
+      .VALUE_W(VALUE_W),
+      .INDEX_W(TABLE_W + 1)
   ) u_near (
       .i_index(offset),
       .o_value(near)
   );
 
   pdsp_cos_table #(
-      .VALUE_W(VALUE_W)
+      .VALUE_W(VALUE_W),
+      .INDEX_W(TABLE_W + 1)
   ) u_far (
-      .i_index(9'd256 - offset),
+      .i_index((TABLE_W + 1)'(1 << TABLE_W) - offset),
       .o_value(far)
   );
 
@@ -91,6 +94,6 @@ module pdsp_sincos #(
   end
 
   // ASSERTIONS
-  initial assert (ANGLE_W >= 10 && ANGLE_W <= 18 && OUT_W >= 9);
+  initial assert (ANGLE_W >= 5 && ANGLE_W <= 18 && OUT_W >= 9);
 
 endmodule

@@ -7,6 +7,7 @@ rtl/pdsp_unwrap_prefix.sv
 rtl/pdsp_foe_step.sv
 rtl/pdsp_foe_lock.sv
 rtl/pdsp_foe.sv
+rtl/pdsp_cpe_lane.sv
 rtl/pdsp_cpe.sv
 rtl/pdsp_unwrap.sv
 rtl/pdsp_csr.sv

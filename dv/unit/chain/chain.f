@@ -4,6 +4,7 @@
 rtl/pdsp_pkg.sv
 rtl/pdsp_ram_1r1w.sv
 rtl/pdsp_foe.sv
+rtl/pdsp_cpe_lane.sv
 rtl/pdsp_cpe.sv
 rtl/pdsp_unwrap.sv
 rtl/pdsp_frame.sv
