@@ -129,6 +129,8 @@ MODULE_foe_coarse_sum := adder_tree
 MODULE_foe_step_sum := adder_tree
 MODULE_mon_evm_sum := adder_tree
 MODULE_mon_dev_sum := adder_tree
+MODULE_mon_erase_sum := adder_tree
+MODULE_cpe_lanes1 := cpe
 MODULE_tr_ted_sum := adder_tree
 MODULE_foe_cordic := cordic_vec
 MODULE_cdc_spatial_lane_45 := cdc_spatial_lane
@@ -179,6 +181,8 @@ PARAMS_cdc_spatial_lane_45 := LOWER 1 SHIFT 0 W_RE 11585 W_IM -11585
 PARAMS_cpe_lane := HALF 5 COEF_W 8
 PARAMS_mon_evm := AMP_FRAC 4 TERM_W 24
 PARAMS_mon_taps := TAPS 15 ACC_W 48 ACC_SHIFT 16
+PARAMS_mon_erase_sum := N 160 IN_W 2 OUT_W 9 GROUP 8 STAGES 3
+PARAMS_cpe_lanes1 := LANES 1
 
 # Layout runs, smallest first by synthesized size, then those not yet sized. pdsp_eq,
 # pdsp_eq_adapt, pdsp_eq_slice, pdsp_eq_check, pdsp_cdc_bank, the transforms and their
@@ -189,7 +193,7 @@ PNR_MODULES := cdc_cos_table eq_ref_rom eq_err_sum eq_cma cdc_sincos cdc_cmul_co
   eq_tap eq_slice_sum eq_slice_product eq_check_square eq_check_energy eq_check_dc \
   cdc_bank_lane cdc_recentre cdc_coef cdc_carrier cdc_sdf_lane_fft0 cdc_sdf_lane_fft1 cdc_sdf_lane_ifft0 \
   cdc_sdf_lane_ifft1 cdc_spatial_lane_45 cdc_block_window cdc_block_feed cdc_outbuf_round \
-  cdc_outbuf_lane mon_evm cpe_lane mon_taps
+  cdc_outbuf_lane mon_evm cpe_lane mon_taps cpe_lanes1
 
 define flow_run
 	mkdir -p $(FLOW_WORK)/$(1)
@@ -228,9 +232,13 @@ SYNTH_SIZE_unwrap := LANES 8
 SYNTH_SIZE_tr := LANES 8
 SYNTH_SIZE_ingress := LANES 8
 SYNTH_SIZE_unwrap_prefix := LANES 80
+# pdsp_cpe and pdsp_mon hold their per-symbol arithmetic in lane modules with layout runs
+# of their own (cpe_lane, mon_evm), so the units run at 2 lanes.
+SYNTH_SIZE_cpe := LANES 2
+SYNTH_SIZE_mon := LANES 2
 SYNTH_PARTS := eq_slice cdc_spatial_stage tr_gearbox tr_nco tr_farrow tr_ted_sum tr_det \
   ingress_frac ingress_orth foe_cordic foe_delta_sum foe_coarse_sum foe_step_sum mon_evm_sum \
-  mon_dev_sum unwrap_prefix unwrap_dev_sum
+  mon_dev_sum mon_erase_sum unwrap_prefix unwrap_dev_sum
 SYNTH_SIZE_eq_slice := TAPS 15
 SYNTH_SIZE_cdc_spatial_stage := $(PARAMS_cdc_spatial_stage)
 

@@ -3162,8 +3162,9 @@ stages, and the write and read control of pdsp_cdc_outbuf. pdsp_sincos is
 combinational, and alone the SDC's port budgets leave it 992 ps against the
 2,020 ps of the step interpolation of a 16-bit angle. pdsp_cdc_coef now uses
 pdsp_sincos_reg, which holds the angle and output registers that pdsp_cdc_coef had
-around it, so the coefficient latency is unchanged. The 10-bit users (pdsp_cpe,
-pdsp_unwrap and pdsp_mon) read the table without a step and keep pdsp_sincos.
+around it, so the coefficient latency is unchanged. pdsp_unwrap and pdsp_mon read
+the table at a 10-bit angle without a step, and pdsp_cpe reads its 64-entry form at an
+8-bit angle. All three keep pdsp_sincos.
 
 Other notes
 ~~~~~~~~~~~

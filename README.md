@@ -295,7 +295,7 @@ plan's "Results and run notes" gives the runs behind these lines.
 - `.ci/run` on a clean clone of 29bb6b2 with an empty HOME took about 41 minutes on eight cores with `JOBS=4` from a cold compiler cache, with a target run beside it (`make test` 1,985 s, lint and elab 715 s and formal 317 s beside it, mutants 337 s after the unit builds), over the aim of 30. The unit testbench of pdsp_tr is built last and alone takes about 550 s, which holds back the mutants.
 - `make elab` reads the whole builds at 4 lanes and 64 points only, pdsp_cpe (5.7 GB) is left out of `ELAB_UNITS`, and pdsp_eq and pdsp_cdc are not read alone at full size, all for memory.
 - The egress order proof is bounded, the per-superframe count is checked in simulation only, the frame lock proof leaves moves out, and the acq proof holds its limits below 16.
-- Mutant rows 24 and 31 are waived, because their extra loop iteration writes past a per-lane array and the elaborated netlists are identical.
+- Mutant row 24 is waived, because its extra loop iteration writes past a per-lane array and the elaborated netlists are identical.
 - `make gatesim` checks only the pdsp_csr and pdsp_egress netlists, outside CI, because the top does not synthesize here at its smallest size.
 - `make pnr` does not pass, because `eq_tap` was killed for memory in detailed routing, `cdc_coef` has no run, pdsp_cdc_carrier (114,966 cells) is past 40,000 cells with most of its logic its own, and the parents' own logic has no run, because the flow here cannot lay out a parent around its children without macros of their layouts. The equalizer's step per beat and its move level sit in that own logic of pdsp_eq_adapt, so no layout run covers them, and no module with a layout run changed with them. The new 18-bit add and compare of the move level is not timed.
 - The full-size design has no synthesis figure, because pdsp_eq and pdsp_cdc at full size do not finish synthesis in 23 GB.

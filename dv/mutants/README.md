@@ -41,7 +41,7 @@ sets it as for `make test COVERAGE=1`, because a row then shares its objects wit
 that build. Where ccache is installed, a row's build takes the objects of the unchanged
 testbench that `make test` compiled before it, so only the generated files that the
 change alters are compiled again. Row 21's build took 8 CPU seconds against 75 for
-the unchanged testbench, while row 31, whose loop bound changes the unrolled code,
+the unchanged testbench, while row 31, whose loop bound changed the unrolled code,
 took 95.
 
 | id | outcome as last run | note |
@@ -60,7 +60,7 @@ took 95.
 | 24 | waived | see the row |
 | 26 | removed | its line left when frame's step erasure became hold decisions, replaced by row 35 |
 | 27 | killed | by the cycle watchdog of `frame_slips`, on the reset of frame's output registers where it was drawn. Its recorded line had fallen behind the code, and the nearest copy of its text was the reset of the realignment reach, a different statement, so runs before its line was set again may have mutated that one |
-| 31 | waived | drawn to replace 22. Like row 24 its extra loop iteration writes past the per-lane array, and the elaborated netlists are identical (see the row) |
+| 31 | removed | drawn to replace 22 and waived like row 24. Its loop over the lanes of pdsp_cpe's weighted sum became the generate loop of pdsp_cpe_lane, where the same fault does not build, because slang rejects the out-of-range port connection |
 | 32 | killed | by `acq_sequence`, drawn with rows 33 to 35 to bring the table back to 30 rows, and committed before it ran |
 | 33 | killed | by `tr_reset` |
 | 34 | killed | by `eq_adapt` |
