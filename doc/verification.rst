@@ -3166,6 +3166,16 @@ around it, so the coefficient latency is unchanged. pdsp_unwrap and pdsp_mon rea
 the table at a 10-bit angle without a step, and pdsp_cpe reads its 64-entry form at an
 8-bit angle. All three keep pdsp_sincos.
 
+pdsp_cpe and pdsp_mon hold their per-symbol arithmetic in pdsp_cpe_lane (one
+polarization of one lane) and pdsp_mon_evm (one symbol), and the tap moments of
+pdsp_mon sit in pdsp_mon_taps. Each has a layout run at its shipped parameters
+(``cpe_lane``, ``mon_evm``, ``mon_taps``). pdsp_cpe is also laid out whole at one
+lane (``cpe_lanes1``, 27,377 cells after synthesis), which takes in its window and
+beat registers and the tap compensation. The own logic of pdsp_mon (EVM window and
+amplitude loop, counters, capture control and the capture word and read selects) has
+no layout run. At one lane pdsp_mon still holds pdsp_mon_taps and two pdsp_mon_evm,
+about 33,000 cells by their synthesized sizes, and 32 capture RAM macros.
+
 Other notes
 ~~~~~~~~~~~
 
