@@ -138,6 +138,8 @@ MODULE_foe_coarse_sum := adder_tree
 MODULE_foe_step_sum := adder_tree
 MODULE_mon_evm_sum := adder_tree
 MODULE_mon_dev_sum := adder_tree
+MODULE_mon_erase_sum := adder_tree
+MODULE_cpe_lanes1 := cpe
 MODULE_tr_ted_sum := adder_tree
 MODULE_cdc_carrier_sum := adder_tree
 MODULE_foe_cordic := cordic_vec
@@ -205,6 +207,11 @@ PARAMS_cdc_sdf_lane_ifft0 := DELAY 1 DIT 1 INVERSE 1 SHIFT 0
 PARAMS_cdc_sdf_lane_ifft1 := DELAY 2 DIT 1 INVERSE 1 SHIFT 1
 PARAMS_cdc_spatial_stage := PAR 256 STAGE 0 SHIFT 0 INVERSE 0
 PARAMS_cdc_spatial_lane_45 := LOWER 1 SHIFT 0 W_RE 11585 W_IM -11585
+PARAMS_cpe_lane := HALF 5 COEF_W 8
+PARAMS_mon_evm := AMP_FRAC 4 TERM_W 24
+PARAMS_mon_taps := TAPS 15 ACC_W 48 ACC_SHIFT 16
+PARAMS_mon_erase_sum := N 160 IN_W 2 OUT_W 9 GROUP 8 STAGES 3
+PARAMS_cpe_lanes1 := LANES 1
 
 # Layout runs. pdsp_eq, pdsp_eq_adapt, pdsp_eq_slice, pdsp_eq_check, pdsp_cdc_bank, the
 # transforms and their stages, pdsp_cdc_block and pdsp_cdc_outbuf are taken through their
