@@ -157,6 +157,7 @@ PARAMS_cdc_cmul_coef := B_W 12 SHIFT 11
 PARAMS_cdc_sincos := ANGLE_W 16 OUT_W 14
 PARAMS_cdc_cos_table := VALUE_W 13
 PARAMS_cdc_coef := PAR 256 POINTS 1024
+PARAMS_cdc_coef_control := PAR 256 POINTS 1024
 PARAMS_cdc_carrier := LANES 80 POINTS 1024
 PARAMS_cdc_recentre := POINTS 1024
 PARAMS_cdc_bank_lane := PAR 256 SLOTS 4 WRITERS 8
@@ -184,7 +185,7 @@ PARAMS_cdc_spatial_lane_45 := LOWER 1 SHIFT 0 W_RE 11585 W_IM -11585
 # run stands for every lane with a full multiply (twiddle at 45 degrees).
 PNR_MODULES := cdc_cos_table eq_ref_rom eq_err_sum eq_cma cdc_sincos cdc_cmul_coef cdc_cmul \
   eq_tap eq_slice_sum eq_slice_product eq_check_square eq_check_energy eq_check_dc \
-  cdc_bank_lane cdc_recentre cdc_coef cdc_carrier cdc_sdf_lane_fft0 cdc_sdf_lane_fft1 cdc_sdf_lane_ifft0 \
+  cdc_bank_lane cdc_recentre cdc_coef_writer cdc_coef_control cdc_carrier cdc_sdf_lane_fft0 cdc_sdf_lane_fft1 cdc_sdf_lane_ifft0 \
   cdc_sdf_lane_ifft1 cdc_spatial_lane_45 cdc_block_window cdc_block_feed cdc_outbuf_round \
   cdc_outbuf_lane
 

@@ -16,6 +16,8 @@ rtl/pdsp_cdc_spatial_stage.sv
 rtl/pdsp_cdc_spatial.sv
 rtl/pdsp_cdc_fft.sv
 rtl/pdsp_cdc_ifft.sv
+rtl/pdsp_cdc_coef_control.sv
+rtl/pdsp_cdc_coef_writer.sv
 rtl/pdsp_cdc_coef.sv
 rtl/pdsp_cdc_carrier.sv
 rtl/pdsp_cdc_recentre.sv

@@ -12,6 +12,7 @@ package pdsp_cdc_pkg;
   localparam int PHASE_W = 32;  // recursion phase, 2^-32 turn
   localparam int ANGLE_IN_W = 16;  // phase bits taken by the sin/cos stage
   localparam int DELAY_W = 40;  // group delay measure |KD|*|k|
+  localparam int GROUP_W = DELAY_W + 1;  // the same measure signed, |KD|*(k-k0)
   localparam int COEF_LANES = 4;  // recursion lanes per direction
   localparam int TAPER_STEPS = 16;
 

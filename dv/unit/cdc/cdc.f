@@ -11,6 +11,8 @@ rtl/pdsp_cdc_ifft.sv
 rtl/pdsp_cos_table.sv
 rtl/pdsp_sincos.sv
 rtl/pdsp_sincos_reg.sv
+rtl/pdsp_cdc_coef_control.sv
+rtl/pdsp_cdc_coef_writer.sv
 rtl/pdsp_cdc_coef.sv
 rtl/pdsp_cdc_carrier.sv
 rtl/pdsp_cdc_recentre.sv
