@@ -572,10 +572,20 @@ lanes and 64 points and was stopped in the mapping of the top module, which
 alone held 110,661 gates.
 
 The coefficient generator has no sine and cosine of its own. Each of its
-eight lanes holds a pdsp_sincos at 16 and 14 bits, which is two 257-entry
-tables, two small multipliers for the step, and a 14 by 13 bit multiplier
-per part for the taper. The sine stage sits between its angle and output
-registers in pdsp_sincos_reg, so that it can be laid out on its own.
+eight lanes is a pdsp_cdc_coef_writer, which holds the lane's recursion and
+taper, a pdsp_sincos at 16 and 14 bits (two 257-entry tables and two small
+multipliers for the step), and a 14 by 13 bit multiplier per part for the
+taper, whose largest amplitude of 4,094 fits 12 bits. The sine stage sits
+between its angle and output registers in pdsp_sincos_reg, so that it can be
+laid out on its own.
+
+Everything else sits in pdsp_cdc_coef_control: the bank control, the
+products with ``K``, the carrier terms, the write addresses and the start
+values and steps of all eight lanes. The writers are therefore one module
+with no parameter, and a single layout run covers all of them.
+pdsp_cdc_coef itself only connects the two, so it holds no logic beyond
+its children. The start values are not registered, because ``L'`` is ready
+only in the clock in which the writers load them.
 
 Verification
 ------------
