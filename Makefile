@@ -180,9 +180,10 @@ PARAMS_cdc_spatial_lane_45 := LOWER 1 SHIFT 0 W_RE 11585 W_IM -11585
 
 # Layout runs, smallest first by synthesized size, then those not yet sized. pdsp_eq,
 # pdsp_eq_adapt, pdsp_eq_slice, pdsp_eq_check, pdsp_cdc_bank, the transforms and their
-# stages, pdsp_cdc_block and pdsp_cdc_outbuf are taken through their children, so they
-# have no run of their own. A lane-network lane takes its twiddle as a constant, and its
-# run stands for every lane with a full multiply (twiddle at 45 degrees).
+# stages, pdsp_cdc_block, pdsp_cdc_outbuf and pdsp_cdc_coef are taken through their
+# children, so they have no run of their own. pdsp_cdc_coef holds no logic of its own, and
+# its eight writers are one module. A lane-network lane takes its twiddle as a constant,
+# and its run stands for every lane with a full multiply (twiddle at 45 degrees).
 PNR_MODULES := cdc_cos_table eq_ref_rom eq_err_sum eq_cma cdc_sincos cdc_cmul_coef cdc_cmul \
   eq_tap eq_slice_sum eq_slice_product eq_check_square eq_check_energy eq_check_dc \
   cdc_bank_lane cdc_recentre cdc_coef_writer cdc_coef_control cdc_carrier cdc_sdf_lane_fft0 cdc_sdf_lane_fft1 cdc_sdf_lane_ifft0 \
