@@ -184,6 +184,7 @@ PARAMS_cdc_cmul_coef := B_W 12 SHIFT 11
 PARAMS_cdc_sincos := ANGLE_W 16 OUT_W 14
 PARAMS_cdc_cos_table := VALUE_W 13
 PARAMS_cdc_coef := PAR 256 POINTS 1024
+PARAMS_cdc_coef_control := PAR 256 POINTS 1024
 PARAMS_cdc_carrier := LANES 80 POINTS 1024
 # pdsp_cdc_carrier holds 32 lag products of about 3,500 cells each, so it goes through
 # its children, one product, the sum of a component and the measurement.
