@@ -214,16 +214,36 @@ PARAMS_mon_taps := TAPS 15 ACC_W 48 ACC_SHIFT 16
 PARAMS_mon_erase_sum := N 160 IN_W 2 OUT_W 9 GROUP 8 STAGES 3
 PARAMS_cpe_lanes1 := LANES 1
 
-# Layout runs. pdsp_eq, pdsp_eq_adapt, pdsp_eq_slice, pdsp_eq_check, pdsp_cdc_bank, the
-# transforms and their stages, pdsp_cdc_block and pdsp_cdc_outbuf are taken through their
-# children, so they have no run of their own. A lane-network lane takes its twiddle as a
-# constant, and its run stands for every lane with a full multiply (twiddle at 45 degrees).
-PNR_LARGE := eq_check_energy eq_tap cdc_coef cdc_carrier
-PNR_SMALL := cdc_cos_table eq_ref_rom eq_err_sum eq_cma cdc_sincos cdc_cmul_coef cdc_cmul \
-  eq_slice_sum eq_slice_product eq_check_square eq_check_dc cdc_bank_lane cdc_recentre \
-  cdc_sdf_lane_fft0 cdc_sdf_lane_fft1 cdc_sdf_lane_ifft0 cdc_sdf_lane_ifft1 \
-  cdc_spatial_lane_45 cdc_block_window cdc_block_feed cdc_outbuf_round cdc_outbuf_lane
-PNR_MODULES := $(PNR_LARGE) $(PNR_SMALL)
+# Layout runs, by unit. A unit past 40,000 cells at its shipped size is laid out through
+# its children (pdsp_eq, pdsp_cdc, pdsp_tr, pdsp_ingress, pdsp_cpe, pdsp_mon, pdsp_frame)
+# or whole at a reduced lane count (pdsp_foe, pdsp_unwrap, pdsp_egress), and a child that
+# is still past about 30,000 cells runs at the largest size below that. Every module of a
+# repeated set is one run: a lane-network lane takes its twiddle as a constant, and its
+# run stands for every lane with a full multiply (twiddle at 45 degrees).
+PNR_EQ := eq_tap eq_check_energy eq_ref_rom eq_err_sum eq_cma eq_slice_sum eq_slice_product \
+  eq_check_square eq_check_dc eq_update_lane eq_block eq_balance eq_rules
+PNR_CDC := cdc_cos_table cdc_sincos cdc_cmul_coef cdc_cmul cdc_bank_lane cdc_recentre \
+  cdc_coef_writer cdc_coef_control cdc_carrier_product cdc_carrier_sum cdc_carrier_bin \
+  cdc_sdf_lane_fft0 cdc_sdf_lane_fft1 cdc_sdf_lane_ifft0 cdc_sdf_lane_ifft1 cdc_spatial_lane_45 \
+  cdc_block_window cdc_block_feed cdc_outbuf_round cdc_outbuf_lane
+PNR_TR := tr_farrow tr_cordic tr_gearbox tr_nco tr_det_angle tr_det_norm tr_ted_element \
+  tr_ted_sum tr_ted_1 tr_loop tr_select_8
+PNR_INGRESS := ingress_frac ingress_orth ingress_lane_1 ingress_loops_2
+PNR_CPE := cpe_lane cpe_lanes1
+PNR_MON := mon_evm mon_taps
+PNR_FRAME := frame_lock frame_corr_lanes4 frame_slip_lanes32 frame_align_lanes2 \
+  frame_out_lanes16 frame_delay
+PNR_FOE := foe_lanes2 foe_step_sum foe_coarse_sum foe_delta_sum
+PNR_UNWRAP := unwrap_lanes2 unwrap_prefix unwrap_dev_sum
+PNR_OTHER := egress_lanes16 acq csr
+PNR_MODULES := $(PNR_EQ) $(PNR_CDC) $(PNR_TR) $(PNR_INGRESS) $(PNR_CPE) $(PNR_MON) \
+  $(PNR_FRAME) $(PNR_FOE) $(PNR_UNWRAP) $(PNR_OTHER)
+# Runs of more than 15,000 cells
+PNR_LARGE := eq_tap eq_check_energy eq_rules tr_gearbox tr_nco tr_det_angle tr_ted_1 \
+  ingress_lane_1 ingress_loops_2 cpe_lanes1 mon_taps frame_corr_lanes4 frame_slip_lanes32 \
+  frame_align_lanes2 frame_out_lanes16 foe_lanes2 unwrap_lanes2 unwrap_dev_sum egress_lanes16 \
+  tr_select_8
+PNR_SMALL := $(filter-out $(PNR_LARGE),$(PNR_MODULES))
 
 # The flow's own make takes one step at a time and stops at its first failure, whatever
 # jobs and -k the calling make was given, because its steps are not safe side by side.
@@ -259,8 +279,6 @@ PARAMS_frame_out_lanes16 := LANES 16
 # (2,906 bits, 46 macros) the layout stopped in clock tree synthesis, with the write data
 # from its port 322 ps late at the far macros and the timing repair out of buffers.
 PARAMS_frame_delay := WIDTH 730 DEPTH 55
-PNR_MODULES += frame_lock frame_corr_lanes4 frame_slip_lanes32 frame_align_lanes2 \
-  frame_out_lanes16 frame_delay
 
 # The 3,881 pins of the tap energy sum do not fit the die perimeter at the default
 # utilization of 40% (3,660 places), so its core is made larger.
@@ -300,9 +318,15 @@ SYNTH_SIZE_unwrap_prefix := LANES 80
 SYNTH_SIZE_frame := LANES 2
 SYNTH_SIZE_frame_slip := LANES 80 RECORDS 128
 SYNTH_SIZE_frame_lock := LANES 80
-SYNTH_PARTS := eq_slice cdc_spatial_stage tr_gearbox tr_nco tr_farrow tr_ted_sum tr_det \
-  ingress_frac ingress_orth foe_cordic foe_delta_sum foe_coarse_sum foe_step_sum mon_evm_sum \
-  mon_dev_sum unwrap_prefix unwrap_dev_sum frame_slip frame_lock
+# pdsp_cpe and pdsp_mon hold their per-symbol arithmetic in lane modules, so the units
+# run at 2 lanes. pdsp_foe holds two CORDICs of about 4,000 cells per lane and runs at 8.
+SYNTH_SIZE_cpe := LANES 2
+SYNTH_SIZE_mon := LANES 2
+SYNTH_SIZE_foe := LANES 8
+SYNTH_PARTS := eq_slice cdc_spatial_stage tr_gearbox tr_nco tr_select tr_loop tr_farrow tr_ted_sum \
+  tr_ted_element tr_det ingress_frac ingress_orth ingress_loops foe_cordic foe_delta_sum \
+  foe_coarse_sum foe_step_sum mon_evm_sum mon_dev_sum mon_erase_sum unwrap_prefix \
+  unwrap_dev_sum frame_slip frame_lock
 SYNTH_SIZE_eq_slice := TAPS 15
 SYNTH_SIZE_cdc_spatial_stage := $(PARAMS_cdc_spatial_stage)
 
