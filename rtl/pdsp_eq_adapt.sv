@@ -333,15 +333,15 @@ module pdsp_eq_adapt
   logic last6_r;
   logic [3:0] shift6_r;
   tag_t tag6_r;
-  logic [5:0] step_cma_r;
-  logic [5:0] step_dd_r;
-  logic [5:0] step_shift;
+  logic [4:0] step_cma_r;
+  logic [4:0] step_dd_r;
+  logic [4:0] step_shift;
   logic [EACC_W-1:0] err_mean;
   logic [EACC_W-1:0] mod_mean;
 
   // G sums the block, so a shift that leaves out block_shift keeps the step per beat fixed.
-  function automatic logic [5:0] step_of(input logic [4:0] mu);
-    return (mu > 5'd7) ? 6'(mu - 5'd7) : 6'd0;
+  function automatic logic [4:0] step_of(input logic [4:0] mu);
+    return (mu > 5'd7) ? mu - 5'd7 : 5'd0;
   endfunction
 
   // Both steps are registered a clock ahead, so that the configuration port and the mode

@@ -20,7 +20,7 @@ module pdsp_eq_tap
     input logic i_acc_first,
 
     // step, one clock later
-    input logic [5:0] i_shift,
+    input logic [4:0] i_shift,
 
     // write, one clock later
     input  logic                  i_write,
@@ -33,22 +33,23 @@ module pdsp_eq_tap
 );
 
   localparam int PROD_W = ERR_W + SAMPLE_W;
-  localparam int TERMS = 2 * UPDATE_LANES;
+  localparam int PAIR_W = PROD_W + 1;
   localparam int GRAD_W = PROD_W + 4;
-  localparam int ACC_W = GRAD_W + 15;
+  localparam int BLOCK_LOG = 4;  // a block is at most 16 beats
+  localparam int ACC_W = GRAD_W + BLOCK_LOG;
   localparam int W_MAX = (1 << (W_W - 1)) - 1;
   localparam logic signed [W_W-1:0] W_ONE = W_W'(1 << (W_W - 2));
 
   // PRODUCTS WITH THE CONJUGATE SAMPLE
-  logic [TERMS-1:0][PROD_W-1:0] terms_re_r;
-  logic [TERMS-1:0][PROD_W-1:0] terms_im_r;
+  // Both products of a component are summed in one expression, so that synthesis
+  // compresses their partial products together and keeps a single carry adder.
+  logic [UPDATE_LANES-1:0][PAIR_W-1:0] pairs_re_r;
+  logic [UPDATE_LANES-1:0][PAIR_W-1:0] pairs_im_r;
 
   for (genvar u = 0; u < UPDATE_LANES; u++) begin : g_lane
     always_ff @(posedge i_clk) begin
-      terms_re_r[2*u]   <= PROD_W'(i_err_re[u] * i_sample[u].re);
-      terms_re_r[2*u+1] <= PROD_W'(i_err_im[u] * i_sample[u].im);
-      terms_im_r[2*u]   <= PROD_W'(i_err_im[u] * i_sample[u].re);
-      terms_im_r[2*u+1] <= -PROD_W'(i_err_re[u] * i_sample[u].im);
+      pairs_re_r[u] <= PAIR_W'(i_err_re[u] * i_sample[u].re) + PAIR_W'(i_err_im[u] * i_sample[u].im);
+      pairs_im_r[u] <= PAIR_W'(i_err_im[u] * i_sample[u].re) - PAIR_W'(i_err_re[u] * i_sample[u].im);
     end
   end
 
@@ -57,26 +58,26 @@ module pdsp_eq_tap
   logic signed [GRAD_W-1:0] grad_im;
 
   pdsp_adder_tree #(
-      .N     (TERMS),
-      .IN_W  (PROD_W),
+      .N     (UPDATE_LANES),
+      .IN_W  (PAIR_W),
       .OUT_W (GRAD_W),
       .GROUP (4),
       .STAGES(2)
   ) u_sum_re (
       .i_clk  (i_clk),
-      .i_terms(terms_re_r),
+      .i_terms(pairs_re_r),
       .o_sum  (grad_re)
   );
 
   pdsp_adder_tree #(
-      .N     (TERMS),
-      .IN_W  (PROD_W),
+      .N     (UPDATE_LANES),
+      .IN_W  (PAIR_W),
       .OUT_W (GRAD_W),
       .GROUP (4),
       .STAGES(2)
   ) u_sum_im (
       .i_clk  (i_clk),
-      .i_terms(terms_im_r),
+      .i_terms(pairs_im_r),
       .o_sum  (grad_im)
   );
 
@@ -92,14 +93,17 @@ module pdsp_eq_tap
   end
 
   // STEP
+  // Rounding adds the last bit shifted out to the floor, which equals adding half of
+  // the last kept bit before the shift and needs one shifter only.
   function automatic logic signed [W_W-1:0] step(input logic signed [ACC_W-1:0] acc,
-                                                 input logic [5:0] shift);
-    logic signed [ACC_W:0] rounded;
-    logic signed [W_W-1:0] result;
-    rounded = (shift == 6'd0) ? (ACC_W + 1)'(acc) :
-        ((ACC_W + 1)'(acc) + ((ACC_W + 1)'(1) <<< (shift - 6'd1))) >>> shift;
-    if (rounded > (ACC_W + 1)'(W_MAX)) result = W_W'(W_MAX);
-    else if (rounded < -(ACC_W + 1)'(W_MAX) - 1) result = W_W'(-W_MAX - 1);
+                                                 input logic [4:0] shift);
+    logic signed [  ACC_W:0] shifted;
+    logic signed [ACC_W-1:0] rounded;
+    logic signed [  W_W-1:0] result;
+    shifted = $signed({acc, 1'b0}) >>> shift;
+    rounded = shifted[ACC_W:1] + ACC_W'(shifted[0]);
+    if (rounded > ACC_W'(W_MAX)) result = W_W'(W_MAX);
+    else if (rounded < -ACC_W'(W_MAX) - 1) result = W_W'(-W_MAX - 1);
     else result = W_W'(rounded);
     return result;
   endfunction

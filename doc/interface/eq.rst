@@ -155,7 +155,7 @@ once, in beat order. For the update lane with output symbol ``k`` and errors
 
 summed exactly over the U update lanes of the beat. A block is ``2^b``
 consecutive gradient beats, with ``b = min(block_shift, 4)`` latched at the start
-of the block. The block sum ``G`` of every tap is exact (42 bits). The block's error
+of the block. The block sum ``G`` of every tap is exact (31 bits). The block's error
 power is
 
    err_power = sat\ :sub:`16`\ ( Σ \|e\|² >> (b + ⌈log2 U⌉ + 1) )
@@ -438,8 +438,8 @@ Stores and size
      - 2,880 bits
      - flip-flops
    * - block sums
-     - 4·N × 2 × 42 bits
-     - 5,040 bits
+     - 4·N × 2 × 31 bits
+     - 3,720 bits
      - flip-flops
 
 The history holds the last N−1 samples of each polarization, because the
