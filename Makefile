@@ -138,6 +138,10 @@ module_of = $(or $(MODULE_$(1)),$(1))
 
 # Parameters of each module as the shipped build instantiates it
 PARAMS_eq_check := TAPS 15
+PARAMS_eq_update_lane := TAPS 15
+PARAMS_eq_block := UPDATE_LANES 8
+PARAMS_eq_balance := TAPS 15
+PARAMS_eq_rules := TAPS 15
 PARAMS_eq_slice := TAPS 15
 PARAMS_eq_slice_sum := N 60 IN_W 26 OUT_W 32 GROUP 4 STAGES 3
 PARAMS_eq_check_energy := N 120 IN_W 32 OUT_W 40 GROUP 4 STAGES 4
@@ -184,6 +188,7 @@ PARAMS_cdc_spatial_lane_45 := LOWER 1 SHIFT 0 W_RE 11585 W_IM -11585
 # run stands for every lane with a full multiply (twiddle at 45 degrees).
 PNR_MODULES := cdc_cos_table eq_ref_rom eq_err_sum eq_cma cdc_sincos cdc_cmul_coef cdc_cmul \
   eq_tap eq_slice_sum eq_slice_product eq_check_square eq_check_energy eq_check_dc \
+  eq_update_lane eq_block eq_balance eq_rules \
   cdc_bank_lane cdc_recentre cdc_coef cdc_carrier cdc_sdf_lane_fft0 cdc_sdf_lane_fft1 cdc_sdf_lane_ifft0 \
   cdc_sdf_lane_ifft1 cdc_spatial_lane_45 cdc_block_window cdc_block_feed cdc_outbuf_round \
   cdc_outbuf_lane

@@ -8,7 +8,8 @@ module pdsp_eq_cma
     input  eq_sample_t              i_y,
     input  logic        [     15:0] i_radius,
     output logic signed [ERR_W-1:0] o_err_re,  // three clocks after i_y
-    output logic signed [ERR_W-1:0] o_err_im
+    output logic signed [ERR_W-1:0] o_err_im,
+    output eq_sample_t              o_y        // i_y delayed to match the errors
 );
 
   localparam int SQ_W = 2 * EQ_W;
@@ -52,6 +53,7 @@ module pdsp_eq_cma
   always_ff @(posedge i_clk) begin
     prod_re_r <= PROD_W'(y2_r.re * p_r);
     prod_im_r <= PROD_W'(y2_r.im * p_r);
+    o_y <= y2_r;
   end
 
   function automatic logic signed [ERR_W-1:0] scale(input logic signed [PROD_W-1:0] prod);

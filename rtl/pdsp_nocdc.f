@@ -20,6 +20,10 @@ rtl/pdsp_eq_cma.sv
 rtl/pdsp_eq_tap.sv
 rtl/pdsp_eq_check_square.sv
 rtl/pdsp_eq_check.sv
+rtl/pdsp_eq_update_lane.sv
+rtl/pdsp_eq_block.sv
+rtl/pdsp_eq_balance.sv
+rtl/pdsp_eq_rules.sv
 rtl/pdsp_eq_adapt.sv
 rtl/pdsp_eq.sv
 rtl/pdsp_cordic_vec.sv

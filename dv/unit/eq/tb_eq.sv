@@ -500,7 +500,7 @@ module tb_eq;
     // STATUS AND TAPS
     changed = taps != taps_last;
     if (move_seen) check_move();
-    move_seen = dut.u_adapt.move;
+    move_seen = dut.u_adapt.u_rules.move;
     taps_history[3] = taps_history[2];
     taps_history[2] = taps_history[1];
     taps_history[1] = taps_history[0];
@@ -510,8 +510,8 @@ module tb_eq;
     log_diverged.push_back(status.diverged);
     log_singular.push_back(status.singular);
     // A tap move has no status pulse, so the rule's own signal is read.
-    log_move.push_back(dut.u_adapt.move);
-    if (dut.u_adapt.move) move_pulses.push_back(cycle);
+    log_move.push_back(dut.u_adapt.u_rules.move);
+    if (dut.u_adapt.u_rules.move) move_pulses.push_back(cycle);
     if (dut.u_adapt.check_valid && int'(dut.u_adapt.err_power) > RECOVER_POWER)
       high_cycles.push_back(cycle);
     if (status.diverged) begin

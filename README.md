@@ -129,7 +129,7 @@ violation and no negative setup or hold slack at the slow (WC) or fast (BC) corn
 | --- | --- | --- | --- | --- | --- |
 | `make pnr-eq_tap` | pdsp_eq_tap, 8 update lanes, tap reset 0 | 35,495 | 4,343 | WC setup +282.5 ps, hold +3.2 ps after global routing | killed twice in detailed routing when the machine ran out of memory |
 | `make pnr-eq_ref_rom` | pdsp_eq_ref_rom | 714 | 72 | setup +169.6 ps WC and +608.2 ps BC, hold +341.3 ps WC and +270.1 ps BC | passed |
-| `make pnr-eq_err_sum` | pdsp_adder_tree, the error power sum of pdsp_eq_adapt (16 terms, 27 to 31 bits) | 2,222 | 318 | setup +984.3 ps WC and +1,409.3 ps BC, hold +7.8 ps WC and +23.1 ps BC | passed |
+| `make pnr-eq_err_sum` | pdsp_adder_tree, an error power sum of pdsp_eq_block (16 terms, 27 to 31 bits) | 2,222 | 318 | setup +984.3 ps WC and +1,409.3 ps BC, hold +7.8 ps WC and +23.1 ps BC | passed |
 | `make pnr-eq_cma` | pdsp_eq_cma | 4,610 | 554 | setup +613.6 ps WC and +1,252.6 ps BC, hold +32.5 ps WC and +19.1 ps BC | passed at the second attempt, with the hold margin |
 | `make pnr-cdc_cmul_coef` | pdsp_cdc_cmul, 12-bit coefficient, shift 11 (bin product) | 5,726 | 691 | setup +567.2 ps WC and +1,217.6 ps BC, hold +51.6 ps WC and +9.2 ps BC | passed |
 | `make pnr-cdc_cmul` | pdsp_cdc_cmul, 16-bit twiddle, shift 14 | 7,844 | 947 | setup +374.0 ps WC and +1,131.7 ps BC, hold +54.4 ps WC and +23.5 ps BC | passed |
@@ -158,7 +158,7 @@ These modules go through as their children and have no run of their own:
 
 | module | children with a run |
 | --- | --- |
-| pdsp_eq, pdsp_eq_adapt (60 taps) | pdsp_eq_slice's and pdsp_eq_check's children, `eq_tap`, `eq_cma`, `eq_ref_rom`, `eq_err_sum` |
+| pdsp_eq, pdsp_eq_adapt (60 taps) | pdsp_eq_slice's and pdsp_eq_check's children, `eq_tap`, `eq_cma`, `eq_update_lane` (with two `eq_ref_rom`), `eq_block` (with two `eq_err_sum`), `eq_balance`, `eq_rules` |
 | pdsp_eq_slice (one output lane) | 60 × `eq_slice_product` (4 products of one tap), 4 × `eq_slice_sum` |
 | pdsp_eq_check | 60 × `eq_check_square`, `eq_check_energy` (120 squares), 8 × `eq_check_dc` |
 | pdsp_cdc_fft, pdsp_cdc_ifft and their stages | 256 × `cdc_sdf_lane_*` per delay feedback stage, 256 lane-network lanes per stage (`cdc_spatial_lane_45`), `cdc_cmul` |
@@ -167,6 +167,7 @@ These modules go through as their children and have no run of their own:
 | pdsp_cdc_outbuf | 256 × `cdc_outbuf_round`, 160 × `cdc_outbuf_lane` |
 
 - What a parent holds beyond its children (rounding, determinant and threshold logic, stage and buffer control) is not laid out.
+- pdsp_eq_adapt holds only its RAM macros, the 37 flip-flops of the valid, tag and radius in front of its output store, and wiring beyond its children.
 - `cdc_spatial_lane_45` has a full multiply and stands for the 256 lanes of a stage, whose twiddle constants differ.
 - pdsp_cdc_coef uses the registered pdsp_sincos_reg, because the combinational pdsp_sincos misses by 1,029 ps alone at a 16-bit angle.
 
@@ -183,7 +184,7 @@ its size. A row that names an earlier tree or change ran on an earlier version o
 | pdsp_eq_tap | 8 update lanes | 35,495 | 4,343 | +358 ps | `make synth-eq_tap` (first step of `make pnr-eq_tap`) |
 | pdsp_eq_cma | full | 4,610 | 554 | +701 ps | `make synth-eq_cma` (first step of `make pnr-eq_cma`) |
 | pdsp_eq_ref_rom | full | 714 | 72 | +411 ps | `make synth-eq_ref_rom` |
-| pdsp_adder_tree (error power sum of pdsp_eq_adapt) | 16 terms | 2,222 | 318 | +943 ps | `make synth-eq_err_sum` |
+| pdsp_adder_tree (error power sum of pdsp_eq_block) | 16 terms | 2,222 | 318 | +943 ps | `make synth-eq_err_sum` |
 | pdsp_eq_slice_product | one tap | 4,267 | 520 | +732 ps | `make synth-eq_slice_product` |
 | pdsp_eq_check_square | one tap | 3,674 | 430 | +664 ps | `make synth-eq_check_square` |
 | pdsp_adder_tree (tap energy of pdsp_eq_check) | 120 terms | 21,657 | 3,054 | +414 ps | `make synth-eq_check_energy` |
@@ -250,7 +251,6 @@ plan's "Results and run notes" gives the runs behind these lines.
 - The eight oscillator steps of 2 and 3.5 GHz at ±20,000 ps/nm (known) are back within the 328,704 symbols that the sequencer section states (after 297,808 symbols, or 166,736 for `top_lo_step_m3500_cdp` and `_p3500_cdm`). Six leave no wrong run and fail only because that outage erases 51% of the five superframes that the test scores, above the scoreboard's 50% bound, and the other two stop before their scoring because the run ends before a superframe after the stated time is scored, so the tests are too short to check the erasure after the recovery time.
 - `eq_move_fraction` (known) moves the taps within 64 clocks of a jump that is not a whole number of samples, but makes six moves where the model makes two, so its trials run on for about 230 clocks and it ends 5.1 and 1.1 dB below the model. The trial cycle has no limit for such a jump.
 - `eq_block_clean` (known) ends 0.4 dB below the model on a clean channel at the block lengths of the sweep, with no wrong decision. Not traced.
-- The block sum and count of pdsp_eq_adapt are still sized for 2^15 beats, although a block now ends at 16 beats.
 - At 10 dB the CMA error power of noise alone (about 10,000, a NumPy estimate) is above the 8,192 of the move rule's modulus level, so a carrier fault at that SNR can be taken for a move. The rate of false moves at 10 dB under the noise-following level is estimated from block statistics, and `eq_noise10` sees none in 12,000 beats.
 - With `lock_on` at 52, foe locks while its estimate is still up to about 1.15 GHz off at 9.8 dB and 1.5 GHz at high SNR, so the sequencer can enter DD before the estimate has settled.
 - At 10 dB and 16 lanes the receiver reaches tracking in 1.0 to 1.7 times the clocks of 11.5 to 12 dB, but the cover scoreboard erased 8.6% and 9.4% of the payload against its 2% bound. Those two runs had `lock_off` at 58, a value not kept.
