@@ -206,6 +206,9 @@ pnr: $(PNR_MODULES:%=pnr-%)
 # The 3,881 pins of the tap energy sum do not fit the die perimeter at the default
 # utilization of 40% (3,660 places), so its core is made larger.
 FLOW_ARGS_eq_check_energy := CORE_UTILIZATION=34
+# The 5,892 pins of the rules, most of them the taps in and their re-seed values out,
+# need a die perimeter of 566 um, about twice that of its cells at 40%.
+FLOW_ARGS_eq_rules := CORE_UTILIZATION=9
 
 pnr-%:
 	$(call flow_run,pnr_$*,$*,$(PARAMS_$*),$(FLOW_ARGS_$*))
