@@ -155,6 +155,10 @@ module_of = $(or $(MODULE_$(1)),$(1))
 
 # Parameters of each module as the shipped build instantiates it
 PARAMS_eq_check := TAPS 15
+PARAMS_eq_update_lane := TAPS 15
+PARAMS_eq_block := UPDATE_LANES 8
+PARAMS_eq_balance := TAPS 15
+PARAMS_eq_rules := TAPS 15
 PARAMS_eq_slice := TAPS 15
 PARAMS_eq_slice_sum := N 60 IN_W 26 OUT_W 32 GROUP 4 STAGES 3
 PARAMS_eq_check_energy := N 120 IN_W 32 OUT_W 40 GROUP 4 STAGES 4
@@ -283,6 +287,9 @@ PARAMS_frame_delay := WIDTH 730 DEPTH 55
 # The 3,881 pins of the tap energy sum do not fit the die perimeter at the default
 # utilization of 40% (3,660 places), so its core is made larger.
 FLOW_ARGS_eq_check_energy := CORE_UTILIZATION=34
+# The 5,892 pins of the rules, most of them the taps in and their re-seed values out,
+# need a die perimeter of 566 um, about twice that of its cells at 40%.
+FLOW_ARGS_eq_rules := CORE_UTILIZATION=9
 
 pnr-%:
 	$(call flow_run,pnr_$*,$*,$(PARAMS_$*),$(FLOW_ARGS_$*))
