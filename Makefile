@@ -131,6 +131,9 @@ MODULE_mon_evm_sum := adder_tree
 MODULE_mon_dev_sum := adder_tree
 MODULE_tr_ted_sum := adder_tree
 MODULE_foe_cordic := cordic_vec
+MODULE_foe_lanes2 := foe
+MODULE_unwrap_lanes2 := unwrap
+MODULE_egress_lanes16 := egress
 MODULE_cdc_spatial_lane_45 := cdc_spatial_lane
 $(foreach s,fft0 fft1 ifft0 ifft1,$(eval MODULE_cdc_sdf_$(s) := cdc_sdf))
 $(foreach s,fft0 fft1 ifft0 ifft1,$(eval MODULE_cdc_sdf_lane_$(s) := cdc_sdf_lane))
@@ -176,6 +179,8 @@ PARAMS_cdc_sdf_lane_ifft0 := DELAY 1 DIT 1 INVERSE 1 SHIFT 0
 PARAMS_cdc_sdf_lane_ifft1 := DELAY 2 DIT 1 INVERSE 1 SHIFT 1
 PARAMS_cdc_spatial_stage := PAR 256 STAGE 0 SHIFT 0 INVERSE 0
 PARAMS_cdc_spatial_lane_45 := LOWER 1 SHIFT 0 W_RE 11585 W_IM -11585
+PARAMS_csr := LANES 80
+PARAMS_unwrap_prefix := LANES 80
 
 # Layout runs, smallest first by synthesized size, then those not yet sized. pdsp_eq,
 # pdsp_eq_adapt, pdsp_eq_slice, pdsp_eq_check, pdsp_cdc_bank, the transforms and their
@@ -187,6 +192,15 @@ PNR_MODULES := cdc_cos_table eq_ref_rom eq_err_sum eq_cma cdc_sincos cdc_cmul_co
   cdc_bank_lane cdc_recentre cdc_coef cdc_carrier cdc_sdf_lane_fft0 cdc_sdf_lane_fft1 cdc_sdf_lane_ifft0 \
   cdc_sdf_lane_ifft1 cdc_spatial_lane_45 cdc_block_window cdc_block_feed cdc_outbuf_round \
   cdc_outbuf_lane
+
+# pdsp_foe, pdsp_unwrap and pdsp_egress are past 40,000 cells at 80 lanes, so each is laid
+# out whole at the largest lane count that stays near 30,000 cells (egress with the depth
+# that the top gives it there), and the sums and the prefix whose depth grows with the
+# lane count are laid out alone at 80 lanes.
+PARAMS_foe_lanes2 := LANES 2
+PARAMS_unwrap_lanes2 := LANES 2
+PARAMS_egress_lanes16 := LANES 16 DEPTH 80
+PNR_MODULES += acq csr egress_lanes16 unwrap_lanes2 foe_lanes2
 
 define flow_run
 	mkdir -p $(FLOW_WORK)/$(1)
@@ -224,7 +238,6 @@ SYNTH_SIZE_unwrap := LANES 8
 # lane modules at full width and the 80-lane structures of pdsp_tr as parts.
 SYNTH_SIZE_tr := LANES 8
 SYNTH_SIZE_ingress := LANES 8
-SYNTH_SIZE_unwrap_prefix := LANES 80
 SYNTH_PARTS := eq_slice cdc_spatial_stage tr_gearbox tr_nco tr_farrow tr_ted_sum tr_det \
   ingress_frac ingress_orth foe_cordic foe_delta_sum foe_coarse_sum foe_step_sum mon_evm_sum \
   mon_dev_sum unwrap_prefix unwrap_dev_sum
