@@ -200,7 +200,8 @@ PNR_MODULES := cdc_cos_table eq_ref_rom eq_err_sum eq_cma cdc_sincos cdc_cmul_co
 PARAMS_foe_lanes2 := LANES 2
 PARAMS_unwrap_lanes2 := LANES 2
 PARAMS_egress_lanes16 := LANES 16 DEPTH 80
-PNR_MODULES += acq csr egress_lanes16 unwrap_lanes2 foe_lanes2
+PNR_MODULES += acq unwrap_prefix foe_step_sum foe_coarse_sum csr foe_delta_sum egress_lanes16 \
+  unwrap_lanes2 unwrap_dev_sum foe_lanes2
 
 define flow_run
 	mkdir -p $(FLOW_WORK)/$(1)
@@ -215,6 +216,10 @@ pnr: $(PNR_MODULES:%=pnr-%)
 # The 3,881 pins of the tap energy sum do not fit the die perimeter at the default
 # utilization of 40% (3,660 places), so its core is made larger.
 FLOW_ARGS_eq_check_energy := CORE_UTILIZATION=34
+# Likewise for the 2,585 pins of the delta sum of pdsp_foe and the 5,788 of the deviation
+# sum of pdsp_unwrap, which would fill about 95% and 140% of the places at 40%.
+FLOW_ARGS_foe_delta_sum := CORE_UTILIZATION=30
+FLOW_ARGS_unwrap_dev_sum := CORE_UTILIZATION=15
 
 pnr-%:
 	$(call flow_run,pnr_$*,$*,$(PARAMS_$*),$(FLOW_ARGS_$*))
