@@ -1617,6 +1617,8 @@ carrier_reset                    pass           68b7a97
 carrier_lanes80                  pass           ed81aa1
 carrier_lanes4_phases            pass           ed81aa1
 carrier_lanes4_reset             pass           ed81aa1
+carrier_lanes2_phases            pass           a058b7f
+carrier_lanes2_reset             pass           a058b7f
 carrier_restart_flag             pass           68b7a97
 carrier_aposteriori_reset_short  pass           68b7a97
 carrier_slips                    pass           68b7a97
