@@ -237,6 +237,9 @@ SYNTH_SIZE_cdc := LANES 2 POINTS 64
 # its two pdsp_sincos, and at 80 lanes ABC was still mapping the flat top module after
 # 40 minutes. The prefix runs alone at 80 lanes (synth-unwrap_prefix).
 SYNTH_SIZE_unwrap := LANES 8
+# pdsp_foe holds two CORDICs of about 4,000 cells per lane and at 8 lanes takes about 8
+# minutes. Its sums run alone at 80 lanes (synth-foe_delta_sum and the others).
+SYNTH_SIZE_foe := LANES 8
 # At 80 lanes pdsp_tr holds about 5,000 variable multiplies (640 Farrow interpolators,
 # 3,072 detector products) and pdsp_ingress about 6,700 (640 nine-tap filters), more
 # than pdsp_unwrap, which did not finish at 80 lanes. Both run at 8 lanes, with their
