@@ -148,6 +148,9 @@ MODULE_tr_ted_1 := tr_ted
 MODULE_ingress_lane_1 := ingress_lane
 MODULE_ingress_loops_2 := ingress_loops
 MODULE_tr_select_8 := tr_select
+MODULE_foe_lanes2 := foe
+MODULE_unwrap_lanes2 := unwrap
+MODULE_egress_lanes16 := egress
 MODULE_cdc_spatial_lane_45 := cdc_spatial_lane
 $(foreach s,fft0 fft1 ifft0 ifft1,$(eval MODULE_cdc_sdf_$(s) := cdc_sdf))
 $(foreach s,fft0 fft1 ifft0 ifft1,$(eval MODULE_cdc_sdf_lane_$(s) := cdc_sdf_lane))
@@ -217,6 +220,11 @@ PARAMS_mon_evm := AMP_FRAC 4 TERM_W 24
 PARAMS_mon_taps := TAPS 15 ACC_W 48 ACC_SHIFT 16
 PARAMS_mon_erase_sum := N 160 IN_W 2 OUT_W 9 GROUP 8 STAGES 3
 PARAMS_cpe_lanes1 := LANES 1
+PARAMS_csr := LANES 80
+PARAMS_unwrap_prefix := LANES 80
+PARAMS_foe_lanes2 := LANES 2
+PARAMS_unwrap_lanes2 := LANES 2
+PARAMS_egress_lanes16 := LANES 16 DEPTH 80
 
 # Layout runs, by unit. A unit past 40,000 cells at its shipped size is laid out through
 # its children (pdsp_eq, pdsp_cdc, pdsp_tr, pdsp_ingress, pdsp_cpe, pdsp_mon, pdsp_frame)
@@ -279,14 +287,16 @@ PARAMS_frame_corr_lanes4 := LANES 4
 PARAMS_frame_slip_lanes32 := LANES 32 RECORDS 32
 PARAMS_frame_align_lanes2 := LANES 2
 PARAMS_frame_out_lanes16 := LANES 16
-# The delay line of pdsp_frame at 16 lanes, 55 lines of 730 bits in 12 macros. At 80 lanes
-# (2,906 bits, 46 macros) the layout stopped in clock tree synthesis, with the write data
-# from its port 322 ps late at the far macros and the timing repair out of buffers.
-PARAMS_frame_delay := WIDTH 730 DEPTH 55
+# The delay line of pdsp_frame at 80 lanes, 55 lines of 2,906 bits in 46 macros
+PARAMS_frame_delay := WIDTH 2906 DEPTH 55
 
 # The 3,881 pins of the tap energy sum do not fit the die perimeter at the default
 # utilization of 40% (3,660 places), so its core is made larger.
 FLOW_ARGS_eq_check_energy := CORE_UTILIZATION=34
+# Likewise for the 2,585 pins of the delta sum of pdsp_foe and the 5,788 of the deviation
+# sum of pdsp_unwrap, which would fill about 95% and 140% of the places at 40%.
+FLOW_ARGS_foe_delta_sum := CORE_UTILIZATION=30
+FLOW_ARGS_unwrap_dev_sum := CORE_UTILIZATION=15
 # The 5,892 pins of the rules, most of them the taps in and their re-seed values out,
 # need a die perimeter of 566 um, about twice that of its cells at 40%.
 FLOW_ARGS_eq_rules := CORE_UTILIZATION=9
@@ -307,9 +317,6 @@ SYNTH_SIZE_cdc := LANES 2 POINTS 64
 # its two pdsp_sincos, and at 80 lanes ABC was still mapping the flat top module after
 # 40 minutes. The prefix runs alone at 80 lanes (synth-unwrap_prefix).
 SYNTH_SIZE_unwrap := LANES 8
-# pdsp_foe holds two CORDICs of about 4,000 cells per lane and at 8 lanes takes about 8
-# minutes. Its sums run alone at 80 lanes (synth-foe_delta_sum and the others).
-SYNTH_SIZE_foe := LANES 8
 # At 80 lanes pdsp_tr holds about 5,000 variable multiplies (640 Farrow interpolators,
 # 3,072 detector products) and pdsp_ingress about 6,700 (640 nine-tap filters), more
 # than pdsp_unwrap, which did not finish at 80 lanes. At 2 lanes each took over 20
@@ -321,7 +328,6 @@ SYNTH_SIZE_tr_gearbox := LANES 80
 SYNTH_SIZE_tr_nco := LANES 80
 SYNTH_SIZE_tr_select := LANES 80
 SYNTH_SIZE_ingress_loops := LANES 80
-SYNTH_SIZE_unwrap_prefix := LANES 80
 # pdsp_frame at 80 lanes did not finish (ABC on 600,000 gates of each header correlator),
 # so it runs at 2 lanes, with the slip decisions alone at 80 lanes and the 128 records that
 # pdsp_frame gives them there.
