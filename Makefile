@@ -307,47 +307,30 @@ pnr-%:
 	  $(FLOW_WORK)/pnr_$*/logs/asap7/pdsp_$(call module_of,$*)/base
 
 # SYNTHESIS AND TIMING
-# Every unit at 80 lanes where Yosys fits the machine. A unit that does not is taken at
-# the largest lane count that fits, with its repeated module alone at full width and every
-# structure whose depth grows with the lane count alone at 80 lanes.
-SYNTH_UNITS := ingress cdc tr eq foe cpe unwrap frame egress acq mon csr
-SYNTH_SIZE_eq := LANES 2 TAPS 3
-SYNTH_SIZE_cdc := LANES 2 POINTS 64
-# A lane of pdsp_unwrap holds eight products, about 11,500 gates before mapping besides
-# its two pdsp_sincos, and at 80 lanes ABC was still mapping the flat top module after
-# 40 minutes. The prefix runs alone at 80 lanes (synth-unwrap_prefix).
+# Every unit whole at the largest lane count that Yosys maps in about 20 minutes, and every
+# structure whose depth grows with the lane count alone at 80 lanes. pdsp_eq, pdsp_cdc,
+# pdsp_tr and pdsp_ingress take hours at any whole size (pdsp_cdc at one lane and 64 points
+# is 695,716 cells in 111 minutes), so they are synthesized and timed through the modules
+# of their layout runs.
+SYNTH_UNITS := foe cpe unwrap frame egress acq mon csr
+SYNTH_SIZE_foe := LANES 8
 SYNTH_SIZE_unwrap := LANES 8
-# At 80 lanes pdsp_tr holds about 5,000 variable multiplies (640 Farrow interpolators,
-# 3,072 detector products) and pdsp_ingress about 6,700 (640 nine-tap filters), more
-# than pdsp_unwrap, which did not finish at 80 lanes. At 2 lanes each took over 20
-# minutes, so both run at one lane, with their lane modules at full width and their
-# structures that grow with the lane count as parts at 80 lanes.
-SYNTH_SIZE_tr := LANES 1
-SYNTH_SIZE_ingress := LANES 1
+SYNTH_SIZE_cpe := LANES 2
+SYNTH_SIZE_mon := LANES 2
+SYNTH_SIZE_frame := LANES 2
+SYNTH_PARTS := tr_gearbox tr_nco tr_select tr_loop ingress_loops foe_delta_sum foe_coarse_sum \
+  foe_step_sum mon_evm_sum mon_dev_sum mon_erase_sum unwrap_prefix unwrap_dev_sum frame_slip \
+  frame_lock
 SYNTH_SIZE_tr_gearbox := LANES 80
 SYNTH_SIZE_tr_nco := LANES 80
 SYNTH_SIZE_tr_select := LANES 80
 SYNTH_SIZE_ingress_loops := LANES 80
-# pdsp_frame at 80 lanes did not finish (ABC on 600,000 gates of each header correlator),
-# so it runs at 2 lanes, with the slip decisions alone at 80 lanes and the 128 records that
-# pdsp_frame gives them there.
-SYNTH_SIZE_frame := LANES 2
 SYNTH_SIZE_frame_slip := LANES 80 RECORDS 128
 SYNTH_SIZE_frame_lock := LANES 80
-# pdsp_cpe and pdsp_mon hold their per-symbol arithmetic in lane modules, so the units
-# run at 2 lanes. pdsp_foe holds two CORDICs of about 4,000 cells per lane and runs at 8.
-SYNTH_SIZE_cpe := LANES 2
-SYNTH_SIZE_mon := LANES 2
-SYNTH_SIZE_foe := LANES 8
-SYNTH_PARTS := eq_slice cdc_spatial_stage tr_gearbox tr_nco tr_select tr_loop tr_farrow tr_ted_sum \
-  tr_ted_element tr_det ingress_frac ingress_orth ingress_loops foe_cordic foe_delta_sum \
-  foe_coarse_sum foe_step_sum mon_evm_sum mon_dev_sum mon_erase_sum unwrap_prefix \
-  unwrap_dev_sum frame_slip frame_lock
-SYNTH_SIZE_eq_slice := TAPS 15
-SYNTH_SIZE_cdc_spatial_stage := $(PARAMS_cdc_spatial_stage)
 
 synth:
-	$(MAKE) --no-print-directory -k -j$(SYNTH_JOBS) $(SYNTH_UNITS:%=synth-%) $(SYNTH_PARTS:%=synth-%)
+	$(MAKE) --no-print-directory -k -j$(SYNTH_JOBS) $(SYNTH_UNITS:%=synth-%) $(SYNTH_PARTS:%=synth-%) \
+	  $(foreach run,$(PNR_EQ) $(PNR_CDC) $(PNR_TR) $(PNR_INGRESS),synth-$(run))
 
 # SYNTH_PARAMS (for example LANES 8) overrides a unit's size.
 synth-%:
