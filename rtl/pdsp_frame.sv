@@ -207,6 +207,8 @@ module pdsp_frame
   end
 
   // DELAY LINE
+  // The write enable comes from a register of pdsp_frame_align, which holds an unknown
+  // value until the first clock edge in reset, so reset also gates it here.
   logic reach_count;
 
   pdsp_ram_1r1w #(
@@ -214,7 +216,7 @@ module pdsp_frame
       .DEPTH(DELAY)
   ) u_delay (
       .i_clk    (i_clk),
-      .i_wr_en  (line_write),
+      .i_wr_en  (line_write && i_rst_n),
       .i_wr_addr(line_addr),
       .i_wr_data(line_in),
       .i_rd_en  (i_valid && i_rst_n),
