@@ -67,8 +67,8 @@ installs ccache and the Python packages and runs what CI runs.
 | `make coverage` | `make test COVERAGE=1`, then the line, branch and bin report, which fails below 90% or on a bin never hit |
 | `make mutants` | each row of the mutant table applied to a copy and run against its tests |
 | `make target1`, `target2`, `target3` | the measurements of the three targets of the requirements |
-| `make synth` | synthesis and timing per unit (`make synth-<unit>`, size by `SYNTH_PARAMS`) |
-| `make pnr` | the modules of pdsp_eq and pdsp_cdc through the flow, smallest first (`make pnr-<run>`) |
+| `make synth` | synthesis and timing of every unit, whole or through its modules (`make synth-<run>`, size by `SYNTH_PARAMS`) |
+| `make pnr` | layout of every unit, whole, at a reduced size or through its modules (`make pnr-<run>`) |
 | `make gatesim` | the pdsp_csr and pdsp_egress netlists at 4 lanes, checked in Icarus to leave reset with every control output known |
 
 CI runs `make test` with `make lint`, `make elab` and `make formal` beside it, and
@@ -115,131 +115,150 @@ We run the stock OpenROAD-flow-scripts on ASAP7 at 384 MHz (2,604 ps) from one
 configuration (`syn/config.mk`) and one SDC (`syn/constraint.sdc`), with port delays
 of 5% to 30% of the period and 50 ps of clock uncertainty. Synthesis slack is at the
 slow corner on data pins only, because the reset net has no buffer tree before
-placement. Hold is repaired to 20 ps above zero.
+placement. Hold is repaired to 20 ps above zero. Each run reads the files that slang
+lists for its module, so a run covers exactly the module it names.
 
 ### Layout
 
-pdsp_eq and pdsp_cdc are mostly full-width multipliers, and no reduced size comes
-near 40,000 cells (pdsp_eq at 2 lanes and 3 taps is 360,590). So both go through the
-flow module by module at the shipped parameters, and a module past 40,000 cells goes
-through as its children. A run passes when every net is routed with no router DRC
-violation and no negative setup or hold slack at the slow (WC) or fast (BC) corner.
+`make pnr` lays out every unit. A unit under 40,000 cells at its shipped size is laid
+out whole (pdsp_acq, pdsp_csr at 80 lanes). A unit past that is laid out whole at a
+reduced lane count where that stays near 30,000 cells (pdsp_foe and pdsp_unwrap at 2
+lanes, pdsp_egress at 16), and otherwise through its modules (pdsp_eq, pdsp_cdc,
+pdsp_tr, pdsp_ingress, pdsp_cpe, pdsp_mon, pdsp_frame). A module runs at its shipped
+parameters where it stays near 30,000 cells, and a structure whose size grows with the
+lane count runs alone at 80 lanes or at the largest lane count below that size. One
+run stands for every copy of a repeated module. A run passes when every net is routed
+with no router DRC violation and no negative setup or hold slack at the slow (WC) or
+fast (BC) corner, and `make pnr` tries every run and fails if any of them failed.
 
-| run | module and parameters | cells | area (µm²) | slack | outcome |
+Runs under 15,000 cells go two at a time and the larger runs one at a time, because a
+30,000-cell run takes about 10 GB in detailed routing (`PNR_JOBS`, `FLOW_CORES`).
+
+| unit | run | module and parameters | cells | slack | outcome (RTL commit) |
 | --- | --- | --- | --- | --- | --- |
-| `make pnr-eq_tap` | pdsp_eq_tap, 8 update lanes, tap reset 0 | 35,495 | 4,343 | WC setup +282.5 ps, hold +3.2 ps after global routing | killed twice in detailed routing when the machine ran out of memory |
-| `make pnr-eq_ref_rom` | pdsp_eq_ref_rom | 714 | 72 | setup +169.6 ps WC and +608.2 ps BC, hold +341.3 ps WC and +270.1 ps BC | passed |
-| `make pnr-eq_err_sum` | pdsp_adder_tree, an error power sum of pdsp_eq_block (16 terms, 27 to 31 bits) | 2,222 | 318 | setup +984.3 ps WC and +1,409.3 ps BC, hold +7.8 ps WC and +23.1 ps BC | passed |
-| `make pnr-eq_cma` | pdsp_eq_cma | 4,610 | 554 | setup +613.6 ps WC and +1,252.6 ps BC, hold +32.5 ps WC and +19.1 ps BC | passed at the second attempt, with the hold margin |
-| `make pnr-cdc_cmul_coef` | pdsp_cdc_cmul, 12-bit coefficient, shift 11 (bin product) | 5,726 | 691 | setup +567.2 ps WC and +1,217.6 ps BC, hold +51.6 ps WC and +9.2 ps BC | passed |
-| `make pnr-cdc_cmul` | pdsp_cdc_cmul, 16-bit twiddle, shift 14 | 7,844 | 947 | setup +374.0 ps WC and +1,131.7 ps BC, hold +54.4 ps WC and +23.5 ps BC | passed |
-| `make pnr-cdc_cos_table` | pdsp_cos_table, 13-bit values | 619 | 63 | setup +383.3 ps WC and +713.5 ps BC, hold +295.9 ps WC and +250.1 ps BC | passed |
-| `make pnr-cdc_sincos` | pdsp_sincos_reg, 16-bit angle, 14-bit output | 5,721 | 640 | setup +118.2 ps WC and +1,408.1 ps BC, hold +30.8 ps WC and +24.5 ps BC | passed |
-| `make pnr-eq_slice_product` | pdsp_eq_slice_product, one tap of one filter | 4,267 | 520 | setup +614.0 ps WC and +1,248.8 ps BC, hold +54.6 ps WC and +62.4 ps BC | passed |
-| `make pnr-eq_check_square` | pdsp_eq_check_square, one tap | 3,674 | 430 | setup +537.3 ps WC and +1,215.6 ps BC, hold +51.1 ps WC and +56.9 ps BC | passed |
-| `make pnr-eq_check_energy` | pdsp_adder_tree, tap energy of pdsp_eq_check (120 terms, 32 to 40 bits) | 21,657 | 3,054 | setup +207.8 ps WC and +1,066.7 ps BC, hold +71.7 ps WC and +16.1 ps BC | passed at the second attempt, with a core utilization of 34% for its 3,881 pins (ed81aa1) |
-| `make pnr-eq_check_dc` | pdsp_adder_tree, a DC gain of pdsp_eq_check (15 terms, 16 to 20 bits) | 1,416 | 196 | setup +1,033.9 ps WC and +1,434.2 ps BC, hold +41.5 ps WC and +19.5 ps BC | passed |
-| `make pnr-eq_slice_sum` | pdsp_adder_tree, an output sum of pdsp_eq_slice (60 terms, 26 to 32 bits) | 8,536 | 1,215 | setup +696.9 ps WC and +1,286.3 ps BC, hold +44.9 ps WC and +19.5 ps BC | passed |
-| `make pnr-cdc_sdf_lane_fft0` | pdsp_cdc_sdf_lane, delay 2, DIF, forward | 1,010 | 146 | setup +1,233.9 ps WC and +1,529.1 ps BC, hold +28.2 ps WC and +17.8 ps BC | passed |
-| `make pnr-cdc_sdf_lane_fft1` | pdsp_cdc_sdf_lane, delay 1, DIF, forward, scaled | 1,100 | 147 | setup +1,199.1 ps WC and +1,511.7 ps BC, hold +26.1 ps WC and +16.6 ps BC | passed |
-| `make pnr-cdc_sdf_lane_ifft0` | pdsp_cdc_sdf_lane, delay 1, DIT, inverse | 912 | 129 | setup +1,184.5 ps WC and +1,509.0 ps BC, hold +26.2 ps WC and +16.8 ps BC | passed |
-| `make pnr-cdc_sdf_lane_ifft1` | pdsp_cdc_sdf_lane, delay 2, DIT, inverse, scaled | 1,153 | 163 | setup +1,168.3 ps WC and +1,499.2 ps BC, hold +32.5 ps WC and +17.2 ps BC | passed |
-| `make pnr-cdc_spatial_lane_45` | pdsp_cdc_spatial_lane, difference lane, twiddle at 45° | 4,439 | 545 | setup +985.4 ps WC and +1,418.6 ps BC, hold +34.4 ps WC and +20.3 ps BC | passed |
-| `make pnr-cdc_block_window` | pdsp_cdc_block_window, 6 samples | 387 | 68 | setup +1,480.6 ps WC and +1,633.3 ps BC, hold +38.3 ps WC and +21.9 ps BC | passed at the second attempt, with the cap of hold buffers raised (240 inserted at clock tree synthesis) |
-| `make pnr-cdc_block_feed` | pdsp_cdc_block_feed, 4 slots | 411 | 58 | setup +1,458.3 ps WC and +1,640.3 ps BC, hold +38.9 ps WC and +22.9 ps BC | passed |
-| `make pnr-cdc_outbuf_round` | pdsp_cdc_outbuf_round | 121 | 13 | setup +697.1 ps WC and +851.4 ps BC, hold +300.8 ps WC and +254.1 ps BC | passed |
-| `make pnr-cdc_outbuf_lane` | pdsp_cdc_outbuf_lane, 4 beats | 810 | 125 | setup +1,386.2 ps WC and +1,604.4 ps BC, hold +32.6 ps WC and +17.9 ps BC | passed |
-| `make pnr-cdc_bank_lane` | pdsp_cdc_bank_lane, 4 slots, 8 writers | 3,812 | 446 | setup +1,001.9 ps WC and +1,413.5 ps BC, hold +28.3 ps WC and +18.7 ps BC | passed |
-| `make pnr-cdc_coef` | pdsp_cdc_coef, 256 points per clock | not synthesized | | | not started |
-| `make pnr-cdc_carrier` | pdsp_cdc_carrier, 80 lanes, 1,024 points | 114,966 | 13,765 | WC setup +236 ps after synthesis | stopped in global placement, because it is past 40,000 cells and its own logic is most of it, so it needs splitting before it can go through as children |
-| `make pnr-cdc_recentre` | pdsp_cdc_recentre, 1,024 points | 4,491 | 559 | setup +437.1 ps WC and +936.4 ps BC, hold +33.0 ps WC and +17.3 ps BC | passed |
+| pdsp_eq | `make pnr-eq_tap` | pdsp_eq_tap, 8 update lanes | | | not run to the end here |
+| pdsp_eq | `make pnr-eq_check_energy` | pdsp_adder_tree, tap energy of pdsp_eq_check (120 terms), 34% utilization | | | not run to the end here |
+| pdsp_eq | `make pnr-eq_ref_rom` | pdsp_eq_ref_rom | 746 | setup +227.0 ps WC and +644.7 ps BC, hold +328.2 ps WC and +267.2 ps BC | passed (4b04db4) |
+| pdsp_eq | `make pnr-eq_err_sum` | pdsp_adder_tree, error power sum of pdsp_eq_block (16 terms) | 2,222 | setup +985.2 ps WC and +1,409.8 ps BC, hold +31.5 ps WC and +22.9 ps BC | passed (4b04db4) |
+| pdsp_eq | `make pnr-eq_cma` | pdsp_eq_cma | 4,858 | setup +646.4 ps WC and +1,266.2 ps BC, hold +31.5 ps WC and +17.1 ps BC | passed (32153e4) |
+| pdsp_eq | `make pnr-eq_slice_sum` | pdsp_adder_tree, output sum of pdsp_eq_slice (60 terms) | 8,536 | setup +696.9 ps WC and +1,286.3 ps BC, hold +44.9 ps WC and +19.5 ps BC | passed (4b04db4) |
+| pdsp_eq | `make pnr-eq_slice_product` | pdsp_eq_slice_product, four products of one tap | 4,267 | setup +614.0 ps WC and +1,248.8 ps BC, hold +54.6 ps WC and +62.4 ps BC | passed (4b04db4) |
+| pdsp_eq | `make pnr-eq_check_square` | pdsp_eq_check_square, one tap | | | not run to the end here |
+| pdsp_eq | `make pnr-eq_check_dc` | pdsp_adder_tree, a DC gain of pdsp_eq_check (15 terms) | | | not run to the end here |
+| pdsp_eq | `make pnr-eq_update_lane` | pdsp_eq_update_lane, errors and window of one update lane | | | not run to the end here |
+| pdsp_eq | `make pnr-eq_block` | pdsp_eq_block, gradient, block sums, step and write | 6,601 | setup +735.9 ps WC and +875.7 ps BC, hold +41.3 ps WC and +17.0 ps BC | passed (32153e4) |
+| pdsp_eq | `make pnr-eq_balance` | pdsp_eq_balance, tap balance of the move rule | | | not run to the end here |
+| pdsp_eq | `make pnr-eq_rules` | pdsp_eq_rules, divergence, move, singularity and mode, 9% utilization for 5,892 pins | | | not run to the end here |
+| pdsp_cdc | `make pnr-cdc_cos_table` | pdsp_cos_table, 13-bit values | 619 | setup +383.3 ps WC and +713.5 ps BC, hold +295.9 ps WC and +250.1 ps BC | passed (4b04db4) |
+| pdsp_cdc | `make pnr-cdc_sincos` | pdsp_sincos_reg, 16-bit angle, 14-bit output | 5,721 | setup +118.2 ps WC and +1,408.1 ps BC, hold +30.8 ps WC and +24.5 ps BC | passed (4b04db4) |
+| pdsp_cdc | `make pnr-cdc_cmul_coef` | pdsp_cdc_cmul, 12-bit coefficient (bin product) | 5,726 | setup +562.0 ps WC and +1,214.3 ps BC, hold +50.7 ps WC and +20.8 ps BC | passed (4b04db4) |
+| pdsp_cdc | `make pnr-cdc_cmul` | pdsp_cdc_cmul, 16-bit twiddle | 7,844 | setup +376.1 ps WC and +1,132.6 ps BC, hold +54.9 ps WC and +36.5 ps BC | passed (4b04db4) |
+| pdsp_cdc | `make pnr-cdc_bank_lane` | pdsp_cdc_bank_lane, 4 slots, 8 writers | | | not run to the end here |
+| pdsp_cdc | `make pnr-cdc_recentre` | pdsp_cdc_recentre, 1,024 points | | | not run to the end here |
+| pdsp_cdc | `make pnr-cdc_coef_writer` | pdsp_cdc_coef_writer, one of eight coefficient writers | 8,888 | setup +82.0 ps WC and +1,283.9 ps BC, hold +33.6 ps WC and +18.6 ps BC | passed (9de226e) |
+| pdsp_cdc | `make pnr-cdc_coef_control` | pdsp_cdc_coef_control, bank control, K·D products and start values | | | not run to the end here |
+| pdsp_cdc | `make pnr-cdc_carrier_product` | pdsp_cdc_carrier_product, one of 32 lag products | | | not run to the end here |
+| pdsp_cdc | `make pnr-cdc_carrier_sum` | pdsp_adder_tree, a component sum of the lag products (32 terms) | | | not run to the end here |
+| pdsp_cdc | `make pnr-cdc_carrier_bin` | pdsp_cdc_carrier_bin, window, accumulation, CORDIC and bin | | | not run to the end here |
+| pdsp_cdc | `make pnr-cdc_sdf_lane_fft0` | pdsp_cdc_sdf_lane, delay 2, DIF, forward | | | not run to the end here |
+| pdsp_cdc | `make pnr-cdc_sdf_lane_fft1` | pdsp_cdc_sdf_lane, delay 1, DIF, forward, scaled | | | not run to the end here |
+| pdsp_cdc | `make pnr-cdc_sdf_lane_ifft0` | pdsp_cdc_sdf_lane, delay 1, DIT, inverse | | | not run to the end here |
+| pdsp_cdc | `make pnr-cdc_sdf_lane_ifft1` | pdsp_cdc_sdf_lane, delay 2, DIT, inverse, scaled | | | not run to the end here |
+| pdsp_cdc | `make pnr-cdc_spatial_lane_45` | pdsp_cdc_spatial_lane, twiddle at 45° | | | not run to the end here |
+| pdsp_cdc | `make pnr-cdc_block_window` | pdsp_cdc_block_window, 6 samples | | | not run to the end here |
+| pdsp_cdc | `make pnr-cdc_block_feed` | pdsp_cdc_block_feed, 4 slots | | | not run to the end here |
+| pdsp_cdc | `make pnr-cdc_outbuf_round` | pdsp_cdc_outbuf_round | | | not run to the end here |
+| pdsp_cdc | `make pnr-cdc_outbuf_lane` | pdsp_cdc_outbuf_lane, 4 beats | | | not run to the end here |
+| pdsp_tr | `make pnr-tr_farrow` | pdsp_tr_farrow | 5,162 | setup +843.4 ps WC and +1,349.1 ps BC, hold +29.7 ps WC and +18.5 ps BC | passed (43a8a70) |
+| pdsp_tr | `make pnr-tr_cordic` | pdsp_cordic_vec of the detector, 34-bit input | | | not run to the end here |
+| pdsp_tr | `make pnr-tr_gearbox` | pdsp_tr_gearbox, LANES 16 | | | not run to the end here |
+| pdsp_tr | `make pnr-tr_nco` | pdsp_tr_nco, LANES 48 | | | not run to the end here |
+| pdsp_tr | `make pnr-tr_det_angle` | pdsp_tr_det_angle | | | not run to the end here |
+| pdsp_tr | `make pnr-tr_det_norm` | pdsp_tr_det_norm | | | not run to the end here |
+| pdsp_tr | `make pnr-tr_ted_element` | pdsp_tr_ted_element, products of one detector element | | | not run to the end here |
+| pdsp_tr | `make pnr-tr_ted_sum` | pdsp_adder_tree, a word sum of pdsp_tr_ted (129 terms) | | | not run to the end here |
+| pdsp_tr | `make pnr-tr_ted_1` | pdsp_tr_ted at one element | | | not run to the end here |
+| pdsp_tr | `make pnr-tr_loop` | pdsp_tr_loop, loop filter, lock and metric | 4,138 | setup +567.7 ps WC and +1,232.4 ps BC, hold +26.2 ps WC and +18.1 ps BC | passed (1739904) |
+| pdsp_tr | `make pnr-tr_select_8` | pdsp_tr_select, input window and tap select, LANES 8 | | | not run to the end here |
+| pdsp_ingress | `make pnr-ingress_frac` | pdsp_ingress_frac | 10,162 | setup +712.4 ps WC and +1,296.0 ps BC, hold +44.4 ps WC and +15.3 ps BC | passed (43a8a70) |
+| pdsp_ingress | `make pnr-ingress_orth` | pdsp_ingress_orth | 3,681 | setup +505.3 ps WC and +1,201.3 ps BC, hold +29.3 ps WC and +18.1 ps BC | passed (43a8a70) |
+| pdsp_ingress | `make pnr-ingress_lane_1` | pdsp_ingress_lane, LANES 1 | | | not run to the end here |
+| pdsp_ingress | `make pnr-ingress_loops_2` | pdsp_ingress_loops, LANES 2 | | | not run to the end here |
+| pdsp_cpe | `make pnr-cpe_lane` | pdsp_cpe_lane, one polarization of one lane | | | not run to the end here |
+| pdsp_cpe | `make pnr-cpe_lanes1` | pdsp_cpe, LANES 1 | | | not run to the end here |
+| pdsp_mon | `make pnr-mon_evm` | pdsp_mon_evm, EVM terms of one symbol | | | not run to the end here |
+| pdsp_mon | `make pnr-mon_taps` | pdsp_mon_taps, CD and DGD tap moments | | | not run to the end here |
+| pdsp_frame | `make pnr-frame_lock` | pdsp_frame_lock, LANES 80 | 3,006 | setup +109.2 ps WC and +658.0 ps BC, hold +30.1 ps WC and +18.4 ps BC | passed (cf77f64) |
+| pdsp_frame | `make pnr-frame_corr_lanes4` | pdsp_frame_corr, LANES 4 | | | not run to the end here |
+| pdsp_frame | `make pnr-frame_slip_lanes32` | pdsp_frame_slip, LANES 32, 32 records | | | not run to the end here |
+| pdsp_frame | `make pnr-frame_align_lanes2` | pdsp_frame_align, LANES 2 | | | not run to the end here |
+| pdsp_frame | `make pnr-frame_out_lanes16` | pdsp_frame_out, LANES 16 | | | not run to the end here |
+| pdsp_frame | `make pnr-frame_delay` | pdsp_ram_1r1w, the delay line at 80 lanes (2,906 bits, 55 lines) | | | failed (cf77f64): stopped in clock tree synthesis with the write data 322 ps late at the far macros from the input port |
+| pdsp_foe | `make pnr-foe_lanes2` | pdsp_foe, LANES 2 | | | not run to the end here |
+| pdsp_foe | `make pnr-foe_step_sum` | pdsp_adder_tree, step sums (160 terms) | 4,870 | setup +865.8 ps WC and +1,355.4 ps BC, hold +32.0 ps WC and +22.3 ps BC | passed (a63a647) |
+| pdsp_foe | `make pnr-foe_coarse_sum` | pdsp_adder_tree, coarse sum (160 terms) | 5,403 | setup +882.0 ps WC and +1,360.5 ps BC, hold +59.4 ps WC and +23.7 ps BC | passed (a63a647) |
+| pdsp_foe | `make pnr-foe_delta_sum` | pdsp_adder_tree, delta sum (160 terms), 30% utilization | | | not run to the end here |
+| pdsp_unwrap | `make pnr-unwrap_lanes2` | pdsp_unwrap, LANES 2 | | | not run to the end here |
+| pdsp_unwrap | `make pnr-unwrap_prefix` | pdsp_unwrap_prefix, LANES 80 | 2,201 | setup +189.1 ps WC and +627.7 ps BC, hold +57.3 ps WC and +26.9 ps BC | passed (a63a647) |
+| pdsp_unwrap | `make pnr-unwrap_dev_sum` | pdsp_adder_tree, deviation sum (320 terms), 15% utilization | | | not run to the end here |
+| pdsp_egress | `make pnr-egress_lanes16` | pdsp_egress, LANES 16, DEPTH 80 | | | not run to the end here |
+| pdsp_acq | `make pnr-acq` | pdsp_acq | 3,586 | setup +855.6 ps WC and +1,372.7 ps BC, hold +31.0 ps WC and +19.1 ps BC | passed (a63a647) |
+| pdsp_csr | `make pnr-csr` | pdsp_csr, LANES 80 | 10,200 | setup +101.5 ps WC and +546.5 ps BC, hold +44.4 ps WC and +16.8 ps BC | passed (a63a647) |
 
-These modules go through as their children and have no run of their own:
+`make pnr` has not run from start to end on one tree. Each run above ran alone through
+its own recipe, on the commit it names, and the runs marked "not run to the end here"
+were still queued or were stopped when the machine ran out of memory. The RTL of the
+named modules did not change after those commits, except for the declarations added to
+pdsp_pkg and the table size parameter of pdsp_cos_table, whose default keeps the old
+table. The synthesized netlists that a run of the final tree gives are compared with
+those of the layouts in the test plan's "Layout runs".
 
-| module | children with a run |
-| --- | --- |
-| pdsp_eq, pdsp_eq_adapt (60 taps) | pdsp_eq_slice's and pdsp_eq_check's children, `eq_tap`, `eq_cma`, `eq_update_lane` (with two `eq_ref_rom`), `eq_block` (with two `eq_err_sum`), `eq_balance`, `eq_rules` |
-| pdsp_eq_slice (one output lane) | 60 × `eq_slice_product` (4 products of one tap), 4 × `eq_slice_sum` |
-| pdsp_eq_check | 60 × `eq_check_square`, `eq_check_energy` (120 squares), 8 × `eq_check_dc` |
-| pdsp_cdc_fft, pdsp_cdc_ifft and their stages | 256 × `cdc_sdf_lane_*` per delay feedback stage, 256 lane-network lanes per stage (`cdc_spatial_lane_45`), `cdc_cmul` |
-| pdsp_cdc_bank (256 bank lanes) | `cdc_bank_lane` |
-| pdsp_cdc_block | 160 × `cdc_block_window` (5 or 6 samples), 256 × `cdc_block_feed` |
-| pdsp_cdc_outbuf | 256 × `cdc_outbuf_round`, 160 × `cdc_outbuf_lane` |
+What stays outside every run:
 
-- What a parent holds beyond its children (rounding, determinant and threshold logic, stage and buffer control) is not laid out.
-- pdsp_eq_adapt holds only its RAM macros, the 37 flip-flops of the valid, tag and radius in front of its output store, and wiring beyond its children.
-- `cdc_spatial_lane_45` has a full multiply and stands for the 256 lanes of a stage, whose twiddle constants differ.
-- pdsp_cdc_coef uses the registered pdsp_sincos_reg, because the combinational pdsp_sincos misses by 1,029 ps alone at a 16-bit angle.
+- The wiring of the parents that hold no logic of their own (pdsp_cdc_coef, pdsp_cdc_carrier, pdsp_tr_det).
+- pdsp_eq_adapt's 37 flip-flops in front of its output store, and the rounding, determinant and threshold logic of pdsp_eq, pdsp_eq_slice and pdsp_eq_check.
+- The stage and buffer control of pdsp_cdc and of its transforms, banks, block and output buffer.
+- pdsp_mon's EVM window, amplitude loop, counters and capture control.
+- pdsp_tr's count pipeline, re-centre mark and detector history, pdsp_ingress's valid OR, and pdsp_frame's status word (45 cells at 2 lanes).
 
 ### Synthesis
 
-`make synth-<run>` synthesizes and times one unit or module, and `SYNTH_PARAMS` sets
-its size. A row that names an earlier tree or change ran on an earlier version of the RTL.
+`make synth` synthesizes and times pdsp_foe and pdsp_unwrap at 8 lanes, pdsp_cpe,
+pdsp_mon and pdsp_frame at 2, pdsp_egress and pdsp_csr at 80 and pdsp_acq whole, the
+structures whose depth grows with the lane count alone at 80 lanes, and the modules of
+the layout runs of pdsp_eq, pdsp_cdc, pdsp_tr and pdsp_ingress, whose whole units take
+hours at any size (pdsp_cdc at one lane and 64 points is 695,716 cells after 111
+minutes). It fails on negative setup slack. `make synth-<run>` runs one of them, and
+`SYNTH_PARAMS` sets another size.
 
 | unit or module | size | cells | area (µm²) | worst setup slack | measured by |
 | --- | --- | --- | --- | --- | --- |
-| pdsp_csr | LANES 80 | 10,200 | 1,432 | +482 ps | `make synth-csr SYNTH_PARAMS="LANES 80"` (3c3f979) |
-| pdsp_acq | full | 2,546 | 311 | +970 ps | `make synth-acq` (earlier tree) |
-| pdsp_eq | LANES 2, EQ_TAPS 3 | 360,590 | 46,016 | +646 ps | `make synth-eq` (earlier tree, first step of a layout run) |
-| pdsp_eq_tap | 8 update lanes | 35,495 | 4,343 | +358 ps | `make synth-eq_tap` (first step of `make pnr-eq_tap`) |
-| pdsp_eq_cma | full | 4,610 | 554 | +701 ps | `make synth-eq_cma` (first step of `make pnr-eq_cma`) |
-| pdsp_eq_ref_rom | full | 714 | 72 | +411 ps | `make synth-eq_ref_rom` |
-| pdsp_adder_tree (error power sum of pdsp_eq_block) | 16 terms | 2,222 | 318 | +943 ps | `make synth-eq_err_sum` |
-| pdsp_eq_slice_product | one tap | 4,267 | 520 | +732 ps | `make synth-eq_slice_product` |
-| pdsp_eq_check_square | one tap | 3,674 | 430 | +664 ps | `make synth-eq_check_square` |
-| pdsp_adder_tree (tap energy of pdsp_eq_check) | 120 terms | 21,657 | 3,054 | +414 ps | `make synth-eq_check_energy` |
-| pdsp_adder_tree (DC gain of pdsp_eq_check) | 15 terms | 1,416 | 196 | +1,016 ps | `make synth-eq_check_dc` |
-| pdsp_cdc_cmul | 16-bit twiddle | 7,844 | 947 | +507 ps | `make synth-cdc_cmul` |
-| pdsp_cdc_cmul | 12-bit coefficient | 5,726 | 691 | +669 ps | `make synth-cdc_cmul_coef` |
-| pdsp_sincos | 16-bit angle, 14-bit output | 5,677 | 624 | −1,029 ps alone (combinational) | `make synth-cdc_sincos` (before the wrapper) |
-| pdsp_sincos_reg | 16-bit angle, 14-bit output | 5,721 | 640 | +420 ps | `make synth-cdc_sincos` |
-| pdsp_cos_table | 13-bit values | 619 | 63 | +644 ps | `make synth-cdc_cos_table` |
-| pdsp_cdc_sdf_lane | delay 2, DIF | 1,010 | 146 | +1,205 ps | `make synth-cdc_sdf_lane_fft0` |
-| pdsp_cdc_sdf_lane | delay 2, DIT, inverse, scaled | 1,153 | 163 | +1,165 ps | `make synth-cdc_sdf_lane_ifft1` |
-| pdsp_cdc_spatial_lane | twiddle at 45° | 4,439 | 545 | +946 ps | `make synth-cdc_spatial_lane_45` |
-| pdsp_cdc_block_window | 6 samples | 387 | 68 | +1,648 ps | `make synth-cdc_block_window` |
-| pdsp_cdc_block_feed | 4 slots | 411 | 58 | +1,616 ps | `make synth-cdc_block_feed` |
-| pdsp_cdc_outbuf_round | one lane | 121 | 13 | +746 ps | `make synth-cdc_outbuf_round` |
-| pdsp_cdc_outbuf_lane | 4 beats | 810 | 125 | +1,592 ps | `make synth-cdc_outbuf_lane` |
-| pdsp_unwrap_prefix | LANES 80 | 2,201 | 291 | +338 ps | `make synth-unwrap_prefix SYNTH_PARAMS="LANES 80"` |
-| pdsp_frame_slip | LANES 80 | 85,414 | 8,602 | −725 ps | `make synth-frame_slip SYNTH_PARAMS="LANES 80"` (before its pipeline) |
-| pdsp_frame_slip | LANES 80 | 91,037 | 9,449 | −153 ps | `make synth-frame_slip SYNTH_PARAMS="LANES 80"` (pipelined, before the lookup change) |
-| pdsp_frame_slip | LANES 80 | 45,490 | 5,059 | −184 ps | `make synth-frame_slip SYNTH_PARAMS="LANES 80"` (16 records) |
-| pdsp_frame_slip | LANES 80, RECORDS 128 | 72,222 | 8,293 | −409 ps | `make synth-frame_slip SYNTH_PARAMS="LANES 80 RECORDS 128"` (before the five-symbol search) |
-| pdsp_frame_slip | LANES 80, RECORDS 128 | 100,421 | 11,397 | +286 ps | `make synth-frame_slip SYNTH_PARAMS="LANES 80 RECORDS 128"` (records read a step ahead, commit acdd663, before the realignment) |
-| pdsp_frame_slip | LANES 80, RECORDS 128 | 126,337 | 14,293 | −770 ps | `make synth-frame_slip SYNTH_PARAMS="LANES 80 RECORDS 128"` (with the realignment of moves, commit ecf3bd1) |
-| pdsp_frame_slip | LANES 32, RECORDS 32 | 28,765 | 3,379 | +660 ps | `make synth-frame_slip SYNTH_PARAMS="LANES 32 RECORDS 32"` (records placed by distance, cf77f64) |
-| pdsp_frame | LANES 2 | 76,885 | 10,935 | +327 ps | `make synth-frame` (cf77f64, own logic in pdsp_frame_align and pdsp_frame_out) |
-| pdsp_frame_align | LANES 2 | 20,321 | 2,420 | +409 ps | `make synth-frame_align SYNTH_PARAMS="LANES 2"` (cf77f64) |
-| pdsp_frame_out | LANES 16 | 28,840 | 3,232 | +391 ps | `make synth-frame_out SYNTH_PARAMS="LANES 16"` (cf77f64) |
-| pdsp_frame_corr | LANES 4 | 31,294 | 3,966 | +754 ps | `make synth-frame_corr SYNTH_PARAMS="LANES 4"` (cf77f64) |
+| pdsp_foe | LANES 8 | 83,693 | 10,634 | +433 ps | `make synth-foe` (a63a647) |
+| pdsp_unwrap | LANES 8 | 88,088 | 10,979 | +396 ps | `make synth-unwrap` (a63a647) |
+| pdsp_egress | LANES 80, DEPTH 80 | 139,074 | 28,714 | +479 ps | `make synth-egress` (a63a647) |
+| pdsp_cpe | LANES 2 | 49,786 | 6,423 | +1,157 ps | `make synth-cpe` (00c0fd3) |
+| pdsp_mon | LANES 2 | 48,533 | 14,104 | +192 ps | `make synth-mon` (00c0fd3, area with the capture RAM macros) |
+| pdsp_frame | LANES 2 | 76,885 | 10,935 | +327 ps | `make synth-frame` (cf77f64) |
+| pdsp_csr | LANES 80 | 10,200 | 1,432 | +482 ps | `make synth-csr` (a63a647) |
+| pdsp_acq | full | 3,586 | 439 | +917 ps | `make synth-acq` (a63a647) |
+| pdsp_frame_slip | LANES 80, 128 records | 105,174 | 11,948 | +302 ps | `make synth-frame_slip` (87384b0) |
 | pdsp_frame_lock | LANES 80 | 3,006 | 348 | +64 ps | `make synth-frame_lock` (cf77f64) |
-| pdsp_adder_tree (output sum of pdsp_eq_slice) | 60 terms | 8,536 | 1,215 | +662 ps | `make synth-eq_slice_sum` (first step of `make pnr-eq_slice_sum`) |
-| pdsp_cdc_bank_lane | 4 slots, 8 writers | 3,812 | 446 | +1,249 ps | `make synth-cdc_bank_lane` (first step of `make pnr-cdc_bank_lane`) |
-| pdsp_unwrap | LANES 8 | 88,088 | 10,979 | +396 ps | `make synth-unwrap` |
-| pdsp_adder_tree (deviation sum of pdsp_unwrap) | LANES 80, 320 terms | 29,243 | 3,955 | +672 ps | `make synth-unwrap_dev_sum` |
-| pdsp_cpe | LANES 2 | 65,144 | 7,931 | +899 ps | `make synth-cpe SYNTH_PARAMS="LANES 2"` |
-| pdsp_mon | LANES 2 | 61,355 | 15,625 | +269 ps | `make synth-mon SYNTH_PARAMS="LANES 2"` (3c3f979, with the DGD figure of the band-centre group delay) |
-| pdsp_tr_gearbox | LANES 80 | 169,864 | 19,896 | +1,211 ps | `make synth-tr_gearbox SYNTH_PARAMS="LANES 80"` |
-| pdsp_egress_compact | LANES 80 | 33,147 | 3,261 | −373 ps | `make synth-egress_compact SYNTH_PARAMS="LANES 80"` |
-| pdsp_egress | LANES 80, DEPTH 80 | 139,194 | 28,653 | +413 ps | `make synth-egress SYNTH_PARAMS="LANES 80"` |
-| pdsp_adder_tree (word sums of pdsp_tr_ted) | 129 terms | 13,926 | 1,944 | +821 ps | `make synth-tr_ted_sum` |
-| pdsp_adder_tree (delta sum of pdsp_foe, also the absolute sum of pdsp_foe_lock) | LANES 80, 160 terms | 12,066 | 1,687 | +509 ps | `make synth-foe_delta_sum` |
-| pdsp_adder_tree (coarse sum of pdsp_foe) | LANES 80, 160 terms | 5,403 | 733 | +855 ps | `make synth-foe_coarse_sum` |
-| pdsp_adder_tree (step sums of pdsp_foe_step) | LANES 80, 160 terms | 4,870 | 651 | +818 ps | `make synth-foe_step_sum` |
-| pdsp_adder_tree (EVM sums of pdsp_mon) | LANES 80, 160 terms | 18,301 | 2,581 | +714 ps | `make synth-mon_evm_sum` |
-| pdsp_adder_tree (deviation sum of pdsp_mon) | LANES 80, 160 terms | 13,266 | 1,883 | +760 ps | `make synth-mon_dev_sum` |
-| pdsp_tr_nco | LANES 80 | 42,381 | 6,545 | +1,116 ps | `make synth-tr_nco` |
-| pdsp_tr_farrow | full | 5,162 | 642 | +831 ps | `make synth-tr_farrow` |
-| pdsp_cdc_recentre | 1,024 points | 4,491 | 559 | +504 ps | `make synth-cdc_recentre` (first step of `make pnr-cdc_recentre`) |
-| pdsp_cdc_carrier | LANES 80 | 114,966 | 13,765 | +236 ps | `make synth-cdc_carrier` (first step of `make pnr-cdc_carrier`) |
-
-- pdsp_frame gives pdsp_frame_slip 128 records per polarization at 80 lanes. With the records read a step ahead, the output lookup met the clock (+286 ps, from the next output index through 18 fanout buffers into the record select), and with the realignment the worst path ran from the search state through the decisions of the segments and the bound of a realigned move into the records (−770 ps). The records are now placed by their distance back from each segment's reference, from registers beside the decisions, and the 80-lane run has not been repeated on that RTL. pdsp_frame whole at 80 lanes did not finish synthesis (ABC on 570,000 gates of the top and 600,000 of each header correlator, 9.6 GB, stopped after 64 minutes).
-- pdsp_frame's own logic sits in pdsp_frame_align and pdsp_frame_out, and pdsp_frame itself holds 45 cells at 2 lanes (the status word and wiring).
-- pdsp_unwrap, pdsp_cpe, pdsp_mon and pdsp_foe do not fit this machine at 80 lanes (about 0.9, 1.9, 1.3 and 1.0 million generic gates by the slope of smaller runs, mostly the multiplies of each lane), so they ran at reduced lane counts with their LANES-deep sums alone at 80 lanes where such a run exists.
-- The area of pdsp_mon includes its capture RAM macros.
-- pdsp_egress_compact is combinational and carries both port budgets alone, while inside pdsp_egress it sits between registers that meet timing.
-- The area of pdsp_egress includes the RAM macros of the elastic buffer.
+| pdsp_frame_corr | LANES 4 | 31,294 | 3,966 | +754 ps | `make synth-frame_corr_lanes4` (cf77f64) |
+| pdsp_frame_slip | LANES 32, 32 records | 28,765 | 3,379 | +660 ps | `make synth-frame_slip_lanes32` (cf77f64) |
+| pdsp_frame_align | LANES 2 | 20,321 | 2,420 | +409 ps | `make synth-frame_align_lanes2` (cf77f64) |
+| pdsp_frame_out | LANES 16 | 28,840 | 3,232 | +391 ps | `make synth-frame_out_lanes16` (cf77f64) |
+| pdsp_adder_tree (delta sum of pdsp_foe) | 160 terms | 12,066 | 1,687 | +509 ps | `make synth-foe_delta_sum` (a63a647) |
+| pdsp_adder_tree (deviation sum of pdsp_unwrap) | 320 terms | 29,243 | 3,955 | +672 ps | `make synth-unwrap_dev_sum` (a63a647) |
+| pdsp_adder_tree (erase sum of pdsp_mon) | 160 terms | 2,905 | 400 | +1,148 ps | `make synth-mon_erase_sum` (6e06100) |
+| pdsp_eq_tap | 8 update lanes | 35,141 | 4,214 | +271 ps | `make synth-eq_tap` (aead255) |
+| pdsp_eq_rules | 15 taps | 18,927 | 1,835 | +132 ps | `make synth-eq_rules` (32153e4) |
+| pdsp_eq_balance | 15 taps | 16,605 | 2,055 | +469 ps | `make synth-eq_balance` (32153e4) |
+| pdsp_eq_update_lane | 15 taps | 12,215 | 1,575 | +1,051 ps | `make synth-eq_update_lane` (32153e4) |
+| pdsp_cdc_coef_control | 256 points per clock | 13,406 | 1,624 | +244 ps | `make synth-cdc_coef_control` (9de226e) |
+| pdsp_cdc_coef_writer | full | 8,888 | 1,041 | +393 ps | `make synth-cdc_coef_writer` (9de226e) |
+| pdsp_cdc_carrier_product | full | 3,453 | 419 | +1,306 ps | `make synth-cdc_carrier_product` (19ae25c) |
+| pdsp_cdc_carrier_bin | full | 7,991 | 950 | +1,090 ps | `make synth-cdc_carrier_bin` (19ae25c) |
+| pdsp_adder_tree (component sum of the carrier products) | 32 terms | 3,139 | 439 | +978 ps | `make synth-cdc_carrier_sum` (19ae25c) |
 
 ## Known issues
 
@@ -305,9 +324,10 @@ plan's "Results and run notes" gives the runs behind these lines.
 - The egress order proof is bounded, the per-superframe count is checked in simulation only, the frame lock proof leaves moves out, and the acq proof holds its limits below 16.
 - Mutant row 24 is waived, because its extra loop iteration writes past a per-lane array and the elaborated netlists are identical.
 - `make gatesim` checks only the pdsp_csr and pdsp_egress netlists, outside CI, because the top does not synthesize here at its smallest size.
-- `make pnr` does not pass, because `eq_tap` was killed for memory in detailed routing, `cdc_coef` has no run, pdsp_cdc_carrier (114,966 cells) is past 40,000 cells with most of its logic its own, and the parents' own logic has no run, because the flow here cannot lay out a parent around its children without macros of their layouts. The equalizer's step per beat and its move level sit in that own logic of pdsp_eq_adapt, so no layout run covers them, and no module with a layout run changed with them. The new 18-bit add and compare of the move level is not timed.
-- The full-size design has no synthesis figure, because pdsp_eq and pdsp_cdc at full size do not finish synthesis in 23 GB.
-- pdsp_frame_slip at 80 lanes and 128 records missed 384 MHz by 770 ps with the realignment of moves (ecf3bd1). Its records are now placed by distance, which gives +660 ps at 32 lanes and 32 records and +327 ps for pdsp_frame whole at 2 lanes, but `make synth-frame_slip` at 80 lanes and 128 records has not been run on that RTL, so the 80-lane slack is not known. pdsp_frame whole at 80 lanes does not finish synthesis here, so the delivery flag and index select in front of the lookup are timed at 80 lanes only across the ports of pdsp_frame_out and pdsp_frame_slip.
-- The delay line of pdsp_frame at 80 lanes (2,906 bits in 46 register-file macros) stopped in clock tree synthesis of `make pnr-frame_delay`, with its write data 322 ps late at the far macros from the input port and the timing repair out of buffers, so that run lays out the delay line at 16 lanes (730 bits, 12 macros). Inside pdsp_frame the write data comes from registers of pdsp_frame_align.
-- pdsp_frame's status word (45 cells at 2 lanes) has no layout run.
-- pdsp_foe, pdsp_unwrap, pdsp_cpe and pdsp_mon do not fit this machine at 80 lanes, and their LANES-deep sums are timed alone. pdsp_tr (about 5,000 variable multiplies) and pdsp_ingress (about 6,700) at 80 lanes are estimated too large, their 8-lane runs have not run, and tr's band-edge prefilter, its skew shift and DC sum over 128 elements and its tap selection are not timed alone. pdsp_tr_det, pdsp_ingress_frac and pdsp_ingress_orth have no synthesis run.
+- `make pnr` and `make synth` have not run from start to end on one tree, because the runs of both take longer than this machine had, and `make pnr` is not known to pass. The layout table gives the runs that passed alone and those not run to the end, among them `eq_tap` (35,141 cells), the three carrier modules and `cdc_coef_control` that replace the 114,966-cell `cdc_carrier` and the 79,295-cell `cdc_coef`, and every run of 15,000 cells or more except those marked passed.
+- `make pnr-frame_delay` fails: the delay line of pdsp_frame at 80 lanes (2,906 bits in 46 register-file macros) stopped in clock tree synthesis with its write data 322 ps late at the far macros from the input port and the timing repair out of buffers. Inside pdsp_frame that data comes from registers of pdsp_frame_align, which the run alone does not have, so whether the real path fails is not known.
+- `eq_rules` has +132 ps at synthesis on a path from an input port to an output port and needs a core utilization of 9% for its 5,892 pins, so its layout is at risk.
+- The module boundaries added for layout are timed only against the port delays of each side. The start values of the coefficient writers cross from pdsp_cdc_coef_control without a register, and at 80 lanes a path of frame runs from the lock's delay through the response moves of pdsp_frame_align and the move logic of pdsp_frame_lock into the records of pdsp_frame_slip. Both were last timed whole before the split, the first at +300 ps or more, the second only at 2 lanes.
+- Children past about 30,000 cells are laid out at reduced sizes (pdsp_frame_corr at 4 lanes, pdsp_frame_slip at 32 with 32 records, pdsp_frame_out at 16, pdsp_frame_align at 2, pdsp_tr_gearbox at 16, pdsp_tr_nco at 48, pdsp_tr_select at 8, pdsp_ingress_loops at 2, pdsp_ingress_lane and pdsp_tr_ted at one lane or element), and pdsp_cpe, pdsp_foe and pdsp_unwrap whole at one or two lanes, a size that no simulation of pdsp_cpe has run.
+- The split of pdsp_cdc_carrier into 32 products, two sums and the measurement does not make it smaller (about 124,800 cells in its parts), and the split of pdsp_cdc_coef adds about 2,000 cells, because the boundaries stop optimization across them.
+- pdsp_frame_slip at 80 lanes and 128 records meets 384 MHz at synthesis (+302 ps) with its records placed by distance, while pdsp_frame whole at 80 lanes does not finish synthesis here.
