@@ -3189,6 +3189,34 @@ amplitude loop, counters, capture control and the capture word and read selects)
 no layout run. At one lane pdsp_mon still holds pdsp_mon_taps and two pdsp_mon_evm,
 about 33,000 cells by their synthesized sizes, and 32 capture RAM macros.
 
+Layout of every unit
+~~~~~~~~~~~~~~~~~~~~
+
+``make pnr`` now lists a run for every unit, whole, at a reduced lane count or through
+its modules, and ``make synth`` fails on negative setup slack. Neither target ran from
+start to end on one tree. The runs ran alone, most of them queued for hours behind one
+another for memory, and the README's layout table gives each outcome with the commit
+of its RTL. The machine ran out of memory in the detailed routing of
+``frame_align_lanes2``, ``frame_slip_lanes32``, ``cdc_coef_control`` and
+``egress_lanes16``, which have no outcome. For the runs made on an earlier commit, ``make synth-<run>`` on the tree
+that adds this note gave the same netlist, apart from source attributes, for
+the 20 runs compared (``cdc_cos_table``, ``cdc_sincos``, ``eq_err_sum``, ``eq_ref_rom``, ``cdc_cmul``, ``cdc_cmul_coef``, ``eq_slice_sum``, ``acq``, ``csr``, ``foe_step_sum``, ``foe_coarse_sum``, ``unwrap_prefix``, ``tr_farrow``, ``ingress_frac``, ``ingress_orth``, ``tr_loop``, ``frame_lock``, ``eq_block``, ``eq_cma`` and ``cdc_coef_writer``), so their layouts stand for this tree.
+
+Laying the units out found and fixed these faults:
+
+- pdsp_cdc_carrier missed WC setup by 20 ps on a 114,966-cell die sized for its 6,400
+  input pins, from an input port through a product. Its 32 lag products now register
+  their samples first, one clock more to ``o_done`` (15 clocks after the last beat,
+  within 24).
+- pdsp_frame at 2 lanes missed by 585 ps and pdsp_frame_slip at 80 lanes by 770 ps.
+  The records are placed by their distance back from each segment's reference, from
+  registers beside the decisions, and the separate synthesis of the children found
+  pdsp_frame_corr 284 ps late at 4 lanes and pdsp_frame_lock 187 ps late at 80 lanes,
+  both mended.
+- Moving frame's delay-line write behind a register of pdsp_frame_align left its enable
+  unknown at the first clock edge in reset, which every top-level test caught through
+  the delay line's address assertion. Reset now gates the write.
+
 Other notes
 ~~~~~~~~~~~
 

@@ -211,7 +211,7 @@ were still queued or were stopped when the machine ran out of memory. The RTL of
 named modules did not change after those commits, except for the declarations added to
 pdsp_pkg and the table size parameter of pdsp_cos_table, whose default keeps the old
 table. The synthesized netlists that a run of the final tree gives are compared with
-those of the layouts in the test plan's "Layout runs".
+those of the layouts in the test plan's "Layout of every unit".
 
 What stays outside every run:
 
