@@ -1618,6 +1618,8 @@ carrier_reset                    pass           ba906a3
 carrier_lanes80                  pass           ba906a3
 carrier_lanes4_phases            pass           ba906a3
 carrier_lanes4_reset             pass           ba906a3
+carrier_lanes2_phases            pass           a058b7f
+carrier_lanes2_reset             pass           a058b7f
 carrier_restart_flag             pass           ba906a3
 carrier_aposteriori_reset_short  pass           ba906a3
 carrier_slips                    pass           ba906a3
