@@ -82,7 +82,7 @@ plan's "Results and run notes" says how.
 
 | result | figure | measured by | commit |
 | --- | --- | --- | --- |
-| unit, chain and top-level tests of the CI set | 191 of 191 pass | `make test` | 29bb6b2 |
+| unit, chain and top-level tests of the CI set | 191 of 191 pass | `make test` | 7ead26b |
 | end to end, 16 lanes, CD 0, 14 dB, IF 200 MHz, 3.05 MHz linewidth | 1 bit error in 515,088 with cdc and 1 without, no erasure | `make test` (`top_basic`, `top_basic_nocdc`) | 47fd282 |
 | end to end, 80 lanes, every register at reset | 4 bit errors in 515,088, no erasure | `make test` (`top_lanes80`) | 47fd282 |
 | end to end at ±100 ppm, 16 lanes | 1 and 1 bit errors in 515,088, no erasure | `make test` (`top_ppm_pos`, `top_ppm_neg`) | 47fd282 |
@@ -93,7 +93,7 @@ plan's "Results and run notes" says how.
 | acquisition at 10 dB with 30.5 MHz on the transmit laser, every register at reset, 16 lanes | tracking 11,323 clocks after reset with cdc and 7,057 without, the same as at 11.75 dB | `make test` (`top_foe_snr_low`, `_nocdc`) | 68b7a97 |
 | DGD figure on a clean link with Y delayed by 0.5, 0.25 and 1.0 symbol, mean of 24 reports, 16 lanes | 0.420, −0.662 and −0.006 against 0.5, −0.75 and 0 (FRAME_SKEW X 0, −1, −1), and without cdc −0.426 and 0.187 against −0.5 and 0.25 | `make test` (`top_mon_dgd_*`) | 68b7a97 |
 | ±300 MHz oscillator step at ±20,000 ps/nm from IF −1,077 MHz, clean channel, 16 lanes | delivered again 2,256 to 2,512 symbols after the step, nothing erased after the stated 4,416, and 1,616 symbols without cdc | `make test` (`top_lo_step_clean_*`, `top_lo_step_*300_nocdc`) | 68b7a97 |
-| mutant table | 28 of 30 rows killed or proved equivalent, rows 24 and 31 waived, row 11 proved equivalent by eqy in the same run | `make mutants` | 29bb6b2 |
+| mutant table | 28 of 29 rows killed or proved equivalent, row 24 waived, row 11 proved equivalent by eqy in the same run | `make mutants` | e77c668 |
 | elastic buffer depth under the FEC stall contract, worst case | 70 beats at 80 lanes and 75 at 16 lanes, against the default of 80 | `dv/unit/egress/egress_depth.py` | f3638ea |
 | SymbiYosys proofs of unwrap equivalence (4 lanes), egress buffer bounds and symbol order, gearbox order, csr commit, frame lock progress and acq watchdogs | 7 of 7 proved (8 proof tasks), egress order to a depth of 16 clocks, the others unbounded | `make formal` | 29bb6b2 |
 | pdsp_csr and pdsp_egress netlists at 4 lanes, reset from unknown state | every control output known after reset, identity read returns the block ID | `make gatesim` | 25fc8e8 |
@@ -143,8 +143,8 @@ Runs under 15,000 cells go two at a time and the larger runs one at a time, beca
 | pdsp_eq | `make pnr-eq_cma` | pdsp_eq_cma | 4,858 | setup +646.4 ps WC and +1,266.2 ps BC, hold +31.5 ps WC and +17.1 ps BC | passed (32153e4) |
 | pdsp_eq | `make pnr-eq_slice_sum` | pdsp_adder_tree, output sum of pdsp_eq_slice (60 terms) | 8,536 | setup +696.9 ps WC and +1,286.3 ps BC, hold +44.9 ps WC and +19.5 ps BC | passed (4b04db4) |
 | pdsp_eq | `make pnr-eq_slice_product` | pdsp_eq_slice_product, four products of one tap | 4,267 | setup +614.0 ps WC and +1,248.8 ps BC, hold +54.6 ps WC and +62.4 ps BC | passed (4b04db4) |
-| pdsp_eq | `make pnr-eq_check_square` | pdsp_eq_check_square, one tap | | | not run to the end here |
-| pdsp_eq | `make pnr-eq_check_dc` | pdsp_adder_tree, a DC gain of pdsp_eq_check (15 terms) | | | not run to the end here |
+| pdsp_eq | `make pnr-eq_check_square` | pdsp_eq_check_square, one tap | 3,674 | setup +537.3 ps WC and +1,215.6 ps BC, hold +51.1 ps WC and +56.9 ps BC | passed (4b04db4) |
+| pdsp_eq | `make pnr-eq_check_dc` | pdsp_adder_tree, a DC gain of pdsp_eq_check (15 terms) | 1,416 | setup +1,033.9 ps WC and +1,434.2 ps BC, hold +41.5 ps WC and +19.5 ps BC | passed (4b04db4) |
 | pdsp_eq | `make pnr-eq_update_lane` | pdsp_eq_update_lane, errors and window of one update lane | | | not run to the end here |
 | pdsp_eq | `make pnr-eq_block` | pdsp_eq_block, gradient, block sums, step and write | 6,601 | setup +735.9 ps WC and +875.7 ps BC, hold +41.3 ps WC and +17.0 ps BC | passed (32153e4) |
 | pdsp_eq | `make pnr-eq_balance` | pdsp_eq_balance, tap balance of the move rule | | | not run to the end here |
@@ -153,22 +153,22 @@ Runs under 15,000 cells go two at a time and the larger runs one at a time, beca
 | pdsp_cdc | `make pnr-cdc_sincos` | pdsp_sincos_reg, 16-bit angle, 14-bit output | 5,721 | setup +118.2 ps WC and +1,408.1 ps BC, hold +30.8 ps WC and +24.5 ps BC | passed (4b04db4) |
 | pdsp_cdc | `make pnr-cdc_cmul_coef` | pdsp_cdc_cmul, 12-bit coefficient (bin product) | 5,726 | setup +562.0 ps WC and +1,214.3 ps BC, hold +50.7 ps WC and +20.8 ps BC | passed (4b04db4) |
 | pdsp_cdc | `make pnr-cdc_cmul` | pdsp_cdc_cmul, 16-bit twiddle | 7,844 | setup +376.1 ps WC and +1,132.6 ps BC, hold +54.9 ps WC and +36.5 ps BC | passed (4b04db4) |
-| pdsp_cdc | `make pnr-cdc_bank_lane` | pdsp_cdc_bank_lane, 4 slots, 8 writers | | | not run to the end here |
-| pdsp_cdc | `make pnr-cdc_recentre` | pdsp_cdc_recentre, 1,024 points | | | not run to the end here |
+| pdsp_cdc | `make pnr-cdc_bank_lane` | pdsp_cdc_bank_lane, 4 slots, 8 writers | 3,812 | setup +1,001.9 ps WC and +1,413.5 ps BC, hold +28.3 ps WC and +18.7 ps BC | passed (4b04db4) |
+| pdsp_cdc | `make pnr-cdc_recentre` | pdsp_cdc_recentre, 1,024 points | 4,484 | setup +540.3 ps WC and +933.6 ps BC, hold +30.6 ps WC and +16.0 ps BC | passed (4b04db4) |
 | pdsp_cdc | `make pnr-cdc_coef_writer` | pdsp_cdc_coef_writer, one of eight coefficient writers | 8,888 | setup +82.0 ps WC and +1,283.9 ps BC, hold +33.6 ps WC and +18.6 ps BC | passed (9de226e) |
 | pdsp_cdc | `make pnr-cdc_coef_control` | pdsp_cdc_coef_control, bank control, K·D products and start values | | | not run to the end here |
-| pdsp_cdc | `make pnr-cdc_carrier_product` | pdsp_cdc_carrier_product, one of 32 lag products | | | not run to the end here |
-| pdsp_cdc | `make pnr-cdc_carrier_sum` | pdsp_adder_tree, a component sum of the lag products (32 terms) | | | not run to the end here |
-| pdsp_cdc | `make pnr-cdc_carrier_bin` | pdsp_cdc_carrier_bin, window, accumulation, CORDIC and bin | | | not run to the end here |
-| pdsp_cdc | `make pnr-cdc_sdf_lane_fft0` | pdsp_cdc_sdf_lane, delay 2, DIF, forward | | | not run to the end here |
-| pdsp_cdc | `make pnr-cdc_sdf_lane_fft1` | pdsp_cdc_sdf_lane, delay 1, DIF, forward, scaled | | | not run to the end here |
-| pdsp_cdc | `make pnr-cdc_sdf_lane_ifft0` | pdsp_cdc_sdf_lane, delay 1, DIT, inverse | | | not run to the end here |
-| pdsp_cdc | `make pnr-cdc_sdf_lane_ifft1` | pdsp_cdc_sdf_lane, delay 2, DIT, inverse, scaled | | | not run to the end here |
-| pdsp_cdc | `make pnr-cdc_spatial_lane_45` | pdsp_cdc_spatial_lane, twiddle at 45° | | | not run to the end here |
-| pdsp_cdc | `make pnr-cdc_block_window` | pdsp_cdc_block_window, 6 samples | | | not run to the end here |
-| pdsp_cdc | `make pnr-cdc_block_feed` | pdsp_cdc_block_feed, 4 slots | | | not run to the end here |
-| pdsp_cdc | `make pnr-cdc_outbuf_round` | pdsp_cdc_outbuf_round | | | not run to the end here |
-| pdsp_cdc | `make pnr-cdc_outbuf_lane` | pdsp_cdc_outbuf_lane, 4 beats | | | not run to the end here |
+| pdsp_cdc | `make pnr-cdc_carrier_product` | pdsp_cdc_carrier_product, one of 32 lag products | 3,453 | setup +1,071.9 ps WC and +1,663.2 ps BC, hold +42.0 ps WC and +34.3 ps BC | passed (7ead26b) |
+| pdsp_cdc | `make pnr-cdc_carrier_sum` | pdsp_adder_tree, a component sum of the lag products (32 terms) | 3,139 | setup +1,021.9 ps WC and +1,419.4 ps BC, hold +36.3 ps WC and +22.6 ps BC | passed (7ead26b) |
+| pdsp_cdc | `make pnr-cdc_carrier_bin` | pdsp_cdc_carrier_bin, window, accumulation, CORDIC and bin | 7,991 | setup +945.2 ps WC and +1,500.9 ps BC, hold +44.4 ps WC and +16.1 ps BC | passed (7ead26b) |
+| pdsp_cdc | `make pnr-cdc_sdf_lane_fft0` | pdsp_cdc_sdf_lane, delay 2, DIF, forward | 1,010 | setup +1,233.9 ps WC and +1,529.1 ps BC, hold +28.1 ps WC and +17.8 ps BC | passed (4b04db4) |
+| pdsp_cdc | `make pnr-cdc_sdf_lane_fft1` | pdsp_cdc_sdf_lane, delay 1, DIF, forward, scaled | 1,100 | setup +1,199.1 ps WC and +1,511.7 ps BC, hold +26.1 ps WC and +16.6 ps BC | passed (4b04db4) |
+| pdsp_cdc | `make pnr-cdc_sdf_lane_ifft0` | pdsp_cdc_sdf_lane, delay 1, DIT, inverse | 912 | setup +1,184.5 ps WC and +1,509.0 ps BC, hold +26.1 ps WC and +16.8 ps BC | passed (4b04db4) |
+| pdsp_cdc | `make pnr-cdc_sdf_lane_ifft1` | pdsp_cdc_sdf_lane, delay 2, DIT, inverse, scaled | 1,153 | setup +1,168.3 ps WC and +1,499.2 ps BC, hold +32.5 ps WC and +17.2 ps BC | passed (4b04db4) |
+| pdsp_cdc | `make pnr-cdc_spatial_lane_45` | pdsp_cdc_spatial_lane, twiddle at 45° | 4,439 | setup +985.4 ps WC and +1,418.6 ps BC, hold +34.4 ps WC and +20.3 ps BC | passed (4b04db4) |
+| pdsp_cdc | `make pnr-cdc_block_window` | pdsp_cdc_block_window, 6 samples | 387 | setup +1,480.5 ps WC and +1,633.3 ps BC, hold +38.3 ps WC and +21.9 ps BC | passed (4b04db4) |
+| pdsp_cdc | `make pnr-cdc_block_feed` | pdsp_cdc_block_feed, 4 slots | 411 | setup +1,458.3 ps WC and +1,640.3 ps BC, hold +38.9 ps WC and +22.9 ps BC | passed (4b04db4) |
+| pdsp_cdc | `make pnr-cdc_outbuf_round` | pdsp_cdc_outbuf_round | 121 | setup +697.1 ps WC and +851.4 ps BC, hold +300.8 ps WC and +254.1 ps BC | passed (4b04db4) |
+| pdsp_cdc | `make pnr-cdc_outbuf_lane` | pdsp_cdc_outbuf_lane, 4 beats | 810 | setup +1,386.2 ps WC and +1,604.4 ps BC, hold +32.6 ps WC and +17.9 ps BC | passed (4b04db4) |
 | pdsp_tr | `make pnr-tr_farrow` | pdsp_tr_farrow | 5,162 | setup +843.4 ps WC and +1,349.1 ps BC, hold +29.7 ps WC and +18.5 ps BC | passed (43a8a70) |
 | pdsp_tr | `make pnr-tr_cordic` | pdsp_cordic_vec of the detector, 34-bit input | | | not run to the end here |
 | pdsp_tr | `make pnr-tr_gearbox` | pdsp_tr_gearbox, LANES 16 | | | not run to the end here |
@@ -207,11 +207,9 @@ Runs under 15,000 cells go two at a time and the larger runs one at a time, beca
 
 `make pnr` has not run from start to end on one tree. Each run above ran alone through
 its own recipe, on the commit it names, and the runs marked "not run to the end here"
-were still queued or were stopped when the machine ran out of memory. The RTL of the
-named modules did not change after those commits, except for the declarations added to
-pdsp_pkg and the table size parameter of pdsp_cos_table, whose default keeps the old
-table. The synthesized netlists that a run of the final tree gives are compared with
-those of the layouts in the test plan's "Layout of every unit".
+were still queued or were stopped when the machine ran out of memory. For 20 of the runs made on an earlier commit, the netlist that
+synthesis gives on this tree was compared with that of the layout, as the test plan's
+"Layout of every unit" says, and the others were not compared. See in the test plan's "Layout of every unit".
 
 What stays outside every run:
 
