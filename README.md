@@ -209,7 +209,7 @@ Runs under 15,000 cells go two at a time and the larger runs one at a time, beca
 its own recipe, on the commit it names, and the runs marked "not run to the end here"
 were still queued or were stopped when the machine ran out of memory. For 20 of the runs made on an earlier commit, the netlist that
 synthesis gives on this tree was compared with that of the layout, as the test plan's
-"Layout of every unit" says, and the others were not compared. See in the test plan's "Layout of every unit".
+"Layout of every unit" says, and the others were not compared.
 
 What stays outside every run:
 
