@@ -2825,7 +2825,9 @@ beside layout runs, in 2 hours 14 minutes. 319 tests passed, the 15 tests marked
 known failed as known (``top_random_2``, ``eq_move_fraction``, ``eq_block_clean``,
 ``carrier_step_cost_80``, ``chain_slip_back_iso``, ``top_mon_figures_1``,
 ``top_random_far_4`` and the eight oscillator steps of 2 and 3.5 GHz), and no other
-test failed. The results table holds the outcome of each test.
+test failed. ``top_cover_low_poslow_snr_low``, ``top_acq_scan_pos`` and
+``top_random_far_5``, marked known, passed. The results table holds the outcome of
+each test.
 
 Regression of ba906a3
 ~~~~~~~~~~~~~~~~~~~~~
