@@ -66,6 +66,8 @@ module pdsp_mon
   logic [SYMBOLS-1:0][EVM_TERM_W-1:0] sig_term;
   logic signed [SYMBOLS-1:0][DEV_W-1:0] dev_term;
   logic [AMP_W-1:0] amplitude_r;
+  logic [AMP_W-1:0] amplitude_clipped;
+  logic evm_sum_valid;
 
   assign evm_in = {i_cpe_y, i_cpe_x};
 
@@ -74,12 +76,14 @@ module pdsp_mon
         .AMP_FRAC(AMP_FRAC),
         .TERM_W  (EVM_TERM_W)
     ) u_evm (
-        .i_clk      (i_clk),
-        .i_sym      (evm_in[s]),
-        .i_amplitude(amplitude_r),
-        .o_err_term (err_term[s]),
-        .o_sig_term (sig_term[s]),
-        .o_dev_term (dev_term[s])
+        .i_clk           (i_clk),
+        .i_rst_n         (i_rst_n),
+        .i_sym           (evm_in[s]),
+        .i_amplitude_load(evm_sum_valid),
+        .i_amplitude_next(amplitude_clipped),
+        .o_err_term      (err_term[s]),
+        .o_sig_term      (sig_term[s]),
+        .o_dev_term      (dev_term[s])
     );
   end
 
@@ -90,7 +94,6 @@ module pdsp_mon
 
   // EVM SUMS
   logic [SUM_STAGES-1:0] evm_sum_valid_r;
-  logic evm_sum_valid;
   logic signed [EVM_SUM_W:0] err_sum;
   logic signed [EVM_SUM_W:0] sig_sum;
   logic signed [DEV_SUM_W-1:0] dev_sum;
@@ -155,6 +158,12 @@ module pdsp_mon
   assign window_end = evm_sum_valid && (window_count_r >= (32'd1 << i_cfg.accum_shift) - 32'd1);
   assign amplitude_next = $signed({2'b00, amplitude_r}) + (AMP_W + 2)'(dev_sum >>> AMP_SHIFT);
 
+  always_comb begin
+    if (amplitude_next < 0) amplitude_clipped = '0;
+    else if (amplitude_next > (AMP_W + 2)'({AMP_W{1'b1}})) amplitude_clipped = '1;
+    else amplitude_clipped = amplitude_next[AMP_W-1:0];
+  end
+
   function automatic logic [31:0] saturate_report(input logic [ACC_W-1:0] value);
     logic [ACC_W-1:0] shifted;
     shifted = value >> ACC_SHIFT;
@@ -170,11 +179,7 @@ module pdsp_mon
       sig_power_r <= '0;
       window_count_r <= '0;
     end else begin
-      if (evm_sum_valid) begin
-        if (amplitude_next < 0) amplitude_r <= '0;
-        else if (amplitude_next > (AMP_W + 2)'({AMP_W{1'b1}})) amplitude_r <= '1;
-        else amplitude_r <= amplitude_next[AMP_W-1:0];
-      end
+      if (evm_sum_valid) amplitude_r <= amplitude_clipped;
       if (evm_sum_valid) begin
         if (window_end) begin
           err_power_r <= saturate_report(err_acc_r + ACC_W'(err_sum));

@@ -8,9 +8,11 @@ module pdsp_mon_evm
     localparam int DEV_W    = AMP_W + 2
 ) (
     input logic i_clk,
+    input logic i_rst_n,
 
     input cpe_sym_t             i_sym,
-    input logic     [AMP_W-1:0] i_amplitude, // taken two clocks after i_sym
+    input logic                 i_amplitude_load,
+    input logic     [AMP_W-1:0] i_amplitude_next,  // in use from the clock after the load
 
     output logic        [TERM_W-1:0] o_err_term,  // 3 clocks after i_sym
     output logic        [TERM_W-1:0] o_sig_term,
@@ -67,6 +69,16 @@ module pdsp_mon_evm
     quadrature_r <= AMP_W'(quadrature_product >> (TRIG_W - AMP_FRAC));
   end
 
+  // RUNNING AMPLITUDE
+  // Each instance keeps its own copy of the running amplitude of pdsp_mon, loaded on
+  // the same clocks, so that the error square starts from a register beside it.
+  logic [AMP_W-1:0] amplitude_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) amplitude_r <= '0;
+    else if (i_amplitude_load) amplitude_r <= i_amplitude_next;
+  end
+
   // POWERS
   logic signed [DEV_W-1:0] error_in_phase;
   logic [AMP_W-1:0] error_magnitude;
@@ -76,7 +88,7 @@ module pdsp_mon_evm
   logic signed [POWER_W-1:0] error_power;
   logic signed [POWER_W-1:0] signal_power;
 
-  assign error_in_phase  = $signed(DEV_W'(in_phase_r)) - $signed(DEV_W'(i_amplitude));
+  assign error_in_phase  = $signed(DEV_W'(in_phase_r)) - $signed(DEV_W'(amplitude_r));
   assign error_magnitude = AMP_W'(error_in_phase[DEV_W-1] ? -error_in_phase : error_in_phase);
 
   pdsp_square #(
