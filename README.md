@@ -136,7 +136,7 @@ Runs under 15,000 cells go two at a time and the larger runs one at a time, beca
 
 | unit | run | module and parameters | cells | slack | outcome (RTL commit) |
 | --- | --- | --- | --- | --- | --- |
-| pdsp_eq | `make pnr-eq_tap` | pdsp_eq_tap, 8 update lanes | | | not run to the end here |
+| pdsp_eq | `make pnr-eq_tap` | pdsp_eq_tap, 8 update lanes | 35,141 | setup +226.0 ps WC and +1,077.8 ps BC, hold +48.0 ps WC and +17.5 ps BC | passed (53c0782) |
 | pdsp_eq | `make pnr-eq_check_energy` | pdsp_adder_tree, tap energy of pdsp_eq_check (120 terms), 34% utilization | | | not run to the end here |
 | pdsp_eq | `make pnr-eq_ref_rom` | pdsp_eq_ref_rom | 746 | setup +227.0 ps WC and +644.7 ps BC, hold +328.2 ps WC and +267.2 ps BC | passed (4b04db4) |
 | pdsp_eq | `make pnr-eq_err_sum` | pdsp_adder_tree, error power sum of pdsp_eq_block (16 terms) | 2,222 | setup +985.2 ps WC and +1,409.8 ps BC, hold +31.5 ps WC and +22.9 ps BC | passed (4b04db4) |
@@ -145,9 +145,9 @@ Runs under 15,000 cells go two at a time and the larger runs one at a time, beca
 | pdsp_eq | `make pnr-eq_slice_product` | pdsp_eq_slice_product, four products of one tap | 4,267 | setup +614.0 ps WC and +1,248.8 ps BC, hold +54.6 ps WC and +62.4 ps BC | passed (4b04db4) |
 | pdsp_eq | `make pnr-eq_check_square` | pdsp_eq_check_square, one tap | 3,674 | setup +537.3 ps WC and +1,215.6 ps BC, hold +51.1 ps WC and +56.9 ps BC | passed (4b04db4) |
 | pdsp_eq | `make pnr-eq_check_dc` | pdsp_adder_tree, a DC gain of pdsp_eq_check (15 terms) | 1,416 | setup +1,033.9 ps WC and +1,434.2 ps BC, hold +41.5 ps WC and +19.5 ps BC | passed (4b04db4) |
-| pdsp_eq | `make pnr-eq_update_lane` | pdsp_eq_update_lane, errors and window of one update lane | | | not run to the end here |
+| pdsp_eq | `make pnr-eq_update_lane` | pdsp_eq_update_lane, errors and window of one update lane | 12,215 | setup +834.2 ps WC and +1,468.1 ps BC, hold +51.6 ps WC and +17.3 ps BC | passed (53c0782) |
 | pdsp_eq | `make pnr-eq_block` | pdsp_eq_block, gradient, block sums, step and write | 6,601 | setup +735.9 ps WC and +875.7 ps BC, hold +41.3 ps WC and +17.0 ps BC | passed (32153e4) |
-| pdsp_eq | `make pnr-eq_balance` | pdsp_eq_balance, tap balance of the move rule | | | not run to the end here |
+| pdsp_eq | `make pnr-eq_balance` | pdsp_eq_balance, tap balance of the move rule | 16,605 | setup +494.4 ps WC and +1,194.5 ps BC, hold +56.1 ps WC and +18.1 ps BC | passed (53c0782) |
 | pdsp_eq | `make pnr-eq_rules` | pdsp_eq_rules, divergence, move, singularity and mode, 9% utilization for 5,892 pins | | | not run to the end here |
 | pdsp_cdc | `make pnr-cdc_cos_table` | pdsp_cos_table, 13-bit values | 619 | setup +383.3 ps WC and +713.5 ps BC, hold +295.9 ps WC and +250.1 ps BC | passed (4b04db4) |
 | pdsp_cdc | `make pnr-cdc_sincos` | pdsp_sincos_reg, 16-bit angle, 14-bit output | 5,721 | setup +118.2 ps WC and +1,408.1 ps BC, hold +30.8 ps WC and +24.5 ps BC | passed (4b04db4) |
@@ -156,7 +156,7 @@ Runs under 15,000 cells go two at a time and the larger runs one at a time, beca
 | pdsp_cdc | `make pnr-cdc_bank_lane` | pdsp_cdc_bank_lane, 4 slots, 8 writers | 3,812 | setup +1,001.9 ps WC and +1,413.5 ps BC, hold +28.3 ps WC and +18.7 ps BC | passed (4b04db4) |
 | pdsp_cdc | `make pnr-cdc_recentre` | pdsp_cdc_recentre, 1,024 points | 4,484 | setup +540.3 ps WC and +933.6 ps BC, hold +30.6 ps WC and +16.0 ps BC | passed (4b04db4) |
 | pdsp_cdc | `make pnr-cdc_coef_writer` | pdsp_cdc_coef_writer, one of eight coefficient writers | 8,888 | setup +82.0 ps WC and +1,283.9 ps BC, hold +33.6 ps WC and +18.6 ps BC | passed (9de226e) |
-| pdsp_cdc | `make pnr-cdc_coef_control` | pdsp_cdc_coef_control, bank control, K·D products and start values | | | not run to the end here |
+| pdsp_cdc | `make pnr-cdc_coef_control` | pdsp_cdc_coef_control, bank control, K·D products and start values | 13,406 | setup +46.0 ps WC and +703.3 ps BC, hold +40.3 ps WC and +17.6 ps BC | passed (53c0782) |
 | pdsp_cdc | `make pnr-cdc_carrier_product` | pdsp_cdc_carrier_product, one of 32 lag products | 3,453 | setup +1,071.9 ps WC and +1,663.2 ps BC, hold +42.0 ps WC and +34.3 ps BC | passed (7ead26b) |
 | pdsp_cdc | `make pnr-cdc_carrier_sum` | pdsp_adder_tree, a component sum of the lag products (32 terms) | 3,139 | setup +1,021.9 ps WC and +1,419.4 ps BC, hold +36.3 ps WC and +22.6 ps BC | passed (7ead26b) |
 | pdsp_cdc | `make pnr-cdc_carrier_bin` | pdsp_cdc_carrier_bin, window, accumulation, CORDIC and bin | 7,991 | setup +945.2 ps WC and +1,500.9 ps BC, hold +44.4 ps WC and +16.1 ps BC | passed (7ead26b) |
@@ -170,13 +170,13 @@ Runs under 15,000 cells go two at a time and the larger runs one at a time, beca
 | pdsp_cdc | `make pnr-cdc_outbuf_round` | pdsp_cdc_outbuf_round | 121 | setup +697.1 ps WC and +851.4 ps BC, hold +300.8 ps WC and +254.1 ps BC | passed (4b04db4) |
 | pdsp_cdc | `make pnr-cdc_outbuf_lane` | pdsp_cdc_outbuf_lane, 4 beats | 810 | setup +1,386.2 ps WC and +1,604.4 ps BC, hold +32.6 ps WC and +17.9 ps BC | passed (4b04db4) |
 | pdsp_tr | `make pnr-tr_farrow` | pdsp_tr_farrow | 5,162 | setup +843.4 ps WC and +1,349.1 ps BC, hold +29.7 ps WC and +18.5 ps BC | passed (43a8a70) |
-| pdsp_tr | `make pnr-tr_cordic` | pdsp_cordic_vec of the detector, 34-bit input | | | not run to the end here |
+| pdsp_tr | `make pnr-tr_cordic` | pdsp_cordic_vec of the detector, 34-bit input | 12,447 | setup +145.9 ps WC and +1,041.1 ps BC, hold +55.9 ps WC and +17.4 ps BC | passed (53c0782) |
 | pdsp_tr | `make pnr-tr_gearbox` | pdsp_tr_gearbox, LANES 16 | | | not run to the end here |
 | pdsp_tr | `make pnr-tr_nco` | pdsp_tr_nco, LANES 48 | | | not run to the end here |
 | pdsp_tr | `make pnr-tr_det_angle` | pdsp_tr_det_angle | | | not run to the end here |
-| pdsp_tr | `make pnr-tr_det_norm` | pdsp_tr_det_norm | | | not run to the end here |
-| pdsp_tr | `make pnr-tr_ted_element` | pdsp_tr_ted_element, products of one detector element | | | not run to the end here |
-| pdsp_tr | `make pnr-tr_ted_sum` | pdsp_adder_tree, a word sum of pdsp_tr_ted (129 terms) | | | not run to the end here |
+| pdsp_tr | `make pnr-tr_det_norm` | pdsp_tr_det_norm | 15,423 | setup +124.3 ps WC and +1,024.7 ps BC, hold +51.2 ps WC and +17.8 ps BC | passed (53c0782) |
+| pdsp_tr | `make pnr-tr_ted_element` | pdsp_tr_ted_element, products of one detector element | 15,321 | setup +345.9 ps WC and +1,087.0 ps BC, hold +50.1 ps WC and +44.4 ps BC | passed (53c0782) |
+| pdsp_tr | `make pnr-tr_ted_sum` | pdsp_adder_tree, a word sum of pdsp_tr_ted (129 terms) | 13,926 | setup +817.9 ps WC and +1,347.9 ps BC, hold +49.0 ps WC and +19.3 ps BC | passed (53c0782) |
 | pdsp_tr | `make pnr-tr_ted_1` | pdsp_tr_ted at one element | | | not run to the end here |
 | pdsp_tr | `make pnr-tr_loop` | pdsp_tr_loop, loop filter, lock and metric | 4,138 | setup +567.7 ps WC and +1,232.4 ps BC, hold +26.2 ps WC and +18.1 ps BC | passed (1739904) |
 | pdsp_tr | `make pnr-tr_select_8` | pdsp_tr_select, input window and tap select, LANES 8 | | | not run to the end here |
@@ -184,15 +184,15 @@ Runs under 15,000 cells go two at a time and the larger runs one at a time, beca
 | pdsp_ingress | `make pnr-ingress_orth` | pdsp_ingress_orth | 3,681 | setup +505.3 ps WC and +1,201.3 ps BC, hold +29.3 ps WC and +18.1 ps BC | passed (43a8a70) |
 | pdsp_ingress | `make pnr-ingress_lane_1` | pdsp_ingress_lane, LANES 1 | | | not run to the end here |
 | pdsp_ingress | `make pnr-ingress_loops_2` | pdsp_ingress_loops, LANES 2 | | | not run to the end here |
-| pdsp_cpe | `make pnr-cpe_lane` | pdsp_cpe_lane, one polarization of one lane | | | not run to the end here |
+| pdsp_cpe | `make pnr-cpe_lane` | pdsp_cpe_lane, one polarization of one lane | 11,300 | setup +978.1 ps WC and +1,429.4 ps BC, hold +83.9 ps WC and +16.1 ps BC | passed (53c0782) |
 | pdsp_cpe | `make pnr-cpe_lanes1` | pdsp_cpe, LANES 1 | | | not run to the end here |
 | pdsp_mon | `make pnr-mon_evm` | pdsp_mon_evm, EVM terms of one symbol | | | not run to the end here |
 | pdsp_mon | `make pnr-mon_taps` | pdsp_mon_taps, CD and DGD tap moments | | | not run to the end here |
 | pdsp_frame | `make pnr-frame_lock` | pdsp_frame_lock, LANES 80 | 3,006 | setup +109.2 ps WC and +658.0 ps BC, hold +30.1 ps WC and +18.4 ps BC | passed (cf77f64) |
-| pdsp_frame | `make pnr-frame_corr_lanes4` | pdsp_frame_corr, LANES 4 | | | not run to the end here |
-| pdsp_frame | `make pnr-frame_slip_lanes32` | pdsp_frame_slip, LANES 32, 32 records | | | not run to the end here |
-| pdsp_frame | `make pnr-frame_align_lanes2` | pdsp_frame_align, LANES 2 | | | not run to the end here |
-| pdsp_frame | `make pnr-frame_out_lanes16` | pdsp_frame_out, LANES 16 | | | not run to the end here |
+| pdsp_frame | `make pnr-frame_corr_lanes4` | pdsp_frame_corr, LANES 4 | 31,294 | setup +571.2 ps WC and +1,304.3 ps BC, hold +89.2 ps WC and +17.0 ps BC | passed (53c0782) |
+| pdsp_frame | `make pnr-frame_slip_lanes32` | pdsp_frame_slip, LANES 32, 32 records | 28,765 | setup +437.3 ps WC and +1,108.9 ps BC, hold +89.6 ps WC and +17.2 ps BC | passed (53c0782) |
+| pdsp_frame | `make pnr-frame_align_lanes2` | pdsp_frame_align, LANES 2 | 20,321 | setup +230.6 ps WC and +648.7 ps BC, hold +67.8 ps WC and +15.7 ps BC | passed (53c0782) |
+| pdsp_frame | `make pnr-frame_out_lanes16` | pdsp_frame_out, LANES 16 | 28,840 | setup +95.3 ps WC and +567.5 ps BC, hold +91.4 ps WC and +18.7 ps BC | passed (53c0782) |
 | pdsp_frame | `make pnr-frame_delay` | pdsp_ram_1r1w, the delay line at 80 lanes (2,906 bits, 55 lines) | | | failed (cf77f64): stopped in clock tree synthesis with the write data 322 ps late at the far macros from the input port |
 | pdsp_foe | `make pnr-foe_lanes2` | pdsp_foe, LANES 2 | | | not run to the end here |
 | pdsp_foe | `make pnr-foe_step_sum` | pdsp_adder_tree, step sums (160 terms) | 4,870 | setup +865.8 ps WC and +1,355.4 ps BC, hold +32.0 ps WC and +22.3 ps BC | passed (a63a647) |
