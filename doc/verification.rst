@@ -3231,6 +3231,37 @@ Laying the units out found and fixed these faults:
   unknown at the first clock edge in reset, which every top-level test caught through
   the delay line's address assertion. Reset now gates the write.
 
+Layout runs of 53c0782
+~~~~~~~~~~~~~~~~~~~~~~
+
+The runs without an outcome ran through ``make pnr-<run>`` on commit 53c0782, each
+alone in its own work folder, with at most two or three detailed routes at a time
+because detailed routing takes 3.9 to 10.4 GB and 19 to 61 minutes (the other steps
+stay under 1.3 GB). The README's layout table gives the figures of every run that
+passed. These findings came out of them:
+
+- ``mon_evm`` missed WC setup by 85 ps (−219 ps at synthesis) on the path from the
+  running amplitude, an input port of the run, through the error square to
+  ``o_err_term``. Inside pdsp_mon that path starts at the amplitude register. Each
+  pdsp_mon_evm now loads its own copy of the running amplitude on the same clocks as
+  pdsp_mon's register, so the terms are cycle-exact and the square starts from a
+  register. The run then passed on faf6dae with +233 ps. ``mon_unit``,
+  ``mon_unit_80``, ``mon_window``, ``mon_dgd``, ``top_mon_dgd_half`` and
+  ``top_mon_window_track`` pass on that commit, and mutant rows 3 and 4 moved to the
+  lines that now hold their code.
+- ``frame_delay`` fails in clock tree synthesis. Its 2,906 write data inputs go from
+  the input ports straight to the register-file macros, whose write data hold time
+  is 50 ps. With the 130 ps minimum input delay, 50 ps of uncertainty and the 20 ps
+  hold margin, each such input must be delayed by roughly the clock latency at the
+  macros, which we worked out from the library and did not measure. The repair inserted 20,656 of them before it reached its cap, and the
+  paths to the far macros were then 322 ps short of setup. Two changes were tried
+  and not kept. A register in front of the macros (write two clocks late, with the 20
+  frame unit tests passing) moved the fault to the register inputs, with 9,012 hold
+  endpoints, 30,765 buffers and −269 ps of setup. A core utilization of 60% left
+  no legal place for the 46 macros with their halos (MPL-0003).
+- ``foe_lanes2`` and ``unwrap_dev_sum`` were stopped before detailed routing to
+  give the machine to other runs, and have no outcome.
+
 Other notes
 ~~~~~~~~~~~
 

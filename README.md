@@ -186,14 +186,14 @@ Runs under 15,000 cells go two at a time and the larger runs one at a time, beca
 | pdsp_ingress | `make pnr-ingress_loops_2` | pdsp_ingress_loops, LANES 2 | | | not run to the end here |
 | pdsp_cpe | `make pnr-cpe_lane` | pdsp_cpe_lane, one polarization of one lane | 11,300 | setup +978.1 ps WC and +1,429.4 ps BC, hold +83.9 ps WC and +16.1 ps BC | passed (53c0782) |
 | pdsp_cpe | `make pnr-cpe_lanes1` | pdsp_cpe, LANES 1 | | | not run to the end here |
-| pdsp_mon | `make pnr-mon_evm` | pdsp_mon_evm, EVM terms of one symbol | | | not run to the end here |
+| pdsp_mon | `make pnr-mon_evm` | pdsp_mon_evm, EVM terms of one symbol | 5,102 | setup +233.1 ps WC and +1,320.9 ps BC, hold +33.2 ps WC and +20.6 ps BC | passed (faf6dae) |
 | pdsp_mon | `make pnr-mon_taps` | pdsp_mon_taps, CD and DGD tap moments | | | not run to the end here |
 | pdsp_frame | `make pnr-frame_lock` | pdsp_frame_lock, LANES 80 | 3,006 | setup +109.2 ps WC and +658.0 ps BC, hold +30.1 ps WC and +18.4 ps BC | passed (cf77f64) |
 | pdsp_frame | `make pnr-frame_corr_lanes4` | pdsp_frame_corr, LANES 4 | 31,294 | setup +571.2 ps WC and +1,304.3 ps BC, hold +89.2 ps WC and +17.0 ps BC | passed (53c0782) |
 | pdsp_frame | `make pnr-frame_slip_lanes32` | pdsp_frame_slip, LANES 32, 32 records | 28,765 | setup +437.3 ps WC and +1,108.9 ps BC, hold +89.6 ps WC and +17.2 ps BC | passed (53c0782) |
 | pdsp_frame | `make pnr-frame_align_lanes2` | pdsp_frame_align, LANES 2 | 20,321 | setup +230.6 ps WC and +648.7 ps BC, hold +67.8 ps WC and +15.7 ps BC | passed (53c0782) |
 | pdsp_frame | `make pnr-frame_out_lanes16` | pdsp_frame_out, LANES 16 | 28,840 | setup +95.3 ps WC and +567.5 ps BC, hold +91.4 ps WC and +18.7 ps BC | passed (53c0782) |
-| pdsp_frame | `make pnr-frame_delay` | pdsp_ram_1r1w, the delay line at 80 lanes (2,906 bits, 55 lines) | | | failed (cf77f64): stopped in clock tree synthesis with the write data 322 ps late at the far macros from the input port |
+| pdsp_frame | `make pnr-frame_delay` | pdsp_ram_1r1w, the delay line at 80 lanes (2,906 bits, 55 lines) | | | failed (53c0782): stopped in clock tree synthesis when the hold repair ran out of buffers (20,656 inserted), with WC setup at −322 ps on a macro's write data |
 | pdsp_foe | `make pnr-foe_lanes2` | pdsp_foe, LANES 2 | | | not run to the end here |
 | pdsp_foe | `make pnr-foe_step_sum` | pdsp_adder_tree, step sums (160 terms) | 4,870 | setup +865.8 ps WC and +1,355.4 ps BC, hold +32.0 ps WC and +22.3 ps BC | passed (a63a647) |
 | pdsp_foe | `make pnr-foe_coarse_sum` | pdsp_adder_tree, coarse sum (160 terms) | 5,403 | setup +882.0 ps WC and +1,360.5 ps BC, hold +59.4 ps WC and +23.7 ps BC | passed (a63a647) |
@@ -201,15 +201,17 @@ Runs under 15,000 cells go two at a time and the larger runs one at a time, beca
 | pdsp_unwrap | `make pnr-unwrap_lanes2` | pdsp_unwrap, LANES 2 | | | not run to the end here |
 | pdsp_unwrap | `make pnr-unwrap_prefix` | pdsp_unwrap_prefix, LANES 80 | 2,201 | setup +189.1 ps WC and +627.7 ps BC, hold +57.3 ps WC and +26.9 ps BC | passed (a63a647) |
 | pdsp_unwrap | `make pnr-unwrap_dev_sum` | pdsp_adder_tree, deviation sum (320 terms), 15% utilization | | | not run to the end here |
-| pdsp_egress | `make pnr-egress_lanes16` | pdsp_egress, LANES 16, DEPTH 80 | | | not run to the end here |
+| pdsp_egress | `make pnr-egress_lanes16` | pdsp_egress, LANES 16, DEPTH 80 | 22,418 | setup +103.3 ps WC and +665.2 ps BC, hold +91.7 ps WC and +18.3 ps BC | passed (53c0782) |
 | pdsp_acq | `make pnr-acq` | pdsp_acq | 3,586 | setup +855.6 ps WC and +1,372.7 ps BC, hold +31.0 ps WC and +19.1 ps BC | passed (a63a647) |
 | pdsp_csr | `make pnr-csr` | pdsp_csr, LANES 80 | 10,200 | setup +101.5 ps WC and +546.5 ps BC, hold +44.4 ps WC and +16.8 ps BC | passed (a63a647) |
 
-`make pnr` has not run from start to end on one tree. Each run above ran alone through
-its own recipe, on the commit it names, and the runs marked "not run to the end here"
-were still queued or were stopped when the machine ran out of memory. For 20 of the runs made on an earlier commit, the netlist that
-synthesis gives on this tree was compared with that of the layout, as the test plan's
-"Layout of every unit" says, and the others were not compared.
+`make pnr` has not run from start to end on one tree, and it fails at `frame_delay`.
+Each run above ran alone through its own recipe on the commit it names, and the runs
+marked "not run to the end here" were never started or were stopped to give the
+machine to other runs. The modules of the runs on 53c0782 are unchanged on this tree.
+For 20 of the runs made on earlier commits, the netlist that synthesis gives on 53c0782
+was compared with that of the layout, as the test plan's "Layout of every unit" says,
+and the others were not compared.
 
 What stays outside every run:
 
@@ -231,23 +233,33 @@ minutes). It fails on negative setup slack. `make synth-<run>` runs one of them,
 
 | unit or module | size | cells | area (µm²) | worst setup slack | measured by |
 | --- | --- | --- | --- | --- | --- |
-| pdsp_foe | LANES 8 | 83,693 | 10,634 | +433 ps | `make synth-foe` (a63a647) |
+| pdsp_foe | LANES 8 | 83,693 | 10,634 | +433 ps | `make synth-foe` (53c0782) |
 | pdsp_unwrap | LANES 8 | 88,088 | 10,979 | +396 ps | `make synth-unwrap` (a63a647) |
 | pdsp_egress | LANES 80, DEPTH 80 | 139,074 | 28,714 | +479 ps | `make synth-egress` (a63a647) |
 | pdsp_cpe | LANES 2 | 49,786 | 6,423 | +1,157 ps | `make synth-cpe` (00c0fd3) |
-| pdsp_mon | LANES 2 | 48,533 | 14,104 | +192 ps | `make synth-mon` (00c0fd3, area with the capture RAM macros) |
+| pdsp_mon | LANES 2 | 47,790 | 13,877 | +192 ps | `make synth-mon` (faf6dae, area with the capture RAM macros) |
 | pdsp_frame | LANES 2 | 76,885 | 10,935 | +327 ps | `make synth-frame` (cf77f64) |
-| pdsp_csr | LANES 80 | 10,200 | 1,432 | +482 ps | `make synth-csr` (a63a647) |
-| pdsp_acq | full | 3,586 | 439 | +917 ps | `make synth-acq` (a63a647) |
+| pdsp_csr | LANES 80 | 10,200 | 1,432 | +482 ps | `make synth-csr` (53c0782) |
+| pdsp_acq | full | 3,586 | 439 | +917 ps | `make synth-acq` (53c0782) |
 | pdsp_frame_slip | LANES 80, 128 records | 105,174 | 11,948 | +302 ps | `make synth-frame_slip` (87384b0) |
 | pdsp_frame_lock | LANES 80 | 3,006 | 348 | +64 ps | `make synth-frame_lock` (cf77f64) |
 | pdsp_frame_corr | LANES 4 | 31,294 | 3,966 | +754 ps | `make synth-frame_corr_lanes4` (cf77f64) |
 | pdsp_frame_slip | LANES 32, 32 records | 28,765 | 3,379 | +660 ps | `make synth-frame_slip_lanes32` (cf77f64) |
 | pdsp_frame_align | LANES 2 | 20,321 | 2,420 | +409 ps | `make synth-frame_align_lanes2` (cf77f64) |
 | pdsp_frame_out | LANES 16 | 28,840 | 3,232 | +391 ps | `make synth-frame_out_lanes16` (cf77f64) |
-| pdsp_adder_tree (delta sum of pdsp_foe) | 160 terms | 12,066 | 1,687 | +509 ps | `make synth-foe_delta_sum` (a63a647) |
-| pdsp_adder_tree (deviation sum of pdsp_unwrap) | 320 terms | 29,243 | 3,955 | +672 ps | `make synth-unwrap_dev_sum` (a63a647) |
-| pdsp_adder_tree (erase sum of pdsp_mon) | 160 terms | 2,905 | 400 | +1,148 ps | `make synth-mon_erase_sum` (6e06100) |
+| pdsp_adder_tree (delta sum of pdsp_foe) | 160 terms | 12,066 | 1,687 | +509 ps | `make synth-foe_delta_sum` (53c0782) |
+| pdsp_adder_tree (deviation sum of pdsp_unwrap) | 320 terms | 29,243 | 3,955 | +672 ps | `make synth-unwrap_dev_sum` (53c0782) |
+| pdsp_adder_tree (erase sum of pdsp_mon) | 160 terms | 2,905 | 400 | +1,148 ps | `make synth-mon_erase_sum` (53c0782) |
+| pdsp_adder_tree (EVM sums of pdsp_mon) | 160 terms | 18,301 | 2,581 | +714 ps | `make synth-mon_evm_sum` (53c0782) |
+| pdsp_adder_tree (deviation sum of pdsp_mon) | 160 terms | 13,266 | 1,883 | +760 ps | `make synth-mon_dev_sum` (53c0782) |
+| pdsp_adder_tree (coarse sum of pdsp_foe) | 160 terms | 5,403 | 733 | +855 ps | `make synth-foe_coarse_sum` (53c0782) |
+| pdsp_adder_tree (step sums of pdsp_foe) | 160 terms | 4,870 | 651 | +818 ps | `make synth-foe_step_sum` (53c0782) |
+| pdsp_unwrap_prefix | LANES 80 | 2,201 | 291 | +338 ps | `make synth-unwrap_prefix` (53c0782) |
+| pdsp_tr_gearbox | LANES 80 | 169,864 | 19,896 | +1,211 ps | `make synth-tr_gearbox` (53c0782) |
+| pdsp_tr_nco | LANES 80 | 42,381 | 6,545 | +1,116 ps | `make synth-tr_nco` (53c0782) |
+| pdsp_tr_select | LANES 80 | 197,192 | 29,474 | +1,523 ps | `make synth-tr_select` (53c0782) |
+| pdsp_tr_loop | full | 4,138 | 492 | +640 ps | `make synth-tr_loop` (53c0782) |
+| pdsp_ingress_loops | LANES 80 | 70,217 | 8,685 | +262 ps | `make synth-ingress_loops` (53c0782) |
 | pdsp_eq_tap | 8 update lanes | 35,141 | 4,214 | +271 ps | `make synth-eq_tap` (aead255) |
 | pdsp_eq_rules | 15 taps | 18,927 | 1,835 | +132 ps | `make synth-eq_rules` (32153e4) |
 | pdsp_eq_balance | 15 taps | 16,605 | 2,055 | +469 ps | `make synth-eq_balance` (32153e4) |
@@ -317,13 +329,14 @@ plan's "Results and run notes" gives the runs behind these lines.
 - `top_cover_low_poslow_snr_low` (known) erases 16% of its payload against 2% at 11.5 dB with six slips, because the first superframe that frame delivers is 93% erased, and the cause is not traced.
 - `carrier_step_cost` passes without coverage (foe's step flag 11 beats after a ±700 MHz step, against the stated 12) and fails when built with coverage (21 beats after −700 MHz), so its outcome depends on the build's random initial state or stimulus and its margin is one beat. `make coverage` fails on it until that is traced.
 - The saturation arms of the cdc functions and of tr's loop clamp still end in `return`, which Verilator never counts, so their coverage is unknown.
-- `.ci/run` on a clean clone of 29bb6b2 with an empty HOME took about 41 minutes on eight cores with `JOBS=4` from a cold compiler cache, with a target run beside it (`make test` 1,985 s, lint and elab 715 s and formal 317 s beside it, mutants 337 s after the unit builds), over the aim of 30. The unit testbench of pdsp_tr is built last and alone takes about 550 s, which holds back the mutants.
+- `.ci/run` on a clean clone of 5c95811 with an empty HOME took about 39 minutes on eight cores with `JOBS=4` and a compiler cache warmed by a regression, with layout runs beside it (`make test` 2,016 s, lint and elab 2,142 s and formal 482 s beside it, mutants 643 s), over the aim of 30. From a cold compiler cache it took about 41 minutes on 29bb6b2. The unit testbench of pdsp_tr is built last and alone takes about 550 s, which holds back the mutants.
 - `make elab` reads the whole builds at 4 lanes and 64 points only, pdsp_cpe (5.7 GB) is left out of `ELAB_UNITS`, and pdsp_eq and pdsp_cdc are not read alone at full size, all for memory.
 - The egress order proof is bounded, the per-superframe count is checked in simulation only, the frame lock proof leaves moves out, and the acq proof holds its limits below 16.
 - Mutant row 24 is waived, because its extra loop iteration writes past a per-lane array and the elaborated netlists are identical.
 - `make gatesim` checks only the pdsp_csr and pdsp_egress netlists, outside CI, because the top does not synthesize here at its smallest size.
-- `make pnr` and `make synth` have not run from start to end on one tree, because the runs of both take longer than this machine had, and `make pnr` is not known to pass. The layout table gives the runs that passed alone and those not run to the end, among them `eq_tap` (35,141 cells), the three carrier modules and `cdc_coef_control` that replace the 114,966-cell `cdc_carrier` and the 79,295-cell `cdc_coef`, and every run of 15,000 cells or more except those marked passed.
-- `make pnr-frame_delay` fails: the delay line of pdsp_frame at 80 lanes (2,906 bits in 46 register-file macros) stopped in clock tree synthesis with its write data 322 ps late at the far macros from the input port and the timing repair out of buffers. Inside pdsp_frame that data comes from registers of pdsp_frame_align, which the run alone does not have, so whether the real path fails is not known.
+- `make pnr` fails, because `make pnr-frame_delay` fails, and it has not run from start to end on one tree. Every run in the layout table ran alone through its own recipe on the commit it names. The runs marked "not run to the end here" have no outcome, because the runs take longer than this machine had: `eq_check_energy`, `eq_rules`, `tr_gearbox`, `tr_nco`, `tr_det_angle`, `tr_ted_1`, `tr_select_8`, `ingress_lane_1`, `ingress_loops_2`, `cpe_lanes1`, `mon_taps`, `foe_lanes2`, `foe_delta_sum`, `unwrap_lanes2` and `unwrap_dev_sum`. So pdsp_foe and pdsp_unwrap have no whole layout, and pdsp_mon has no layout of its tap moments.
+- `make synth` has not run from start to end on one tree. Its runs that ran here passed, as the synthesis table gives with the commit of each. pdsp_unwrap, pdsp_egress, pdsp_frame, pdsp_frame_slip and pdsp_frame_lock were last synthesized on earlier commits, and the modules of the layout runs without an outcome were not synthesized on this tree.
+- `make pnr-frame_delay` fails (best figure: WC setup −322 ps in clock tree synthesis on 53c0782). The delay line of pdsp_frame at 80 lanes takes its 2,906 write data bits from the input ports straight into 46 register-file macros, whose write data hold time is 50 ps. Against the 130 ps minimum input delay, the uncertainty and the hold margin, the hold repair ran out of buffers after 20,656, with the paths to the far macros 322 ps short of setup. Inside pdsp_frame the data comes from registers of pdsp_frame_align on the same clock tree, so whether the real path fails is not known. A register in front of the macros and a core utilization of 60% did not help, as the test plan's "Layout runs of 53c0782" gives.
 - `eq_rules` has +132 ps at synthesis on a path from an input port to an output port and needs a core utilization of 9% for its 5,892 pins, so its layout is at risk.
 - The module boundaries added for layout are timed only against the port delays of each side. The start values of the coefficient writers cross from pdsp_cdc_coef_control without a register, and at 80 lanes a path of frame runs from the lock's delay through the response moves of pdsp_frame_align and the move logic of pdsp_frame_lock into the records of pdsp_frame_slip. Both were last timed whole before the split, the first at +300 ps or more, the second only at 2 lanes.
 - Children past about 30,000 cells are laid out at reduced sizes (pdsp_frame_corr at 4 lanes, pdsp_frame_slip at 32 with 32 records, pdsp_frame_out at 16, pdsp_frame_align at 2, pdsp_tr_gearbox at 16, pdsp_tr_nco at 48, pdsp_tr_select at 8, pdsp_ingress_loops at 2, pdsp_ingress_lane and pdsp_tr_ted at one lane or element), and pdsp_cpe, pdsp_foe and pdsp_unwrap whole at one or two lanes, a size that no simulation of pdsp_cpe has run.
