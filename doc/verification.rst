@@ -1500,107 +1500,107 @@ seconds. The builds are set up for that:
 ===============================  =============  ========
 test                             result         commit
 ===============================  =============  ========
-acq_sequence                     pass           53c0782
-acq_sequence_nocdc               pass           53c0782
-mon_unit                         pass           53c0782
-mon_unit_80                      pass           53c0782
-mon_window                       pass           53c0782
-mon_dgd                          pass           53c0782
-csr_regs                         pass           53c0782
-csr_regs_nocdc                   pass           53c0782
-csr_regs_nomon                   pass           53c0782
-top_basic_nocdc                  pass           53c0782
-top_basic                        pass           53c0782
-top_ppm_pos                      pass           53c0782
-top_ppm_neg                      pass           53c0782
+acq_sequence                     pass           5c95811
+acq_sequence_nocdc               pass           5c95811
+mon_unit                         pass           5c95811
+mon_unit_80                      pass           faf6dae
+mon_window                       pass           5c95811
+mon_dgd                          pass           5c95811
+csr_regs                         pass           5c95811
+csr_regs_nocdc                   pass           5c95811
+csr_regs_nomon                   pass           5c95811
+top_basic_nocdc                  pass           5c95811
+top_basic                        pass           5c95811
+top_ppm_pos                      pass           5c95811
+top_ppm_neg                      pass           5c95811
 top_random_1                     pass           53c0782
 top_random_2                     known failure  53c0782
-top_random_3                     pass           53c0782
-top_lanes80                      pass           53c0782
+top_random_3                     pass           5c95811
+top_lanes80                      pass           5c95811
 top_nocdc                        pass           53c0782
 top_nomon                        pass           53c0782
-top_if_pos                       pass           53c0782
-top_if_neg                       pass           53c0782
-top_if_pos_cd                    pass           53c0782
-top_if_neg_cd                    pass           53c0782
+top_if_pos                       pass           5c95811
+top_if_neg                       pass           5c95811
+top_if_pos_cd                    pass           5c95811
+top_if_neg_cd                    pass           5c95811
 top_freq_step                    pass           53c0782
 top_slip_pilot                   pass           53c0782
 top_y_onto_x                     pass           53c0782
-top_stall_wrap                   pass           53c0782
-top_overflow                     pass           53c0782
+top_stall_wrap                   pass           5c95811
+top_overflow                     pass           5c95811
 top_rst                          pass           53c0782
-top_rst_stall                    pass           53c0782
+top_rst_stall                    pass           5c95811
 top_dprst                        pass           53c0782
-top_dprst_stall                  pass           53c0782
-top_cover_midneg_zero            pass           53c0782
-top_cover_midneg_neg             pass           53c0782
-top_cover_midneg_poslow          pass           53c0782
-top_cover_midneg_poshigh         pass           53c0782
-top_cover_midpos_zero            pass           53c0782
-top_cover_midpos_neg             pass           53c0782
-top_cover_midpos_poslow          pass           53c0782
-top_cover_midpos_poshigh         pass           53c0782
-top_cover_low_neg                pass           53c0782
-top_cover_low_poslow             pass           53c0782
+top_dprst_stall                  pass           5c95811
+top_cover_midneg_zero            pass           5c95811
+top_cover_midneg_neg             pass           5c95811
+top_cover_midneg_poslow          pass           5c95811
+top_cover_midneg_poshigh         pass           5c95811
+top_cover_midpos_zero            pass           5c95811
+top_cover_midpos_neg             pass           5c95811
+top_cover_midpos_poslow          pass           5c95811
+top_cover_midpos_poshigh         pass           5c95811
+top_cover_low_neg                pass           5c95811
+top_cover_low_poslow             pass           5c95811
 top_cover_low_poslow_snr_low     pass           53c0782
-top_cover_step_small             pass           53c0782
-top_cover_low_poshigh            pass           53c0782
-top_cover_edgeneg_neg            pass           53c0782
-top_cover_edgeneg_poslow         pass           53c0782
-top_cover_edgepos_neg            pass           53c0782
-top_cover_edgepos_poslow         pass           53c0782
-top_scoreboard                   pass           53c0782
-egress_lanes_16                  pass           53c0782
-frame_slips                      pass           53c0782
-frame_events                     pass           53c0782
-frame_start_lanes                pass           53c0782
+top_cover_step_small             pass           5c95811
+top_cover_low_poshigh            pass           5c95811
+top_cover_edgeneg_neg            pass           5c95811
+top_cover_edgeneg_poslow         pass           5c95811
+top_cover_edgepos_neg            pass           5c95811
+top_cover_edgepos_poslow         pass           5c95811
+top_scoreboard                   pass           5c95811
+egress_lanes_16                  pass           5c95811
+frame_slips                      pass           5c95811
+frame_events                     pass           5c95811
+frame_start_lanes                pass           5c95811
 frame_lanes80                    pass           53c0782
-frame_patterns                   pass           53c0782
-frame_patterns_80                pass           53c0782
-frame_moves                      pass           53c0782
+frame_patterns                   pass           5c95811
+frame_patterns_80                pass           5c95811
+frame_moves                      pass           5c95811
 frame_moves_80                   pass           53c0782
-frame_moves_wide                 pass           53c0782
+frame_moves_wide                 pass           5c95811
 frame_moves_wide_80              pass           53c0782
-frame_doubt                      pass           53c0782
+frame_doubt                      pass           5c95811
 frame_doubt_80                   pass           53c0782
-frame_cdc_moves                  pass           53c0782
+frame_cdc_moves                  pass           5c95811
 frame_cdc_moves_80               pass           53c0782
-frame_pilot_slip                 pass           53c0782
+frame_pilot_slip                 pass           5c95811
 frame_pilot_slip_80              pass           53c0782
-frame_seeds                      pass           53c0782
-frame_reach                      pass           53c0782
+frame_seeds                      pass           5c95811
+frame_reach                      pass           5c95811
 frame_reach_80                   pass           53c0782
-egress_lanes_80                  pass           53c0782
-egress_stall_limit               pass           53c0782
-egress_overflow                  pass           53c0782
-egress_resets                    pass           53c0782
-eq_adapt                         pass           53c0782
-eq_move                          pass           53c0782
+egress_lanes_80                  pass           5c95811
+egress_stall_limit               pass           5c95811
+egress_overflow                  pass           5c95811
+egress_resets                    pass           5c95811
+eq_adapt                         pass           5c95811
+eq_move                          pass           5c95811
 eq_move_fraction                 known failure  53c0782
-eq_mark                          pass           53c0782
+eq_mark                          pass           5c95811
 eq_lanes80                       pass           53c0782
-eq_block                         pass           53c0782
+eq_block                         pass           5c95811
 eq_block80                       pass           53c0782
 eq_block_clean                   known failure  53c0782
-eq_noise10                       pass           53c0782
-ingress_impair                   pass           53c0782
+eq_noise10                       pass           5c95811
+ingress_impair                   pass           5c95811
 ingress_lanes80                  pass           53c0782
-tr_ppm_pos                       pass           53c0782
-tr_ppm_neg                       pass           53c0782
-tr_dgd                           pass           53c0782
-tr_reset                         pass           53c0782
-tr_silence                       pass           53c0782
-tr_move                          pass           53c0782
-tr_move_reset                    pass           53c0782
+tr_ppm_pos                       pass           5c95811
+tr_ppm_neg                       pass           5c95811
+tr_dgd                           pass           5c95811
+tr_reset                         pass           5c95811
+tr_silence                       pass           5c95811
+tr_move                          pass           5c95811
+tr_move_reset                    pass           5c95811
 tr_lanes80                       pass           53c0782
-tr_window                        pass           53c0782
-cdc_transform_16                 pass           53c0782
-cdc_coef_16                      pass           53c0782
-cdc_carrier_16                   pass           53c0782
-cdc_unit_16                      pass           53c0782
-cdc_unit_carrier_16              pass           53c0782
-cdc_unit_recentre_16             pass           53c0782
-cdc_unit_recentre_far_16         pass           53c0782
+tr_window                        pass           5c95811
+cdc_transform_16                 pass           5c95811
+cdc_coef_16                      pass           5c95811
+cdc_carrier_16                   pass           5c95811
+cdc_unit_16                      pass           5c95811
+cdc_unit_carrier_16              pass           5c95811
+cdc_unit_recentre_16             pass           5c95811
+cdc_unit_recentre_far_16         pass           5c95811
 cdc_unit_80                      pass           53c0782
 cdc_transform_4_p64              pass           53c0782
 cdc_coef_4_p64                   pass           53c0782
@@ -1608,113 +1608,113 @@ cdc_unit_4_p64                   pass           53c0782
 cdc_unit_2_p64                   pass           53c0782
 cdc_unit_carrier_2_p64           pass           53c0782
 cdc_unit_1_p64                   pass           53c0782
-carrier_phases                   pass           53c0782
-carrier_if                       pass           53c0782
-carrier_step                     pass           53c0782
-carrier_fast                     pass           53c0782
-carrier_aposteriori              pass           53c0782
-carrier_aposteriori_reset        pass           53c0782
-carrier_reset                    pass           53c0782
+carrier_phases                   pass           5c95811
+carrier_if                       pass           5c95811
+carrier_step                     pass           5c95811
+carrier_fast                     pass           5c95811
+carrier_aposteriori              pass           5c95811
+carrier_aposteriori_reset        pass           5c95811
+carrier_reset                    pass           5c95811
 carrier_lanes80                  pass           53c0782
 carrier_lanes4_phases            pass           53c0782
 carrier_lanes4_reset             pass           53c0782
 carrier_lanes2_phases            pass           53c0782
 carrier_lanes2_reset             pass           53c0782
-carrier_restart_flag             pass           53c0782
-carrier_aposteriori_reset_short  pass           53c0782
-carrier_slips                    pass           53c0782
-carrier_snr_shift8               pass           53c0782
-carrier_snr_shift0               pass           53c0782
-carrier_snr_shift15              pass           53c0782
-carrier_step_small               pass           53c0782
-carrier_step_burst               pass           53c0782
-carrier_step_quiet               pass           53c0782
+carrier_restart_flag             pass           5c95811
+carrier_aposteriori_reset_short  pass           5c95811
+carrier_slips                    pass           5c95811
+carrier_snr_shift8               pass           5c95811
+carrier_snr_shift0               pass           5c95811
+carrier_snr_shift15              pass           5c95811
+carrier_step_small               pass           5c95811
+carrier_step_burst               pass           5c95811
+carrier_step_quiet               pass           5c95811
 carrier_step_small_80            pass           53c0782
-carrier_capture                  pass           53c0782
+carrier_capture                  pass           5c95811
 carrier_capture_80               pass           53c0782
-carrier_lock_low                 pass           53c0782
+carrier_lock_low                 pass           5c95811
 carrier_lock_low_80              pass           53c0782
-carrier_step_large               pass           53c0782
+carrier_step_large               pass           5c95811
 carrier_step_large_80            pass           53c0782
-carrier_step_sweep               pass           53c0782
+carrier_step_sweep               pass           5c95811
 carrier_step_sweep_80            pass           53c0782
-carrier_slip_probe               pass           53c0782
-carrier_step_cost                pass           53c0782
+carrier_slip_probe               pass           5c95811
+carrier_step_cost                pass           5c95811
 carrier_step_cost_80             known failure  53c0782
 unwrap_prefix_4                  pass           53c0782
-unwrap_prefix_16                 pass           53c0782
+unwrap_prefix_16                 pass           5c95811
 unwrap_prefix_80                 pass           53c0782
 eq_lanes4                        pass           53c0782
-ingress_frozen_clean             pass           53c0782
-ingress_skew_limit               pass           53c0782
-ingress_limits                   pass           53c0782
+ingress_frozen_clean             pass           5c95811
+ingress_skew_limit               pass           5c95811
+ingress_limits                   pass           5c95811
 egress_lanes_2                   pass           53c0782
-ram_behavioural                  pass           53c0782
-ram_macros                       pass           53c0782
-sincos_default                   pass           53c0782
-sincos_wide                      pass           53c0782
-chain_basic                      pass           53c0782
-chain_if_pos                     pass           53c0782
+ram_behavioural                  pass           5c95811
+ram_macros                       pass           5c95811
+sincos_default                   pass           5c95811
+sincos_wide                      pass           5c95811
+chain_basic                      pass           5c95811
+chain_if_pos                     pass           5c95811
 chain_basic_80                   pass           53c0782
-chain_depth_72                   pass           53c0782
-chain_step_iso                   pass           53c0782
-chain_slip_pilot_iso             pass           53c0782
-chain_slip_end_iso               pass           53c0782
-chain_lock_loss_iso              pass           53c0782
-chain_reset_iso                  pass           53c0782
-chain_if_neg_iso                 pass           53c0782
-chain_phase_0                    pass           53c0782
-chain_phase_pos                  pass           53c0782
-chain_phase_neg                  pass           53c0782
-chain_phase_quarter              pass           53c0782
-chain_fast                       pass           53c0782
-chain_aposteriori                pass           53c0782
-chain_slip_beat_iso              pass           53c0782
+chain_depth_72                   pass           5c95811
+chain_step_iso                   pass           5c95811
+chain_slip_pilot_iso             pass           5c95811
+chain_slip_end_iso               pass           5c95811
+chain_lock_loss_iso              pass           5c95811
+chain_reset_iso                  pass           5c95811
+chain_if_neg_iso                 pass           5c95811
+chain_phase_0                    pass           5c95811
+chain_phase_pos                  pass           5c95811
+chain_phase_neg                  pass           5c95811
+chain_phase_quarter              pass           5c95811
+chain_fast                       pass           5c95811
+chain_aposteriori                pass           5c95811
+chain_slip_beat_iso              pass           5c95811
 chain_slip_back_iso              known failure  53c0782
-chain_slip_weak                  pass           53c0782
-chain_slip_late                  pass           53c0782
-chain_slip_back_weak             pass           53c0782
-chain_pilot_errors_iso           pass           53c0782
-chain_swap_iso                   pass           53c0782
-chain_skew_pos_iso               pass           53c0782
-chain_skew_neg_iso               pass           53c0782
-chain_los_iso                    pass           53c0782
-chain_reset_stall_iso            pass           53c0782
+chain_slip_weak                  pass           5c95811
+chain_slip_late                  pass           5c95811
+chain_slip_back_weak             pass           5c95811
+chain_pilot_errors_iso           pass           5c95811
+chain_swap_iso                   pass           5c95811
+chain_skew_pos_iso               pass           5c95811
+chain_skew_neg_iso               pass           5c95811
+chain_los_iso                    pass           5c95811
+chain_reset_stall_iso            pass           5c95811
 chain_phase_quarter_80           pass           53c0782
 chain_slip_pilot_80_iso          pass           53c0782
 chain_slip_beat_80_iso           pass           53c0782
 chain_reset_80_iso               pass           53c0782
-chain_model_truth                pass           53c0782
-chain_freq_step_pos              pass           53c0782
-chain_freq_step_neg              pass           53c0782
-chain_shift_pos1                 pass           53c0782
-chain_shift_neg1                 pass           53c0782
-chain_shift_pos2                 pass           53c0782
-chain_shift_neg2                 pass           53c0782
-chain_header_miss                pass           53c0782
+chain_model_truth                pass           5c95811
+chain_freq_step_pos              pass           5c95811
+chain_freq_step_neg              pass           5c95811
+chain_shift_pos1                 pass           5c95811
+chain_shift_neg1                 pass           5c95811
+chain_shift_pos2                 pass           5c95811
+chain_shift_neg2                 pass           5c95811
+chain_header_miss                pass           5c95811
 chain_slip_two_80                pass           53c0782
-chain_step_sweep                 pass           53c0782
+chain_step_sweep                 pass           5c95811
 chain_step_sweep_80              pass           53c0782
-chain_slip_pilots                pass           53c0782
-chain_slip_near_pilots           pass           53c0782
-chain_shift_pos3                 pass           53c0782
-chain_shift_neg3                 pass           53c0782
-chain_shift_pos4                 pass           53c0782
-chain_shift_neg4                 pass           53c0782
-chain_shift_pos5                 pass           53c0782
-chain_shift_neg5                 pass           53c0782
-chain_shift_pos6                 pass           53c0782
-chain_shift_neg6                 pass           53c0782
-chain_move_pos1                  pass           53c0782
-chain_move_neg1                  pass           53c0782
-chain_move_pos4                  pass           53c0782
-chain_move_neg4                  pass           53c0782
-chain_move_pos7                  pass           53c0782
-chain_move_neg8                  pass           53c0782
-chain_move_twice_pos7            pass           53c0782
-chain_move_twice_skew            pass           53c0782
-chain_realign                    pass           53c0782
-chain_realign_announce           pass           53c0782
+chain_slip_pilots                pass           5c95811
+chain_slip_near_pilots           pass           5c95811
+chain_shift_pos3                 pass           5c95811
+chain_shift_neg3                 pass           5c95811
+chain_shift_pos4                 pass           5c95811
+chain_shift_neg4                 pass           5c95811
+chain_shift_pos5                 pass           5c95811
+chain_shift_neg5                 pass           5c95811
+chain_shift_pos6                 pass           5c95811
+chain_shift_neg6                 pass           5c95811
+chain_move_pos1                  pass           5c95811
+chain_move_neg1                  pass           5c95811
+chain_move_pos4                  pass           5c95811
+chain_move_neg4                  pass           5c95811
+chain_move_pos7                  pass           5c95811
+chain_move_neg8                  pass           5c95811
+chain_move_twice_pos7            pass           5c95811
+chain_move_twice_skew            pass           5c95811
+chain_realign                    pass           5c95811
+chain_realign_announce           pass           5c95811
 chain_realign_80                 pass           53c0782
 chain_realign_announce_80        pass           53c0782
 top_acq_scan_pos                 pass           53c0782
@@ -1743,14 +1743,14 @@ top_acq_commit                   pass           53c0782
 top_mon_figures                  pass           53c0782
 top_mon_figures_1                known failure  53c0782
 top_mon_figures_2                pass           53c0782
-tr_det_exact                     pass           53c0782
-tr_det_average                   pass           53c0782
-csr_regs_16                      pass           53c0782
+tr_det_exact                     pass           5c95811
+tr_det_average                   pass           5c95811
+csr_regs_16                      pass           5c95811
 csr_regs_4                       pass           53c0782
-tr_channel_pos                   pass           53c0782
-tr_channel_neg                   pass           53c0782
-tr_channel_if_pos                pass           53c0782
-tr_channel_if_neg                pass           53c0782
+tr_channel_pos                   pass           5c95811
+tr_channel_neg                   pass           5c95811
+tr_channel_if_pos                pass           5c95811
+tr_channel_if_neg                pass           5c95811
 tr_lanes80_rolloff_pos           pass           53c0782
 tr_lanes80_rolloff_neg           pass           53c0782
 tr_lanes80_rc_pos                pass           53c0782
@@ -1796,43 +1796,43 @@ top_lo_step_m3500_cdm            known failure  53c0782
 top_lo_step_80_p1000             pass           53c0782
 top_lo_step_80_m1000             pass           53c0782
 top_tx_step_far_cd               pass           53c0782
-top_mon_dgd_half                 pass           53c0782
-top_mon_dgd_quarter              pass           53c0782
-top_mon_dgd_one                  pass           53c0782
-top_mon_dgd_half_nocdc           pass           53c0782
-top_mon_dgd_quarter_nocdc        pass           53c0782
-top_mon_dgd_one_nocdc            pass           53c0782
+top_mon_dgd_half                 pass           5c95811
+top_mon_dgd_quarter              pass           5c95811
+top_mon_dgd_one                  pass           5c95811
+top_mon_dgd_half_nocdc           pass           5c95811
+top_mon_dgd_quarter_nocdc        pass           5c95811
+top_mon_dgd_one_nocdc            pass           5c95811
 top_mon_dgd_half_80              pass           53c0782
 top_lo_step_80_p300_cdp          pass           53c0782
 top_lo_step_80_m300_cdp          pass           53c0782
 top_lo_step_80_p300_cdm          pass           53c0782
 top_lo_step_80_m300_cdm          pass           53c0782
-top_lo_step_p300_nocdc           pass           53c0782
-top_lo_step_m300_nocdc           pass           53c0782
-top_lo_step_clean_p300_cdp       pass           53c0782
-top_lo_step_clean_m300_cdp       pass           53c0782
-top_lo_step_clean_p300_cdm       pass           53c0782
-top_lo_step_clean_m300_cdm       pass           53c0782
-frame_realign                    pass           53c0782
+top_lo_step_p300_nocdc           pass           5c95811
+top_lo_step_m300_nocdc           pass           5c95811
+top_lo_step_clean_p300_cdp       pass           5c95811
+top_lo_step_clean_m300_cdp       pass           5c95811
+top_lo_step_clean_p300_cdm       pass           5c95811
+top_lo_step_clean_m300_cdm       pass           5c95811
+frame_realign                    pass           5c95811
 frame_realign_80                 pass           53c0782
-top_eq_block_shift_0             pass           53c0782
-top_eq_block_shift_0_nocdc       pass           53c0782
-top_eq_block_shift_1             pass           53c0782
+top_eq_block_shift_0             pass           5c95811
+top_eq_block_shift_0_nocdc       pass           5c95811
+top_eq_block_shift_1             pass           5c95811
 top_eq_block_shift_2             pass           53c0782
 top_eq_block_shift_4             pass           53c0782
 top_eq_block_shift_7             pass           53c0782
 top_eq_block_shift_15            pass           53c0782
 top_eq_block_shift_0_80          pass           53c0782
-top_tr_window_track              pass           53c0782
-top_tr_window_track_nocdc        pass           53c0782
+top_tr_window_track              pass           5c95811
+top_tr_window_track_nocdc        pass           5c95811
 top_tr_window_track_80           pass           53c0782
-top_tr_window_scan               pass           53c0782
+top_tr_window_scan               pass           5c95811
 top_tr_window_scan_80            pass           53c0782
-top_mon_window_track             pass           53c0782
-top_mon_window_track_nocdc       pass           53c0782
+top_mon_window_track             pass           5c95811
+top_mon_window_track_nocdc       pass           5c95811
 top_mon_window_track_80          pass           53c0782
-top_foe_snr_low                  pass           53c0782
-top_foe_snr_low_nocdc            pass           53c0782
+top_foe_snr_low                  pass           5c95811
+top_foe_snr_low_nocdc            pass           5c95811
 top_foe_snr_low_80               pass           53c0782
 ===============================  =============  ========
 
@@ -2816,6 +2816,14 @@ reached its order check at step 6. ``make gatesim`` passed there too (below). Th
 worst-case analysis of the elastic buffer
 (``dv/unit/egress/egress_depth.py 80`` and ``16``) gives a smallest depth of 70
 beats at 80 lanes and 75 at 16 lanes, under the default of 80.
+
+CI set on 5c95811
+~~~~~~~~~~~~~~~~~
+
+``bash .ci/run`` passed on a clean clone of 5c95811 with an empty HOME: the 191
+tests of the CI set, lint and elab, the formal proofs, and the mutants (28 of 29
+killed or proved equivalent, row 24 waived). The results table gives those tests
+at 5c95811, whose RTL is that of faf6dae.
 
 Regression of 53c0782
 ~~~~~~~~~~~~~~~~~~~~~
