@@ -3268,7 +3268,9 @@ passed. These findings came out of them:
   endpoints, 30,765 buffers and −269 ps of setup. A core utilization of 60% left
   no legal place for the 46 macros with their halos (MPL-0003).
 - ``foe_lanes2`` and ``unwrap_dev_sum`` were stopped before detailed routing to
-  give the machine to other runs, and have no outcome.
+  give the machine to other runs, and ``ingress_loops_2``, ``tr_gearbox``, ``tr_nco``,
+  ``tr_det_angle`` and ``tr_ted_1`` were stopped unfinished when the time ran out.
+  None of them has an outcome.
 
 Other notes
 ~~~~~~~~~~~

@@ -182,12 +182,12 @@ Runs under 15,000 cells go two at a time and the larger runs one at a time, beca
 | pdsp_tr | `make pnr-tr_select_8` | pdsp_tr_select, input window and tap select, LANES 8 | | | not run to the end here |
 | pdsp_ingress | `make pnr-ingress_frac` | pdsp_ingress_frac | 10,162 | setup +712.4 ps WC and +1,296.0 ps BC, hold +44.4 ps WC and +15.3 ps BC | passed (43a8a70) |
 | pdsp_ingress | `make pnr-ingress_orth` | pdsp_ingress_orth | 3,681 | setup +505.3 ps WC and +1,201.3 ps BC, hold +29.3 ps WC and +18.1 ps BC | passed (43a8a70) |
-| pdsp_ingress | `make pnr-ingress_lane_1` | pdsp_ingress_lane, LANES 1 | | | not run to the end here |
+| pdsp_ingress | `make pnr-ingress_lane_1` | pdsp_ingress_lane, LANES 1 | 25,701 | setup +917.6 ps WC and +1,413.0 ps BC, hold +86.2 ps WC and +16.1 ps BC | passed (53c0782) |
 | pdsp_ingress | `make pnr-ingress_loops_2` | pdsp_ingress_loops, LANES 2 | | | not run to the end here |
 | pdsp_cpe | `make pnr-cpe_lane` | pdsp_cpe_lane, one polarization of one lane | 11,300 | setup +978.1 ps WC and +1,429.4 ps BC, hold +83.9 ps WC and +16.1 ps BC | passed (53c0782) |
-| pdsp_cpe | `make pnr-cpe_lanes1` | pdsp_cpe, LANES 1 | | | not run to the end here |
+| pdsp_cpe | `make pnr-cpe_lanes1` | pdsp_cpe, LANES 1 | 27,377 | setup +966.7 ps WC and +1,430.8 ps BC, hold +85.9 ps WC and +15.4 ps BC | passed (53c0782) |
 | pdsp_mon | `make pnr-mon_evm` | pdsp_mon_evm, EVM terms of one symbol | 5,102 | setup +233.1 ps WC and +1,320.9 ps BC, hold +33.2 ps WC and +20.6 ps BC | passed (faf6dae) |
-| pdsp_mon | `make pnr-mon_taps` | pdsp_mon_taps, CD and DGD tap moments | | | not run to the end here |
+| pdsp_mon | `make pnr-mon_taps` | pdsp_mon_taps, CD and DGD tap moments | 22,397 | setup +363.7 ps WC and +1,506.8 ps BC, hold +75.7 ps WC and +17.6 ps BC | passed (53c0782) |
 | pdsp_frame | `make pnr-frame_lock` | pdsp_frame_lock, LANES 80 | 3,006 | setup +109.2 ps WC and +658.0 ps BC, hold +30.1 ps WC and +18.4 ps BC | passed (cf77f64) |
 | pdsp_frame | `make pnr-frame_corr_lanes4` | pdsp_frame_corr, LANES 4 | 31,294 | setup +571.2 ps WC and +1,304.3 ps BC, hold +89.2 ps WC and +17.0 ps BC | passed (53c0782) |
 | pdsp_frame | `make pnr-frame_slip_lanes32` | pdsp_frame_slip, LANES 32, 32 records | 28,765 | setup +437.3 ps WC and +1,108.9 ps BC, hold +89.6 ps WC and +17.2 ps BC | passed (53c0782) |
@@ -198,7 +198,7 @@ Runs under 15,000 cells go two at a time and the larger runs one at a time, beca
 | pdsp_foe | `make pnr-foe_step_sum` | pdsp_adder_tree, step sums (160 terms) | 4,870 | setup +865.8 ps WC and +1,355.4 ps BC, hold +32.0 ps WC and +22.3 ps BC | passed (a63a647) |
 | pdsp_foe | `make pnr-foe_coarse_sum` | pdsp_adder_tree, coarse sum (160 terms) | 5,403 | setup +882.0 ps WC and +1,360.5 ps BC, hold +59.4 ps WC and +23.7 ps BC | passed (a63a647) |
 | pdsp_foe | `make pnr-foe_delta_sum` | pdsp_adder_tree, delta sum (160 terms), 30% utilization | | | not run to the end here |
-| pdsp_unwrap | `make pnr-unwrap_lanes2` | pdsp_unwrap, LANES 2 | | | not run to the end here |
+| pdsp_unwrap | `make pnr-unwrap_lanes2` | pdsp_unwrap, LANES 2 | 27,945 | setup +358.0 ps WC and +1,165.6 ps BC, hold +72.7 ps WC and +14.6 ps BC | passed (53c0782) |
 | pdsp_unwrap | `make pnr-unwrap_prefix` | pdsp_unwrap_prefix, LANES 80 | 2,201 | setup +189.1 ps WC and +627.7 ps BC, hold +57.3 ps WC and +26.9 ps BC | passed (a63a647) |
 | pdsp_unwrap | `make pnr-unwrap_dev_sum` | pdsp_adder_tree, deviation sum (320 terms), 15% utilization | | | not run to the end here |
 | pdsp_egress | `make pnr-egress_lanes16` | pdsp_egress, LANES 16, DEPTH 80 | 22,418 | setup +103.3 ps WC and +665.2 ps BC, hold +91.7 ps WC and +18.3 ps BC | passed (53c0782) |
@@ -334,7 +334,7 @@ plan's "Results and run notes" gives the runs behind these lines.
 - The egress order proof is bounded, the per-superframe count is checked in simulation only, the frame lock proof leaves moves out, and the acq proof holds its limits below 16.
 - Mutant row 24 is waived, because its extra loop iteration writes past a per-lane array and the elaborated netlists are identical.
 - `make gatesim` checks only the pdsp_csr and pdsp_egress netlists, outside CI, because the top does not synthesize here at its smallest size.
-- `make pnr` fails, because `make pnr-frame_delay` fails, and it has not run from start to end on one tree. Every run in the layout table ran alone through its own recipe on the commit it names. The runs marked "not run to the end here" have no outcome, because the runs take longer than this machine had: `eq_check_energy`, `eq_rules`, `tr_gearbox`, `tr_nco`, `tr_det_angle`, `tr_ted_1`, `tr_select_8`, `ingress_lane_1`, `ingress_loops_2`, `cpe_lanes1`, `mon_taps`, `foe_lanes2`, `foe_delta_sum`, `unwrap_lanes2` and `unwrap_dev_sum`. So pdsp_foe and pdsp_unwrap have no whole layout, and pdsp_mon has no layout of its tap moments.
+- `make pnr` fails, because `make pnr-frame_delay` fails, and it has not run from start to end on one tree. Every run in the layout table ran alone through its own recipe on the commit it names. The runs marked "not run to the end here" have no outcome, because the runs take longer than this machine had: `eq_check_energy`, `eq_rules`, `tr_gearbox`, `tr_nco`, `tr_det_angle`, `tr_ted_1`, `tr_select_8`, `ingress_loops_2`, `foe_lanes2`, `foe_delta_sum` and `unwrap_dev_sum`. So pdsp_foe has no whole layout, and the 320-term deviation sum of pdsp_unwrap has none.
 - `make synth` has not run from start to end on one tree. Its runs that ran here passed, as the synthesis table gives with the commit of each. pdsp_unwrap, pdsp_egress, pdsp_frame, pdsp_frame_slip and pdsp_frame_lock were last synthesized on earlier commits, and the modules of the layout runs without an outcome were not synthesized on this tree.
 - `make pnr-frame_delay` fails (best figure: WC setup −322 ps in clock tree synthesis on 53c0782). The delay line of pdsp_frame at 80 lanes takes its 2,906 write data bits from the input ports straight into 46 register-file macros, whose write data hold time is 50 ps. Against the 130 ps minimum input delay, the uncertainty and the hold margin, the hold repair ran out of buffers after 20,656, with the paths to the far macros 322 ps short of setup. Inside pdsp_frame the data comes from registers of pdsp_frame_align on the same clock tree, so whether the real path fails is not known. A register in front of the macros and a core utilization of 60% did not help, as the test plan's "Layout runs of 53c0782" gives.
 - `eq_rules` has +132 ps at synthesis on a path from an input port to an output port and needs a core utilization of 9% for its 5,892 pins, so its layout is at risk.
