@@ -236,7 +236,7 @@ minutes). It fails on negative setup slack. `make synth-<run>` runs one of them,
 | pdsp_foe | LANES 8 | 83,693 | 10,634 | +433 ps | `make synth-foe` (53c0782) |
 | pdsp_unwrap | LANES 8 | 88,088 | 10,979 | +396 ps | `make synth-unwrap` (a63a647) |
 | pdsp_egress | LANES 80, DEPTH 80 | 139,074 | 28,714 | +479 ps | `make synth-egress` (a63a647) |
-| pdsp_cpe | LANES 2 | 49,786 | 6,423 | +1,157 ps | `make synth-cpe` (00c0fd3) |
+| pdsp_cpe | LANES 2 | 49,786 | 6,423 | +1,157 ps | `make synth-cpe` (53c0782) |
 | pdsp_mon | LANES 2 | 47,790 | 13,877 | +192 ps | `make synth-mon` (faf6dae, area with the capture RAM macros) |
 | pdsp_frame | LANES 2 | 76,885 | 10,935 | +327 ps | `make synth-frame` (cf77f64) |
 | pdsp_csr | LANES 80 | 10,200 | 1,432 | +482 ps | `make synth-csr` (53c0782) |
